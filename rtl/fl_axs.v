@@ -1,0 +1,187 @@
+module fl_axs (
+    clk,
+    rst_n,
+    s_awvalid,
+    s_awready,
+    s_awid,
+    s_awaddr,
+    s_awlen,
+    s_awsize,
+    s_awburst,
+    s_awlock,
+    s_awuser,
+    s_wvalid,
+    s_wready,
+    s_wdata,
+    s_wstrb,
+    s_wlast,
+    s_bvalid,
+    s_bready,
+    s_bid,
+    s_bresp,
+    s_arvalid,
+    s_arready,
+    s_arid,
+    s_araddr,
+    s_arlen,
+    s_arsize,
+    s_arburst,
+    s_arlock,
+    s_aruser,
+    s_rvalid,
+    s_rready,
+    s_rid,
+    s_rdata,
+    s_rresp,
+    s_rlast,
+    mnt_ready,
+    axs_rd_valid,
+    tag_rd_ready,
+    axs_rd_addr,
+    axs_rd_part,
+    axs_rd_rob,
+    axs_wr_valid,
+    tag_wr_ready,
+    axs_wr_addr,
+    axs_wr_part,
+    axs_wr_wdb,
+    axs_wr_full,
+    tag_wdb_rd_en,
+    tag_wdb_rd_idx,
+    axs_wdb_rd_data,
+    axs_wdb_rd_strb,
+    tag_rans_valid,
+    tag_rans_rob,
+    tag_rans_kind,
+    tag_rans_resp,
+    tag_rans_wake,
+    tag_rans_now,
+    tag_wans_valid,
+    tag_wans_wdb,
+    tag_wans_kind,
+    tag_wans_resp,
+    tag_wans_wake,
+    tag_wans_now,
+    dat_rret_valid,
+    axs_dret_ready,
+    dat_rret_rob,
+    dat_rret_data,
+    dat_rret_resp,
+    msh_rret_valid,
+    axs_mret_ready,
+    msh_rret_rob,
+    msh_rret_data,
+    msh_rret_resp,
+    msh_wdone_valid,
+    msh_wdone_wdb,
+    msh_wdone_resp,
+    msh_free_evt,
+    wbb_free_evt
+);
+  parameter integer BUILD = 0;
+  parameter integer SLICE = 0;
+
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // axi4 slave
+  input wire s_awvalid;
+  output wire s_awready;
+  input wire [AXI_ID_W-1:0] s_awid;
+  input wire [PA_W-1:0] s_awaddr;
+  input wire [7:0] s_awlen;
+  input wire [2:0] s_awsize;
+  input wire [1:0] s_awburst;
+  input wire s_awlock;
+  input wire [AXI_USER_W-1:0] s_awuser;
+  input wire s_wvalid;
+  output wire s_wready;
+  input wire [DATA_W-1:0] s_wdata;
+  input wire [STRB_W-1:0] s_wstrb;
+  input wire s_wlast;
+  output wire s_bvalid;
+  input wire s_bready;
+  output wire [AXI_ID_W-1:0] s_bid;
+  output wire [1:0] s_bresp;
+  input wire s_arvalid;
+  output wire s_arready;
+  input wire [AXI_ID_W-1:0] s_arid;
+  input wire [PA_W-1:0] s_araddr;
+  input wire [7:0] s_arlen;
+  input wire [2:0] s_arsize;
+  input wire [1:0] s_arburst;
+  input wire s_arlock;
+  input wire [AXI_USER_W-1:0] s_aruser;
+  output wire s_rvalid;
+  input wire s_rready;
+  output wire [AXI_ID_W-1:0] s_rid;
+  output wire [DATA_W-1:0] s_rdata;
+  output wire [1:0] s_rresp;
+  output wire s_rlast;
+
+  // tag arrays initialized
+  input wire mnt_ready;
+
+  // read line requests, valid one-hot by pipe
+  output wire [PIPES-1:0] axs_rd_valid;
+  input wire [PIPES-1:0] tag_rd_ready;
+  output wire [LA_W-1:0] axs_rd_addr;
+  output wire [PART_W-1:0] axs_rd_part;
+  output wire [ROB_W-1:0] axs_rd_rob;
+
+  // write line requests, valid one-hot by pipe
+  output wire [PIPES-1:0] axs_wr_valid;
+  input wire [PIPES-1:0] tag_wr_ready;
+  output wire [LA_W-1:0] axs_wr_addr;
+  output wire [PART_W-1:0] axs_wr_part;
+  output wire [WDB_W-1:0] axs_wr_wdb;
+  output wire axs_wr_full;
+
+  // write data buffer reads per pipe
+  input wire [PIPES-1:0] tag_wdb_rd_en;
+  input wire [PIPES*WDB_W-1:0] tag_wdb_rd_idx;
+  output wire [PIPES*DATA_W-1:0] axs_wdb_rd_data;
+  output wire [PIPES*STRB_W-1:0] axs_wdb_rd_strb;
+
+  // read answers per pipe
+  input wire [PIPES-1:0] tag_rans_valid;
+  input wire [PIPES*ROB_W-1:0] tag_rans_rob;
+  input wire [PIPES*2-1:0] tag_rans_kind;
+  input wire [PIPES*2-1:0] tag_rans_resp;
+  input wire [PIPES*WAKE_W-1:0] tag_rans_wake;
+  input wire [PIPES-1:0] tag_rans_now;
+
+  // write answers per pipe
+  input wire [PIPES-1:0] tag_wans_valid;
+  input wire [PIPES*WDB_W-1:0] tag_wans_wdb;
+  input wire [PIPES*2-1:0] tag_wans_kind;
+  input wire [PIPES*2-1:0] tag_wans_resp;
+  input wire [PIPES*WAKE_W-1:0] tag_wans_wake;
+  input wire [PIPES-1:0] tag_wans_now;
+
+  // read data of hits
+  input wire dat_rret_valid;
+  output wire axs_dret_ready;
+  input wire [ROB_W-1:0] dat_rret_rob;
+  input wire [DATA_W-1:0] dat_rret_data;
+  input wire [1:0] dat_rret_resp;
+
+  // read data and write completions of misses
+  input wire msh_rret_valid;
+  output wire axs_mret_ready;
+  input wire [ROB_W-1:0] msh_rret_rob;
+  input wire [DATA_W-1:0] msh_rret_data;
+  input wire [1:0] msh_rret_resp;
+  input wire msh_wdone_valid;
+  input wire [WDB_W-1:0] msh_wdone_wdb;
+  input wire [1:0] msh_wdone_resp;
+
+  // free events that wake refused requests
+  input wire msh_free_evt;
+  input wire wbb_free_evt;
+
+
+endmodule
