@@ -1,0 +1,166 @@
+=============
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had no
+part in it and worked only from the requirements and the plan. Each finding
+below is a fault shown with a concrete failing case. Every one held for the
+plan, and the plan was changed as given in the fix column. The rules that
+result are stated in the interface specification. A finding stays open until
+the test or run in the last column exists and passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 34 11 34 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A partial write W1 to line Y is refused because its partition is at its
+       MSHR quota. A later write W2 to Y is already past the slave and commits
+       first. W1 is retried and lands on top of W2, so Y ends with the older
+       bytes.
+     - Data corruption
+     - A write line request is issued only when no older write to the same
+       line is between issue and commit, so writes to one line commit in AW
+       order even across refusal and retry.
+     - test pending
+   * - R2
+     - Dirty line X in write-back entry E1 fills a new miss, is written again
+       and is evicted to entry E2. E1 and E2 go out with different AWIDs and
+       memory completes E2 first, so memory keeps the stale data. A full-line
+       write allocating while X's write-back is outstanding fails the same
+       way.
+     - Data corruption
+     - A fill from a full unsent entry cancels the entry and installs the line
+       dirty. The memory port holds any read or write of a line while a write
+       of that line is outstanding, until its B.
+     - test pending
+   * - R3
+     - A read sees MSHR M waiting at its lookup. M fills, is freed and is
+       reused for another line before the read commits its merge, so the read
+       is never answered or returns another line's data. The same happens to
+       a write-back entry reused between lookup and commit, and to a refusal
+       parked after its wake-up event has already fired.
+     - Hang, data corruption
+     - The commit decides. Each owner re-checks its entry at commit and a
+       mismatch becomes a refusal. Free events seen since the lookup travel
+       with the refusal, so the retry is immediate.
+     - test pending
+   * - R4
+     - A partial line sits in the write-back buffer because its partition has
+       no candidate way. Another partition streams and reads are always
+       waiting, so the entry is never sent, and a read of that line is refused
+       for ever.
+     - Hang
+     - An entry that a refused request or a maintenance step waits on is
+       marked urgent and sent ahead of reads.
+     - test pending
+   * - R5
+     - A narrow WRAP burst of four 32-byte beats at 0x20 visits line 0, line 1
+       and line 0 again. One request per line sends the beats as 0x20, 0x00,
+       0x40, 0x60, out of beat order.
+     - Protocol violation
+     - A line request is one unbroken run of beats in beat order. A WRAP burst
+       that returns to its first line makes a second request for it.
+     - test pending
+   * - R6
+     - Dirty line L takes a double-bit tag error. The way matches nothing, so
+       a read of L misses and returns stale memory data with OKAY, and a later
+       write creates a second dirty copy.
+     - Data corruption
+     - The way is marked lost, and every miss in its set is answered SLVERR
+       until set/way maintenance clears it.
+     - test pending
+   * - R7
+     - A partial write hits a line with a latent double-bit data error. The
+       read-modify-write re-encodes the corrupt word with valid check bits,
+       and the line is evicted before the poison update arrives, so corrupt
+       data reaches memory unpoisoned.
+     - Data corruption
+     - A word that decoded as uncorrectable is always written back with a
+       reserved check pattern that decodes as uncorrectable.
+     - test pending
+   * - R8
+     - A miss's tag write waits in the tag write buffer while another master's
+       write hits keep reading the same tag bank. The buffer never drains, and
+       a read blocked on that set waits thousands of cycles. At 4 sets each
+       bank holds one set, so the proof cannot see it.
+     - Hang (starvation)
+     - An entry that has waited two cycles, or that blocks stage 1, forces a
+       stage-1 bubble. The demand-grant property is also proved at 8 sets.
+     - test pending
+   * - R9
+     - With the MSHR pool saturated, as in the stream test, every refused miss
+       costs another pass and a retry through one read-issue port while freed
+       MSHRs sit idle. Throughput falls to 0.5 lines per cycle, and with a
+       second port only to 96/113 = 0.849, below the 0.85 target.
+     - Target missed
+     - Pool-wide shortages wait at the commit stage and a freed MSHR goes to
+       the waiting request at once. Only partition and line shortages are
+       refused. The prefetcher stops probing at the demand reservation.
+     - test pending
+   * - R10
+     - Partition A's 16-line bursts occupy the single read splitter 85% of
+       the time. B's single-line hit waits about 7 cycles behind them, a 90%
+       latency rise against a 15% limit.
+     - Target missed
+     - The read splitter takes lines round-robin from up to eight bursts of
+       different IDs. The isolation test states each tenant's
+       outstanding-read bound.
+     - test pending
+   * - S1
+     - A no-allocate read finds its line as a full unsent entry of the
+       write-back buffer and takes ownership as an allocating miss would. The
+       entry is cancelled but the read installs nothing, so the only dirty copy
+       is lost.
+     - Data corruption
+     - Only an allocating miss takes ownership. A no-allocate read copies the
+       line and leaves the entry. A no-allocate write that finds a full entry
+       is refused until the entry has been sent.
+     - test pending
+   * - S2
+     - A demand read merges into a prefetch MSHR whose memory read has not
+       been sent. Demand reads always go first, so that prefetch read, and the
+       demand read waiting on it, can wait for ever.
+     - Hang (starvation)
+     - A demand merge into a prefetch MSHR, or a refusal caused by one,
+       raises that memory read to demand priority.
+     - test pending
+   * - S3
+     - MAINT.DONE rises when the walk ends, while cleaned lines still sit in
+       the write-back buffer. Firmware resets the block after DONE and the
+       data is lost.
+     - Data loss
+     - DONE waits for the memory B of every write-back that was buffered or
+       outstanding when the walk ended, and those write-backs are sent ahead
+       of reads.
+     - test pending
+   * - S4
+     - A data error on a read sends a poison update to the tag. Before it
+       lands, a full-line write replaces the line with good data under the
+       same tag, and the late update marks the good line poisoned.
+     - False error
+     - Poison is held only in the data array check bits. There is no tag
+       poison update.
+     - test pending
+   * - S5
+     - One tenant's dirty evictions fill the write-back buffer. Every other
+       tenant's miss with a dirty victim then waits for room, so one tenant
+       stalls all of them.
+     - Isolation broken
+     - Each partition has a WB_MAX quota on write-backs in flight, and a
+       request over the quota is refused and retried. The quotas of isolated
+       partitions sum to at most the buffer size.
+     - test pending
+   * - S6
+     - Poisoned lines are excluded from the candidates. A set whose mask ways
+       all become poisoned has no candidate, so the partition can never
+       allocate there again.
+     - Loss of capacity
+     - Poisoned lines are ordinary candidates. Poison is dropped with a clean
+       victim and written back, logged and queued with a dirty one.
+     - test pending
