@@ -183,5 +183,169 @@ module fl_axs (
   input wire msh_free_evt;
   input wire wbb_free_evt;
 
+  // ports open once the tag arrays are initialized; the flop keeps them closed in reset
+  reg init_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_q <= 1'b0;
+    end else begin
+      init_q <= mnt_ready;
+    end
+  end
+  wire port_ready = init_q && mnt_ready;
+
+  // exclusive accesses are performed as normal ones and answered okay
+  wire unused_lock = s_arlock ^ s_awlock;
+
+  // read side
+  wire rob_free_valid;
+  wire [ROB_W-1:0] rob_free_idx;
+  wire alloc_fire;
+  wire [AXI_ID_W-1:0] alloc_id;
+  wire [7:0] alloc_beats;
+  wire alloc_last;
+  wire [1:0] alloc_resp;
+  wire [LA_W-1:0] alloc_addr;
+  wire [PART_W-1:0] alloc_part;
+  wire alloc_pipe;
+  wire retry_valid;
+  wire [LA_W-1:0] retry_addr;
+  wire [PART_W-1:0] retry_part;
+  wire retry_pipe;
+  wire [ROB_W-1:0] retry_idx;
+  wire retry_fire;
+
+  fl_axs_rsplit #(
+      .BUILD(BUILD),
+      .SLICE(SLICE)
+  ) u_rsplit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .port_ready(port_ready),
+      .s_arvalid(s_arvalid),
+      .s_arready(s_arready),
+      .s_arid(s_arid),
+      .s_araddr(s_araddr),
+      .s_arlen(s_arlen),
+      .s_arsize(s_arsize),
+      .s_arburst(s_arburst),
+      .s_aruser(s_aruser),
+      .axs_rd_valid(axs_rd_valid),
+      .tag_rd_ready(tag_rd_ready),
+      .axs_rd_addr(axs_rd_addr),
+      .axs_rd_part(axs_rd_part),
+      .axs_rd_rob(axs_rd_rob),
+      .rob_free_valid(rob_free_valid),
+      .rob_free_idx(rob_free_idx),
+      .alloc_fire(alloc_fire),
+      .alloc_id(alloc_id),
+      .alloc_beats(alloc_beats),
+      .alloc_last(alloc_last),
+      .alloc_resp(alloc_resp),
+      .alloc_addr(alloc_addr),
+      .alloc_part(alloc_part),
+      .alloc_pipe(alloc_pipe),
+      .retry_valid(retry_valid),
+      .retry_addr(retry_addr),
+      .retry_part(retry_part),
+      .retry_pipe(retry_pipe),
+      .retry_idx(retry_idx),
+      .retry_fire(retry_fire)
+  );
+
+  fl_axs_rob #(
+      .BUILD(BUILD)
+  ) u_rob (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rob_free_valid(rob_free_valid),
+      .rob_free_idx(rob_free_idx),
+      .alloc_fire(alloc_fire),
+      .alloc_id(alloc_id),
+      .alloc_beats(alloc_beats),
+      .alloc_last(alloc_last),
+      .alloc_resp(alloc_resp),
+      .alloc_addr(alloc_addr),
+      .alloc_part(alloc_part),
+      .alloc_pipe(alloc_pipe),
+      .retry_valid(retry_valid),
+      .retry_addr(retry_addr),
+      .retry_part(retry_part),
+      .retry_pipe(retry_pipe),
+      .retry_idx(retry_idx),
+      .retry_fire(retry_fire),
+      .tag_rans_valid(tag_rans_valid),
+      .tag_rans_rob(tag_rans_rob),
+      .tag_rans_kind(tag_rans_kind),
+      .tag_rans_resp(tag_rans_resp),
+      .tag_rans_wake(tag_rans_wake),
+      .tag_rans_now(tag_rans_now),
+      .msh_free_evt(msh_free_evt),
+      .wbb_free_evt(wbb_free_evt),
+      .dat_rret_valid(dat_rret_valid),
+      .axs_dret_ready(axs_dret_ready),
+      .dat_rret_rob(dat_rret_rob),
+      .dat_rret_data(dat_rret_data),
+      .dat_rret_resp(dat_rret_resp),
+      .msh_rret_valid(msh_rret_valid),
+      .axs_mret_ready(axs_mret_ready),
+      .msh_rret_rob(msh_rret_rob),
+      .msh_rret_data(msh_rret_data),
+      .msh_rret_resp(msh_rret_resp),
+      .s_rvalid(s_rvalid),
+      .s_rready(s_rready),
+      .s_rid(s_rid),
+      .s_rdata(s_rdata),
+      .s_rresp(s_rresp),
+      .s_rlast(s_rlast)
+  );
+
+  // write side
+  fl_axs_wr #(
+      .BUILD(BUILD),
+      .SLICE(SLICE)
+  ) u_wr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .port_ready(port_ready),
+      .s_awvalid(s_awvalid),
+      .s_awready(s_awready),
+      .s_awid(s_awid),
+      .s_awaddr(s_awaddr),
+      .s_awlen(s_awlen),
+      .s_awsize(s_awsize),
+      .s_awburst(s_awburst),
+      .s_awuser(s_awuser),
+      .s_wvalid(s_wvalid),
+      .s_wready(s_wready),
+      .s_wdata(s_wdata),
+      .s_wstrb(s_wstrb),
+      .s_wlast(s_wlast),
+      .s_bvalid(s_bvalid),
+      .s_bready(s_bready),
+      .s_bid(s_bid),
+      .s_bresp(s_bresp),
+      .axs_wr_valid(axs_wr_valid),
+      .tag_wr_ready(tag_wr_ready),
+      .axs_wr_addr(axs_wr_addr),
+      .axs_wr_part(axs_wr_part),
+      .axs_wr_wdb(axs_wr_wdb),
+      .axs_wr_full(axs_wr_full),
+      .tag_wdb_rd_en(tag_wdb_rd_en),
+      .tag_wdb_rd_idx(tag_wdb_rd_idx),
+      .axs_wdb_rd_data(axs_wdb_rd_data),
+      .axs_wdb_rd_strb(axs_wdb_rd_strb),
+      .tag_wans_valid(tag_wans_valid),
+      .tag_wans_wdb(tag_wans_wdb),
+      .tag_wans_kind(tag_wans_kind),
+      .tag_wans_resp(tag_wans_resp),
+      .tag_wans_wake(tag_wans_wake),
+      .tag_wans_now(tag_wans_now),
+      .msh_wdone_valid(msh_wdone_valid),
+      .msh_wdone_wdb(msh_wdone_wdb),
+      .msh_wdone_resp(msh_wdone_resp),
+      .msh_free_evt(msh_free_evt),
+      .wbb_free_evt(wbb_free_evt)
+  );
 
 endmodule

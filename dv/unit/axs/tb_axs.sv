@@ -1,0 +1,896 @@
+`timescale 1ns / 1ps
+module tb_axs;
+  localparam integer BUILD = 0;
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+
+  localparam int WATCHDOG = 400000;
+  localparam int IDS = 6;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+  logic rst_n = 1'b0;
+  logic mnt_ready = 1'b0;
+
+  // axi
+  logic s_awvalid = 0, s_awready, s_awlock = 0;
+  logic [AXI_ID_W-1:0] s_awid = 0;
+  logic [PA_W-1:0] s_awaddr = 0;
+  logic [7:0] s_awlen = 0;
+  logic [2:0] s_awsize = 0;
+  logic [1:0] s_awburst = 0;
+  logic [AXI_USER_W-1:0] s_awuser = 0;
+  logic s_wvalid = 0, s_wready, s_wlast = 0;
+  logic [DATA_W-1:0] s_wdata = 0;
+  logic [STRB_W-1:0] s_wstrb = 0;
+  logic s_bvalid, s_bready = 0;
+  logic [AXI_ID_W-1:0] s_bid;
+  logic [1:0] s_bresp;
+  logic s_arvalid = 0, s_arready, s_arlock = 0;
+  logic [AXI_ID_W-1:0] s_arid = 0;
+  logic [PA_W-1:0] s_araddr = 0;
+  logic [7:0] s_arlen = 0;
+  logic [2:0] s_arsize = 0;
+  logic [1:0] s_arburst = 0;
+  logic [AXI_USER_W-1:0] s_aruser = 0;
+  logic s_rvalid, s_rready = 0, s_rlast;
+  logic [AXI_ID_W-1:0] s_rid;
+  logic [DATA_W-1:0] s_rdata;
+  logic [1:0] s_rresp;
+
+  // pipes
+  logic [PIPES-1:0] axs_rd_valid, tag_rd_ready = 0;
+  logic [  LA_W-1:0] axs_rd_addr;
+  logic [PART_W-1:0] axs_rd_part;
+  logic [ ROB_W-1:0] axs_rd_rob;
+  logic [PIPES-1:0] axs_wr_valid, tag_wr_ready = 0;
+  logic [LA_W-1:0] axs_wr_addr;
+  logic [PART_W-1:0] axs_wr_part;
+  logic [WDB_W-1:0] axs_wr_wdb;
+  logic axs_wr_full;
+  logic [PIPES-1:0] tag_wdb_rd_en = 0;
+  logic [PIPES*WDB_W-1:0] tag_wdb_rd_idx = 0;
+  logic [PIPES*DATA_W-1:0] axs_wdb_rd_data;
+  logic [PIPES*STRB_W-1:0] axs_wdb_rd_strb;
+  logic [PIPES-1:0] tag_rans_valid = 0;
+  logic [PIPES*ROB_W-1:0] tag_rans_rob = 0;
+  logic [PIPES*2-1:0] tag_rans_kind = 0;
+  logic [PIPES*2-1:0] tag_rans_resp = 0;
+  logic [PIPES*WAKE_W-1:0] tag_rans_wake = 0;
+  logic [PIPES-1:0] tag_rans_now = 0;
+  logic [PIPES-1:0] tag_wans_valid = 0;
+  logic [PIPES*WDB_W-1:0] tag_wans_wdb = 0;
+  logic [PIPES*2-1:0] tag_wans_kind = 0;
+  logic [PIPES*2-1:0] tag_wans_resp = 0;
+  logic [PIPES*WAKE_W-1:0] tag_wans_wake = 0;
+  logic [PIPES-1:0] tag_wans_now = 0;
+  logic dat_rret_valid = 0, axs_dret_ready;
+  logic [ROB_W-1:0] dat_rret_rob = 0;
+  logic [DATA_W-1:0] dat_rret_data = 0;
+  logic [1:0] dat_rret_resp = 0;
+  logic msh_rret_valid = 0, axs_mret_ready;
+  logic [ROB_W-1:0] msh_rret_rob = 0;
+  logic [DATA_W-1:0] msh_rret_data = 0;
+  logic [1:0] msh_rret_resp = 0;
+  logic msh_wdone_valid = 0;
+  logic [WDB_W-1:0] msh_wdone_wdb = 0;
+  logic [1:0] msh_wdone_resp = 0;
+  logic msh_free_evt = 0, wbb_free_evt = 0;
+
+  fl_axs #(
+      .BUILD(BUILD),
+      .SLICE(0)
+  ) dut (
+      .*
+  );
+
+  // reference helpers
+  function automatic bit [SET_W-1:0] set_of(bit [LA_W-1:0] la);
+    bit [SET_W-1:0] acc = '0;
+    for (int i = 0; i < LA_W; i += SET_W)
+    for (int b = 0; b < SET_W; b++) if (i + b < LA_W) acc[b] ^= la[i+b];
+    return acc;
+  endfunction
+
+  function automatic bit [SLICE_W-1:0] slice_of(bit [PA_W-1:0] pa);
+    bit [SLICE_W-1:0] acc = '0;
+    for (int i = PAGE_W; i < PA_W; i += SLICE_W)
+    for (int b = 0; b < SLICE_W; b++) if (i + b < PA_W) acc[b] ^= pa[i+b];
+    return acc;
+  endfunction
+
+  function automatic bit [DATA_W-1:0] line_init(bit [LA_W-1:0] la);
+    bit [DATA_W-1:0] d;
+    bit [31:0] x = la[31:0] ^ {22'd0, la[LA_W-1:32]} ^ 32'h9e3779b9;
+    for (int w = 0; w < 16; w++) begin
+      x = x ^ (x << 13);
+      x = x ^ (x >> 17);
+      x = x ^ (x << 5);
+      d[w*32+:32] = x;
+    end
+    return d;
+  endfunction
+
+  bit [DATA_W-1:0] mem[bit [LA_W-1:0]];
+  function automatic bit [DATA_W-1:0] mem_rd(bit [LA_W-1:0] la);
+    return mem.exists(la) ? mem[la] : line_init(la);
+  endfunction
+
+  // a page that maps to this slice (or not)
+  function automatic bit [PA_W-1:0] page_addr(bit [PA_W-PAGE_W-1:0] pn, bit routed);
+    bit [PA_W-1:0] pa = {pn, 12'd0};
+    bit [SLICE_W-1:0] s = slice_of(pa);
+    pa[PAGE_W+:SLICE_W] ^= s;
+    if (!routed) pa[PAGE_W] ^= 1'b1;
+    return pa;
+  endfunction
+
+  // error lines: answered error by the pipe, or by a failed fill
+  bit err_mode = 0;
+  function automatic bit err_ans(bit [LA_W-1:0] la);
+    return err_mode && (la % 29 == 3);
+  endfunction
+  function automatic bit err_fill(bit [LA_W-1:0] la);
+    return err_mode && !err_ans(la) && (la % 31 == 7);
+  endfunction
+  function automatic bit err_wr(bit [LA_W-1:0] la);
+    return err_mode && (la % 37 == 5);
+  endfunction
+
+  typedef struct {
+    bit [LA_W-1:0] la;
+    int lo;
+    int hi;
+    bit last;
+    bit [1:0] resp;
+  } beat_t;
+
+  class burst_c;
+    int id;
+    bit [PA_W-1:0] addr;
+    int len;
+    int size;
+    int btype;
+    int user;
+    bit [1:0] err;
+    beat_t beats[$];
+    bit [DATA_W-1:0] wdata[$];
+    bit [STRB_W-1:0] wstrb[$];
+    bit [LA_W-1:0] run_la[$];
+    int nlines;
+    int done_lines;
+    bit [1:0] worst;
+    longint t_ar;
+    int beat_ptr;
+  endclass
+
+  function automatic bit [PA_W-1:0] beat_addr(burst_c b, int k);
+    int bytes = 1 << b.size;
+    bit [PA_W-1:0] al = b.addr & ~(PA_W'(bytes - 1));
+    if (b.btype == 0) return b.addr;
+    if (b.btype == 2) begin
+      int cont = bytes * (b.len + 1);
+      bit [PA_W-1:0] base = b.addr & ~(PA_W'(cont - 1));
+      return base + PA_W'((int'(b.addr - base) + k * bytes) % cont);
+    end
+    return (k == 0) ? b.addr : al + PA_W'(k * bytes);
+  endfunction
+
+  // fill in beats, line runs and error kind from the burst fields
+  function automatic void build(burst_c b, bit is_write);
+    bit [LA_W-1:0] prev_la;
+    int bytes = 1 << b.size;
+    b.err = (slice_of(b.addr) != 0) ? RESP_DECERR : (b.btype == 0) ? RESP_SLVERR : RESP_OKAY;
+    b.beats.delete();
+    b.run_la.delete();
+    for (int k = 0; k <= b.len; k++) begin
+      beat_t bt;
+      bit [PA_W-1:0] a = beat_addr(b, k);
+      bt.la   = a[PA_W-1:OFF_W];
+      bt.hi   = int'(a[5:0] | 6'(bytes - 1));
+      bt.lo   = int'(a[5:0]);
+      bt.last = (k == b.len);
+      if (b.err != RESP_OKAY) bt.resp = b.err;
+      else if (!is_write && (err_ans(bt.la) || err_fill(bt.la))) bt.resp = RESP_SLVERR;
+      else bt.resp = RESP_OKAY;
+      b.beats.push_back(bt);
+      if (b.err == RESP_OKAY && (k == 0 || bt.la != prev_la)) b.run_la.push_back(bt.la);
+      prev_la = bt.la;
+    end
+    b.nlines = b.run_la.size();
+    b.worst  = b.err;
+  endfunction
+
+  // random legal burst in a page
+  function automatic burst_c rand_burst(bit [PA_W-1:0] page, int id, int max_lines);
+    burst_c b = new();
+    int bytes;
+    b.id   = id;
+    b.size = $urandom_range(6);
+    if ($urandom_range(3) == 0) b.size = 6;
+    bytes   = 1 << b.size;
+    b.btype = ($urandom_range(2) == 0) ? 2 : 1;
+    if (b.btype == 2) begin
+      int l[4] = '{1, 3, 7, 15};
+      b.len  = l[$urandom_range(3)];
+      b.addr = page | PA_W'($urandom_range(4095) & ~(bytes - 1));
+    end else begin
+      int maxb = (max_lines * 64) / bytes;
+      b.addr = page | PA_W'($urandom_range(4095));
+      if (maxb > 256) maxb = 256;
+      b.len = $urandom_range(maxb - 1);
+      while (((b.addr & 12'hfff) & ~(bytes - 1)) + (b.len + 1) * bytes > 4096) b.len = b.len / 2;
+    end
+    b.user = int'(page[PAGE_W+:AXI_USER_W]);
+    return b;
+  endfunction
+
+  // ------------------------------------------------------------------ traffic state
+  longint cyc = 0;
+  int errors = 0;
+  burst_c ar_q[$];
+  burst_c aw_q[$];
+  burst_c w_q[$];
+  int w_beat = 0;
+  burst_c r_exp[int][$];
+  burst_c b_exp[int][$];
+  int reads_open = 0;
+  int writes_open = 0;
+
+  typedef struct {
+    bit [DATA_W-1:0] data;
+    bit [STRB_W-1:0] strb;
+    burst_c b;
+  } wline_t;
+  wline_t exp_w[bit [LA_W-1:0]][$];
+
+  // pipe model
+  typedef struct {
+    bit wr;
+    int pipe;
+    bit [LA_W-1:0] la;
+    int idx;
+    int part;
+    longint t;
+  } req_t;
+  req_t pipe_q[$];
+  typedef struct {
+    int rob;
+    bit [DATA_W-1:0] data;
+    bit [1:0] resp;
+    longint t;
+  } ret_t;
+  ret_t dat_q[$];
+  ret_t msh_l[$];
+  bit msh_busy = 0;
+  typedef struct {
+    int wdb;
+    burst_c b;
+    longint t;
+  } wdone_t;
+  wdone_t wdone_l[$];
+
+  int rd_refuse_pct = 0;
+  int wr_refuse_pct = 0;
+  int wr_pend_pct = 30;
+  int hit_pct = 70;
+  int ready_pct = 90;
+  int rready_pct = 100;
+  int bready_pct = 100;
+  int evt_pct = 5;
+  int now_pct = 20;
+  int ar_pct = 80;
+  int wdone_delay = 50;
+  int force_refuse = 0;
+  int n_rd_req = 0, n_wr_req = 0, n_refuse = 0, n_pend = 0, n_beats = 0, n_bursts = 0;
+  bit [LA_W-1:0] force_la;
+  longint first_req[bit [LA_W-1:0]];
+  int req_count[bit [LA_W-1:0]];
+  bit [LA_W-1:0] req_log[$];
+  longint first_rvalid[int];
+
+  task automatic fail(string msg);
+    errors++;
+    $error("%0t: %s", $time, msg);
+  endtask
+
+  function automatic bit chance(int pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  // ------------------------------------------------------------------ the cycle
+  always @(posedge clk) begin
+    if (rst_n) tick();
+  end
+
+  task automatic tick();
+    begin
+      cyc++;
+      if (cyc > WATCHDOG) begin
+        $error("watchdog: %0d reads and %0d writes still open", reads_open, writes_open);
+        $display("TEST FAILED");
+        $fatal(1);
+      end
+
+      // ---------------- ar
+      if (s_arvalid && s_arready) begin
+        burst_c b = ar_q.pop_front();
+        b.t_ar = cyc;
+        r_exp[b.id].push_back(b);
+        s_arvalid <= 1'b0;
+      end
+      if ((!s_arvalid || s_arready) && ar_q.size() > 0 && chance(ar_pct)) begin
+        burst_c b = ar_q[0];
+        s_arvalid <= 1'b1;
+        s_arid <= AXI_ID_W'(b.id);
+        s_araddr <= b.addr;
+        s_arlen <= 8'(b.len);
+        s_arsize <= 3'(b.size);
+        s_arburst <= 2'(b.btype);
+        s_aruser <= AXI_USER_W'(b.user);
+        s_arlock <= 1'($urandom_range(1));
+      end
+
+      // ---------------- r
+      if (s_rvalid && s_rready) begin
+        int id = int'(s_rid);
+        if (!first_rvalid.exists(id)) first_rvalid[id] = cyc;
+        if (!r_exp.exists(id) || r_exp[id].size() == 0)
+          fail($sformatf("r beat for idle id %0h", id));
+        else begin
+          burst_c b = r_exp[id][0];
+          beat_t bt = b.beats[b.beat_ptr];
+          bit [DATA_W-1:0] want = mem_rd(bt.la);
+          if (s_rresp != bt.resp)
+            fail($sformatf("id %0h beat %0d resp %0d want %0d", id, b.beat_ptr, s_rresp, bt.resp));
+          if (s_rlast != bt.last)
+            fail($sformatf("id %0h beat %0d rlast %0d want %0d", id, b.beat_ptr, s_rlast, bt.last));
+          if (bt.resp == RESP_OKAY)
+            for (int i = bt.lo; i <= bt.hi; i++)
+            if (s_rdata[i*8+:8] !== want[i*8+:8]) begin
+              fail($sformatf(
+                   "id %0h beat %0d line %0h byte %0d data %0h want %0h",
+                   id,
+                   b.beat_ptr,
+                   bt.la,
+                   i,
+                   s_rdata[i*8+:8],
+                   want[i*8+:8]
+                   ));
+              break;
+            end
+          b.beat_ptr++;
+          n_beats++;
+          if (bt.last) begin
+            void'(r_exp[id].pop_front());
+            reads_open--;
+          end
+        end
+      end
+      s_rready <= chance(rready_pct);
+
+      // ---------------- aw and w
+      if (s_awvalid && s_awready) begin
+        burst_c b = aw_q.pop_front();
+        w_q.push_back(b);
+        b_exp[b.id].push_back(b);
+        s_awvalid <= 1'b0;
+      end
+      if ((!s_awvalid || s_awready) && aw_q.size() > 0 && chance(80)) begin
+        burst_c b = aw_q[0];
+        s_awvalid <= 1'b1;
+        s_awid <= AXI_ID_W'(b.id);
+        s_awaddr <= b.addr;
+        s_awlen <= 8'(b.len);
+        s_awsize <= 3'(b.size);
+        s_awburst <= 2'(b.btype);
+        s_awuser <= AXI_USER_W'(b.user);
+        s_awlock <= 1'($urandom_range(1));
+      end
+      if (s_wvalid && s_wready) begin
+        w_beat++;
+        if (w_beat > w_q[0].len) begin
+          void'(w_q.pop_front());
+          w_beat = 0;
+        end
+        s_wvalid <= 1'b0;
+      end
+      if ((!s_wvalid || s_wready) && w_q.size() > 0 && chance(85)) begin
+        s_wvalid <= 1'b1;
+        s_wdata  <= w_q[0].wdata[w_beat];
+        s_wstrb  <= w_q[0].wstrb[w_beat];
+        s_wlast  <= (w_beat == w_q[0].len);
+      end
+
+      // ---------------- b
+      if (s_bvalid && s_bready) begin
+        int id = int'(s_bid);
+        if (!b_exp.exists(id) || b_exp[id].size() == 0) fail($sformatf("b for idle id %0h", id));
+        else begin
+          burst_c b = b_exp[id].pop_front();
+          if (b.done_lines != b.nlines)
+            fail($sformatf(
+                 "b id %0h before its lines completed (%0d of %0d)", id, b.done_lines, b.nlines));
+          if (s_bresp != b.worst)
+            fail($sformatf("b id %0h resp %0d want %0d", id, s_bresp, b.worst));
+          writes_open--;
+        end
+      end
+      s_bready <= chance(bready_pct);
+
+      pipe_cycle();
+    end
+  endtask
+
+  // ------------------------------------------------------------------ pipes
+  task automatic pipe_cycle();
+    bit [WAKE_W-1:0] evt;
+    tag_rans_valid  <= '0;
+    tag_wans_valid  <= '0;
+    tag_wdb_rd_en   <= '0;
+    msh_wdone_valid <= 1'b0;
+
+    // requests into stage 1
+    for (int p = 0; p < PIPES; p++) begin
+      if (axs_rd_valid[p] && tag_rd_ready[p]) begin
+        req_t r;
+        r.wr = 0;
+        r.pipe = p;
+        r.la = axs_rd_addr;
+        r.idx = int'(axs_rd_rob);
+        r.part = int'(axs_rd_part);
+        r.t = cyc + 4;
+        if (int'(set_of(r.la) [0]) != p) fail($sformatf("read line %0h sent to pipe %0d", r.la, p));
+        if (r.part != int'(r.la[PAGE_W-OFF_W+:PART_W]))
+          fail($sformatf("read line %0h partition %0d", r.la, r.part));
+        if (!first_req.exists(r.la)) first_req[r.la] = cyc;
+        req_count[r.la] = req_count.exists(r.la) ? req_count[r.la] + 1 : 1;
+        req_log.push_back(r.la);
+        n_rd_req++;
+        pipe_q.push_back(r);
+      end
+      if (axs_wr_valid[p] && tag_wr_ready[p]) begin
+        req_t r;
+        r.wr = 1;
+        r.pipe = p;
+        r.la = axs_wr_addr;
+        r.idx = int'(axs_wr_wdb);
+        r.part = int'(axs_wr_part);
+        r.t = cyc + 4;
+        if (int'(set_of(r.la) [0]) != p)
+          fail($sformatf("write line %0h sent to pipe %0d", r.la, p));
+        if (r.part != int'(r.la[PAGE_W-OFF_W+:PART_W]))
+          fail($sformatf("write line %0h partition %0d", r.la, r.part));
+        n_wr_req++;
+        foreach (wdone_l[i])
+        if (wdone_l[i].wdb == r.idx)
+          fail($sformatf("wdb %0d issued again before its merged write completed", r.idx));
+        if (!exp_w.exists(r.la) || exp_w[r.la].size() == 0)
+          fail($sformatf("unexpected write line %0h", r.la));
+        else if (axs_wr_full != (&exp_w[r.la][0].strb))
+          fail($sformatf("write line %0h full flag %0d", r.la, axs_wr_full));
+        pipe_q.push_back(r);
+      end
+    end
+
+    evt[WAKE_MSHR] = chance(evt_pct);
+    evt[WAKE_WBB]  = chance(evt_pct);
+    msh_free_evt <= evt[WAKE_MSHR];
+    wbb_free_evt <= evt[WAKE_WBB];
+
+    // write data reads two cycles before commit
+    foreach (pipe_q[i]) begin
+      if (pipe_q[i].wr && pipe_q[i].t == cyc + 2) begin
+        tag_wdb_rd_en[pipe_q[i].pipe] <= 1'b1;
+        tag_wdb_rd_idx[pipe_q[i].pipe*WDB_W+:WDB_W] <= WDB_W'(pipe_q[i].idx);
+      end
+    end
+
+    // commits
+    for (int i = 0; i < pipe_q.size(); i++) begin
+      if (pipe_q[i].t == cyc) begin
+        req_t r = pipe_q[i];
+        bit refuse;
+        bit [WAKE_W-1:0] wake = $urandom_range(1) ? 2'b01 : 2'b10;
+        bit now = chance(now_pct);
+        pipe_q.delete(i);
+        i--;
+        refuse = r.wr ? chance(wr_refuse_pct) : chance(rd_refuse_pct);
+        if (force_refuse > 0 && r.la == force_la) begin
+          refuse = 1;
+          force_refuse--;
+        end
+        n_refuse += int'(refuse);
+        if (!r.wr) begin
+          tag_rans_valid[r.pipe] <= 1'b1;
+          tag_rans_rob[r.pipe*ROB_W+:ROB_W] <= ROB_W'(r.idx);
+          tag_rans_wake[r.pipe*WAKE_W+:WAKE_W] <= wake;
+          tag_rans_now[r.pipe] <= now;
+          tag_rans_resp[r.pipe*2+:2] <= RESP_OKAY;
+          if (refuse) tag_rans_kind[r.pipe*2+:2] <= RANS_REFUSE;
+          else if (err_ans(r.la)) begin
+            tag_rans_kind[r.pipe*2+:2] <= RANS_ERROR;
+            tag_rans_resp[r.pipe*2+:2] <= RESP_SLVERR;
+          end else begin
+            ret_t d;
+            tag_rans_kind[r.pipe*2+:2] <= RANS_ACCEPT;
+            d.rob  = r.idx;
+            d.data = mem_rd(r.la);
+            d.resp = err_fill(r.la) ? RESP_SLVERR : RESP_OKAY;
+            if (!err_fill(r.la) && chance(hit_pct)) begin
+              d.t = cyc + 1;
+              dat_q.push_back(d);
+            end else begin
+              d.t = cyc + 5 + $urandom_range(60);
+              msh_l.push_back(d);
+            end
+          end
+        end else begin
+          tag_wans_valid[r.pipe] <= 1'b1;
+          tag_wans_wdb[r.pipe*WDB_W+:WDB_W] <= WDB_W'(r.idx);
+          tag_wans_wake[r.pipe*WAKE_W+:WAKE_W] <= wake;
+          tag_wans_now[r.pipe] <= now;
+          tag_wans_resp[r.pipe*2+:2] <= RESP_OKAY;
+          if (refuse) tag_wans_kind[r.pipe*2+:2] <= WANS_REFUSE;
+          else begin
+            wline_t w = exp_w[r.la].pop_front();
+            bit [DATA_W-1:0] got = axs_wdb_rd_data[r.pipe*DATA_W+:DATA_W];
+            bit [STRB_W-1:0] gots = axs_wdb_rd_strb[r.pipe*STRB_W+:STRB_W];
+            bit [DATA_W-1:0] m = mem_rd(r.la);
+            if (gots !== w.strb)
+              fail($sformatf("write line %0h strobe %0h want %0h", r.la, gots, w.strb));
+            for (int k = 0; k < STRB_W; k++)
+            if (w.strb[k]) begin
+              if (got[k*8+:8] !== w.data[k*8+:8]) begin
+                fail($sformatf(
+                     "write line %0h byte %0d data %0h want %0h (order or merge)",
+                     r.la,
+                     k,
+                     got[k*8+:8],
+                     w.data[k*8+:8]
+                     ));
+                break;
+              end
+              m[k*8+:8] = w.data[k*8+:8];
+            end
+            if (err_wr(r.la)) begin
+              tag_wans_kind[r.pipe*2+:2] <= WANS_DONE;
+              tag_wans_resp[r.pipe*2+:2] <= RESP_SLVERR;
+              if (w.b.worst < RESP_SLVERR) w.b.worst = RESP_SLVERR;
+              w.b.done_lines++;
+            end else begin
+              mem[r.la] = m;
+              if (chance(wr_pend_pct)) begin
+                wdone_t wd;
+                tag_wans_kind[r.pipe*2+:2] <= WANS_PENDING;
+                n_pend++;
+                wd.wdb = r.idx;
+                wd.b   = w.b;
+                wd.t   = cyc + 3 + $urandom_range(wdone_delay);
+                wdone_l.push_back(wd);
+              end else begin
+                tag_wans_kind[r.pipe*2+:2] <= WANS_DONE;
+                w.b.done_lines++;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // line data returns
+    if (dat_rret_valid && axs_dret_ready) begin
+      void'(dat_q.pop_front());
+    end
+    if (dat_q.size() > 0 && dat_q[0].t <= cyc) begin
+      dat_rret_valid <= 1'b1;
+      dat_rret_rob   <= ROB_W'(dat_q[0].rob);
+      dat_rret_data  <= dat_q[0].data;
+      dat_rret_resp  <= dat_q[0].resp;
+      if (dat_rret_valid && axs_dret_ready && dat_q.size() == 0) dat_rret_valid <= 1'b0;
+    end else if (!dat_rret_valid || axs_dret_ready) begin
+      dat_rret_valid <= 1'b0;
+    end
+    if (msh_rret_valid && axs_mret_ready) begin
+      msh_busy = 0;
+      msh_rret_valid <= 1'b0;
+    end
+    if (!msh_busy) begin
+      int pick = -1;
+      for (int i = 0; i < msh_l.size(); i++)
+      if (msh_l[i].t <= cyc && (pick < 0 || chance(30))) pick = i;
+      if (pick >= 0) begin
+        msh_busy = 1;
+        msh_rret_valid <= 1'b1;
+        msh_rret_rob   <= ROB_W'(msh_l[pick].rob);
+        msh_rret_data  <= msh_l[pick].data;
+        msh_rret_resp  <= msh_l[pick].resp;
+        msh_l.delete(pick);
+      end
+    end
+
+    // write completions of merged writes
+    for (int i = 0; i < wdone_l.size(); i++) begin
+      if (wdone_l[i].t <= cyc) begin
+        msh_wdone_valid <= 1'b1;
+        msh_wdone_wdb   <= WDB_W'(wdone_l[i].wdb);
+        msh_wdone_resp  <= RESP_OKAY;
+        wdone_l[i].b.done_lines++;
+        wdone_l.delete(i);
+        break;
+      end
+    end
+
+    for (int p = 0; p < PIPES; p++) begin
+      tag_rd_ready[p] <= chance(ready_pct);
+      tag_wr_ready[p] <= chance(ready_pct);
+    end
+  endtask
+
+  // dat_rret holds its item until taken, so a queue head that is not yet due is never shown
+  // ------------------------------------------------------------------ stimulus
+  task automatic send_read(burst_c b);
+    build(b, 0);
+    reads_open++;
+    n_bursts++;
+    ar_q.push_back(b);
+  endtask
+
+  task automatic send_write(burst_c b, int partial_pct);
+    bit [LA_W-1:0] la;
+    wline_t w;
+    build(b, 1);
+    b.wdata.delete();
+    b.wstrb.delete();
+    for (int k = 0; k <= b.len; k++) begin
+      bit [DATA_W-1:0] d;
+      bit [STRB_W-1:0] s = '0;
+      for (int i = 0; i < 16; i++) d[i*32+:32] = $urandom;
+      for (int i = b.beats[k].lo; i <= b.beats[k].hi; i++) s[i] = !chance(partial_pct);
+      if (b.btype == 0) s = '1;
+      b.wdata.push_back(d);
+      b.wstrb.push_back(s);
+    end
+    if (b.err == RESP_OKAY) begin
+      w.b = b;
+      w.data = '0;
+      w.strb = '0;
+      la = b.beats[0].la;
+      for (int k = 0; k <= b.len; k++) begin
+        for (int i = 0; i < STRB_W; i++)
+        if (b.wstrb[k][i]) begin
+          w.data[i*8+:8] = b.wdata[k][i*8+:8];
+          w.strb[i] = 1'b1;
+        end
+        if (k == b.len || b.beats[k+1].la != b.beats[k].la) begin
+          exp_w[b.beats[k].la].push_back(w);
+          w.data = '0;
+          w.strb = '0;
+        end
+      end
+    end
+    writes_open++;
+    n_bursts++;
+    aw_q.push_back(b);
+  endtask
+
+  task automatic wait_idle(int limit);
+    int n = 0;
+    while ((reads_open > 0 || writes_open > 0) && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (reads_open > 0 || writes_open > 0)
+      fail($sformatf("not idle: %0d reads and %0d writes open", reads_open, writes_open));
+    repeat (5) @(posedge clk);
+  endtask
+
+  function automatic burst_c mk(int id, bit [PA_W-1:0] addr, int len, int size, int btype);
+    burst_c b = new();
+    b.id = id;
+    b.addr = addr;
+    b.len = len;
+    b.size = size;
+    b.btype = btype;
+    b.user = int'(addr[PAGE_W+:AXI_USER_W]);
+    return b;
+  endfunction
+
+  bit [PA_W-1:0] rd_pages[4];
+  bit [PA_W-1:0] wr_pages[3];
+
+  initial run_test();
+
+  task automatic run_test();
+    burst_c b;
+    for (int i = 0; i < 4; i++) rd_pages[i] = page_addr(36'h1000 + 36'(i * 37), 1);
+    for (int i = 0; i < 3; i++) wr_pages[i] = page_addr(36'h2000 + 36'(i * 41), 1);
+
+    // reset, then ports stay closed until the tag arrays are ready
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    b = mk(0, rd_pages[0] | 48'h40, 1, 6, 1);
+    send_read(b);
+    b = mk(0, wr_pages[0] | 48'h40, 1, 6, 1);
+    send_write(b, 0);
+    repeat (20) begin
+      @(posedge clk);
+      if (s_arready || s_awready || s_wready) fail("port open before tag arrays ready");
+    end
+    mnt_ready <= 1'b1;
+    wait_idle(200);
+
+    // hit latency, ar to first r beat, idle slice
+    hit_pct   = 100;
+    ready_pct = 100;
+    first_req.delete();
+    first_rvalid.delete();
+    b = mk(1, rd_pages[1] | 48'h1c0, 0, 6, 1);
+    send_read(b);
+    wait_idle(200);
+    if (first_req[b.beats[0].la] - b.t_ar != 1)
+      fail($sformatf("ar to line request %0d cycles", first_req[b.beats[0].la] - b.t_ar));
+    if (first_rvalid[1] - b.t_ar != 8)
+      fail($sformatf("ar to first r beat %0d cycles, budget 8", first_rvalid[1] - b.t_ar));
+    $display("hit latency: request at +%0d, r at +%0d", first_req[b.beats[0].la] - b.t_ar,
+             first_rvalid[1] - b.t_ar);
+
+    // narrow wrap that comes back to its first line
+    req_log.delete();
+    b = mk(2, rd_pages[2] | 48'h020, 3, 5, 2);
+    send_read(b);
+    wait_idle(200);
+    if (req_log.size() != 3 || req_log[0] != b.beats[0].la || req_log[1] != b.beats[0].la + 1 ||
+        req_log[2] != b.beats[0].la)
+      fail($sformatf("wrap 4x32 at 0x20 made %0d line requests", req_log.size()));
+    // every wrap length, narrow and full
+    for (int s = 0; s <= 6; s++)
+      for (int j = 0; j < 4; j++) begin
+        int l[4] = '{1, 3, 7, 15};
+        b = mk(3, rd_pages[2] | (PA_W'($urandom_range(4095)) & ~PA_W'((1 << s) - 1)), l[j], s, 2);
+        send_read(b);
+      end
+    wait_idle(5000);
+
+    // back-to-back single-line hits
+    begin
+      longint t0 = cyc;
+      ar_pct = 100;
+      for (int n = 0; n < 200; n++) begin
+        b = mk(n % IDS, rd_pages[n%4] | PA_W'((n % 64) * 64), 0, 6, 1);
+        send_read(b);
+      end
+      wait_idle(2000);
+      ar_pct = 80;
+      $display("200 single-line hits in %0d cycles", cyc - t0 - 5);
+      if (cyc - t0 - 5 > 200 + 12) fail("single-line hits below one line per cycle");
+    end
+
+    // long burst of one id beside a single line of another
+    first_req.delete();
+    b = mk(4, rd_pages[3], 15, 6, 1);
+    send_read(b);
+    b = mk(5, rd_pages[3] | 48'h800, 0, 6, 1);
+    send_read(b);
+    wait_idle(500);
+    begin
+      longint d = first_req[b.beats[0].la] - b.t_ar;
+      $display("single line behind a 16-line burst: request at +%0d", d);
+      if (d > 3) fail($sformatf("single line of another id waited %0d cycles", d));
+    end
+
+    // misrouted and fixed bursts
+    b = mk(1, page_addr(36'h3000, 0) | 48'h40, 3, 6, 1);
+    send_read(b);
+    b = mk(1, rd_pages[0] | 48'h80, 5, 3, 0);
+    send_read(b);
+    b = mk(2, page_addr(36'h3001, 0) | 48'h40, 2, 6, 1);
+    send_write(b, 0);
+    b = mk(2, wr_pages[0] | 48'h80, 3, 4, 0);
+    send_write(b, 0);
+    b = mk(1, rd_pages[0] | 48'hc0, 0, 6, 1);
+    send_read(b);
+    wait_idle(2000);
+
+    // same-line partial writes, oldest refused several times
+    hit_pct = 70;
+    ready_pct = 90;
+    wr_pend_pct = 30;
+    force_la = wr_pages[1][PA_W-1:OFF_W] + 3;
+    force_refuse = 4;
+    b = mk(1, {force_la, 6'h00}, 3, 3, 1);
+    send_write(b, 30);
+    b = mk(1, {force_la, 6'h10}, 3, 3, 1);
+    send_write(b, 30);
+    b = mk(2, {force_la, 6'h08}, 3, 3, 1);
+    send_write(b, 30);
+    b = mk(3, {force_la, 6'h00}, 0, 6, 1);
+    send_write(b, 50);
+    b = mk(2, {force_la, 6'h20}, 1, 4, 2);
+    send_write(b, 30);
+    wait_idle(5000);
+    if (force_refuse != 0) fail("forced refusals not used");
+
+    // refusals that already saw their wake event, with no later event to rely on
+    evt_pct = 0;
+    now_pct = 100;
+    rd_refuse_pct = 40;
+    wr_refuse_pct = 40;
+    for (int n = 0; n < 40; n++) begin
+      b = rand_burst(rd_pages[n%4], n % IDS, 4);
+      send_read(b);
+      b = rand_burst(wr_pages[n%3], n % IDS, 2);
+      send_write(b, 20);
+    end
+    wait_idle(20000);
+    evt_pct = 5;
+    now_pct = 20;
+
+    // merged writes that complete late hold their buffer index
+    wr_refuse_pct = 0;
+    wr_pend_pct = 100;
+    wdone_delay = 300;
+    for (int n = 0; n < 80; n++) begin
+      b = mk(n % IDS, wr_pages[2] | PA_W'((n % 64) * 64), 0, 6, 1);
+      send_write(b, 10);
+    end
+    wait_idle(20000);
+    wr_pend_pct = 30;
+    wdone_delay = 50;
+
+    // random traffic with refusals, errors and backpressure
+    rd_refuse_pct = 15;
+    wr_refuse_pct = 15;
+    rready_pct = 70;
+    bready_pct = 70;
+    ready_pct = 80;
+    err_mode = 1;
+    for (int n = 0; n < 600; n++) begin
+      int id = $urandom_range(IDS - 1);
+      int k = $urandom_range(99);
+      if (k < 55) begin
+        b = rand_burst(rd_pages[$urandom_range(3)], id, (k < 10) ? 16 : 4);
+        send_read(b);
+      end else if (k < 95) begin
+        b = rand_burst(wr_pages[$urandom_range(2)], id, 3);
+        send_write(b, 25);
+      end else if (k < 97) begin
+        b = rand_burst(page_addr(36'h3100 + 36'(k), 0), id, 2);
+        if (k & 1) send_read(b);
+        else send_write(b, 0);
+      end else begin
+        b = rand_burst(rd_pages[0], id, 2);
+        b.btype = 0;
+        if (k & 1) send_read(b);
+        else send_write(b, 0);
+      end
+      if ($urandom_range(7) == 0) repeat ($urandom_range(20)) @(posedge clk);
+      while (ar_q.size() > 8 || aw_q.size() > 8) @(posedge clk);
+    end
+    wait_idle(100000);
+
+    // read back everything written
+    err_mode = 0;
+    rd_refuse_pct = 10;
+    for (int i = 0; i < 3; i++)
+      for (int l = 0; l < 64; l += 16) begin
+        b = mk(l % IDS, wr_pages[i] | PA_W'(l * 64), 15, 6, 1);
+        send_read(b);
+      end
+    wait_idle(20000);
+
+    foreach (exp_w[la])
+      if (exp_w[la].size() != 0)
+        fail($sformatf("line %0h: %0d writes never committed", la, exp_w[la].size()));
+    $display(
+        "%0d bursts, %0d r beats, %0d read and %0d write line requests, %0d refused, %0d pending, %0d cycles",
+        n_bursts, n_beats, n_rd_req, n_wr_req, n_refuse, n_pend, cyc);
+    if (errors == 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $fatal(1);
+    end
+    $finish;
+  endtask
+
+endmodule

@@ -1,0 +1,466 @@
+module fl_axs_rob (
+    clk,
+    rst_n,
+    rob_free_valid,
+    rob_free_idx,
+    alloc_fire,
+    alloc_id,
+    alloc_beats,
+    alloc_last,
+    alloc_resp,
+    alloc_addr,
+    alloc_part,
+    alloc_pipe,
+    retry_valid,
+    retry_addr,
+    retry_part,
+    retry_pipe,
+    retry_idx,
+    retry_fire,
+    tag_rans_valid,
+    tag_rans_rob,
+    tag_rans_kind,
+    tag_rans_resp,
+    tag_rans_wake,
+    tag_rans_now,
+    msh_free_evt,
+    wbb_free_evt,
+    dat_rret_valid,
+    axs_dret_ready,
+    dat_rret_rob,
+    dat_rret_data,
+    dat_rret_resp,
+    msh_rret_valid,
+    axs_mret_ready,
+    msh_rret_rob,
+    msh_rret_data,
+    msh_rret_resp,
+    s_rvalid,
+    s_rready,
+    s_rid,
+    s_rdata,
+    s_rresp,
+    s_rlast
+);
+  parameter integer BUILD = 0;
+
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+
+  localparam integer BEAT_W = 8;
+  localparam integer ADDR_RAM_W = LA_W + PART_W + 1;
+
+  // issue state of an entry
+  localparam [1:0] ST_WAIT = 2'd0;
+  localparam [1:0] ST_PARK = 2'd1;
+  localparam [1:0] ST_RETRY = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+
+  output wire rob_free_valid;
+  output wire [ROB_W-1:0] rob_free_idx;
+  input wire alloc_fire;
+  input wire [AXI_ID_W-1:0] alloc_id;
+  input wire [BEAT_W-1:0] alloc_beats;
+  input wire alloc_last;
+  input wire [1:0] alloc_resp;
+  input wire [LA_W-1:0] alloc_addr;
+  input wire [PART_W-1:0] alloc_part;
+  input wire alloc_pipe;
+
+  output wire retry_valid;
+  output wire [LA_W-1:0] retry_addr;
+  output wire [PART_W-1:0] retry_part;
+  output wire retry_pipe;
+  output wire [ROB_W-1:0] retry_idx;
+  input wire retry_fire;
+
+  input wire [PIPES-1:0] tag_rans_valid;
+  input wire [PIPES*ROB_W-1:0] tag_rans_rob;
+  input wire [PIPES*2-1:0] tag_rans_kind;
+  input wire [PIPES*2-1:0] tag_rans_resp;
+  input wire [PIPES*WAKE_W-1:0] tag_rans_wake;
+  input wire [PIPES-1:0] tag_rans_now;
+  input wire msh_free_evt;
+  input wire wbb_free_evt;
+
+  input wire dat_rret_valid;
+  output wire axs_dret_ready;
+  input wire [ROB_W-1:0] dat_rret_rob;
+  input wire [DATA_W-1:0] dat_rret_data;
+  input wire [1:0] dat_rret_resp;
+  input wire msh_rret_valid;
+  output wire axs_mret_ready;
+  input wire [ROB_W-1:0] msh_rret_rob;
+  input wire [DATA_W-1:0] msh_rret_data;
+  input wire [1:0] msh_rret_resp;
+
+  output wire s_rvalid;
+  input wire s_rready;
+  output wire [AXI_ID_W-1:0] s_rid;
+  output wire [DATA_W-1:0] s_rdata;
+  output wire [1:0] s_rresp;
+  output wire s_rlast;
+
+  // entries
+  reg [ROBS-1:0] ent_valid;
+  reg [ROBS-1:0] ent_last;
+  reg [ROBS-1:0] ent_nodata;
+  reg [ROBS-1:0] ent_ready;
+  reg [ROBS-1:0] ent_sent;
+  reg [ROBS-1:0] ent_predv;
+  reg [ROBS-1:0] ent_tail;
+  reg [AXI_ID_W-1:0] ent_id[0:ROBS-1];
+  reg [BEAT_W-1:0] ent_beats[0:ROBS-1];
+  reg [1:0] ent_resp[0:ROBS-1];
+  reg [ROB_W-1:0] ent_pred[0:ROBS-1];
+  reg [1:0] ent_state[0:ROBS-1];
+  reg [WAKE_W-1:0] ent_wake[0:ROBS-1];
+
+  wire [WAKE_W-1:0] wake_evt;
+  assign wake_evt[WAKE_MSHR] = msh_free_evt;
+  assign wake_evt[WAKE_WBB]  = wbb_free_evt;
+
+  // r channel state
+  reg r_active_q;
+  reg [ROB_W-1:0] r_idx_q;
+  reg [BEAT_W-1:0] r_left_q;
+  reg [AXI_ID_W-1:0] r_id_q;
+  reg [1:0] r_resp_q;
+  reg r_last_q;
+  reg r_nodata_q;
+  reg r_first_q;
+  reg [DATA_W-1:0] r_data_q;
+  wire [DATA_W-1:0] ram_rdata;
+
+  wire r_beat = r_active_q && s_rready;
+  wire r_done = r_beat && (r_left_q == {BEAT_W{1'b0}});
+  wire r_can_grant = !r_active_q || r_done;
+
+  // preallocated free entry
+  reg pre_valid_q;
+  reg [ROB_W-1:0] pre_idx_q;
+  reg [ROBS-1:0] pre_onehot;
+  reg [ROBS-1:0] free_pick;
+  reg [ROB_W-1:0] free_pick_idx;
+  integer i;
+  always @(*) begin
+    pre_onehot = {ROBS{1'b0}};
+    pre_onehot[pre_idx_q] = pre_valid_q;
+    free_pick = {ROBS{1'b0}};
+    free_pick_idx = {ROB_W{1'b0}};
+    for (i = ROBS - 1; i >= 0; i = i - 1) begin
+      if (!ent_valid[i] && !pre_onehot[i]) begin
+        free_pick = {ROBS{1'b0}};
+        free_pick[i] = 1'b1;
+        free_pick_idx = i[ROB_W-1:0];
+      end
+    end
+  end
+
+  assign rob_free_valid = pre_valid_q;
+  assign rob_free_idx   = pre_idx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_valid_q <= 1'b0;
+      pre_idx_q   <= {ROB_W{1'b0}};
+    end else if (!pre_valid_q || alloc_fire) begin
+      pre_valid_q <= |free_pick;
+      pre_idx_q   <= free_pick_idx;
+    end
+  end
+
+  // same-id tail of the new entry
+  reg [ ROBS-1:0] tail_hit;
+  reg [ROB_W-1:0] tail_idx;
+  always @(*) begin
+    tail_hit = {ROBS{1'b0}};
+    tail_idx = {ROB_W{1'b0}};
+    for (i = 0; i < ROBS; i = i + 1) begin
+      tail_hit[i] = ent_valid[i] && ent_tail[i] && (ent_id[i] == alloc_id) &&
+          !(r_done && (r_idx_q == i[ROB_W-1:0]));
+      if (tail_hit[i]) begin
+        tail_idx = tail_idx | i[ROB_W-1:0];
+      end
+    end
+  end
+
+  // address store for retries
+  wire [ADDR_RAM_W-1:0] addr_ram_rdata;
+  wire retry_pick_en;
+  reg [ROB_W-1:0] retry_pick_idx;
+
+  fl_ram_1r1w #(
+      .DEPTH(ROBS),
+      .WIDTH(ADDR_RAM_W)
+  ) u_addr_ram (
+      .clk  (clk),
+      .wen  (alloc_fire),
+      .waddr(pre_idx_q),
+      .wdata({alloc_pipe, alloc_part, alloc_addr}),
+      .ren  (retry_pick_en),
+      .raddr(retry_pick_idx),
+      .rdata(addr_ram_rdata)
+  );
+
+  // retry pick and hold
+  reg [ROBS-1:0] retry_req;
+  reg retry_any;
+  always @(*) begin
+    retry_pick_idx = {ROB_W{1'b0}};
+    retry_any = 1'b0;
+    for (i = ROBS - 1; i >= 0; i = i - 1) begin
+      retry_req[i] = ent_valid[i] && (ent_state[i] == ST_RETRY);
+      if (retry_req[i]) begin
+        retry_pick_idx = i[ROB_W-1:0];
+        retry_any = 1'b1;
+      end
+    end
+  end
+
+  reg hold_valid_q;
+  reg hold_first_q;
+  reg [ROB_W-1:0] hold_idx_q;
+  reg [ADDR_RAM_W-1:0] hold_q;
+  assign retry_pick_en = retry_any && (!hold_valid_q || retry_fire);
+  wire [ADDR_RAM_W-1:0] hold_word = hold_first_q ? addr_ram_rdata : hold_q;
+
+  assign retry_valid = hold_valid_q;
+  assign retry_idx   = hold_idx_q;
+  assign retry_addr  = hold_word[LA_W-1:0];
+  assign retry_part  = hold_word[LA_W+:PART_W];
+  assign retry_pipe  = hold_word[ADDR_RAM_W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+      hold_first_q <= 1'b0;
+      hold_idx_q <= {ROB_W{1'b0}};
+      hold_q <= {ADDR_RAM_W{1'b0}};
+    end else begin
+      if (hold_first_q) begin
+        hold_q <= addr_ram_rdata;
+      end
+      if (retry_pick_en) begin
+        hold_valid_q <= 1'b1;
+        hold_first_q <= 1'b1;
+        hold_idx_q   <= retry_pick_idx;
+      end else begin
+        hold_first_q <= 1'b0;
+        if (retry_fire) begin
+          hold_valid_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // line data returns, one write port
+  reg ret_turn_q;
+  assign axs_dret_ready = !msh_rret_valid || !ret_turn_q;
+  assign axs_mret_ready = !dat_rret_valid || ret_turn_q;
+  wire ret_dat = dat_rret_valid && axs_dret_ready;
+  wire ret_msh = msh_rret_valid && axs_mret_ready;
+  wire ret_fire = ret_dat || ret_msh;
+  wire [ROB_W-1:0] ret_idx = ret_msh ? msh_rret_rob : dat_rret_rob;
+  wire [DATA_W-1:0] ret_data = ret_msh ? msh_rret_data : dat_rret_data;
+  wire [1:0] ret_resp = ret_msh ? msh_rret_resp : dat_rret_resp;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_turn_q <= 1'b0;
+    end else if (dat_rret_valid && msh_rret_valid) begin
+      ret_turn_q <= !ret_turn_q;
+    end
+  end
+
+  // r grant among ready heads; a successor of the line finishing now counts as head
+  reg [ROBS-1:0] r_cand;
+  reg [ROBS-1:0] ent_head;
+  always @(*) begin
+    for (i = 0; i < ROBS; i = i + 1) begin
+      ent_head[i] = !ent_predv[i] || (r_done && (ent_pred[i] == r_idx_q));
+      r_cand[i]   = ent_valid[i] && ent_ready[i] && !ent_sent[i] && ent_head[i];
+    end
+  end
+
+  wire [ROBS-1:0] r_grant;
+  wire [ROB_W-1:0] r_grant_idx;
+  wire r_cand_any;
+  wire r_grant_ram = r_can_grant && r_cand_any;
+
+  fl_axs_arb #(
+      .N(ROBS)
+  ) u_r_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(r_cand),
+      .advance(r_can_grant),
+      .grant(r_grant),
+      .grant_idx(r_grant_idx),
+      .any(r_cand_any)
+  );
+
+  // a returning line goes straight to r when nothing else is waiting
+  wire r_bypass = r_can_grant && !r_cand_any && ret_fire && ent_valid[ret_idx] &&
+      !ent_sent[ret_idx] && ent_head[ret_idx];
+  wire unused_grant = ^r_grant;
+  wire r_load = r_grant_ram || r_bypass;
+  wire [ROB_W-1:0] r_load_idx = r_grant_ram ? r_grant_idx : ret_idx;
+
+  fl_ram_1r1w #(
+      .DEPTH(ROBS),
+      .WIDTH(DATA_W)
+  ) u_data_ram (
+      .clk  (clk),
+      .wen  (ret_fire),
+      .waddr(ret_idx),
+      .wdata(ret_data),
+      .ren  (r_grant_ram),
+      .raddr(r_grant_idx),
+      .rdata(ram_rdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_active_q <= 1'b0;
+      r_idx_q <= {ROB_W{1'b0}};
+      r_left_q <= {BEAT_W{1'b0}};
+      r_id_q <= {AXI_ID_W{1'b0}};
+      r_resp_q <= RESP_OKAY;
+      r_last_q <= 1'b0;
+      r_nodata_q <= 1'b0;
+      r_first_q <= 1'b0;
+      r_data_q <= {DATA_W{1'b0}};
+    end else begin
+      if (r_first_q) begin
+        r_data_q <= ram_rdata;
+      end
+      r_first_q <= 1'b0;
+      if (r_beat) begin
+        r_left_q <= r_left_q - 8'd1;
+      end
+      if (r_done) begin
+        r_active_q <= 1'b0;
+      end
+      if (r_load) begin
+        r_active_q <= 1'b1;
+        r_idx_q <= r_load_idx;
+        r_left_q <= ent_beats[r_load_idx];
+        r_id_q <= ent_id[r_load_idx];
+        r_last_q <= ent_last[r_load_idx];
+        r_first_q <= r_grant_ram;
+        if (r_grant_ram) begin
+          r_resp_q   <= ent_resp[r_load_idx];
+          r_nodata_q <= ent_nodata[r_load_idx];
+        end else begin
+          r_resp_q   <= ret_resp;
+          r_nodata_q <= 1'b0;
+          r_data_q   <= ret_data;
+        end
+      end
+    end
+  end
+
+  assign s_rvalid = r_active_q;
+  assign s_rid = r_id_q;
+  assign s_rresp = r_resp_q;
+  assign s_rlast = r_last_q && (r_left_q == {BEAT_W{1'b0}});
+  assign s_rdata = r_nodata_q ? {DATA_W{1'b0}} : r_first_q ? ram_rdata : r_data_q;
+
+  // a refusal that already saw its wake event retries at once
+  reg [PIPES-1:0] ans_retry;
+  always @(*) begin
+    for (i = 0; i < PIPES; i = i + 1) begin
+      ans_retry[i] = tag_rans_now[i] || (|(tag_rans_wake[i*WAKE_W+:WAKE_W] & wake_evt));
+    end
+  end
+
+  // entry updates
+  integer p;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_valid  <= {ROBS{1'b0}};
+      ent_last   <= {ROBS{1'b0}};
+      ent_nodata <= {ROBS{1'b0}};
+      ent_ready  <= {ROBS{1'b0}};
+      ent_sent   <= {ROBS{1'b0}};
+      ent_predv  <= {ROBS{1'b0}};
+      ent_tail   <= {ROBS{1'b0}};
+      for (i = 0; i < ROBS; i = i + 1) begin
+        ent_id[i] <= {AXI_ID_W{1'b0}};
+        ent_beats[i] <= {BEAT_W{1'b0}};
+        ent_resp[i] <= RESP_OKAY;
+        ent_pred[i] <= {ROB_W{1'b0}};
+        ent_state[i] <= ST_WAIT;
+        ent_wake[i] <= {WAKE_W{1'b0}};
+      end
+    end else begin
+      // wake parked entries
+      for (i = 0; i < ROBS; i = i + 1) begin
+        if ((ent_state[i] == ST_PARK) && (|(ent_wake[i] & wake_evt))) begin
+          ent_state[i] <= ST_RETRY;
+        end
+      end
+
+      if (retry_pick_en) begin
+        ent_state[retry_pick_idx] <= ST_WAIT;
+      end
+
+      // answers from the pipes
+      for (p = 0; p < PIPES; p = p + 1) begin
+        if (tag_rans_valid[p]) begin
+          if (tag_rans_kind[p*2+:2] == RANS_ERROR) begin
+            ent_ready[tag_rans_rob[p*ROB_W+:ROB_W]]  <= 1'b1;
+            ent_nodata[tag_rans_rob[p*ROB_W+:ROB_W]] <= 1'b1;
+            ent_resp[tag_rans_rob[p*ROB_W+:ROB_W]]   <= tag_rans_resp[p*2+:2];
+          end else if (tag_rans_kind[p*2+:2] == RANS_REFUSE) begin
+            ent_wake[tag_rans_rob[p*ROB_W+:ROB_W]]  <= tag_rans_wake[p*WAKE_W+:WAKE_W];
+            ent_state[tag_rans_rob[p*ROB_W+:ROB_W]] <= ans_retry[p] ? ST_RETRY : ST_PARK;
+          end
+        end
+      end
+
+      // line data
+      if (ret_fire) begin
+        ent_ready[ret_idx] <= 1'b1;
+        ent_resp[ret_idx]  <= ret_resp;
+      end
+
+      // r grant and release
+      if (r_load) begin
+        ent_sent[r_load_idx] <= 1'b1;
+      end
+      if (r_done) begin
+        ent_valid[r_idx_q] <= 1'b0;
+        ent_tail[r_idx_q]  <= 1'b0;
+        for (i = 0; i < ROBS; i = i + 1) begin
+          if (ent_pred[i] == r_idx_q) begin
+            ent_predv[i] <= 1'b0;
+          end
+        end
+      end
+
+      // allocation
+      if (alloc_fire) begin
+        ent_valid[pre_idx_q] <= 1'b1;
+        ent_id[pre_idx_q] <= alloc_id;
+        ent_beats[pre_idx_q] <= alloc_beats;
+        ent_last[pre_idx_q] <= alloc_last;
+        ent_sent[pre_idx_q] <= 1'b0;
+        ent_tail[pre_idx_q] <= 1'b1;
+        ent_pred[pre_idx_q] <= tail_idx;
+        ent_predv[pre_idx_q] <= |tail_hit;
+        ent_state[pre_idx_q] <= ST_WAIT;
+        ent_resp[pre_idx_q] <= alloc_resp;
+        ent_ready[pre_idx_q] <= (alloc_resp != RESP_OKAY);
+        ent_nodata[pre_idx_q] <= (alloc_resp != RESP_OKAY);
+        if (|tail_hit) begin
+          ent_tail[tail_idx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule

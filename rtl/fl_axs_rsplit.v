@@ -1,0 +1,286 @@
+module fl_axs_rsplit (
+    clk,
+    rst_n,
+    port_ready,
+    s_arvalid,
+    s_arready,
+    s_arid,
+    s_araddr,
+    s_arlen,
+    s_arsize,
+    s_arburst,
+    s_aruser,
+    axs_rd_valid,
+    tag_rd_ready,
+    axs_rd_addr,
+    axs_rd_part,
+    axs_rd_rob,
+    rob_free_valid,
+    rob_free_idx,
+    alloc_fire,
+    alloc_id,
+    alloc_beats,
+    alloc_last,
+    alloc_resp,
+    alloc_addr,
+    alloc_part,
+    alloc_pipe,
+    retry_valid,
+    retry_addr,
+    retry_part,
+    retry_pipe,
+    retry_idx,
+    retry_fire
+);
+  parameter integer BUILD = 0;
+  parameter integer SLICE = 0;
+
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+
+  localparam integer SLOTS = SPLIT_BURSTS;
+  localparam integer SLOT_W = $clog2(SLOTS);
+  localparam integer BEAT_W = 8;
+  localparam integer RUN_W = BEAT_W + 1;
+  localparam [1:0] BURST_FIXED = 2'd0;
+  localparam [1:0] BURST_WRAP = 2'd2;
+  localparam integer LPG_W = PAGE_W - OFF_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire port_ready;
+
+  input wire s_arvalid;
+  output wire s_arready;
+  input wire [AXI_ID_W-1:0] s_arid;
+  input wire [PA_W-1:0] s_araddr;
+  input wire [7:0] s_arlen;
+  input wire [2:0] s_arsize;
+  input wire [1:0] s_arburst;
+  input wire [AXI_USER_W-1:0] s_aruser;
+
+  output wire [PIPES-1:0] axs_rd_valid;
+  input wire [PIPES-1:0] tag_rd_ready;
+  output wire [LA_W-1:0] axs_rd_addr;
+  output wire [PART_W-1:0] axs_rd_part;
+  output wire [ROB_W-1:0] axs_rd_rob;
+
+  input wire rob_free_valid;
+  input wire [ROB_W-1:0] rob_free_idx;
+  output wire alloc_fire;
+  output wire [AXI_ID_W-1:0] alloc_id;
+  output wire [BEAT_W-1:0] alloc_beats;
+  output wire alloc_last;
+  output wire [1:0] alloc_resp;
+  output wire [LA_W-1:0] alloc_addr;
+  output wire [PART_W-1:0] alloc_part;
+  output wire alloc_pipe;
+
+  input wire retry_valid;
+  input wire [LA_W-1:0] retry_addr;
+  input wire [PART_W-1:0] retry_part;
+  input wire retry_pipe;
+  input wire [ROB_W-1:0] retry_idx;
+  output wire retry_fire;
+
+  // burst slots
+  reg [SLOTS-1:0] slot_valid;
+  reg [SLOTS-1:0] slot_pipe;
+  reg [SLOTS-1:0] slot_whole;
+  reg [AXI_ID_W-1:0] slot_id[0:SLOTS-1];
+  reg [PA_W-1:0] slot_addr[0:SLOTS-1];
+  reg [BEAT_W-1:0] slot_left[0:SLOTS-1];
+  reg [2:0] slot_size[0:SLOTS-1];
+  reg [LPG_W-1:0] slot_wmask[0:SLOTS-1];
+  reg [1:0] slot_resp[0:SLOTS-1];
+  reg [PART_W-1:0] slot_part[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_wait[0:SLOTS-1];
+
+  // ar acceptance
+  reg [SLOTS-1:0] free_pick;
+  integer i;
+  always @(*) begin
+    free_pick = {SLOTS{1'b0}};
+    for (i = SLOTS - 1; i >= 0; i = i - 1) begin
+      if (!slot_valid[i]) begin
+        free_pick = {SLOTS{1'b0}};
+        free_pick[i] = 1'b1;
+      end
+    end
+  end
+
+  assign s_arready = port_ready && !(&slot_valid);
+  wire ar_fire = s_arvalid && s_arready;
+
+  wire [SLICE_W-1:0] ar_slice;
+  fl_slice_hash #(
+      .BUILD(BUILD)
+  ) u_ar_slice (
+      .addr (s_araddr),
+      .slice(ar_slice)
+  );
+
+  wire [SET_W-1:0] ar_set;
+  fl_set_hash #(
+      .BUILD(BUILD)
+  ) u_ar_set (
+      .line_addr(s_araddr[PA_W-1:OFF_W]),
+      .set(ar_set)
+  );
+
+  wire ar_wrap = (s_arburst == BURST_WRAP);
+  wire ar_wrap_len_ok = (s_arlen == 8'd1) || (s_arlen == 8'd3) || (s_arlen == 8'd7) ||
+      (s_arlen == 8'd15);
+  wire ar_misrouted = (ar_slice != SLICE[SLICE_W-1:0]);
+  wire ar_bad = (s_arburst == BURST_FIXED) || (s_arburst == 2'd3) || (s_arsize > 3'd6) ||
+      (ar_wrap && !ar_wrap_len_ok);
+  wire [1:0] ar_resp = ar_misrouted ? RESP_DECERR : ar_bad ? RESP_SLVERR : RESP_OKAY;
+
+  // wrap container, in bytes minus one
+  wire [10:0] ar_cont = ({7'd0, s_arlen[3:0]} << s_arsize) | ((11'd1 << s_arsize) - 11'd1);
+  wire ar_small_wrap = ar_wrap && (ar_cont[10:OFF_W] == 5'd0);
+  wire [LPG_W-1:0] ar_wmask = ar_wrap ? {1'b0, ar_cont[10:OFF_W]} : {LPG_W{1'b1}};
+
+  // split arbitration
+  wire [SLOTS-1:0] slot_head;
+  wire [SLOTS-1:0] slot_err;
+  wire [SLOTS-1:0] port_cand;
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_cand
+      assign slot_head[g] = slot_valid[g] && !(|(slot_wait[g] & slot_valid));
+      assign slot_err[g] = (slot_resp[g] != RESP_OKAY);
+      assign port_cand[g] = slot_head[g] && !slot_err[g] && tag_rd_ready[slot_pipe[g]] &&
+          rob_free_valid;
+    end
+  endgenerate
+
+  // refused requests and new lines take turns on the port
+  reg  retry_turn_q;
+  wire retry_can = retry_valid && tag_rd_ready[retry_pipe];
+  wire retry_go = retry_can && (retry_turn_q || !(|port_cand));
+  assign retry_fire = retry_go;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_turn_q <= 1'b1;
+    end else if (retry_can && (|port_cand)) begin
+      retry_turn_q <= !retry_go;
+    end
+  end
+
+  wire [SLOTS-1:0] split_req = (port_cand & {SLOTS{!retry_go}}) |
+      (slot_head & slot_err & {SLOTS{rob_free_valid}});
+  wire [SLOTS-1:0] split_grant;
+  wire [SLOT_W-1:0] split_idx;
+  wire split_fire;
+
+  fl_axs_arb #(
+      .N(SLOTS)
+  ) u_split_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(split_req),
+      .advance(1'b1),
+      .grant(split_grant),
+      .grant_idx(split_idx),
+      .any(split_fire)
+  );
+
+  // line run of the granted slot
+  wire [PA_W-1:0] sel_addr = slot_addr[split_idx];
+  wire [2:0] sel_size = slot_size[split_idx];
+  wire [BEAT_W-1:0] sel_left = slot_left[split_idx];
+  wire [LPG_W-1:0] sel_wmask = slot_wmask[split_idx];
+  wire [OFF_W-1:0] sel_off = sel_addr[OFF_W-1:0] & ~((6'd1 << sel_size) - 6'd1);
+  wire [OFF_W:0] sel_to_end = (7'd64 - {1'b0, sel_off}) >> sel_size;
+  wire [RUN_W-1:0] sel_total = {1'b0, sel_left} + {{(RUN_W - 1) {1'b0}}, 1'b1};
+  wire sel_fits = slot_whole[split_idx] || (sel_total <= {2'd0, sel_to_end});
+  wire [RUN_W-1:0] sel_run = sel_fits ? sel_total : {2'd0, sel_to_end};
+  wire [BEAT_W-1:0] sel_left_next = sel_left - sel_run[BEAT_W-1:0];
+  wire [LPG_W-1:0] sel_line = sel_addr[PAGE_W-1:OFF_W];
+  wire [LPG_W-1:0] sel_line_inc = sel_line + {{(LPG_W - 1) {1'b0}}, 1'b1};
+  wire [LPG_W-1:0] sel_line_next = (sel_line & ~sel_wmask) | (sel_line_inc & sel_wmask);
+  wire [PA_W-1:0] sel_addr_next = {sel_addr[PA_W-1:PAGE_W], sel_line_next, {OFF_W{1'b0}}};
+
+  wire [SET_W-1:0] next_set;
+  fl_set_hash #(
+      .BUILD(BUILD)
+  ) u_next_set (
+      .line_addr(sel_addr_next[PA_W-1:OFF_W]),
+      .set(next_set)
+  );
+
+  wire unused_split = ^{ar_set[SET_W-1:1], next_set[SET_W-1:1], ar_cont[OFF_W-1:0],
+      sel_run[BEAT_W], s_aruser};
+
+  wire [SLOTS-1:0] slot_done = split_grant & {SLOTS{split_fire && sel_fits}};
+
+  // outputs
+  wire sel_pipe = slot_pipe[split_idx];
+  wire split_port = split_fire && !slot_err[split_idx];
+
+  assign axs_rd_valid[0] = retry_go ? !retry_pipe : (split_port && !sel_pipe);
+  assign axs_rd_valid[1] = retry_go ? retry_pipe : (split_port && sel_pipe);
+  assign axs_rd_addr = retry_go ? retry_addr : sel_addr[PA_W-1:OFF_W];
+  assign axs_rd_part = retry_go ? retry_part : slot_part[split_idx];
+  assign axs_rd_rob = retry_go ? retry_idx : rob_free_idx;
+
+  assign alloc_fire = split_fire;
+  assign alloc_id = slot_id[split_idx];
+  assign alloc_beats = sel_run[BEAT_W-1:0] - {{(BEAT_W - 1) {1'b0}}, 1'b1};
+  assign alloc_last = sel_fits;
+  assign alloc_resp = slot_resp[split_idx];
+  assign alloc_addr = sel_addr[PA_W-1:OFF_W];
+  assign alloc_part = slot_part[split_idx];
+  assign alloc_pipe = sel_pipe;
+
+  // slot state
+  integer s;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid <= {SLOTS{1'b0}};
+      slot_pipe  <= {SLOTS{1'b0}};
+      slot_whole <= {SLOTS{1'b0}};
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        slot_id[s] <= {AXI_ID_W{1'b0}};
+        slot_addr[s] <= {PA_W{1'b0}};
+        slot_left[s] <= {BEAT_W{1'b0}};
+        slot_size[s] <= 3'd0;
+        slot_wmask[s] <= {LPG_W{1'b0}};
+        slot_resp[s] <= RESP_OKAY;
+        slot_part[s] <= {PART_W{1'b0}};
+        slot_wait[s] <= {SLOTS{1'b0}};
+      end
+    end else begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        slot_wait[s] <= slot_wait[s] & ~slot_done;
+        if (split_fire && split_grant[s]) begin
+          if (sel_fits) begin
+            slot_valid[s] <= 1'b0;
+          end else begin
+            slot_addr[s] <= sel_addr_next;
+            slot_left[s] <= sel_left_next;
+            slot_pipe[s] <= next_set[0];
+          end
+        end
+        if (ar_fire && free_pick[s]) begin
+          slot_valid[s] <= 1'b1;
+          slot_pipe[s] <= ar_set[0];
+          slot_whole[s] <= (ar_resp != RESP_OKAY) || ar_small_wrap;
+          slot_id[s] <= s_arid;
+          slot_addr[s] <= s_araddr;
+          slot_left[s] <= s_arlen;
+          slot_size[s] <= s_arsize;
+          slot_wmask[s] <= ar_wmask;
+          slot_resp[s] <= ar_resp;
+          slot_part[s] <= s_aruser[PART_W-1:0];
+          for (i = 0; i < SLOTS; i = i + 1) begin
+            slot_wait[s][i] <= slot_valid[i] && !slot_done[i] && (slot_id[i] == s_arid);
+          end
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,634 @@
+module fl_axs_wr (
+    clk,
+    rst_n,
+    port_ready,
+    s_awvalid,
+    s_awready,
+    s_awid,
+    s_awaddr,
+    s_awlen,
+    s_awsize,
+    s_awburst,
+    s_awuser,
+    s_wvalid,
+    s_wready,
+    s_wdata,
+    s_wstrb,
+    s_wlast,
+    s_bvalid,
+    s_bready,
+    s_bid,
+    s_bresp,
+    axs_wr_valid,
+    tag_wr_ready,
+    axs_wr_addr,
+    axs_wr_part,
+    axs_wr_wdb,
+    axs_wr_full,
+    tag_wdb_rd_en,
+    tag_wdb_rd_idx,
+    axs_wdb_rd_data,
+    axs_wdb_rd_strb,
+    tag_wans_valid,
+    tag_wans_wdb,
+    tag_wans_kind,
+    tag_wans_resp,
+    tag_wans_wake,
+    tag_wans_now,
+    msh_wdone_valid,
+    msh_wdone_wdb,
+    msh_wdone_resp,
+    msh_free_evt,
+    wbb_free_evt
+);
+  parameter integer BUILD = 0;
+  parameter integer SLICE = 0;
+
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+
+  localparam integer BEAT_W = 8;
+  localparam integer BTS = WDBS;
+  localparam integer BT_W = WDB_W;
+  localparam integer CNT_W = $clog2(2 * WDBS + 1);
+  localparam integer AWQS = 2;
+  localparam integer WORD_W = DATA_W + STRB_W;
+  localparam [1:0] BURST_FIXED = 2'd0;
+  localparam [1:0] BURST_WRAP = 2'd2;
+  localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
+
+  // write line states
+  localparam [1:0] ST_ISSUE = 2'd0;
+  localparam [1:0] ST_WAIT = 2'd1;
+  localparam [1:0] ST_PARK = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire port_ready;
+
+  input wire s_awvalid;
+  output wire s_awready;
+  input wire [AXI_ID_W-1:0] s_awid;
+  input wire [PA_W-1:0] s_awaddr;
+  input wire [7:0] s_awlen;
+  input wire [2:0] s_awsize;
+  input wire [1:0] s_awburst;
+  input wire [AXI_USER_W-1:0] s_awuser;
+  input wire s_wvalid;
+  output wire s_wready;
+  input wire [DATA_W-1:0] s_wdata;
+  input wire [STRB_W-1:0] s_wstrb;
+  input wire s_wlast;
+  output wire s_bvalid;
+  input wire s_bready;
+  output wire [AXI_ID_W-1:0] s_bid;
+  output wire [1:0] s_bresp;
+
+  output wire [PIPES-1:0] axs_wr_valid;
+  input wire [PIPES-1:0] tag_wr_ready;
+  output wire [LA_W-1:0] axs_wr_addr;
+  output wire [PART_W-1:0] axs_wr_part;
+  output wire [WDB_W-1:0] axs_wr_wdb;
+  output wire axs_wr_full;
+
+  input wire [PIPES-1:0] tag_wdb_rd_en;
+  input wire [PIPES*WDB_W-1:0] tag_wdb_rd_idx;
+  output wire [PIPES*DATA_W-1:0] axs_wdb_rd_data;
+  output wire [PIPES*STRB_W-1:0] axs_wdb_rd_strb;
+
+  input wire [PIPES-1:0] tag_wans_valid;
+  input wire [PIPES*WDB_W-1:0] tag_wans_wdb;
+  input wire [PIPES*2-1:0] tag_wans_kind;
+  input wire [PIPES*2-1:0] tag_wans_resp;
+  input wire [PIPES*WAKE_W-1:0] tag_wans_wake;
+  input wire [PIPES-1:0] tag_wans_now;
+  input wire msh_wdone_valid;
+  input wire [WDB_W-1:0] msh_wdone_wdb;
+  input wire [1:0] msh_wdone_resp;
+  input wire msh_free_evt;
+  input wire wbb_free_evt;
+
+  integer i;
+  integer p;
+
+  wire [WAKE_W-1:0] wake_evt;
+  assign wake_evt[WAKE_MSHR] = msh_free_evt;
+  assign wake_evt[WAKE_WBB]  = wbb_free_evt;
+
+  // burst table, one entry per aw until its b is sent
+  reg [BTS-1:0] bt_valid;
+  reg [BTS-1:0] bt_split;
+  reg [BTS-1:0] bt_predv;
+  reg [BTS-1:0] bt_tail;
+  reg [AXI_ID_W-1:0] bt_id[0:BTS-1];
+  reg [1:0] bt_resp[0:BTS-1];
+  reg [CNT_W-1:0] bt_cnt[0:BTS-1];
+  reg [BT_W-1:0] bt_pred[0:BTS-1];
+
+  // write lines, one per data buffer slot
+  reg [WDBS-1:0] sl_valid;
+  reg [WDBS-1:0] sl_pipe;
+  reg [WDBS-1:0] sl_full;
+  reg [WDBS-1:0] sl_predv;
+  reg [WDBS-1:0] sl_tail;
+  reg [LA_W-1:0] sl_la[0:WDBS-1];
+  reg [PART_W-1:0] sl_part[0:WDBS-1];
+  reg [BT_W-1:0] sl_bt[0:WDBS-1];
+  reg [1:0] sl_state[0:WDBS-1];
+  reg [WAKE_W-1:0] sl_wake[0:WDBS-1];
+  reg [WDB_W-1:0] sl_pred[0:WDBS-1];
+
+  // completions still owed by fl_msh, per buffer index
+  reg [WDBS-1:0] pend;
+  reg [BT_W-1:0] pend_bt[0:WDBS-1];
+
+  // b output
+  reg b_valid_q;
+  reg [AXI_ID_W-1:0] b_id_q;
+  reg [1:0] b_resp_q;
+  wire b_can_load = !b_valid_q || s_bready;
+
+  // preallocated burst entry
+  reg bt_pre_valid_q;
+  reg [BT_W-1:0] bt_pre_idx_q;
+  reg [BTS-1:0] bt_pick;
+  reg [BT_W-1:0] bt_pick_idx;
+  always @(*) begin
+    bt_pick = {BTS{1'b0}};
+    bt_pick_idx = {BT_W{1'b0}};
+    for (i = BTS - 1; i >= 0; i = i - 1) begin
+      if (!bt_valid[i] && !(bt_pre_valid_q && (bt_pre_idx_q == i[BT_W-1:0]))) begin
+        bt_pick = {BTS{1'b0}};
+        bt_pick[i] = 1'b1;
+        bt_pick_idx = i[BT_W-1:0];
+      end
+    end
+  end
+
+  // aw queue toward the w splitter
+  reg [AWQS-1:0] awq_valid;
+  reg awq_wr_q;
+  reg awq_rd_q;
+  reg [PA_W-1:0] awq_addr[0:AWQS-1];
+  reg [7:0] awq_len[0:AWQS-1];
+  reg [2:0] awq_size[0:AWQS-1];
+  reg [PAGE_W-1:0] awq_cmask[0:AWQS-1];
+  reg [AWQS-1:0] awq_err;
+  reg [PART_W-1:0] awq_part[0:AWQS-1];
+  reg [BT_W-1:0] awq_bt[0:AWQS-1];
+
+  assign s_awready = port_ready && bt_pre_valid_q && !awq_valid[awq_wr_q];
+  wire aw_fire = s_awvalid && s_awready;
+
+  wire [SLICE_W-1:0] aw_slice;
+  fl_slice_hash #(
+      .BUILD(BUILD)
+  ) u_aw_slice (
+      .addr (s_awaddr),
+      .slice(aw_slice)
+  );
+
+  wire aw_wrap = (s_awburst == BURST_WRAP);
+  wire aw_wrap_len_ok = (s_awlen == 8'd1) || (s_awlen == 8'd3) || (s_awlen == 8'd7) ||
+      (s_awlen == 8'd15);
+  wire aw_misrouted = (aw_slice != SLICE[SLICE_W-1:0]);
+  wire aw_bad = (s_awburst == BURST_FIXED) || (s_awburst == 2'd3) || (s_awsize > 3'd6) ||
+      (aw_wrap && !aw_wrap_len_ok);
+  wire [1:0] aw_resp = aw_misrouted ? RESP_DECERR : aw_bad ? RESP_SLVERR : RESP_OKAY;
+  wire [10:0] aw_cont = ({7'd0, s_awlen[3:0]} << s_awsize) | ((11'd1 << s_awsize) - 11'd1);
+  wire [PAGE_W-1:0] aw_cmask = aw_wrap ? {1'b0, aw_cont} : {PAGE_W{1'b1}};
+
+  // same-id order of b
+  reg [BTS-1:0] bt_tail_hit;
+  reg [BT_W-1:0] bt_tail_idx;
+  wire [BTS-1:0] b_grant;
+  wire b_load;
+  always @(*) begin
+    bt_tail_hit = {BTS{1'b0}};
+    bt_tail_idx = {BT_W{1'b0}};
+    for (i = 0; i < BTS; i = i + 1) begin
+      bt_tail_hit[i] = bt_valid[i] && bt_tail[i] && (bt_id[i] == s_awid) && !(b_load && b_grant[i]);
+      if (bt_tail_hit[i]) begin
+        bt_tail_idx = bt_tail_idx | i[BT_W-1:0];
+      end
+    end
+  end
+
+  // w beats of the head aw
+  wire awq_head = awq_valid[awq_rd_q];
+  reg w_started_q;
+  reg [PAGE_W-1:0] w_off_q;
+  reg [BEAT_W-1:0] w_left_q;
+  reg [DATA_W-1:0] asm_data_q;
+  reg [STRB_W-1:0] asm_strb_q;
+
+  wire [PA_W-1:0] head_addr = awq_addr[awq_rd_q];
+  wire [2:0] head_size = awq_size[awq_rd_q];
+  wire [PAGE_W-1:0] head_cmask = awq_cmask[awq_rd_q];
+  wire head_err = awq_err[awq_rd_q];
+  wire [BT_W-1:0] head_bt = awq_bt[awq_rd_q];
+  wire [PAGE_W-1:0] w_off = w_started_q ? w_off_q : head_addr[PAGE_W-1:0];
+  wire [BEAT_W-1:0] w_left = w_started_q ? w_left_q : awq_len[awq_rd_q];
+  wire [PAGE_W-1:0] w_bytes = {{(PAGE_W - 1) {1'b0}}, 1'b1} << head_size;
+  wire [PAGE_W-1:0] w_off_al = w_off & ~(w_bytes -{{(PAGE_W - 1) {1'b0}}, 1'b1});
+  wire [PAGE_W-1:0] w_off_inc = w_off_al + w_bytes;
+  wire [PAGE_W-1:0] w_off_next = (w_off & ~head_cmask) | (w_off_inc & head_cmask);
+  wire w_last_beat = (w_left == {BEAT_W{1'b0}});
+  wire w_run_end = w_last_beat || (w_off_next[PAGE_W-1:OFF_W] != w_off[PAGE_W-1:OFF_W]);
+  wire [LA_W-1:0] w_la = {head_addr[PA_W-1:PAGE_W], w_off[PAGE_W-1:OFF_W]};
+
+  // preallocated data slot, preferring slots without an owed completion
+  reg sl_pre_valid_q;
+  reg [WDB_W-1:0] sl_pre_idx_q;
+  reg [WDBS-1:0] sl_free;
+  reg [WDB_W-1:0] sl_pick_idx;
+  reg sl_pick_any;
+  always @(*) begin
+    sl_pick_idx = {WDB_W{1'b0}};
+    sl_pick_any = 1'b0;
+    for (i = 0; i < WDBS; i = i + 1) begin
+      sl_free[i] = !sl_valid[i] && !(sl_pre_valid_q && (sl_pre_idx_q == i[WDB_W-1:0]));
+    end
+    for (i = WDBS - 1; i >= 0; i = i - 1) begin
+      if (sl_free[i]) begin
+        sl_pick_idx = i[WDB_W-1:0];
+        sl_pick_any = 1'b1;
+      end
+    end
+    for (i = WDBS - 1; i >= 0; i = i - 1) begin
+      if (sl_free[i] && !pend[i]) begin
+        sl_pick_idx = i[WDB_W-1:0];
+      end
+    end
+  end
+
+  assign s_wready = port_ready && awq_head && (head_err || sl_pre_valid_q);
+  wire w_fire = s_wvalid && s_wready;
+  wire mk_fire = w_fire && w_run_end && !head_err;
+  wire [WDB_W-1:0] mk_slot = sl_pre_idx_q;
+
+  // narrow beats merge into the line under their strobes
+  reg [DATA_W-1:0] mk_data;
+  wire [STRB_W-1:0] mk_strb = asm_strb_q | s_wstrb;
+  always @(*) begin
+    for (i = 0; i < STRB_W; i = i + 1) begin
+      mk_data[i*8+:8] = s_wstrb[i] ? s_wdata[i*8+:8] : asm_data_q[i*8+:8];
+    end
+  end
+
+  wire [SET_W-1:0] mk_set;
+  fl_set_hash #(
+      .BUILD(BUILD)
+  ) u_mk_set (
+      .line_addr(w_la),
+      .set(mk_set)
+  );
+
+  // older uncommitted write of the same line
+  reg [ WDBS-1:0] commit_now;
+  reg [ WDBS-1:0] line_hit;
+  reg [WDB_W-1:0] line_idx;
+  always @(*) begin
+    commit_now = {WDBS{1'b0}};
+    for (p = 0; p < PIPES; p = p + 1) begin
+      if (tag_wans_valid[p] && (tag_wans_kind[p*2+:2] != WANS_REFUSE)) begin
+        commit_now[tag_wans_wdb[p*WDB_W+:WDB_W]] = 1'b1;
+      end
+    end
+    line_hit = {WDBS{1'b0}};
+    line_idx = {WDB_W{1'b0}};
+    for (i = 0; i < WDBS; i = i + 1) begin
+      line_hit[i] = sl_valid[i] && sl_tail[i] && (sl_la[i] == w_la) && !commit_now[i];
+      if (line_hit[i]) begin
+        line_idx = line_idx | i[WDB_W-1:0];
+      end
+    end
+  end
+
+  // data buffer, one copy per pipe read port
+  genvar g;
+  generate
+    for (g = 0; g < PIPES; g = g + 1) begin : g_wdb
+      wire [WORD_W-1:0] rd_word;
+      fl_ram_1r1w #(
+          .DEPTH(WDBS),
+          .WIDTH(WORD_W)
+      ) u_wdb_ram (
+          .clk  (clk),
+          .wen  (mk_fire),
+          .waddr(mk_slot),
+          .wdata({mk_strb, mk_data}),
+          .ren  (tag_wdb_rd_en[g]),
+          .raddr(tag_wdb_rd_idx[g*WDB_W+:WDB_W]),
+          .rdata(rd_word)
+      );
+      assign axs_wdb_rd_data[g*DATA_W+:DATA_W] = rd_word[DATA_W-1:0];
+      assign axs_wdb_rd_strb[g*STRB_W+:STRB_W] = rd_word[DATA_W+:STRB_W];
+    end
+  endgenerate
+
+  // write line issue
+  reg [WDBS-1:0] iss_req;
+  always @(*) begin
+    for (i = 0; i < WDBS; i = i + 1) begin
+      iss_req[i] = sl_valid[i] && (sl_state[i] == ST_ISSUE) && !sl_predv[i] && !pend[i] &&
+          tag_wr_ready[sl_pipe[i]];
+    end
+  end
+
+  wire [WDBS-1:0] iss_grant;
+  wire [WDB_W-1:0] iss_idx;
+  wire iss_fire;
+
+  fl_axs_arb #(
+      .N(WDBS)
+  ) u_iss_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(iss_req),
+      .advance(1'b1),
+      .grant(iss_grant),
+      .grant_idx(iss_idx),
+      .any(iss_fire)
+  );
+
+  // the beat count of the aw marks the last beat, so wlast is not needed
+  wire unused_wr = ^{iss_grant, mk_set[SET_W-1:1], s_wlast, s_awuser};
+
+  assign axs_wr_valid[0] = iss_fire && !sl_pipe[iss_idx];
+  assign axs_wr_valid[1] = iss_fire && sl_pipe[iss_idx];
+  assign axs_wr_addr = sl_la[iss_idx];
+  assign axs_wr_part = sl_part[iss_idx];
+  assign axs_wr_wdb = iss_idx;
+  assign axs_wr_full = sl_full[iss_idx];
+
+  // b among complete bursts at the head of their id
+  reg [BTS-1:0] b_req;
+  always @(*) begin
+    for (i = 0; i < BTS; i = i + 1) begin
+      b_req[i] = bt_valid[i] && bt_split[i] && (bt_cnt[i] == {CNT_W{1'b0}}) && !bt_predv[i];
+    end
+  end
+
+  wire [BT_W-1:0] b_grant_idx;
+  wire b_any;
+
+  fl_axs_arb #(
+      .N(BTS)
+  ) u_b_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(b_req),
+      .advance(b_can_load),
+      .grant(b_grant),
+      .grant_idx(b_grant_idx),
+      .any(b_any)
+  );
+
+  assign b_load = b_can_load && b_any;
+
+  assign s_bvalid = b_valid_q;
+  assign s_bid = b_id_q;
+  assign s_bresp = b_resp_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+      b_id_q <= {AXI_ID_W{1'b0}};
+      b_resp_q <= RESP_OKAY;
+    end else if (b_can_load) begin
+      b_valid_q <= b_any;
+      if (b_any) begin
+        b_id_q   <= bt_id[b_grant_idx];
+        b_resp_q <= bt_resp[b_grant_idx];
+      end
+    end
+  end
+
+  // completions per burst this cycle
+  reg [BT_W-1:0] done_bt[0:PIPES];
+  reg [1:0] done_resp[0:PIPES];
+  reg [PIPES:0] done_valid;
+  always @(*) begin
+    for (p = 0; p < PIPES; p = p + 1) begin
+      done_valid[p] = tag_wans_valid[p] && (tag_wans_kind[p*2+:2] == WANS_DONE);
+      done_bt[p] = sl_bt[tag_wans_wdb[p*WDB_W+:WDB_W]];
+      done_resp[p] = tag_wans_resp[p*2+:2];
+    end
+    done_valid[PIPES] = msh_wdone_valid;
+    done_bt[PIPES] = pend_bt[msh_wdone_wdb];
+    done_resp[PIPES] = msh_wdone_resp;
+  end
+
+  reg [CNT_W-1:0] bt_dec;
+  reg [1:0] bt_worst[0:BTS-1];
+  reg [CNT_W-1:0] bt_cnt_next[0:BTS-1];
+  integer d;
+  always @(*) begin
+    for (i = 0; i < BTS; i = i + 1) begin
+      bt_dec = {CNT_W{1'b0}};
+      bt_worst[i] = bt_resp[i];
+      for (d = 0; d <= PIPES; d = d + 1) begin
+        if (done_valid[d] && (done_bt[d] == i[BT_W-1:0])) begin
+          bt_dec = bt_dec + CNT_ONE;
+          if (done_resp[d] > bt_worst[i]) begin
+            bt_worst[i] = done_resp[d];
+          end
+        end
+      end
+      bt_cnt_next[i] = bt_cnt[i] - bt_dec;
+      if (mk_fire && (head_bt == i[BT_W-1:0])) begin
+        bt_cnt_next[i] = bt_cnt_next[i] + CNT_ONE;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bt_valid <= {BTS{1'b0}};
+      bt_split <= {BTS{1'b0}};
+      bt_predv <= {BTS{1'b0}};
+      bt_tail <= {BTS{1'b0}};
+      bt_pre_valid_q <= 1'b0;
+      bt_pre_idx_q <= {BT_W{1'b0}};
+      for (i = 0; i < BTS; i = i + 1) begin
+        bt_id[i]   <= {AXI_ID_W{1'b0}};
+        bt_resp[i] <= RESP_OKAY;
+        bt_cnt[i]  <= {CNT_W{1'b0}};
+        bt_pred[i] <= {BT_W{1'b0}};
+      end
+    end else begin
+      if (!bt_pre_valid_q || aw_fire) begin
+        bt_pre_valid_q <= |bt_pick;
+        bt_pre_idx_q   <= bt_pick_idx;
+      end
+
+      for (i = 0; i < BTS; i = i + 1) begin
+        bt_resp[i] <= bt_worst[i];
+        bt_cnt[i]  <= bt_cnt_next[i];
+        if (w_fire && w_last_beat && (head_bt == i[BT_W-1:0])) begin
+          bt_split[i] <= 1'b1;
+        end
+        if (b_load && b_grant[i]) begin
+          bt_valid[i] <= 1'b0;
+          bt_tail[i]  <= 1'b0;
+        end
+        if (b_load && (bt_pred[i] == b_grant_idx)) begin
+          bt_predv[i] <= 1'b0;
+        end
+      end
+
+      if (aw_fire) begin
+        bt_valid[bt_pre_idx_q] <= 1'b1;
+        bt_split[bt_pre_idx_q] <= 1'b0;
+        bt_tail[bt_pre_idx_q] <= 1'b1;
+        bt_id[bt_pre_idx_q] <= s_awid;
+        bt_resp[bt_pre_idx_q] <= aw_resp;
+        bt_cnt[bt_pre_idx_q] <= {CNT_W{1'b0}};
+        bt_pred[bt_pre_idx_q] <= bt_tail_idx;
+        bt_predv[bt_pre_idx_q] <= |bt_tail_hit;
+        if (|bt_tail_hit) begin
+          bt_tail[bt_tail_idx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // aw queue and w splitter state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awq_valid <= {AWQS{1'b0}};
+      awq_err   <= {AWQS{1'b0}};
+      awq_wr_q  <= 1'b0;
+      awq_rd_q  <= 1'b0;
+      for (i = 0; i < AWQS; i = i + 1) begin
+        awq_addr[i] <= {PA_W{1'b0}};
+        awq_len[i] <= 8'd0;
+        awq_size[i] <= 3'd0;
+        awq_cmask[i] <= {PAGE_W{1'b0}};
+        awq_part[i] <= {PART_W{1'b0}};
+        awq_bt[i] <= {BT_W{1'b0}};
+      end
+      w_started_q <= 1'b0;
+      w_off_q <= {PAGE_W{1'b0}};
+      w_left_q <= {BEAT_W{1'b0}};
+      asm_data_q <= {DATA_W{1'b0}};
+      asm_strb_q <= {STRB_W{1'b0}};
+    end else begin
+      if (aw_fire) begin
+        awq_valid[awq_wr_q] <= 1'b1;
+        awq_err[awq_wr_q] <= (aw_resp != RESP_OKAY);
+        awq_addr[awq_wr_q] <= s_awaddr;
+        awq_len[awq_wr_q] <= s_awlen;
+        awq_size[awq_wr_q] <= s_awsize;
+        awq_cmask[awq_wr_q] <= aw_cmask;
+        awq_part[awq_wr_q] <= s_awuser[PART_W-1:0];
+        awq_bt[awq_wr_q] <= bt_pre_idx_q;
+        awq_wr_q <= !awq_wr_q;
+      end
+      if (w_fire) begin
+        if (w_last_beat) begin
+          awq_valid[awq_rd_q] <= 1'b0;
+          awq_rd_q <= !awq_rd_q;
+          w_started_q <= 1'b0;
+        end else begin
+          w_started_q <= 1'b1;
+        end
+        w_off_q  <= w_off_next;
+        w_left_q <= w_left - 8'd1;
+        if (w_run_end) begin
+          asm_data_q <= {DATA_W{1'b0}};
+          asm_strb_q <= {STRB_W{1'b0}};
+        end else begin
+          asm_data_q <= mk_data;
+          asm_strb_q <= mk_strb;
+        end
+      end
+    end
+  end
+
+  // write lines
+  reg [PIPES-1:0] ans_retry;
+  always @(*) begin
+    for (p = 0; p < PIPES; p = p + 1) begin
+      ans_retry[p] = tag_wans_now[p] || (|(tag_wans_wake[p*WAKE_W+:WAKE_W] & wake_evt));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sl_valid <= {WDBS{1'b0}};
+      sl_pipe <= {WDBS{1'b0}};
+      sl_full <= {WDBS{1'b0}};
+      sl_predv <= {WDBS{1'b0}};
+      sl_tail <= {WDBS{1'b0}};
+      pend <= {WDBS{1'b0}};
+      sl_pre_valid_q <= 1'b0;
+      sl_pre_idx_q <= {WDB_W{1'b0}};
+      for (i = 0; i < WDBS; i = i + 1) begin
+        sl_la[i] <= {LA_W{1'b0}};
+        sl_part[i] <= {PART_W{1'b0}};
+        sl_bt[i] <= {BT_W{1'b0}};
+        sl_state[i] <= ST_ISSUE;
+        sl_wake[i] <= {WAKE_W{1'b0}};
+        sl_pred[i] <= {WDB_W{1'b0}};
+        pend_bt[i] <= {BT_W{1'b0}};
+      end
+    end else begin
+      if (!sl_pre_valid_q || mk_fire) begin
+        sl_pre_valid_q <= sl_pick_any;
+        sl_pre_idx_q   <= sl_pick_idx;
+      end
+
+      for (i = 0; i < WDBS; i = i + 1) begin
+        if ((sl_state[i] == ST_PARK) && (|(sl_wake[i] & wake_evt))) begin
+          sl_state[i] <= ST_ISSUE;
+        end
+        if (commit_now[i]) begin
+          sl_valid[i] <= 1'b0;
+          sl_tail[i]  <= 1'b0;
+        end
+        if (sl_predv[i] && commit_now[sl_pred[i]]) begin
+          sl_predv[i] <= 1'b0;
+        end
+      end
+
+      if (iss_fire) begin
+        sl_state[iss_idx] <= ST_WAIT;
+      end
+
+      for (p = 0; p < PIPES; p = p + 1) begin
+        if (tag_wans_valid[p]) begin
+          if (tag_wans_kind[p*2+:2] == WANS_PENDING) begin
+            pend[tag_wans_wdb[p*WDB_W+:WDB_W]] <= 1'b1;
+            pend_bt[tag_wans_wdb[p*WDB_W+:WDB_W]] <= sl_bt[tag_wans_wdb[p*WDB_W+:WDB_W]];
+          end else if (tag_wans_kind[p*2+:2] == WANS_REFUSE) begin
+            sl_wake[tag_wans_wdb[p*WDB_W+:WDB_W]]  <= tag_wans_wake[p*WAKE_W+:WAKE_W];
+            sl_state[tag_wans_wdb[p*WDB_W+:WDB_W]] <= ans_retry[p] ? ST_ISSUE : ST_PARK;
+          end
+        end
+      end
+
+      if (msh_wdone_valid) begin
+        pend[msh_wdone_wdb] <= 1'b0;
+      end
+
+      if (mk_fire) begin
+        sl_valid[mk_slot] <= 1'b1;
+        sl_pipe[mk_slot] <= mk_set[0];
+        sl_full[mk_slot] <= &mk_strb;
+        sl_la[mk_slot] <= w_la;
+        sl_part[mk_slot] <= awq_part[awq_rd_q];
+        sl_bt[mk_slot] <= head_bt;
+        sl_state[mk_slot] <= ST_ISSUE;
+        sl_tail[mk_slot] <= 1'b1;
+        sl_pred[mk_slot] <= line_idx;
+        sl_predv[mk_slot] <= |line_hit;
+        if (|line_hit) begin
+          sl_tail[line_idx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule
