@@ -96,5 +96,304 @@ module fl_dat (
   output wire [ERR_W-1:0] dat_err_code;
   output wire [LA_W-1:0] dat_err_info;
 
+  localparam integer RET_DEPTH = 4;
+  localparam integer RET_CNT_W = 3;
+  localparam integer VIC_DEPTH = 2;
+  localparam integer VIC_CNT_W = 2;
+  localparam integer RET_W = ROB_W + DATA_W + 2;
+  localparam integer VIC_W = WBB_W + DATA_W + ECC_WORDS;
+  localparam integer SCRUB_W = 16;
+  localparam [RET_CNT_W-1:0] RET_FULL = RET_DEPTH[RET_CNT_W-1:0];
+  localparam [VIC_CNT_W-1:0] VIC_FULL = VIC_DEPTH[VIC_CNT_W-1:0];
+
+  genvar b;
+  genvar p;
+  integer i;
+
+  // per-bank wiring, bank = {select, pipe}
+  wire [BANKS-1:0] bank_fill_ready;
+  wire [BANKS-1:0] bank_dop_ready;
+  wire [BANKS-1:0] bank_drd_ready;
+  wire [BANKS-1:0] bank_fill_valid;
+  wire [BANKS-1:0] bank_fill_go;
+  wire [BANKS-1:0] bank_dop_valid;
+  wire [BANKS-1:0] bank_dop_go;
+  wire [BANKS-1:0] bank_drd_go;
+  wire [BANKS-1:0] bank_ret_valid;
+  wire [BANKS*ROB_W-1:0] bank_ret_rob;
+  wire [BANKS*DATA_W-1:0] bank_ret_data;
+  wire [BANKS*2-1:0] bank_ret_resp;
+  wire [BANKS-1:0] bank_vic_valid;
+  wire [BANKS*WBB_W-1:0] bank_vic_wbb;
+  wire [BANKS*DATA_W-1:0] bank_vic_data;
+  wire [BANKS*ECC_WORDS-1:0] bank_vic_poison;
+  wire [BANKS-1:0] bank_err_valid;
+  wire [BANKS*ERR_W-1:0] bank_err_code;
+  wire [BANKS*LA_W-1:0] bank_err_info;
+  wire scrub_tick;
+
+  // credits for the return and victim queues count reads in flight as well as entries held
+  reg [RET_CNT_W-1:0] ret_credit_q[0:PIPES-1];
+  reg [VIC_CNT_W-1:0] vic_credit_q[0:PIPES-1];
+  wire [PIPES-1:0] ret_pop;
+  wire [PIPES-1:0] vic_pop;
+  wire [PIPES-1:0] drd_go;
+  wire [PIPES-1:0] dop_go;
+
+  assign dat_fill_ready = bank_fill_ready[msh_fill_bank];
+
+  generate
+    for (p = 0; p < PIPES; p = p + 1) begin : g_pipe
+      wire drd_bank_ready = tag_drd_bank[p] ? bank_drd_ready[p+2] : bank_drd_ready[p];
+      wire dop_bank_ready = tag_dop_bank[p] ? bank_dop_ready[p+2] : bank_dop_ready[p];
+
+      assign dat_drd_ready[p] = drd_bank_ready & (ret_credit_q[p] != RET_FULL);
+      assign dat_dop_ready[p] = dop_bank_ready & (vic_credit_q[p] != VIC_FULL);
+      assign drd_go[p] = tag_drd_valid[p] & dat_drd_ready[p];
+      assign dop_go[p] = tag_dop_valid[p] & tag_dop_fire[p] & dat_dop_ready[p];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ret_credit_q[p] <= {RET_CNT_W{1'b0}};
+          vic_credit_q[p] <= {VIC_CNT_W{1'b0}};
+        end else begin
+          if (drd_go[p] & ~ret_pop[p]) ret_credit_q[p] <= ret_credit_q[p] + 1'b1;
+          else if (~drd_go[p] & ret_pop[p]) ret_credit_q[p] <= ret_credit_q[p] - 1'b1;
+
+          if (dop_go[p] & tag_dop_rd[p] & ~vic_pop[p]) vic_credit_q[p] <= vic_credit_q[p] + 1'b1;
+          else if (~(dop_go[p] & tag_dop_rd[p]) & vic_pop[p])
+            vic_credit_q[p] <= vic_credit_q[p] - 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // banks
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      localparam integer PIPE = b % PIPES;
+      localparam integer SELECT = b / PIPES;
+
+      assign bank_fill_valid[b] = msh_fill_valid & (msh_fill_bank == b);
+      assign bank_fill_go[b] = bank_fill_valid[b] & dat_fill_ready;
+      assign bank_dop_valid[b] = tag_dop_valid[PIPE] & (tag_dop_bank[PIPE] == (SELECT != 0));
+      assign bank_dop_go[b] = dop_go[PIPE] & (tag_dop_bank[PIPE] == (SELECT != 0));
+      assign bank_drd_go[b] = drd_go[PIPE] & (tag_drd_bank[PIPE] == (SELECT != 0));
+
+      fl_dat_bank #(
+          .BUILD(BUILD),
+          .BANK (b)
+      ) u_bank (
+          .clk(clk),
+          .rst_n(rst_n),
+          .fill_valid(bank_fill_valid[b]),
+          .fill_go(bank_fill_go[b]),
+          .fill_ready(bank_fill_ready[b]),
+          .fill_row(msh_fill_row),
+          .fill_data(msh_fill_data),
+          .fill_poison(msh_fill_poison),
+          .dop_valid(bank_dop_valid[b]),
+          .dop_go(bank_dop_go[b]),
+          .dop_ready(bank_dop_ready[b]),
+          .dop_row(tag_dop_row[PIPE*DROW_W+:DROW_W]),
+          .dop_rd(tag_dop_rd[PIPE]),
+          .dop_wbb(tag_dop_wbb[PIPE*WBB_W+:WBB_W]),
+          .dop_wr(tag_dop_wr[PIPE]),
+          .dop_data(tag_dop_data[PIPE*DATA_W+:DATA_W]),
+          .dop_strb(tag_dop_strb[PIPE*STRB_W+:STRB_W]),
+          .dop_addr(tag_dop_addr[PIPE*LA_W+:LA_W]),
+          .drd_go(bank_drd_go[b]),
+          .drd_ready(bank_drd_ready[b]),
+          .drd_row(tag_drd_row[PIPE*DROW_W+:DROW_W]),
+          .drd_rob(tag_drd_rob[PIPE*ROB_W+:ROB_W]),
+          .drd_addr(tag_drd_addr[PIPE*LA_W+:LA_W]),
+          .scrub_tick(scrub_tick),
+          .ret_valid(bank_ret_valid[b]),
+          .ret_rob(bank_ret_rob[b*ROB_W+:ROB_W]),
+          .ret_data(bank_ret_data[b*DATA_W+:DATA_W]),
+          .ret_resp(bank_ret_resp[b*2+:2]),
+          .vic_valid(bank_vic_valid[b]),
+          .vic_wbb(bank_vic_wbb[b*WBB_W+:WBB_W]),
+          .vic_data(bank_vic_data[b*DATA_W+:DATA_W]),
+          .vic_poison(bank_vic_poison[b*ECC_WORDS+:ECC_WORDS]),
+          .err_valid(bank_err_valid[b]),
+          .err_code(bank_err_code[b*ERR_W+:ERR_W]),
+          .err_info(bank_err_info[b*LA_W+:LA_W])
+      );
+    end
+  endgenerate
+
+  // return and victim queues, one of each per pipe
+  wire [PIPES*RET_W-1:0] ret_head;
+  wire [PIPES*RET_CNT_W-1:0] ret_count;
+  wire [PIPES*VIC_W-1:0] vic_head;
+  wire [PIPES*VIC_CNT_W-1:0] vic_count;
+  wire [PIPES-1:0] ret_ready;
+  wire [PIPES-1:0] vic_ready;
+
+  generate
+    for (p = 0; p < PIPES; p = p + 1) begin : g_queue
+      // at most one bank of a pipe returns per cycle, because a pipe issues one read per cycle
+      wire from_high = bank_ret_valid[p+2];
+      wire ret_push = bank_ret_valid[p] | bank_ret_valid[p+2];
+      wire [RET_W-1:0] ret_entry = from_high ?
+          {bank_ret_rob[(p+2)*ROB_W+:ROB_W], bank_ret_resp[(p+2)*2+:2], bank_ret_data[(p+2)*DATA_W+:DATA_W]} :
+          {bank_ret_rob[p*ROB_W+:ROB_W], bank_ret_resp[p*2+:2], bank_ret_data[p*DATA_W+:DATA_W]};
+      wire vic_high = bank_vic_valid[p+2];
+      wire vic_push = bank_vic_valid[p] | bank_vic_valid[p+2];
+      wire [VIC_W-1:0] vic_entry = vic_high ?
+          {bank_vic_wbb[(p+2)*WBB_W+:WBB_W], bank_vic_poison[(p+2)*ECC_WORDS+:ECC_WORDS], bank_vic_data[(p+2)*DATA_W+:DATA_W]} :
+          {bank_vic_wbb[p*WBB_W+:WBB_W], bank_vic_poison[p*ECC_WORDS+:ECC_WORDS], bank_vic_data[p*DATA_W+:DATA_W]};
+
+      fl_dat_fifo #(
+          .WIDTH(RET_W),
+          .DEPTH(RET_DEPTH),
+          .CNT_W(RET_CNT_W)
+      ) u_ret (
+          .clk(clk),
+          .rst_n(rst_n),
+          .push(ret_push),
+          .push_data(ret_entry),
+          .pop(ret_pop[p]),
+          .head(ret_head[p*RET_W+:RET_W]),
+          .count(ret_count[p*RET_CNT_W+:RET_CNT_W])
+      );
+
+      fl_dat_fifo #(
+          .WIDTH(VIC_W),
+          .DEPTH(VIC_DEPTH),
+          .CNT_W(VIC_CNT_W)
+      ) u_vic (
+          .clk(clk),
+          .rst_n(rst_n),
+          .push(vic_push),
+          .push_data(vic_entry),
+          .pop(vic_pop[p]),
+          .head(vic_head[p*VIC_W+:VIC_W]),
+          .count(vic_count[p*VIC_CNT_W+:VIC_CNT_W])
+      );
+
+      assign ret_ready[p] = ret_count[p*RET_CNT_W+:RET_CNT_W] != {RET_CNT_W{1'b0}};
+      assign vic_ready[p] = vic_count[p*VIC_CNT_W+:VIC_CNT_W] != {VIC_CNT_W{1'b0}};
+    end
+  endgenerate
+
+  // read return: round robin, held while the slave stalls
+  reg ret_turn_q;
+  reg ret_hold_q;
+  reg ret_hold_sel_q;
+  wire ret_sel = ret_hold_q ? ret_hold_sel_q : (ret_ready[0] & ret_ready[1]) ? ret_turn_q : ret_ready[1];
+  wire [RET_W-1:0] ret_out = ret_sel ? ret_head[RET_W+:RET_W] : ret_head[0+:RET_W];
+
+  assign dat_rret_valid = |ret_ready;
+  assign dat_rret_data = ret_out[DATA_W-1:0];
+  assign dat_rret_resp = ret_out[DATA_W+:2];
+  assign dat_rret_rob = ret_out[DATA_W+2+:ROB_W];
+  assign ret_pop[0] = dat_rret_valid & axs_dret_ready & ~ret_sel;
+  assign ret_pop[1] = dat_rret_valid & axs_dret_ready & ret_sel;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_turn_q <= 1'b0;
+      ret_hold_q <= 1'b0;
+      ret_hold_sel_q <= 1'b0;
+    end else begin
+      ret_hold_q <= dat_rret_valid & ~axs_dret_ready;
+      ret_hold_sel_q <= ret_sel;
+      if (dat_rret_valid & axs_dret_ready) ret_turn_q <= ~ret_sel;
+    end
+  end
+
+  // victim data: no backpressure, one per cycle
+  reg vic_turn_q;
+  wire vic_sel = (vic_ready[0] & vic_ready[1]) ? vic_turn_q : vic_ready[1];
+  wire [VIC_W-1:0] vic_out = vic_sel ? vic_head[VIC_W+:VIC_W] : vic_head[0+:VIC_W];
+
+  assign dat_vic_valid = |vic_ready;
+  assign dat_vic_data = vic_out[DATA_W-1:0];
+  assign dat_vic_poison = vic_out[DATA_W+:ECC_WORDS];
+  assign dat_vic_wbb = vic_out[DATA_W+ECC_WORDS+:WBB_W];
+  assign vic_pop[0] = dat_vic_valid & ~vic_sel;
+  assign vic_pop[1] = dat_vic_valid & vic_sel;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) vic_turn_q <= 1'b0;
+    else if (dat_vic_valid) vic_turn_q <= ~vic_sel;
+  end
+
+  // scrub interval
+  reg [SCRUB_W-1:0] scrub_count_q;
+  // the upper half of the scrub register is not used by the data banks
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REG_W-1:0] scrub_cfg = csr_scrub_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SCRUB_W-1:0] scrub_interval = scrub_cfg[SCRUB_W-1:0];
+  wire scrub_on = scrub_interval != {SCRUB_W{1'b0}};
+  assign scrub_tick = scrub_on & (scrub_count_q >= scrub_interval - 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scrub_count_q <= {SCRUB_W{1'b0}};
+    else if (~scrub_on | scrub_tick) scrub_count_q <= {SCRUB_W{1'b0}};
+    else scrub_count_q <= scrub_count_q + 1'b1;
+  end
+
+  // error log: one pending event per bank, taken round robin; a bank that reports
+  // again before its pending event leaves drops the newer event
+  reg [BANKS-1:0] err_pend_q;
+  reg [ERR_W-1:0] err_pend_code_q[0:BANKS-1];
+  reg [LA_W-1:0] err_pend_info_q[0:BANKS-1];
+  reg [1:0] err_turn_q;
+  reg err_valid_q;
+  reg [ERR_W-1:0] err_code_q;
+  reg [LA_W-1:0] err_info_q;
+  reg err_take;
+  reg [1:0] err_pick;
+  reg [1:0] err_probe;
+
+  always @(*) begin
+    err_take = 1'b0;
+    err_pick = err_turn_q;
+    for (i = BANKS - 1; i >= 0; i = i - 1) begin
+      err_probe = err_turn_q + i[1:0];
+      if (err_pend_q[err_probe]) begin
+        err_take = 1'b1;
+        err_pick = err_probe;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_pend_q  <= {BANKS{1'b0}};
+      err_turn_q  <= 2'd0;
+      err_valid_q <= 1'b0;
+    end else begin
+      for (i = 0; i < BANKS; i = i + 1) begin
+        if (bank_err_valid[i] & (~err_pend_q[i] | (err_take & (err_pick == i[1:0]))))
+          err_pend_q[i] <= 1'b1;
+        else if (err_take & (err_pick == i[1:0])) err_pend_q[i] <= 1'b0;
+      end
+      err_valid_q <= err_take;
+      if (err_take) err_turn_q <= err_pick + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < BANKS; i = i + 1) begin
+      if (bank_err_valid[i] & (~err_pend_q[i] | (err_take & (err_pick == i[1:0])))) begin
+        err_pend_code_q[i] <= bank_err_code[i*ERR_W+:ERR_W];
+        err_pend_info_q[i] <= bank_err_info[i*LA_W+:LA_W];
+      end
+    end
+    if (err_take) begin
+      err_code_q <= err_pend_code_q[err_pick];
+      err_info_q <= err_pend_info_q[err_pick];
+    end
+  end
+
+  assign dat_err_valid = err_valid_q;
+  assign dat_err_code  = err_code_q;
+  assign dat_err_info  = err_info_q;
+
 
 endmodule

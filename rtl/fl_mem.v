@@ -128,5 +128,220 @@ module fl_mem (
   output wire [ERR_W-1:0] mem_err_code;
   output wire [LA_W-1:0] mem_err_info;
 
+  localparam [2:0] SIZE_LINE = 3'd6;
+  localparam [1:0] BURST_INCR = 2'b01;
+  localparam [7:0] HIGH_DEFAULT = 8'd12;
+  localparam [7:0] LOW_DEFAULT = 8'd4;
+  localparam integer RSP_W = MSHR_W + 2 + DATA_W;
+
+  integer i;
+
+  // write tracker: one flop entry per outstanding write, compared in parallel
+  reg [MWRS-1:0] trk_valid_q;
+  reg [MWRS*LA_W-1:0] trk_addr_q;
+  reg [MWRS*PART_W-1:0] trk_part_q;
+  reg [MWRS-1:0] trk_rd_match;
+  reg [MWRS-1:0] trk_wr_match;
+  reg [MWR_W-1:0] trk_free_idx;
+
+  always @(*) begin
+    for (i = 0; i < MWRS; i = i + 1) begin
+      trk_rd_match[i] = trk_valid_q[i] & (trk_addr_q[i*LA_W+:LA_W] == msh_mrd_addr);
+      trk_wr_match[i] = trk_valid_q[i] & (trk_addr_q[i*LA_W+:LA_W] == wbb_mwr_addr);
+    end
+  end
+
+  always @(*) begin
+    trk_free_idx = {MWR_W{1'b0}};
+    for (i = MWRS - 1; i >= 0; i = i - 1) begin
+      if (!trk_valid_q[i]) trk_free_idx = i[MWR_W-1:0];
+    end
+  end
+
+  wire trk_full = &trk_valid_q;
+  wire rd_hazard = |trk_rd_match;
+  wire wr_hazard = |trk_wr_match;
+
+  // read address channel
+  reg ar_valid_q;
+  reg [MSHR_W-1:0] ar_idx_q;
+  reg [LA_W-1:0] ar_addr_q;
+  wire ar_free = ~ar_valid_q | m_arready;
+  wire rd_go = msh_mrd_valid & mem_mrd_ready;
+
+  assign mem_mrd_ready = ar_free & ~rd_hazard;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ar_valid_q <= 1'b0;
+    else if (ar_free) ar_valid_q <= rd_go;
+  end
+
+  always @(posedge clk) begin
+    if (rd_go) begin
+      ar_idx_q  <= msh_mrd_idx;
+      ar_addr_q <= msh_mrd_addr;
+    end
+  end
+
+  assign m_arvalid = ar_valid_q;
+  assign m_arid = {{(MEM_ID_W - MSHR_W) {1'b0}}, ar_idx_q};
+  assign m_araddr = {ar_addr_q, {OFF_W{1'b0}}};
+  assign m_arlen = 8'd0;
+  assign m_arsize = SIZE_LINE;
+  assign m_arburst = BURST_INCR;
+
+  // read responses, two-entry buffer
+  reg [1:0] rsp_count_q;
+  reg rsp_rd_ptr_q;
+  reg rsp_wr_ptr_q;
+  reg [RSP_W-1:0] rsp_slot_q[0:1];
+  wire rsp_push = m_rvalid & m_rready;
+  wire rsp_pop = mem_mrsp_valid & msh_mrsp_ready;
+  wire [RSP_W-1:0] rsp_head = rsp_slot_q[rsp_rd_ptr_q];
+
+  assign m_rready = rsp_count_q != 2'd2;
+  assign mem_mrsp_valid = rsp_count_q != 2'd0;
+  assign mem_mrsp_idx = rsp_head[DATA_W+2+:MSHR_W];
+  assign mem_mrsp_resp = rsp_head[DATA_W+:2];
+  assign mem_mrsp_data = rsp_head[DATA_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_count_q  <= 2'd0;
+      rsp_rd_ptr_q <= 1'b0;
+      rsp_wr_ptr_q <= 1'b0;
+    end else begin
+      if (rsp_push) rsp_wr_ptr_q <= ~rsp_wr_ptr_q;
+      if (rsp_pop) rsp_rd_ptr_q <= ~rsp_rd_ptr_q;
+      if (rsp_push & ~rsp_pop) rsp_count_q <= rsp_count_q + 2'd1;
+      else if (~rsp_push & rsp_pop) rsp_count_q <= rsp_count_q - 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rsp_push) rsp_slot_q[rsp_wr_ptr_q] <= {m_rid[MSHR_W-1:0], m_rresp, m_rdata};
+  end
+
+  // drain watermarks, zero fields take the defaults
+  wire [7:0] high_field = csr_drain_cfg[7:0];
+  wire [7:0] low_field = csr_drain_cfg[15:8];
+  wire [7:0] high_mark = (high_field == 8'd0) ? HIGH_DEFAULT : high_field;
+  wire [7:0] low_mark = (low_field == 8'd0) ? LOW_DEFAULT : low_field;
+  wire [7:0] wbb_level = {{(8 - WBB_CNT_W) {1'b0}}, wbb_count};
+  wire over_high = wbb_level >= high_mark;
+  reg drain_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drain_q <= 1'b0;
+    else if (over_high) drain_q <= 1'b1;
+    else if (wbb_level <= low_mark) drain_q <= 1'b0;
+  end
+
+  // a read held behind a write of its own line does not count as waiting
+  wire read_waiting = msh_mrd_valid & ~rd_hazard;
+  wire wr_allowed = wbb_mwr_urgent | mnt_drain | drain_q | over_high | ~read_waiting;
+
+  // write address and data channels, each handshaken on its own
+  reg aw_valid_q;
+  reg [MWR_W-1:0] aw_idx_q;
+  reg [LA_W-1:0] aw_addr_q;
+  reg w_valid_q;
+  reg [DATA_W-1:0] w_data_q;
+  reg [STRB_W-1:0] w_strb_q;
+  wire aw_free = ~aw_valid_q | m_awready;
+  wire w_free = ~w_valid_q | m_wready;
+  wire wr_go = wbb_mwr_valid & mem_mwr_ready;
+
+  assign mem_mwr_ready = ~trk_full & ~wr_hazard & aw_free & w_free & wr_allowed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+      w_valid_q  <= 1'b0;
+    end else begin
+      if (aw_free) aw_valid_q <= wr_go;
+      if (w_free) w_valid_q <= wr_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_go) begin
+      aw_idx_q  <= trk_free_idx;
+      aw_addr_q <= wbb_mwr_addr;
+      w_data_q  <= wbb_mwr_data;
+      w_strb_q  <= wbb_mwr_strb;
+    end
+  end
+
+  assign m_awvalid = aw_valid_q;
+  assign m_awid = {{(MEM_ID_W - MWR_W) {1'b0}}, aw_idx_q};
+  assign m_awaddr = {aw_addr_q, {OFF_W{1'b0}}};
+  assign m_awlen = 8'd0;
+  assign m_awsize = SIZE_LINE;
+  assign m_awburst = BURST_INCR;
+  assign m_wvalid = w_valid_q;
+  assign m_wdata = w_data_q;
+  assign m_wstrb = w_strb_q;
+  assign m_wlast = 1'b1;
+
+  // write responses
+  wire [MWR_W-1:0] b_idx = m_bid[MWR_W-1:0];
+  wire b_error = m_bresp[1];
+
+  assign m_bready = 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_valid_q <= {MWRS{1'b0}};
+    end else begin
+      for (i = 0; i < MWRS; i = i + 1) begin
+        if (wr_go && (trk_free_idx == i[MWR_W-1:0])) trk_valid_q[i] <= 1'b1;
+        else if (m_bvalid && (b_idx == i[MWR_W-1:0])) trk_valid_q[i] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_go) begin
+      trk_addr_q[trk_free_idx*LA_W+:LA_W] <= wbb_mwr_addr;
+      trk_part_q[trk_free_idx*PART_W+:PART_W] <= wbb_mwr_part;
+    end
+  end
+
+  reg done_q;
+  reg [PART_W-1:0] done_part_q;
+  reg err_q;
+  reg [LA_W-1:0] err_info_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+      err_q  <= 1'b0;
+    end else begin
+      done_q <= m_bvalid;
+      err_q  <= m_bvalid & b_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_bvalid) begin
+      done_part_q <= trk_part_q[b_idx*PART_W+:PART_W];
+      err_info_q  <= trk_addr_q[b_idx*LA_W+:LA_W];
+    end
+  end
+
+  assign mem_wb_done = done_q;
+  assign mem_wb_done_part = done_part_q;
+  assign mem_wr_idle = ~|trk_valid_q;
+  assign mem_err_valid = err_q;
+  assign mem_err_code = ERR_MEM_WRITE;
+  assign mem_err_info = err_info_q;
+
+  // fields that carry nothing for single-line transfers: upper id bits, rlast, the
+  // demand flag (ordered by the mshrs), bresp bit 0 and the upper drain register
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, m_bid, m_rid, m_rlast, msh_mrd_demand, m_bresp[0], csr_drain_cfg[REG_W-1:16]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
 
 endmodule

@@ -1,0 +1,9 @@
+-I../../../rtl/include
+../../../rtl/lib/fl_ecc_enc.v
+../../../rtl/lib/fl_ecc_dec.v
+../../../rtl/lib/fl_ram_1rw.v
+../../../rtl/fl_dat_fifo.v
+../../../rtl/fl_dat_bank.v
+../../../rtl/fl_dat.v
+../../../rtl/chk/fl_dat_chk.sv
+tb_dat.sv

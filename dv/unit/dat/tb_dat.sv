@@ -1,0 +1,599 @@
+`timescale 1ns / 1ps
+
+module tb_dat;
+  parameter integer BUILD = 1;
+
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+
+  localparam int CODE_W = 72;
+  localparam int ROWS_USED = (DBANK_ROWS < 8) ? DBANK_ROWS : 8;
+  localparam int WATCHDOG = 400000;
+  localparam int CLEAN = 0;
+  localparam int CE = 1;
+  localparam int UE = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // dut ports
+  logic [PIPES-1:0] tag_drd_valid;
+  logic [PIPES-1:0] dat_drd_ready;
+  logic [PIPES-1:0] tag_drd_bank;
+  logic [PIPES*DROW_W-1:0] tag_drd_row;
+  logic [PIPES*ROB_W-1:0] tag_drd_rob;
+  logic [PIPES*LA_W-1:0] tag_drd_addr;
+  logic [PIPES-1:0] tag_dop_valid;
+  logic [PIPES-1:0] dat_dop_ready;
+  logic [PIPES-1:0] tag_dop_bank;
+  logic [PIPES*DROW_W-1:0] tag_dop_row;
+  logic [PIPES-1:0] tag_dop_rd;
+  logic [PIPES*WBB_W-1:0] tag_dop_wbb;
+  logic [PIPES-1:0] tag_dop_wr;
+  logic [PIPES*DATA_W-1:0] tag_dop_data;
+  logic [PIPES*STRB_W-1:0] tag_dop_strb;
+  logic [PIPES*LA_W-1:0] tag_dop_addr;
+  logic [PIPES-1:0] tag_dop_fire;
+  logic msh_fill_valid;
+  logic dat_fill_ready;
+  logic [1:0] msh_fill_bank;
+  logic [DROW_W-1:0] msh_fill_row;
+  logic [DATA_W-1:0] msh_fill_data;
+  logic [ECC_WORDS-1:0] msh_fill_poison;
+  logic dat_rret_valid;
+  logic axs_dret_ready;
+  logic [ROB_W-1:0] dat_rret_rob;
+  logic [DATA_W-1:0] dat_rret_data;
+  logic [1:0] dat_rret_resp;
+  logic dat_vic_valid;
+  logic [WBB_W-1:0] dat_vic_wbb;
+  logic [DATA_W-1:0] dat_vic_data;
+  logic [ECC_WORDS-1:0] dat_vic_poison;
+  logic [REG_W-1:0] csr_scrub_cfg;
+  logic dat_err_valid;
+  logic [ERR_W-1:0] dat_err_code;
+  logic [LA_W-1:0] dat_err_info;
+  logic [PIPES-1:0] fire_en;
+
+  assign tag_dop_fire = tag_dop_valid & dat_dop_ready & fire_en;
+
+  fl_dat #(
+      .BUILD(BUILD)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tag_drd_valid(tag_drd_valid),
+      .dat_drd_ready(dat_drd_ready),
+      .tag_drd_bank(tag_drd_bank),
+      .tag_drd_row(tag_drd_row),
+      .tag_drd_rob(tag_drd_rob),
+      .tag_drd_addr(tag_drd_addr),
+      .tag_dop_valid(tag_dop_valid),
+      .dat_dop_ready(dat_dop_ready),
+      .tag_dop_bank(tag_dop_bank),
+      .tag_dop_row(tag_dop_row),
+      .tag_dop_rd(tag_dop_rd),
+      .tag_dop_wbb(tag_dop_wbb),
+      .tag_dop_wr(tag_dop_wr),
+      .tag_dop_data(tag_dop_data),
+      .tag_dop_strb(tag_dop_strb),
+      .tag_dop_addr(tag_dop_addr),
+      .tag_dop_fire(tag_dop_fire),
+      .msh_fill_valid(msh_fill_valid),
+      .dat_fill_ready(dat_fill_ready),
+      .msh_fill_bank(msh_fill_bank),
+      .msh_fill_row(msh_fill_row),
+      .msh_fill_data(msh_fill_data),
+      .msh_fill_poison(msh_fill_poison),
+      .dat_rret_valid(dat_rret_valid),
+      .axs_dret_ready(axs_dret_ready),
+      .dat_rret_rob(dat_rret_rob),
+      .dat_rret_data(dat_rret_data),
+      .dat_rret_resp(dat_rret_resp),
+      .dat_vic_valid(dat_vic_valid),
+      .dat_vic_wbb(dat_vic_wbb),
+      .dat_vic_data(dat_vic_data),
+      .dat_vic_poison(dat_vic_poison),
+      .csr_scrub_cfg(csr_scrub_cfg),
+      .dat_err_valid(dat_err_valid),
+      .dat_err_code(dat_err_code),
+      .dat_err_info(dat_err_info)
+  );
+
+  // reference array: data and per-word state (clean, one flip, uncorrectable)
+  logic [DATA_W-1:0] ref_data[BANKS][DBANK_ROWS];
+  int ref_state[BANKS][DBANK_ROWS][ECC_WORDS];
+
+  // expectations
+  logic rob_busy[ROBS];
+  logic [DATA_W-1:0] exp_ret_data[ROBS];
+  logic [ECC_WORDS-1:0] exp_ret_ue[ROBS];
+  int exp_ret_cycle[ROBS];
+  logic wbb_busy[WBBS];
+  logic [DATA_W-1:0] exp_vic_data[WBBS];
+  logic [ECC_WORDS-1:0] exp_vic_ue[WBBS];
+
+  int cycle;
+  int errors;
+  int n_ret;
+  int n_vic;
+  int n_inject;
+  int n_ce_log;
+  int n_ue_log;
+  int max_latency;
+  logic check_latency;
+  logic [ERR_W-1:0] log_code[$];
+  logic [LA_W-1:0] log_info[$];
+
+  function automatic void fail(string msg);
+    $error("cycle %0d: %s", cycle, msg);
+    errors++;
+  endfunction
+
+  function automatic logic [ECC_WORDS-1:0] ue_mask(int b, int r);
+    logic [ECC_WORDS-1:0] m;
+    for (int w = 0; w < ECC_WORDS; w++) m[w] = (ref_state[b][r][w] == UE);
+    return m;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] word_mask(logic [ECC_WORDS-1:0] ue);
+    logic [DATA_W-1:0] m;
+    for (int w = 0; w < ECC_WORDS; w++) m[w*64+:64] = ue[w] ? 64'd0 : {64{1'b1}};
+    return m;
+  endfunction
+
+  function automatic logic [LA_W-1:0] addr_of(int b, int r);
+    return LA_W'((b << DROW_W) | r) | (LA_W'(1) << (LA_W - 1));
+  endfunction
+
+  // ram array access for error injection
+  function automatic logic [ECC_LINE_W-1:0] ram_row(int b, int r);
+    case (b)
+      0: return dut.g_bank[0].u_bank.u_ram.g_model.ram_mem[r];
+      1: return dut.g_bank[1].u_bank.u_ram.g_model.ram_mem[r];
+      2: return dut.g_bank[2].u_bank.u_ram.g_model.ram_mem[r];
+      default: return dut.g_bank[3].u_bank.u_ram.g_model.ram_mem[r];
+    endcase
+  endfunction
+
+  function automatic void ram_flip(int b, int r, int bit_index);
+    case (b)
+      0:
+      dut.g_bank[0].u_bank.u_ram.g_model.ram_mem[r][bit_index] = ~dut.g_bank[0].u_bank.u_ram.g_model.ram_mem[r][bit_index];
+      1:
+      dut.g_bank[1].u_bank.u_ram.g_model.ram_mem[r][bit_index] = ~dut.g_bank[1].u_bank.u_ram.g_model.ram_mem[r][bit_index];
+      2:
+      dut.g_bank[2].u_bank.u_ram.g_model.ram_mem[r][bit_index] = ~dut.g_bank[2].u_bank.u_ram.g_model.ram_mem[r][bit_index];
+      default:
+      dut.g_bank[3].u_bank.u_ram.g_model.ram_mem[r][bit_index] = ~dut.g_bank[3].u_bank.u_ram.g_model.ram_mem[r][bit_index];
+    endcase
+  endfunction
+
+  function automatic logic bank_idle(int b);
+    case (b)
+      0:
+      return !(dut.g_bank[0].u_bank.lock_q || dut.g_bank[0].u_bank.wb_valid_q || dut.g_bank[0].u_bank.rcw_cnt_q != 0 || dut.g_bank[0].u_bank.s1_valid_q || dut.g_bank[0].u_bank.s2_valid_q);
+      1:
+      return !(dut.g_bank[1].u_bank.lock_q || dut.g_bank[1].u_bank.wb_valid_q || dut.g_bank[1].u_bank.rcw_cnt_q != 0 || dut.g_bank[1].u_bank.s1_valid_q || dut.g_bank[1].u_bank.s2_valid_q);
+      2:
+      return !(dut.g_bank[2].u_bank.lock_q || dut.g_bank[2].u_bank.wb_valid_q || dut.g_bank[2].u_bank.rcw_cnt_q != 0 || dut.g_bank[2].u_bank.s1_valid_q || dut.g_bank[2].u_bank.s2_valid_q);
+      default:
+      return !(dut.g_bank[3].u_bank.lock_q || dut.g_bank[3].u_bank.wb_valid_q || dut.g_bank[3].u_bank.rcw_cnt_q != 0 || dut.g_bank[3].u_bank.s1_valid_q || dut.g_bank[3].u_bank.s2_valid_q);
+    endcase
+  endfunction
+
+  // flips bits of one word; one bit leaves it correctable, two make it uncorrectable
+  function automatic void inject(int b, int r, int w, int flips);
+    int first;
+    int second;
+    first = $urandom_range(CODE_W - 1);
+    ram_flip(b, r, w * CODE_W + first);
+    if (flips > 1) begin
+      second = (first + 1 + $urandom_range(CODE_W - 2)) % CODE_W;
+      ram_flip(b, r, w * CODE_W + second);
+    end
+    ref_state[b][r][w] = (flips > 1) ? UE : CE;
+    n_inject++;
+  endfunction
+
+  // reference updates at acceptance
+  function automatic void apply_write(int b, int r, logic [DATA_W-1:0] data,
+                                      logic [STRB_W-1:0] strb);
+    for (int i = 0; i < STRB_W; i++) if (strb[i]) ref_data[b][r][i*8+:8] = data[i*8+:8];
+    for (int w = 0; w < ECC_WORDS; w++) begin
+      if (&strb) ref_state[b][r][w] = CLEAN;
+      else if (ref_state[b][r][w] == CE) ref_state[b][r][w] = CLEAN;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (cycle > WATCHDOG) begin
+        $display("TEST FAILED: watchdog");
+        $fatal(1, "watchdog");
+      end
+
+      // fills
+      if (msh_fill_valid && dat_fill_ready) begin
+        ref_data[msh_fill_bank][msh_fill_row] = msh_fill_data;
+        for (int w = 0; w < ECC_WORDS; w++)
+        ref_state[msh_fill_bank][msh_fill_row][w] = msh_fill_poison[w] ? UE : CLEAN;
+      end
+
+      for (int p = 0; p < PIPES; p++) begin
+        // stage-5 operations
+        if (tag_dop_valid[p] && tag_dop_fire[p]) begin
+          int b;
+          int r;
+          b = tag_dop_bank[p] * 2 + p;
+          r = tag_dop_row[p*DROW_W+:DROW_W];
+          if (tag_dop_rd[p]) begin
+            int x;
+            x = tag_dop_wbb[p*WBB_W+:WBB_W];
+            exp_vic_ue[x] = ue_mask(b, r);
+            exp_vic_data[x] = ref_data[b][r];
+          end
+          if (tag_dop_wr[p])
+            apply_write(b, r, tag_dop_data[p*DATA_W+:DATA_W], tag_dop_strb[p*STRB_W+:STRB_W]);
+        end
+        // stage-4 reads
+        if (tag_drd_valid[p] && dat_drd_ready[p]) begin
+          int b;
+          int r;
+          int x;
+          b = tag_drd_bank[p] * 2 + p;
+          r = tag_drd_row[p*DROW_W+:DROW_W];
+          x = tag_drd_rob[p*ROB_W+:ROB_W];
+          exp_ret_data[x] = ref_data[b][r];
+          exp_ret_ue[x] = ue_mask(b, r);
+          exp_ret_cycle[x] = cycle;
+        end
+      end
+
+      // returns
+      if (dat_rret_valid && axs_dret_ready) begin
+        int x;
+        logic [DATA_W-1:0] m;
+        x = dat_rret_rob;
+        m = word_mask(exp_ret_ue[x]);
+        if (!rob_busy[x]) fail($sformatf("return for idle rob %0d", x));
+        if (((dat_rret_data ^ exp_ret_data[x]) & m) != 0) fail($sformatf("return data rob %0d", x));
+        if (dat_rret_resp != ((exp_ret_ue[x] != 0) ? RESP_SLVERR : RESP_OKAY))
+          fail($sformatf("return resp rob %0d got %0d ue %b", x, dat_rret_resp, exp_ret_ue[x]));
+        if (cycle - exp_ret_cycle[x] > max_latency) max_latency = cycle - exp_ret_cycle[x];
+        if (check_latency && cycle - exp_ret_cycle[x] > 3)
+          fail($sformatf("return latency %0d", cycle - exp_ret_cycle[x]));
+        rob_busy[x] = 1'b0;
+        n_ret++;
+      end
+
+      if (dat_vic_valid) begin
+        int x;
+        logic [DATA_W-1:0] m;
+        x = dat_vic_wbb;
+        m = word_mask(exp_vic_ue[x]);
+        if (!wbb_busy[x]) fail($sformatf("victim for idle entry %0d", x));
+        if (((dat_vic_data ^ exp_vic_data[x]) & m) != 0)
+          fail($sformatf("victim data entry %0d", x));
+        if (dat_vic_poison != exp_vic_ue[x])
+          fail($sformatf("victim poison entry %0d got %b want %b", x, dat_vic_poison, exp_vic_ue[x]
+               ));
+        wbb_busy[x] = 1'b0;
+        n_vic++;
+      end
+
+      if (dat_err_valid) begin
+        log_code.push_back(dat_err_code);
+        log_info.push_back(dat_err_info);
+        if (dat_err_code == ERR_DATA_CE) n_ce_log++;
+        else if (dat_err_code == ERR_DATA_UE) n_ue_log++;
+        else fail($sformatf("unexpected error code %0d", dat_err_code));
+      end
+    end
+  end
+
+  // drivers
+  task automatic drd_send(int p, int b_sel, int r, output int rob);
+    while (rob_busy.sum() with (int'(item)) == ROBS) @(negedge clk);
+    do rob = $urandom_range(ROBS - 1); while (rob_busy[rob]);
+    rob_busy[rob] = 1'b1;
+    tag_drd_valid[p] <= 1'b1;
+    tag_drd_bank[p] <= b_sel[0];
+    tag_drd_row[p*DROW_W+:DROW_W] <= DROW_W'(r);
+    tag_drd_rob[p*ROB_W+:ROB_W] <= ROB_W'(rob);
+    tag_drd_addr[p*LA_W+:LA_W] <= addr_of(b_sel * 2 + p, r);
+    do @(posedge clk); while (!dat_drd_ready[p]);
+    @(negedge clk);
+    tag_drd_valid[p] <= 1'b0;
+  endtask
+
+  task automatic dop_send(int p, int b_sel, int r, logic rd, logic wr, logic [DATA_W-1:0] data,
+                          logic [STRB_W-1:0] strb, output int wbb);
+    wbb = 0;
+    if (rd) begin
+      while (wbb_busy.sum() with (int'(item)) == WBBS) @(negedge clk);
+      do wbb = $urandom_range(WBBS - 1); while (wbb_busy[wbb]);
+      wbb_busy[wbb] = 1'b1;
+    end
+    tag_dop_valid[p] <= 1'b1;
+    tag_dop_bank[p] <= b_sel[0];
+    tag_dop_row[p*DROW_W+:DROW_W] <= DROW_W'(r);
+    tag_dop_rd[p] <= rd;
+    tag_dop_wr[p] <= wr;
+    tag_dop_wbb[p*WBB_W+:WBB_W] <= WBB_W'(wbb);
+    tag_dop_data[p*DATA_W+:DATA_W] <= data;
+    tag_dop_strb[p*STRB_W+:STRB_W] <= strb;
+    tag_dop_addr[p*LA_W+:LA_W] <= addr_of(b_sel * 2 + p, r);
+    do @(posedge clk); while (!tag_dop_fire[p]);
+    @(negedge clk);
+    tag_dop_valid[p] <= 1'b0;
+  endtask
+
+  task automatic fill_send(int b, int r, logic [DATA_W-1:0] data, logic [ECC_WORDS-1:0] poison);
+    msh_fill_valid <= 1'b1;
+    msh_fill_bank <= 2'(b);
+    msh_fill_row <= DROW_W'(r);
+    msh_fill_data <= data;
+    msh_fill_poison <= poison;
+    do @(posedge clk); while (!dat_fill_ready);
+    @(negedge clk);
+    msh_fill_valid <= 1'b0;
+  endtask
+
+  function automatic logic [DATA_W-1:0] rand_line();
+    logic [DATA_W-1:0] d;
+    for (int i = 0; i < DATA_W / 32; i++) d[i*32+:32] = $urandom;
+    return d;
+  endfunction
+
+  function automatic logic [STRB_W-1:0] rand_partial();
+    logic [STRB_W-1:0] s;
+    do s = {$urandom, $urandom}; while (&s);
+    return s;
+  endfunction
+
+  task automatic drain();
+    int idle;
+    idle = 0;
+    while (idle < 20) begin
+      @(negedge clk);
+      idle = (rob_busy.sum() with (int'(item)) == 0 && wbb_busy.sum() with (int'(item)) == 0) ? idle + 1 : 0;
+    end
+  endtask
+
+  function automatic int count_log(logic [ERR_W-1:0] code, logic [LA_W-1:0] info);
+    int n;
+    n = 0;
+    foreach (log_code[i]) if (log_code[i] == code && log_info[i] == info) n++;
+    return n;
+  endfunction
+
+  // random traffic for one pipe
+  task automatic pipe_traffic(int p, int ops);
+    int tag;
+    for (int i = 0; i < ops; i++) begin
+      int kind = $urandom_range(9);
+      int b_sel = $urandom_range(1);
+      int r = $urandom_range(ROWS_USED - 1);
+      if (kind < 5) begin
+        drd_send(p, b_sel, r, tag);
+      end else begin
+        logic rd;
+        logic wr;
+        logic [STRB_W-1:0] strb;
+        rd   = (kind == 5 || kind == 8 || kind == 9);
+        wr   = (kind != 5);
+        strb = (kind == 6 || kind == 8) ? {STRB_W{1'b1}} : rand_partial();
+        dop_send(p, b_sel, r, rd, wr, rand_line(), strb, tag);
+      end
+      repeat ($urandom_range(2)) @(negedge clk);
+    end
+  endtask
+
+  task automatic fill_traffic(int fills);
+    for (int i = 0; i < fills; i++) begin
+      logic [ECC_WORDS-1:0] poison;
+      poison = ($urandom_range(19) == 0) ? ECC_WORDS'($urandom) : '0;
+      fill_send($urandom_range(BANKS - 1), $urandom_range(ROWS_USED - 1), rand_line(), poison);
+      repeat ($urandom_range(6)) @(negedge clk);
+    end
+  endtask
+
+  task automatic inject_traffic(int count);
+    for (int i = 0; i < count; i++) begin
+      int b;
+      int r;
+      int w;
+      repeat ($urandom_range(20, 60)) @(negedge clk);
+      b = $urandom_range(BANKS - 1);
+      r = $urandom_range(ROWS_USED - 1);
+      w = $urandom_range(ECC_WORDS - 1);
+      if (bank_idle(b) && ref_state[b][r][w] == CLEAN)
+        inject(b, r, w, ($urandom_range(3) == 0) ? 2 : 1);
+    end
+  endtask
+
+  task automatic stall_traffic(int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      axs_dret_ready <= ($urandom_range(3) != 0);
+      fire_en <= {$urandom_range(4) != 0, $urandom_range(4) != 0};
+    end
+    axs_dret_ready <= 1'b1;
+    fire_en <= '1;
+  endtask
+
+  initial begin
+    int tag;
+    int b;
+    int r;
+    logic [ECC_LINE_W-1:0] snapshot;
+    logic [DATA_W-1:0] line;
+    logic [STRB_W-1:0] strb;
+    int seed;
+
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    tag_drd_valid = '0;
+    tag_dop_valid = '0;
+    tag_drd_bank = '0;
+    tag_drd_row = '0;
+    tag_drd_rob = '0;
+    tag_drd_addr = '0;
+    tag_dop_bank = '0;
+    tag_dop_row = '0;
+    tag_dop_rd = '0;
+    tag_dop_wr = '0;
+    tag_dop_wbb = '0;
+    tag_dop_data = '0;
+    tag_dop_strb = '0;
+    tag_dop_addr = '0;
+    msh_fill_valid = 1'b0;
+    msh_fill_bank = '0;
+    msh_fill_row = '0;
+    msh_fill_data = '0;
+    msh_fill_poison = '0;
+    axs_dret_ready = 1'b1;
+    fire_en = '1;
+    csr_scrub_cfg = '0;
+    check_latency = 1'b0;
+    foreach (rob_busy[i]) rob_busy[i] = 1'b0;
+    foreach (wbb_busy[i]) wbb_busy[i] = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // every row written once so that scrub never reads an unwritten row
+    for (b = 0; b < BANKS; b++) for (r = 0; r < DBANK_ROWS; r++) fill_send(b, r, rand_line(), '0);
+
+    // hit latency with no backpressure
+    check_latency = 1'b1;
+    for (int i = 0; i < 20; i++) drd_send(i % 2, (i / 2) % 2, i % ROWS_USED, tag);
+    drain();
+    check_latency = 1'b0;
+    if (max_latency > 3) fail($sformatf("read latency %0d", max_latency));
+
+    // correctable error on a read hit: data corrected, logged, row written back
+    b = 1;
+    r = 2 % ROWS_USED;
+    snapshot = ram_row(b, r);
+    inject(b, r, 5, 1);
+    drd_send(1, 0, r, tag);
+    drain();
+    if (ram_row(b, r) !== snapshot) fail("correctable error not written back");
+    if (count_log(ERR_DATA_CE, addr_of(b, r)) != 1) fail("correctable error not logged once");
+    ref_state[b][r][5] = CLEAN;
+
+    // uncorrectable error on a read hit: slverr, logged, row left as it is
+    b = 2;
+    r = 1 % ROWS_USED;
+    inject(b, r, 0, 2);
+    snapshot = ram_row(b, r);
+    drd_send(0, 1, r, tag);
+    drain();
+    if (ram_row(b, r) !== snapshot) fail("uncorrectable row was rewritten by a plain read");
+    if (count_log(ERR_DATA_UE, addr_of(b, r)) != 1) fail("uncorrectable error not logged once");
+
+    // double-bit error, partial write, victim read: the word stays poisoned
+    b = 3;
+    r = 3 % ROWS_USED;
+    inject(b, r, 3, 2);
+    strb = '0;
+    strb[7:0] = 8'hff;
+    strb[31:28] = 4'hf;
+    dop_send(1, 1, r, 1'b0, 1'b1, rand_line(), strb, tag);
+    dop_send(1, 1, r, 1'b1, 1'b0, '0, '0, tag);
+    drain();
+    if (ref_state[b][r][3] != UE) fail("reference lost the poison");
+    drd_send(1, 1, r, tag);
+    drain();
+
+    // partial write that covers the whole uncorrectable word keeps the poison
+    strb = '0;
+    strb[31:24] = 8'hff;
+    dop_send(1, 1, r, 1'b1, 1'b1, rand_line(), strb, tag);
+    dop_send(1, 1, r, 1'b1, 1'b0, '0, '0, tag);
+    drain();
+
+    // full write clears it, victim first
+    dop_send(1, 1, r, 1'b1, 1'b1, rand_line(), {STRB_W{1'b1}}, tag);
+    drd_send(1, 1, r, tag);
+    drain();
+
+    // fill with poisoned words
+    fill_send(0, 4 % ROWS_USED, rand_line(), 8'b1000_0001);
+    drd_send(0, 0, 4 % ROWS_USED, tag);
+    dop_send(0, 0, 4 % ROWS_USED, 1'b1, 1'b0, '0, '0, tag);
+    drain();
+
+    // correctable error seen by a victim read and by a read-modify-write
+    b = 0;
+    r = 5 % ROWS_USED;
+    snapshot = ram_row(b, r);
+    inject(b, r, 7, 1);
+    dop_send(0, 0, r, 1'b1, 1'b0, '0, '0, tag);
+    drain();
+    if (ram_row(b, r) !== snapshot) fail("victim read did not write back a correctable error");
+    inject(b, r, 6, 1);
+    dop_send(0, 0, r, 1'b0, 1'b1, rand_line(), rand_partial(), tag);
+    dop_send(0, 0, r, 1'b1, 1'b0, '0, '0, tag);
+    drain();
+
+    // random traffic from both pipes with fills, stalls and injected errors
+    fork
+      pipe_traffic(0, 3000);
+      pipe_traffic(1, 3000);
+      fill_traffic(600);
+      inject_traffic(150);
+      stall_traffic(12000);
+    join
+    drain();
+
+    // scrub: single flips get written back, a double flip stays and is logged
+    begin
+      int scrub_bank[4];
+      int scrub_row[4];
+      logic [ECC_LINE_W-1:0] scrub_snap[4];
+      for (int i = 0; i < 4; i++) begin
+        scrub_bank[i] = i;
+        scrub_row[i]  = (8 * DBANK_ROWS - 1 - i * 3) % DBANK_ROWS;
+        if (ref_state[i][scrub_row[i]][2] != CLEAN || ref_state[i][scrub_row[i]][4] != CLEAN) begin
+          fill_send(i, scrub_row[i], rand_line(), '0);
+        end
+        scrub_snap[i] = ram_row(i, scrub_row[i]);
+        inject(i, scrub_row[i], (i == 3) ? 4 : 2, (i == 3) ? 2 : 1);
+      end
+      log_code.delete();
+      log_info.delete();
+      csr_scrub_cfg = 32'd2;
+      repeat (2 * 2 * DBANK_ROWS + 50) @(negedge clk);
+      csr_scrub_cfg = 32'd0;
+      repeat (20) @(negedge clk);
+      for (int i = 0; i < 4; i++) begin
+        logic [LA_W-1:0] info;
+        info = LA_W'((i << DROW_W) | scrub_row[i]);
+        if (i < 3) begin
+          if (ram_row(i, scrub_row[i]) !== scrub_snap[i])
+            fail($sformatf("scrub did not correct bank %0d", i));
+          if (count_log(ERR_DATA_CE, info) < 1)
+            fail($sformatf("scrub correction not logged bank %0d", i));
+          ref_state[i][scrub_row[i]][2] = CLEAN;
+        end else begin
+          if (ram_row(i, scrub_row[i]) === scrub_snap[i]) fail("uncorrectable row changed nothing");
+          if (count_log(ERR_DATA_UE, info) < 1) fail("scrub uncorrectable not logged");
+        end
+      end
+    end
+
+    // every used row read back
+    for (b = 0; b < BANKS; b++) for (r = 0; r < ROWS_USED; r++) drd_send(b % 2, b / 2, r, tag);
+    drain();
+
+    if (n_ce_log == 0 || n_ue_log == 0) fail("no error logs seen");
+    $display("returns %0d victims %0d injections %0d ce logs %0d ue logs %0d max latency %0d",
+             n_ret, n_vic, n_inject, n_ce_log, n_ue_log, max_latency);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+endmodule

@@ -1,0 +1,178 @@
+module fl_dat_chk #(
+    parameter integer BUILD = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] tag_drd_valid,
+    input logic [1:0] dat_drd_ready,
+    input logic [1:0] tag_dop_valid,
+    input logic [1:0] dat_dop_ready,
+    input logic [1:0] tag_dop_fire,
+    input logic msh_fill_valid,
+    input logic dat_fill_ready,
+    input logic [1:0] msh_fill_bank,
+    input logic [63:0] msh_fill_row,
+    input logic dat_rret_valid,
+    input logic axs_dret_ready,
+    input logic [15:0] dat_rret_rob,
+    input logic [1:0] dat_rret_resp,
+    input logic [511:0] dat_rret_data,
+    input logic [3:0] ret_credit0,
+    input logic [3:0] ret_credit1,
+    input logic [3:0] ret_count0,
+    input logic [3:0] ret_count1,
+    input logic [3:0] vic_credit0,
+    input logic [3:0] vic_credit1,
+    input logic [3:0] vic_count0,
+    input logic [3:0] vic_count1,
+    input logic [3:0] bank_ret_valid,
+    input logic [3:0] bank_vic_valid
+);
+  localparam int RET_DEPTH = 4;
+  localparam int VIC_DEPTH = 2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // read return handshake
+  a_rret_stable :
+  assert property (dat_rret_valid && !axs_dret_ready |=> dat_rret_valid && $stable(
+      dat_rret_rob
+  ) && $stable(
+      dat_rret_resp
+  ) && $stable(
+      dat_rret_data
+  ));
+
+  // fill handshake from the mshrs
+  a_fill_stable :
+  assert property (msh_fill_valid && !dat_fill_ready |=> msh_fill_valid && $stable(
+      msh_fill_bank
+  ) && $stable(
+      msh_fill_row
+  ));
+
+  // commit fire only with an op the banks can take
+  for (genvar p = 0; p < 2; p++) begin : g_pipe
+    a_fire_ready :
+    assert property (tag_dop_fire[p] |-> tag_dop_valid[p] && dat_dop_ready[p]);
+  end
+
+  // queue bounds: credit covers reads in flight plus entries held
+  a_ret_credit0 :
+  assert property (ret_credit0 <= RET_DEPTH && ret_count0 <= ret_credit0);
+  a_ret_credit1 :
+  assert property (ret_credit1 <= RET_DEPTH && ret_count1 <= ret_credit1);
+  a_vic_credit0 :
+  assert property (vic_credit0 <= VIC_DEPTH && vic_count0 <= vic_credit0);
+  a_vic_credit1 :
+  assert property (vic_credit1 <= VIC_DEPTH && vic_count1 <= vic_credit1);
+
+  // one return and one victim per pipe per cycle
+  a_ret_one_pipe0 :
+  assert property (!(bank_ret_valid[0] && bank_ret_valid[2]));
+  a_ret_one_pipe1 :
+  assert property (!(bank_ret_valid[1] && bank_ret_valid[3]));
+  a_vic_one_pipe0 :
+  assert property (!(bank_vic_valid[0] && bank_vic_valid[2]));
+  a_vic_one_pipe1 :
+  assert property (!(bank_vic_valid[1] && bank_vic_valid[3]));
+
+  // returns leave only from a non-empty queue
+  a_rret_has_entry :
+  assert property (dat_rret_valid |-> (ret_count0 != 0 || ret_count1 != 0));
+endmodule
+
+module fl_dat_bank_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic fill_go,
+    input logic dop_go,
+    input logic drd_go,
+    input logic rcw_issue,
+    input logic wb_valid_q,
+    input logic scrub_issue,
+    input logic lock_q,
+    input logic rcw_push,
+    input logic [1:0] rcw_cnt_q,
+    input logic s2_valid_q,
+    input logic s2_rmw_q,
+    input logic s2_rcw_q,
+    input logic ram_we,
+    input logic ram_rd
+);
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // one array operation per cycle
+  a_one_op :
+  assert property ($onehot0({fill_go, dop_go, drd_go, rcw_issue, wb_valid_q, scrub_issue}));
+  a_one_access :
+  assert property (!(ram_we && ram_rd));
+
+  // nothing enters a locked bank
+  a_locked :
+  assert property (lock_q |-> !(fill_go || dop_go || drd_go || scrub_issue || rcw_issue));
+
+  // read-correct-write queue never overflows
+  a_rcw_bound :
+  assert property (rcw_cnt_q <= 3);
+  a_rcw_room :
+  assert property (rcw_push && rcw_cnt_q == 3 |-> rcw_issue);
+
+  // a locked read ends by its check stage
+  a_lock_ends :
+  assert property (s2_valid_q && (s2_rmw_q || s2_rcw_q) |=> !lock_q);
+endmodule
+
+bind fl_dat fl_dat_chk #(
+    .BUILD(BUILD)
+) u_fl_dat_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tag_drd_valid(tag_drd_valid),
+    .dat_drd_ready(dat_drd_ready),
+    .tag_dop_valid(tag_dop_valid),
+    .dat_dop_ready(dat_dop_ready),
+    .tag_dop_fire(tag_dop_fire),
+    .msh_fill_valid(msh_fill_valid),
+    .dat_fill_ready(dat_fill_ready),
+    .msh_fill_bank(msh_fill_bank),
+    .msh_fill_row(64'(msh_fill_row)),
+    .dat_rret_valid(dat_rret_valid),
+    .axs_dret_ready(axs_dret_ready),
+    .dat_rret_rob(16'(dat_rret_rob)),
+    .dat_rret_resp(dat_rret_resp),
+    .dat_rret_data(dat_rret_data),
+    .ret_credit0(4'(ret_credit_q[0])),
+    .ret_credit1(4'(ret_credit_q[1])),
+    .ret_count0(4'(ret_count[2:0])),
+    .ret_count1(4'(ret_count[5:3])),
+    .vic_credit0(4'(vic_credit_q[0])),
+    .vic_credit1(4'(vic_credit_q[1])),
+    .vic_count0(4'(vic_count[1:0])),
+    .vic_count1(4'(vic_count[3:2])),
+    .bank_ret_valid(bank_ret_valid),
+    .bank_vic_valid(bank_vic_valid)
+);
+
+bind fl_dat_bank fl_dat_bank_chk u_fl_dat_bank_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fill_go(fill_go),
+    .dop_go(dop_go),
+    .drd_go(drd_go),
+    .rcw_issue(rcw_issue),
+    .wb_valid_q(wb_valid_q),
+    .scrub_issue(scrub_issue),
+    .lock_q(lock_q),
+    .rcw_push(rcw_push),
+    .rcw_cnt_q(rcw_cnt_q),
+    .s2_valid_q(s2_valid_q),
+    .s2_rmw_q(s2_rmw_q),
+    .s2_rcw_q(s2_rcw_q),
+    .ram_we(ram_we),
+    .ram_rd(ram_rd)
+);

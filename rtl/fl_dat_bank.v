@@ -1,0 +1,371 @@
+module fl_dat_bank (
+    clk,
+    rst_n,
+    fill_valid,
+    fill_go,
+    fill_ready,
+    fill_row,
+    fill_data,
+    fill_poison,
+    dop_valid,
+    dop_go,
+    dop_ready,
+    dop_row,
+    dop_rd,
+    dop_wbb,
+    dop_wr,
+    dop_data,
+    dop_strb,
+    dop_addr,
+    drd_go,
+    drd_ready,
+    drd_row,
+    drd_rob,
+    drd_addr,
+    scrub_tick,
+    ret_valid,
+    ret_rob,
+    ret_data,
+    ret_resp,
+    vic_valid,
+    vic_wbb,
+    vic_data,
+    vic_poison,
+    err_valid,
+    err_code,
+    err_info
+);
+  parameter integer BUILD = 0;
+  parameter integer BANK = 0;
+
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+
+  localparam integer WORD_W = 64;
+  localparam integer CHECK_W = 8;
+  localparam integer CODE_W = WORD_W + CHECK_W;
+  localparam integer RCW_DEPTH = 3;
+  localparam integer RCW_CNT_W = 2;
+  localparam [1:0] BANK_ID = BANK[1:0];
+  localparam [RCW_CNT_W-1:0] RCW_FULL = RCW_DEPTH[RCW_CNT_W-1:0];
+  localparam integer LAST_ROW_INDEX = DBANK_ROWS - 1;
+  localparam [DROW_W-1:0] LAST_ROW = LAST_ROW_INDEX[DROW_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+
+  // fill writes
+  input wire fill_valid;
+  input wire fill_go;
+  output wire fill_ready;
+  input wire [DROW_W-1:0] fill_row;
+  input wire [DATA_W-1:0] fill_data;
+  input wire [ECC_WORDS-1:0] fill_poison;
+
+  // stage-5 operations
+  input wire dop_valid;
+  input wire dop_go;
+  output wire dop_ready;
+  input wire [DROW_W-1:0] dop_row;
+  input wire dop_rd;
+  input wire [WBB_W-1:0] dop_wbb;
+  input wire dop_wr;
+  input wire [DATA_W-1:0] dop_data;
+  input wire [STRB_W-1:0] dop_strb;
+  input wire [LA_W-1:0] dop_addr;
+
+  // stage-4 read hits
+  input wire drd_go;
+  output wire drd_ready;
+  input wire [DROW_W-1:0] drd_row;
+  input wire [ROB_W-1:0] drd_rob;
+  input wire [LA_W-1:0] drd_addr;
+
+  input wire scrub_tick;
+
+  // results, two cycles after the array read
+  output wire ret_valid;
+  output wire [ROB_W-1:0] ret_rob;
+  output wire [DATA_W-1:0] ret_data;
+  output wire [1:0] ret_resp;
+  output wire vic_valid;
+  output wire [WBB_W-1:0] vic_wbb;
+  output wire [DATA_W-1:0] vic_data;
+  output wire [ECC_WORDS-1:0] vic_poison;
+  output wire err_valid;
+  output wire [ERR_W-1:0] err_code;
+  output wire [LA_W-1:0] err_info;
+
+  integer i;
+
+  // bank state
+  reg lock_q;
+  reg wb_valid_q;
+  reg [DROW_W-1:0] wb_row_q;
+  reg [DATA_W-1:0] wb_data_q;
+  reg [STRB_W-1:0] wb_strb_q;
+  reg [ECC_WORDS-1:0] wb_poison_q;
+  reg [DROW_W-1:0] rcw_row_q[0:RCW_DEPTH-1];
+  reg [RCW_CNT_W-1:0] rcw_cnt_q;
+  reg scrub_pend_q;
+  reg [DROW_W-1:0] scrub_row_q;
+
+  // read pipeline: s1 is the array cycle, s2 the check cycle
+  reg s1_valid_q;
+  reg s1_drd_q;
+  reg s1_vic_q;
+  reg s1_rmw_q;
+  reg s1_rcw_q;
+  reg s1_scrub_q;
+  reg s1_over_q;
+  reg [DROW_W-1:0] s1_row_q;
+  reg [ROB_W-1:0] s1_rob_q;
+  reg [WBB_W-1:0] s1_wbb_q;
+  reg [LA_W-1:0] s1_addr_q;
+  reg s2_valid_q;
+  reg s2_drd_q;
+  reg s2_vic_q;
+  reg s2_rmw_q;
+  reg s2_rcw_q;
+  reg s2_scrub_q;
+  reg s2_over_q;
+  reg [DROW_W-1:0] s2_row_q;
+  reg [ROB_W-1:0] s2_rob_q;
+  reg [WBB_W-1:0] s2_wbb_q;
+  reg [LA_W-1:0] s2_addr_q;
+  reg [ECC_LINE_W-1:0] s2_raw_q;
+
+  // arbitration: write-back, locked read-correct-write, fill, stage 5, stage 4, scrub
+  wire bank_open = ~lock_q & ~wb_valid_q & (rcw_cnt_q == {RCW_CNT_W{1'b0}});
+  wire rcw_issue = ~lock_q & ~wb_valid_q & (rcw_cnt_q != {RCW_CNT_W{1'b0}});
+  wire dop_full = &dop_strb;
+  wire dop_partial = dop_wr & ~dop_full;
+  wire dop_read = dop_rd | dop_partial;
+  wire dop_write = dop_wr & dop_full & ~dop_rd;
+  wire scrub_issue = bank_open & scrub_pend_q & ~fill_go & ~dop_go & ~drd_go;
+
+  assign fill_ready = bank_open;
+  assign dop_ready  = bank_open & ~fill_valid;
+  assign drd_ready  = bank_open & ~fill_valid & ~dop_valid;
+
+  wire ram_we = wb_valid_q | fill_go | (dop_go & dop_write);
+  wire ram_rd = rcw_issue | (dop_go & dop_read) | drd_go | scrub_issue;
+  wire ram_en = ram_we | ram_rd;
+
+  reg [DROW_W-1:0] ram_addr;
+  always @(*) begin
+    if (wb_valid_q) ram_addr = wb_row_q;
+    else if (rcw_issue) ram_addr = rcw_row_q[0];
+    else if (fill_go) ram_addr = fill_row;
+    else if (dop_go) ram_addr = dop_row;
+    else if (drd_go) ram_addr = drd_row;
+    else ram_addr = scrub_row_q;
+  end
+
+  // encode
+  wire [DATA_W-1:0] enc_data = wb_valid_q ? wb_data_q : fill_go ? fill_data : dop_data;
+  wire [ECC_WORDS-1:0] enc_poison = wb_valid_q ? wb_poison_q : fill_go ? fill_poison : {ECC_WORDS{1'b0}};
+  wire [ECC_LINE_W-1:0] ram_wdata;
+  wire [ECC_LINE_W-1:0] ram_rdata;
+
+  genvar w;
+  generate
+    for (w = 0; w < ECC_WORDS; w = w + 1) begin : g_enc
+      wire [CHECK_W-1:0] check;
+      fl_ecc_enc #(
+          .DW(WORD_W),
+          .CW(CHECK_W)
+      ) u_enc (
+          .data  (enc_data[w*WORD_W+:WORD_W]),
+          .poison(enc_poison[w]),
+          .check (check)
+      );
+      assign ram_wdata[w*CODE_W+:CODE_W] = {check, enc_data[w*WORD_W+:WORD_W]};
+    end
+  endgenerate
+
+  fl_ram_1rw #(
+      .DEPTH(DBANK_ROWS),
+      .WIDTH(ECC_LINE_W)
+  ) u_ram (
+      .clk(clk),
+      .en(ram_en),
+      .we(ram_we),
+      .addr(ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // check and correct
+  wire [DATA_W-1:0] s2_data;
+  wire [ECC_WORDS-1:0] s2_ce;
+  wire [ECC_WORDS-1:0] s2_ue;
+
+  generate
+    for (w = 0; w < ECC_WORDS; w = w + 1) begin : g_dec
+      fl_ecc_dec #(
+          .DW(WORD_W),
+          .CW(CHECK_W)
+      ) u_dec (
+          .data(s2_raw_q[w*CODE_W+:WORD_W]),
+          .check(s2_raw_q[w*CODE_W+WORD_W+:CHECK_W]),
+          .data_out(s2_data[w*WORD_W+:WORD_W]),
+          .err_ce(s2_ce[w]),
+          .err_ue(s2_ue[w])
+      );
+    end
+  endgenerate
+
+  wire s2_any_ce = |s2_ce;
+  wire s2_any_ue = |s2_ue;
+
+  // merge strobed bytes over the corrected row
+  reg [DATA_W-1:0] s2_merged;
+  always @(*) begin
+    for (i = 0; i < STRB_W; i = i + 1) begin
+      s2_merged[i*8+:8] = wb_strb_q[i] ? wb_data_q[i*8+:8] : s2_data[i*8+:8];
+    end
+  end
+
+  wire s2_rmw_done = s2_valid_q & s2_rmw_q;
+  wire s2_rcw_write = s2_valid_q & s2_rcw_q & s2_any_ce;
+  wire s2_rcw_done = s2_valid_q & s2_rcw_q;
+
+  // a plain read that saw a correctable error queues a locked read-correct-write of its row;
+  // a victim read followed by a full write needs none because the row is overwritten next cycle
+  wire rcw_push = s2_valid_q & s2_any_ce & (s2_drd_q | s2_scrub_q | (s2_vic_q & ~s2_rmw_q & ~s2_over_q));
+
+  // results
+  assign ret_valid = s2_valid_q & s2_drd_q;
+  assign ret_rob = s2_rob_q;
+  assign ret_data = s2_data;
+  assign ret_resp = s2_any_ue ? RESP_SLVERR : RESP_OKAY;
+  assign vic_valid = s2_valid_q & s2_vic_q;
+  assign vic_wbb = s2_wbb_q;
+  assign vic_data = s2_data;
+  assign vic_poison = s2_ue;
+
+  // the read-correct-write logs nothing: its first read already did
+  wire [LA_W-1:0] scrub_info = {{(LA_W - DROW_W - 2) {1'b0}}, BANK_ID, s2_row_q};
+  assign err_valid = s2_valid_q & ~s2_rcw_q & (s2_any_ce | s2_any_ue);
+  assign err_code  = s2_any_ue ? ERR_DATA_UE : ERR_DATA_CE;
+  assign err_info  = s2_scrub_q ? scrub_info : s2_addr_q;
+
+  // lock and write-back
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_q <= 1'b0;
+      wb_valid_q <= 1'b0;
+    end else begin
+      if (rcw_issue | (dop_go & dop_partial)) lock_q <= 1'b1;
+      else if (s2_rmw_done | s2_rcw_done) lock_q <= 1'b0;
+
+      if (wb_valid_q) wb_valid_q <= 1'b0;
+      else if ((dop_go & dop_rd & dop_wr & dop_full) | s2_rmw_done | s2_rcw_write)
+        wb_valid_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dop_go & dop_wr) begin
+      wb_row_q <= dop_row;
+      wb_data_q <= dop_data;
+      wb_strb_q <= dop_strb;
+      wb_poison_q <= {ECC_WORDS{1'b0}};
+    end else if (s2_rmw_done) begin
+      wb_data_q   <= s2_merged;
+      wb_poison_q <= s2_ue;
+    end else if (s2_rcw_write) begin
+      wb_row_q <= s2_row_q;
+      wb_data_q <= s2_data;
+      wb_poison_q <= s2_ue;
+    end
+  end
+
+  // read-correct-write queue
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcw_cnt_q <= {RCW_CNT_W{1'b0}};
+    end else if (rcw_push & ~rcw_issue) begin
+      if (rcw_cnt_q != RCW_FULL) rcw_cnt_q <= rcw_cnt_q + 1'b1;
+    end else if (~rcw_push & rcw_issue) begin
+      rcw_cnt_q <= rcw_cnt_q - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < RCW_DEPTH; i = i + 1) begin
+      if (rcw_issue) begin
+        if (rcw_push && (i[RCW_CNT_W-1:0] == rcw_cnt_q - 1'b1)) rcw_row_q[i] <= s2_row_q;
+        else if (i < RCW_DEPTH - 1) rcw_row_q[i] <= rcw_row_q[i+1];
+      end else if (rcw_push && (i[RCW_CNT_W-1:0] == rcw_cnt_q)) begin
+        rcw_row_q[i] <= s2_row_q;
+      end
+    end
+  end
+
+  // scrub walk
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_pend_q <= 1'b0;
+      scrub_row_q  <= {DROW_W{1'b0}};
+    end else begin
+      scrub_pend_q <= scrub_tick | (scrub_pend_q & ~scrub_issue);
+      if (scrub_issue) begin
+        scrub_row_q <= (scrub_row_q == LAST_ROW) ? {DROW_W{1'b0}} : scrub_row_q + 1'b1;
+      end
+    end
+  end
+
+  // pipeline control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s1_drd_q   <= 1'b0;
+      s1_vic_q   <= 1'b0;
+      s1_rmw_q   <= 1'b0;
+      s1_rcw_q   <= 1'b0;
+      s1_scrub_q <= 1'b0;
+      s1_over_q  <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s2_drd_q   <= 1'b0;
+      s2_vic_q   <= 1'b0;
+      s2_rmw_q   <= 1'b0;
+      s2_rcw_q   <= 1'b0;
+      s2_scrub_q <= 1'b0;
+      s2_over_q  <= 1'b0;
+    end else begin
+      s1_valid_q <= ram_rd;
+      s1_drd_q   <= drd_go & ~rcw_issue & ~dop_go & ~fill_go;
+      s1_vic_q   <= dop_go & dop_rd & ~rcw_issue;
+      s1_rmw_q   <= dop_go & dop_partial & ~rcw_issue;
+      s1_rcw_q   <= rcw_issue;
+      s1_scrub_q <= scrub_issue;
+      s1_over_q  <= dop_go & dop_rd & dop_wr & dop_full;
+      s2_valid_q <= s1_valid_q;
+      s2_drd_q   <= s1_drd_q;
+      s2_vic_q   <= s1_vic_q;
+      s2_rmw_q   <= s1_rmw_q;
+      s2_rcw_q   <= s1_rcw_q;
+      s2_scrub_q <= s1_scrub_q;
+      s2_over_q  <= s1_over_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ram_rd) begin
+      s1_row_q  <= ram_addr;
+      s1_rob_q  <= drd_rob;
+      s1_wbb_q  <= dop_wbb;
+      s1_addr_q <= dop_go ? dop_addr : drd_addr;
+    end
+    if (s1_valid_q) begin
+      s2_row_q  <= s1_row_q;
+      s2_rob_q  <= s1_rob_q;
+      s2_wbb_q  <= s1_wbb_q;
+      s2_addr_q <= s1_addr_q;
+      s2_raw_q  <= ram_rdata;
+    end
+  end
+
+endmodule
