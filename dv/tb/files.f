@@ -1,0 +1,14 @@
+-F ../../rtl/fl_rtl.f
++incdir+../../rtl/include
++incdir+.
+../chk/fl_chk_pkg.sv
+../chk/fl_axi_chk.sv
+../chk/fl_apb_chk.sv
+../chk/fl_top_chk.sv
+fl_mem_init_pkg.sv
+-F model/files.f
+fl_axi_if.sv
+fl_apb_if.sv
+fl_rst_if.sv
+fl_tb_pkg.sv
+tb_top.sv

@@ -1,0 +1,38 @@
+package fl_tb_pkg;
+  import fl_mem_init_pkg::*;
+  import fl_ref_pkg::*;
+
+  typedef bit [47:0] addr_t;
+  typedef bit [511:0] line_t;
+  typedef bit [63:0] strb_t;
+
+  localparam bit [1:0] OKAY = 2'd0;
+  localparam bit [1:0] EXOKAY = 2'd1;
+  localparam bit [1:0] SLVERR = 2'd2;
+  localparam bit [1:0] DECERR = 2'd3;
+
+  localparam int FIXED = 0;
+  localparam int INCR = 1;
+  localparam int WRAP = 2;
+
+  // handles set by tb_top
+  virtual fl_axi_if axi_vif[8];
+  virtual fl_axi_if mem_vif[8];
+  virtual fl_apb_if apb_vif;
+  virtual fl_rst_if rst_vif;
+
+  longint cycle;
+  longint max_cycles;
+  string test_name;
+
+  typedef class fl_env;
+
+  `include "fl_tb_build.svh"
+  `include "fl_tb_burst.svh"
+  `include "fl_tb_master.svh"
+  `include "fl_tb_memory.svh"
+  `include "fl_tb_apb.svh"
+  `include "fl_tb_env.svh"
+  `include "fl_tb_tests.svh"
+
+endpackage

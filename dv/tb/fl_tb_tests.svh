@@ -1,0 +1,1194 @@
+// error injection is not part of the ports; a bound helper that knows the
+// arrays registers one of these, and tests that need it fail without it
+virtual class fl_err_injector;
+  pure virtual function bit tag_error(int slice, int set, int way, int bits);
+  pure virtual function bit data_error(int slice, bit [47:0] line_addr, int word, int bits);
+endclass
+
+fl_err_injector err_injector;
+
+class fl_tests;
+  fl_env env;
+  fl_build cfg;
+  int build;
+  string name;
+
+  function new(int build);
+    this.build = build;
+  endfunction
+
+  function longint default_cycles(string t);
+    case (t)
+      "random_traffic", "reset_mid_traffic", "random_init": return 400000;
+      "perf_miss_random", "perf_stream", "perf_isolation", "review_r9", "review_r10": return 300000;
+      default: return 200000;
+    endcase
+  endfunction
+
+  task main();
+    longint mc;
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    test_name = name;
+    max_cycles = default_cycles(name);
+    if ($value$plusargs("max_cycles=%d", mc)) max_cycles = mc;
+    env = new(build);
+    cfg = env.cfg;
+    $display("test %s, build %0d, %0d slices, watchdog %0d cycles, first draw 0x%08h", name, build, cfg.slices,
+             max_cycles, $urandom);
+    hash_selfcheck();
+    env.start();
+    env.reset_dut($urandom_range(24, 3));
+    if (name != "reset_mid_traffic") env.wait_init();
+    case (name)
+      "smoke": t_smoke();
+      "bursts": t_bursts();
+      "misroute": t_misroute();
+      "random_traffic": t_random(4000);
+      "reset_mid_traffic": t_reset_mid_traffic();
+      "random_init": t_random(1500);
+      "mem_errors": t_mem_errors();
+      "registers": t_registers();
+      "review_r1": t_r1();
+      "review_r2": t_r2();
+      "review_r3": t_r3();
+      "review_r4": t_r4();
+      "review_r5": t_r5();
+      "review_r6": t_r6();
+      "review_r7": t_r7();
+      "review_r8": t_r8();
+      "review_r9": t_r9();
+      "review_r10": t_isolation(1);
+      "review_s1": t_s1();
+      "review_s2": t_s2();
+      "review_s3": t_s3();
+      "review_s4": t_s4();
+      "review_s5": t_s5();
+      "review_s6": t_s6();
+      "perf_hit_throughput": t_perf_hit_throughput();
+      "perf_hit_latency": t_perf_hit_latency();
+      "perf_miss_random": t_perf_miss_random();
+      "perf_stream": t_perf_stream();
+      "perf_isolation": t_isolation(0);
+      default: env.error($sformatf("unknown test %s", name));
+    endcase
+    env.finish();
+  endtask
+
+  // the examples of the specification
+  function void hash_selfcheck();
+    fl_build big = new(0);
+    if (big.slice_of(48'h1234_5678_9AC0) != 1) env.error("slice hash disagrees with the specification example");
+    if (big.set_of(48'h1234_5678_9AC0) != 'h236) env.error("set hash disagrees with the specification example");
+  endfunction
+
+  function bit [11:0] rand_id(int range = 4096);
+    return 12'($urandom_range(range - 1));
+  endfunction
+
+  task cnt(int s, int p, bit [15:0] offset, output bit [31:0] value);
+    env.apb.rd(cnt_reg(s, p, offset), value);
+  endtask
+
+  // partition setup helpers
+  task pf_fixed(int p, int level);
+    env.part_write(p, PREG_PF, 32'h1 | (32'(level) << 4));
+  endtask
+
+  task all_pf_fixed(int level);
+    for (int p = 0; p < cfg.parts; p++) pf_fixed(p, level);
+  endtask
+
+  task settle();
+    env.tick(8);
+  endtask
+
+  // single read/write per slice
+  task t_smoke();
+    fl_burst b[$];
+    for (int s = 0; s < cfg.slices; s++) begin
+      addr_t a = cfg.rand_line(s);
+      addr_t c = cfg.rand_line(s);
+      fl_burst w;
+      fl_burst r;
+      w = env.write(a, 0, 6, INCR, rand_id(), 0);
+      w.expect_resp = OKAY;
+      env.wait_done(w);
+      r = env.read(a, 0, 6, INCR, rand_id(), 0);
+      r.expect_resp = OKAY;
+      env.wait_done(r);
+      r = env.read(c, 0, 6, INCR, rand_id(), 0);
+      r.expect_resp = OKAY;
+      env.wait_done(r);
+      w = env.write(c, 0, 6, INCR, rand_id(), 0);
+      w.wstrb[0] = 64'h0000_FFFF_0000_00F0;
+      w.compute();
+      env.wait_done(w);
+      r = env.read(c, 0, 6, INCR, rand_id(), 0);
+      env.wait_done(r);
+    end
+    env.drain();
+  endtask
+
+  // every WRAP and INCR length with narrow and full sizes; writes drain
+  // before the reads of the same bytes, so every read has one answer
+  fl_burst later[$];
+
+  function void read_later(addr_t a, int len, int size, int kind, int part);
+    fl_burst r = new(0, a, len, size, kind, rand_id(16), 4'(part));
+    r.expect_resp = OKAY;
+    later.push_back(r);
+  endfunction
+
+  task t_bursts();
+    int sizes[] = '{6, 5, 4, 3, 2, 1, 0};
+    int lens[] = '{1, 3, 7, 15};
+    env.set_backpressure(70, 70);
+    env.set_memory(10, 60, 80);
+    later.delete();
+    for (int s = 0; s < cfg.slices; s++) begin
+      foreach (lens[li])
+        foreach (sizes[si]) begin
+          for (int kind = INCR; kind <= WRAP; kind++) begin
+            addr_t page = cfg.rand_line(s) & ~48'hFFF;
+            int nb = 1 << sizes[si];
+            int total = nb * (lens[li] + 1);
+            int part = $urandom_range(cfg.parts - 1);
+            addr_t a;
+            fl_burst w;
+            if (kind == WRAP) a = page + addr_t'($urandom_range(4095 / nb) * nb);
+            else a = page + addr_t'(($urandom_range(4096 - total) / nb) * nb);
+            w = env.burst_full(1, a, lens[li], sizes[si], kind, rand_id(16), part);
+            w.expect_resp = OKAY;
+            read_later(a, lens[li], sizes[si], kind, part);
+          end
+        end
+
+      // unaligned INCR starts and long INCR bursts
+      repeat (16) begin
+        int sz = $urandom_range(6);
+        int nb = 1 << sz;
+        int len = $urandom_range(31);
+        addr_t a = (cfg.rand_line(s) & ~48'hFFF) + addr_t'($urandom_range(4095 - nb * (len + 1)));
+        fl_burst w = env.write(a, len, sz, INCR, rand_id(16), 0);
+        w.expect_resp = OKAY;
+        read_later(a, len, sz, INCR, 0);
+      end
+      begin
+        addr_t a = cfg.rand_line(s) & ~48'hFFF;
+        void'(env.write(a, 63, 6, INCR, rand_id(16), 1));
+        read_later(a, 63, 6, INCR, 1);
+        read_later(a, 255, 4, INCR, 1);
+      end
+
+      // R5 case: four 32-byte beats at 0x20 make three line requests
+      begin
+        addr_t a = (cfg.rand_line(s) & ~48'hFFF) | 48'h20;
+        fl_burst w = env.burst_full(1, a, 3, 5, WRAP, 12'h5, 0);
+        if (w.nreq() != 3) env.error("testbench split of the 0x20 WRAP is not three line requests");
+        read_later(a, 3, 5, WRAP, 0);
+      end
+
+      // unsupported bursts
+      begin
+        addr_t a = cfg.rand_line(s);
+        void'(env.read(a, 3, 6, FIXED, rand_id(), 0));
+        void'(env.write(a, 3, 6, FIXED, rand_id(), 0));
+        void'(env.read(a, 1, 6, 3, rand_id(), 0));
+        void'(env.write(a, 0, 7, INCR, rand_id(), 0));
+        void'(env.read(a, 2, 6, WRAP, rand_id(), 0));
+        void'(env.read(a | 48'h4, 3, 3, WRAP, rand_id(), 0));
+        void'(env.read((a & ~48'hFFF) | 48'hFC0, 1, 6, INCR, rand_id(), 0));
+        void'(env.write((a & ~48'hFFF) | 48'hFF0, 3, 3, INCR, rand_id(), 0));
+      end
+
+      // exclusive accesses are normal and answered OKAY
+      begin
+        addr_t a = cfg.rand_line(s);
+        fl_burst r = new(0, a, 0, 6, INCR, rand_id(), 0);
+        fl_burst w = new(1, a, 0, 6, INCR, rand_id(), 0);
+        r.lock = 1;
+        w.lock = 1;
+        r.expect_resp = OKAY;
+        w.expect_resp = OKAY;
+        env.send(w);
+        env.wait_done(w);
+        env.send(r);
+      end
+    end
+    env.drain(200000);
+    foreach (later[i]) env.send(later[i]);
+    env.drain(200000);
+  endtask
+
+  // misrouted bursts answer DECERR and leave the cache alone
+  task t_misroute();
+    bit [31:0] miss_before[int];
+    bit [31:0] after;
+    bit [31:0] status;
+    if (cfg.slices < 2) begin
+      env.error("misroute needs a build with two or more slices");
+      return;
+    end
+    for (int s = 0; s < cfg.slices; s++) cnt(s, 0, CNT_MISS, miss_before[s]);
+    for (int s = 0; s < cfg.slices; s++) begin
+      int other = (s + 1 + $urandom_range(cfg.slices - 2)) % cfg.slices;
+      addr_t a = cfg.rand_line(other);
+      fl_burst w = new(1, a, $urandom_range(3), 6, INCR, rand_id(), 0);
+      fl_burst r;
+      env.send(w, s);
+      env.wait_done(w);
+      r = new(0, a, 7, 3, WRAP, rand_id(), 0);
+      env.send(r, s);
+      env.wait_done(r);
+      // the home slice must still see memory data
+      r = env.read(a, 0, 6, INCR, rand_id(), 0);
+      r.expect_resp = OKAY;
+      env.wait_done(r);
+    end
+    env.drain();
+    for (int s = 0; s < cfg.slices; s++) begin
+      cnt(s, 0, CNT_MISS, after);
+      if (after != miss_before[s] + 1)
+        env.error($sformatf("slice %0d: MISS counter moved by %0d, expected 1", s, after - miss_before[s]));
+    end
+    env.apb.rd(REG_INT_STATUS, status);
+    if (!status[6]) env.error("INT_STATUS.MISROUTE not set after misrouted bursts");
+  endtask
+
+  // line pools for random traffic
+  addr_t conflict_lines[int][$];
+  addr_t pages[int][$];
+
+  function void make_pools(int region);
+    conflict_lines.delete();
+    pages.delete();
+    for (int s = 0; s < cfg.slices; s++) begin
+      for (int k = 0; k < 12; k++) begin
+        int st = $urandom_range(cfg.sets - 1);
+        for (int w = 0; w < cfg.ways + 4; w++) conflict_lines[s].push_back(cfg.line_in_set(s, st, region));
+      end
+      for (int k = 0; k < 8; k++) pages[s].push_back(cfg.rand_line(s, region) & ~48'hFFF);
+    end
+  endfunction
+
+  function fl_burst random_burst(int s, int parts_used);
+    int kind = $urandom_range(99);
+    bit write = $urandom_range(1);
+    fl_burst b;
+    int part = $urandom_range(parts_used - 1);
+    bit [11:0] id = ($urandom_range(3) == 0) ? rand_id() : rand_id(8);
+    if (kind < 50) begin
+      addr_t a = conflict_lines[s][$urandom_range(conflict_lines[s].size() - 1)];
+      b = new(write, a, 0, 6, INCR, id, 4'(part));
+      if (write && $urandom_range(1)) b.wstrb[0] = {$urandom, $urandom};
+    end else begin
+      addr_t page = pages[s][$urandom_range(pages[s].size() - 1)];
+      int sz = ($urandom_range(2) == 0) ? $urandom_range(5) : 6;
+      int nb = 1 << sz;
+      int len;
+      addr_t a;
+      int bt = ($urandom_range(3) == 0) ? WRAP : INCR;
+      if (bt == WRAP) begin
+        int lens[] = '{1, 3, 7, 15};
+        len = lens[$urandom_range(3)];
+        a = page + addr_t'($urandom_range(4095 / nb) * nb);
+      end else begin
+        len = $urandom_range(sz == 6 ? 15 : 31);
+        a = page + addr_t'($urandom_range(4096 - nb * (len + 1)) & ~(nb - 1));
+      end
+      b = new(write, a, len, sz, bt, id, 4'(part));
+      if (write && $urandom_range(2) == 0) foreach (b.wstrb[i]) b.wstrb[i] = {$urandom, $urandom};
+    end
+    return b;
+  endfunction
+
+  // mixed traffic over every slice until the given number of line requests
+  bit random_stop;
+
+  task run_random(int lines, int parts_used, int region);
+    int issued = 0;
+    make_pools(region);
+    random_stop = 0;
+    while (issued < lines && !random_stop) begin
+      int s = $urandom_range(cfg.slices - 1);
+      if (env.mst[s].outstanding() < 48) begin
+        fl_burst b = random_burst(s, parts_used);
+        env.send(b);
+        issued += b.cached() ? b.nreq() : 1;
+      end else begin
+        env.tick();
+      end
+    end
+  endtask
+
+  task t_random(int lines);
+    int n = lines;
+    void'($value$plusargs("lines=%d", n));
+    env.set_backpressure(80, 80);
+    foreach (env.mem[s]) begin
+      env.mem[s].lat_min = 20;
+      env.mem[s].lat_max = 250;
+      env.mem[s].ar_pct = 70;
+      env.mem[s].aw_pct = 70;
+      env.mem[s].w_pct = 80;
+    end
+    foreach (env.mst[s]) begin
+      env.mst[s].addr_gap_pct = 10;
+      env.mst[s].w_gap_pct = 10;
+    end
+    run_random(n, cfg.parts, 0);
+    env.drain(200000);
+    env.maint(MOP_FLUSH_ALL);
+    env.drain();
+  endtask
+
+  // slave ports stay closed from reset until initialization, then take an
+  // access in their first ready cycle
+  task reset_check(int region);
+    longint first_ready[int];
+    longint first_arready[int];
+    fl_burst early_r[$];
+    fl_burst early_w[$];
+    env.model = new(build);
+    for (int s = 0; s < cfg.slices; s++) begin
+      early_r.push_back(env.read(cfg.rand_line(s, region), 0, 6, INCR, rand_id(), 0));
+      early_w.push_back(env.write(cfg.rand_line(s, region), 0, 6, INCR, rand_id(), 0));
+    end
+    while (first_arready.num() < cfg.slices && cycle - env.rst_release < cfg.init_bound + 8) begin
+      @(posedge apb_vif.clk);
+      for (int s = 0; s < cfg.slices; s++) begin
+        if (!first_ready.exists(s) && (env.mst[s].vif.arready === 1'b1 || env.mst[s].vif.awready === 1'b1 ||
+                                       env.mst[s].vif.wready === 1'b1))
+          first_ready[s] = cycle;
+        if (!first_arready.exists(s) && env.mst[s].vif.arready === 1'b1) first_arready[s] = cycle;
+      end
+    end
+    for (int s = 0; s < cfg.slices; s++) begin
+      if (!first_ready.exists(s))
+        env.error($sformatf("slice %0d: no READY within %0d cycles of reset release", s, cfg.init_bound));
+      else if (first_ready[s] - env.rst_release > cfg.init_bound)
+        env.error($sformatf("slice %0d: READY %0d cycles after reset release, bound %0d", s,
+                            first_ready[s] - env.rst_release, cfg.init_bound));
+      else env.note($sformatf("slice %0d: ready %0d cycles after reset release", s, first_ready[s] - env.rst_release));
+    end
+    foreach (early_r[i]) begin
+      int s = early_r[i].slice;
+      env.wait_done(early_r[i]);
+      if (first_arready.exists(s) && early_r[i].t_addr != first_arready[s])
+        env.error($sformatf("slice %0d: AR waiting since reset accepted at %0d, ARREADY first high at %0d", s,
+                            early_r[i].t_addr, first_arready[s]));
+    end
+    foreach (early_w[i]) env.wait_done(early_w[i]);
+    if (env.probe_id != cfg.id_value)
+      env.error($sformatf("ID read in the first cycle after reset gave 0x%08h", env.probe_id));
+    if (env.probe_err) env.error("PSLVERR on the ID read in the first cycle after reset");
+  endtask
+
+  task t_reset_mid_traffic();
+    env.set_backpressure(80, 80);
+    env.set_memory(20, 200, 70);
+    reset_check(1);
+    for (int round = 0; round < 3; round++) begin
+      int lines = 300 + $urandom_range(1500);
+      fork
+        run_random(100000, cfg.parts, 2 + round);
+      join_none
+      env.tick(lines);
+      random_stop = 1;
+      env.note($sformatf("reset in mid-traffic, round %0d", round));
+      env.reset_dut($urandom_range(20, 2));
+      reset_check(10 + round);
+    end
+    run_random(800, cfg.parts, 20);
+    env.drain(100000);
+  endtask
+
+  // fills answered SLVERR or DECERR fail every merged target
+  task t_mem_errors();
+    addr_t bad[$];
+    bit [1:0] code[$];
+    bit [31:0] status;
+    env.set_memory(150, 150, 100);
+    all_pf_fixed(0);
+    settle();
+    for (int s = 0; s < cfg.slices; s++)
+      for (int k = 0; k < 4; k++) begin
+        addr_t a = cfg.rand_line(s);
+        bit [1:0] c = (k % 2) ? DECERR : SLVERR;
+        env.mem[s].rd_err[a >> 6] = c;
+        bad.push_back(a);
+        code.push_back(c);
+      end
+    foreach (bad[i]) begin
+      fl_burst b;
+      for (int t = 0; t < 3; t++) begin
+        b = env.read(bad[i], 0, 6, INCR, 12'(16 * i + t), 0);
+        b.expect_resp = code[i];
+      end
+      b = env.write(bad[i], 0, 6, INCR, 12'(16 * i + 8), 0);
+      b.wstrb[0] = 64'h0F0F;
+      b.compute();
+      b.expect_resp = code[i];
+      b = env.read(bad[i], 0, 6, INCR, 12'(16 * i + 9), 0);
+      b.expect_resp = code[i];
+    end
+    env.drain();
+    env.apb.rd(REG_INT_STATUS, status);
+    if (!status[2]) env.error("INT_STATUS.FILL_ERR not set after fill errors");
+
+    // the failed writes changed nothing
+    foreach (bad[i]) env.mem[cfg.slice_of(bad[i])].rd_err.delete(bad[i] >> 6);
+    foreach (bad[i]) begin
+      fl_burst b = env.read(bad[i], 0, 6, INCR, rand_id(), 0);
+      b.expect_resp = OKAY;
+    end
+    env.drain();
+    env.maint(MOP_FLUSH_ALL);
+    foreach (bad[i]) begin
+      int s = cfg.slice_of(bad[i]);
+      if (env.mem[s].peek(bad[i] >> 6) != fl_mem_init_line(bad[i] >> 6))
+        env.error($sformatf("memory line 0x%0h changed by a write that failed", bad[i]));
+    end
+
+    // write-back errors
+    env.apb.wr(REG_INT_STATUS, 32'h7F);
+    for (int s = 0; s < cfg.slices; s++) begin
+      addr_t a = cfg.rand_line(s);
+      env.mem[s].wr_err[a >> 6] = SLVERR;
+      void'(env.write(a, 0, 6, INCR, rand_id(), 0));
+    end
+    env.drain();
+    env.maint(MOP_FLUSH_ALL);
+    env.apb.rd(REG_MAINT_STATUS, status);
+    if (!status[1]) env.error("MAINT_STATUS.WB_ERR not set after a failed write-back");
+    env.apb.rd(REG_INT_STATUS, status);
+    if (!status[3]) env.error("INT_STATUS.WRITE_ERR not set after a failed write-back");
+    env.tick(2);
+    if (apb_vif.irq_error !== 1'b1) env.error("irq_error low with WRITE_ERR set and enabled");
+    env.apb.wr(REG_INT_STATUS, 32'h7F);
+    env.tick(3);
+    if (apb_vif.irq_error !== 1'b0) env.error("irq_error high after INT_STATUS was cleared");
+  endtask
+
+  // identification, build and reset values
+  task t_registers();
+    bit [31:0] v;
+    bit err;
+    env.apb.rd(REG_ID, v);
+    if (v != cfg.id_value) env.error($sformatf("ID 0x%08h", v));
+    for (int i = 0; i < 3; i++) begin
+      env.apb.rd(REG_BUILD0 + 16'(4 * i), v);
+      if (v != cfg.build_regs[i]) env.error($sformatf("BUILD%0d 0x%08h, expected 0x%08h", i, v, cfg.build_regs[i]));
+    end
+    env.apb.read(16'h0FF0, v, err);
+    if (!err || v != 0) env.error("unmapped global address not answered PSLVERR with 0");
+    env.apb.read(part_reg(cfg.parts, PREG_WAYS), v, err);
+    if (cfg.parts < 16 && (!err || v != 0)) env.error("unmapped partition window not answered PSLVERR");
+    env.apb.rd(part_reg(0, PREG_WAYS), v);
+    if (v != (32'h1 << cfg.ways) - 1) env.error($sformatf("PART[0].WAYS reset 0x%0h", v));
+    env.apb.write(REG_MAINT_CMD, 32'h0, err);
+    if (!err) env.error("reserved MAINT_CMD.OP accepted");
+  endtask
+
+  // R1: writes to one line keep AW order across quota refusal and retry
+  task t_r1();
+    env.set_memory(400, 400, 100);
+    env.part_write(1, PREG_MSHR_MAX, 1);
+    all_pf_fixed(0);
+    settle();
+    for (int s = 0; s < cfg.slices; s++)
+      for (int round = 0; round < 4; round++) begin
+        addr_t hold = cfg.rand_line(s);
+        addr_t y = cfg.rand_line(s);
+        fl_burst w[4];
+        // the partition's only MSHR is busy with another line
+        void'(env.read(hold, 0, 6, INCR, 12'h100, 1));
+        env.tick(20);
+        for (int k = 0; k < 4; k++) begin
+          w[k] = new(1, y, 0, 6, INCR, (k < 2) ? 12'h7 : 12'(8 + k), 1);
+          w[k].wstrb[0] = 64'h00FF_00FF_FFFF_0000 >> (4 * k);
+          env.send(w[k]);
+        end
+        for (int k = 0; k < 4; k++) env.wait_done(w[k]);
+        void'(env.read(y, 0, 6, INCR, 12'h200, 0));
+        void'(env.read(y, 0, 6, INCR, 12'h201, 1));
+      end
+    env.drain();
+  endtask
+
+  // R2: a dirty line taken back from the write-back buffer and evicted again
+  task t_r2();
+    addr_t touched[$];
+    foreach (env.mem[s]) begin
+      env.mem[s].lat_min = 20;
+      env.mem[s].lat_max = 600;
+      env.mem[s].aw_pct = 20;
+      env.mem[s].out_of_order = 1;
+    end
+    env.part_write(1, PREG_WAYS, 32'h1);
+    all_pf_fixed(0);
+    settle();
+    for (int s = 0; s < cfg.slices; s++)
+      for (int round = 0; round < 6; round++) begin
+        int st = $urandom_range(cfg.sets - 1);
+        addr_t x = cfg.line_in_set(s, st);
+        addr_t z = cfg.line_in_set(s, st);
+        fl_burst b;
+        touched.push_back(x);
+        touched.push_back(z);
+        b = env.write(x, 0, 6, INCR, 12'h10, 1);
+        env.wait_done(b);
+        b = env.write(z, 0, 6, INCR, 12'h11, 1);
+        env.wait_done(b);
+        if (round % 2 == 0) begin
+          // miss on x served from its buffered write-back
+          b = env.read(x, 0, 6, INCR, 12'h12, 1);
+          env.wait_done(b);
+          b = env.write(x, 0, 6, INCR, 12'h13, 1);
+        end else begin
+          // full-line write allocating while x's write-back is outstanding
+          b = env.write(x, 0, 6, INCR, 12'h13, 1);
+        end
+        env.wait_done(b);
+        b = env.write(z, 0, 6, INCR, 12'h14, 1);
+        env.wait_done(b);
+      end
+    env.drain();
+    env.maint(MOP_FLUSH_ALL);
+    for (int s = 0; s < cfg.slices; s++) env.mem[s].aw_pct = 100;
+    // everything is in memory now; read it back through the cache
+    foreach (touched[i]) void'(env.read(touched[i], 0, 6, INCR, rand_id(), 0));
+    env.drain();
+  endtask
+
+  // R3: a same-line request arriving as the fill returns, swept over the window
+  task t_r3();
+    env.set_memory(100, 100, 100);
+    env.mem[0].out_of_order = 0;
+    all_pf_fixed(0);
+    settle();
+    for (int s = 0; s < cfg.slices; s++)
+      for (int d = -6; d <= 12; d++)
+        for (int kind = 0; kind < 2; kind++) begin
+          addr_t x = cfg.rand_line(s);
+          fl_burst first;
+          fl_burst second;
+          fl_burst noise[$];
+          longint t_fill;
+          first = env.read(x, 0, 6, INCR, 12'h31, 0);
+          while (first.t_addr == 0 && !first.done) env.tick();
+          // keep MSHRs turning over so a freed one is reused at once
+          for (int k = 0; k < 6; k++) noise.push_back(env.read(cfg.rand_line(s), 0, 6, INCR, 12'(64 + k), 0));
+          t_fill = first.t_addr + 100;
+          while (cycle < t_fill + d) env.tick();
+          if (kind == 0) second = env.read(x, 0, 6, INCR, 12'h32, 0);
+          else begin
+            second = env.write(x, 0, 6, INCR, 12'h33, 0);
+            second.wstrb[0] = 64'hFF00_0000_0000_00FF;
+            second.compute();
+          end
+          env.wait_done(second, 2000);
+          env.wait_done(first, 2000);
+          foreach (noise[k]) env.wait_done(noise[k], 2000);
+        end
+    env.drain();
+  endtask
+
+  // R4: a partial line of a no-allocate partition drains while another streams
+  task t_r4();
+    bit stop = 0;
+    env.set_memory(100, 100, 100, 1);
+    env.part_write(1, PREG_WAYS, 32'h0);
+    all_pf_fixed(0);
+    pf_fixed(0, 5);
+    settle();
+    fork
+      while (!stop) begin
+        for (int s = 0; s < cfg.slices; s++)
+          if (env.mst[s].outstanding() < 100) void'(env.read(cfg.rand_line(s), 0, 6, INCR, rand_id(64), 0));
+        env.tick();
+      end
+    join_none
+    env.tick(600);
+    for (int s = 0; s < cfg.slices; s++)
+      for (int k = 0; k < 4; k++) begin
+        addr_t y = cfg.rand_line(s);
+        fl_burst w = env.write(y, 0, 6, INCR, 12'h800, 1);
+        fl_burst r;
+        w.wstrb[0] = 64'h0000_0000_FFFF_0000;
+        w.compute();
+        env.tick(2);
+        r = env.read(y, 0, 6, INCR, 12'h801, 1);
+        env.wait_done(r, 3000);
+        env.wait_done(w, 3000);
+      end
+    stop = 1;
+    env.drain();
+  endtask
+
+  // R5: every WRAP length with narrow and full sizes, beat order checked per line request
+  task t_r5();
+    env.set_backpressure(60, 100);
+    env.set_memory(10, 60, 100);
+    later.delete();
+    for (int s = 0; s < cfg.slices; s++)
+      for (int sz = 0; sz <= 6; sz++)
+        for (int li = 0; li < 4; li++) begin
+          int len = (2 << li) - 1;
+          int nb = 1 << sz;
+          int total = nb * (len + 1);
+          addr_t page = cfg.rand_line(s) & ~48'hFFF;
+          addr_t container = page + addr_t'($urandom_range(4096 / total - 1) * total);
+          for (int k = 0; k < 3; k++) begin
+            addr_t a = container + addr_t'($urandom_range(len) * nb);
+            fl_burst w = env.burst_full(1, a, len, sz, WRAP, 12'h55, 0);
+            w.expect_resp = OKAY;
+            env.wait_done(w);
+            read_later(a, len, sz, WRAP, 0);
+          end
+        end
+    env.drain();
+    foreach (later[i]) begin
+      later[i].id = 12'h56;
+      env.send(later[i]);
+    end
+    env.drain();
+  endtask
+
+  task need_injector(output bit ok);
+    ok = (err_injector != null);
+    if (!ok) env.error("no error injector is registered, so the injected-error case cannot run");
+  endtask
+
+  // R6: double-bit tag error on a dirty line, then read, write and maintenance
+  task t_r6();
+    bit ok;
+    int s = 0;
+    int st;
+    addr_t l;
+    fl_burst b;
+    need_injector(ok);
+    if (!ok) return;
+    st = $urandom_range(cfg.sets - 1);
+    l = cfg.line_in_set(s, st);
+    b = env.write(l, 0, 6, INCR, 1, 0);
+    env.wait_done(b);
+    if (!err_injector.tag_error(s, st, 0, 2)) env.error("tag error injection failed");
+    b = env.read(l, 0, 6, INCR, 2, 0);
+    b.to_model = 0;
+    b.expect_resp = SLVERR;
+    env.wait_done(b);
+    b = env.write(cfg.line_in_set(s, st), 0, 6, INCR, 3, 0);
+    b.to_model = 0;
+    b.expect_resp = SLVERR;
+    env.wait_done(b);
+    env.maint(MOP_INV_WAY, 0, 0, st);
+    env.drain();
+  endtask
+
+  // R7: double-bit data error, partial write, immediate eviction
+  task t_r7();
+    bit ok;
+    bit [31:0] v;
+    int s = 0;
+    int st;
+    addr_t l;
+    fl_burst b;
+    need_injector(ok);
+    if (!ok) return;
+    env.part_write(1, PREG_WAYS, 32'h1);
+    settle();
+    st = $urandom_range(cfg.sets - 1);
+    l = cfg.line_in_set(s, st);
+    b = env.write(l, 0, 6, INCR, 1, 1);
+    env.wait_done(b);
+    if (!err_injector.data_error(s, l >> 6, 3, 2)) env.error("data error injection failed");
+    b = env.write(l, 0, 6, INCR, 2, 1);
+    b.wstrb[0] = 64'hFF;
+    b.compute();
+    env.wait_done(b);
+    b = env.write(cfg.line_in_set(s, st), 0, 6, INCR, 3, 1);
+    env.wait_done(b);
+    env.drain();
+    env.tick(200);
+    env.apb.rd(slice_reg(s, SREG_PQ_STATUS), v);
+    if (v[3:0] == 0) env.error("poisoned dirty victim not pushed to the poisoned-address queue");
+  endtask
+
+  // R8: reads of a set blocked behind a tag write while write hits keep its bank busy
+  task t_r8();
+    bit stop = 0;
+    int bound = 400;
+    env.set_memory(100, 100, 100);
+    all_pf_fixed(0);
+    settle();
+    for (int s = 0; s < cfg.slices; s++) begin
+      addr_t hot[$];
+      int st_base = $urandom_range(cfg.sets / 4 - 1) * 4;
+      // warm lines in sets of one tag bank
+      for (int k = 0; k < 16; k++) hot.push_back(cfg.line_in_set(s, (st_base + 4 * k) % cfg.sets));
+      foreach (hot[k]) void'(env.write(hot[k], 0, 6, INCR, 12'h20, 0));
+      env.drain();
+      stop = 0;
+      fork
+        while (!stop) begin
+          if (env.mst[s].wr_out < 16) void'(env.write(hot[$urandom_range(hot.size() - 1)], 0, 6, INCR, 12'h21, 0));
+          env.tick();
+        end
+      join_none
+      for (int k = 0; k < 20; k++) begin
+        int st = (st_base + 4 * $urandom_range(15)) % cfg.sets;
+        fl_burst miss = env.read(cfg.line_in_set(s, st), 0, 6, INCR, 12'h22, 0);
+        fl_burst blocked;
+        env.tick(1);
+        blocked = env.read(hot[$urandom_range(hot.size() - 1)], 0, 6, INCR, 12'h23, 0);
+        env.wait_done(blocked, 5000);
+        if (blocked.done && blocked.t_done - blocked.t_addr > bound)
+          env.error($sformatf("slice %0d: read behind a same-bank tag write took %0d cycles, bound %0d", s,
+                              blocked.t_done - blocked.t_addr, bound));
+        env.wait_done(miss, 5000);
+      end
+      stop = 1;
+      env.drain();
+    end
+  endtask
+
+  // R9: a saturated MSHR pool keeps memory busy
+  task t_r9();
+    real rate;
+    real need;
+    // misses hold an MSHR for the memory latency plus at most the 12-cycle fill window
+    need = real'(cfg.mshrs) / real'(100 + 12 + 4);
+    if (need > 0.75) need = 0.75;
+    all_pf_fixed(0);
+    settle();
+    miss_bandwidth_run(0, 2000, rate);
+    $display("review_r9: %.3f lines per cycle per slice with the MSHR pool saturated, need %.3f", rate, need);
+    if (rate < need) env.error($sformatf("miss bandwidth %.3f below %.3f", rate, need));
+  endtask
+
+  // S1: a no-allocate read copies a buffered dirty line and leaves it
+  task t_s1();
+    foreach (env.mem[s]) begin
+      env.mem[s].aw_pct = 5;
+      env.mem[s].lat_min = 200;
+      env.mem[s].lat_max = 400;
+    end
+    env.part_write(1, PREG_WAYS, 32'h1);
+    env.part_write(2, PREG_WAYS, 32'h0);
+    all_pf_fixed(0);
+    settle();
+    for (int s = 0; s < cfg.slices; s++)
+      for (int k = 0; k < 4; k++) begin
+        int st = $urandom_range(cfg.sets - 1);
+        addr_t x = cfg.line_in_set(s, st);
+        fl_burst b;
+        b = env.write(x, 0, 6, INCR, 1, 1);
+        env.wait_done(b);
+        b = env.write(cfg.line_in_set(s, st), 0, 6, INCR, 2, 1);
+        env.wait_done(b);
+        b = env.read(x, 0, 6, INCR, 3, 2);
+        env.wait_done(b);
+        b = env.write(x, 0, 6, INCR, 4, 2);
+        b.wstrb[0] = 64'hF0;
+        b.compute();
+        b = env.read(x, 0, 6, INCR, 5, 2);
+      end
+    env.drain();
+    foreach (env.mem[s]) env.mem[s].aw_pct = 100;
+    env.maint(MOP_FLUSH_ALL);
+    env.drain();
+  endtask
+
+  // S2: a demand read joining an unsent prefetch is not starved by demand reads
+  task t_s2();
+    bit stop = 0;
+    env.set_memory(100, 100, 30, 1);
+    all_pf_fixed(0);
+    pf_fixed(1, 5);
+    settle();
+    fork
+      while (!stop) begin
+        for (int s = 0; s < cfg.slices; s++)
+          if (env.mst[s].outstanding() < 100) void'(env.read(cfg.rand_line(s), 0, 6, INCR, rand_id(32), 0));
+        env.tick();
+      end
+    join_none
+    env.tick(500);
+    for (int s = 0; s < cfg.slices; s++)
+      for (int k = 0; k < 6; k++) begin
+        addr_t page = cfg.rand_line(s) & ~48'hFFF;
+        fl_burst trigger = env.read(page, 0, 6, INCR, 12'h900, 1);
+        fl_burst r[$];
+        env.wait_done(trigger, 5000);
+        for (int i = 1; i < 8; i++) r.push_back(env.read(page + addr_t'(64 * i * 4), 0, 6, INCR, 12'(12'h901 + i), 1));
+        foreach (r[i]) env.wait_done(r[i], 5000);
+      end
+    stop = 1;
+    env.drain();
+  endtask
+
+  // S3: DONE waits for every write-back to reach memory
+  task t_s3();
+    line_t expect_data[addr_t];
+    foreach (env.mem[s]) begin
+      env.mem[s].lat_min = 300;
+      env.mem[s].lat_max = 600;
+    end
+    for (int s = 0; s < cfg.slices; s++)
+      for (int k = 0; k < 40; k++) begin
+        addr_t a = cfg.rand_line(s);
+        fl_burst w = env.write(a, 0, 6, INCR, rand_id(16), 0);
+        expect_data[a >> 6] = w.wdata[0];
+      end
+    env.drain();
+    env.maint(MOP_CLEAN_ALL);
+    foreach (expect_data[la]) begin
+      int s = cfg.slice_of(la << 6);
+      if (env.mem[s].peek(la) != expect_data[la])
+        env.error($sformatf("line 0x%0h not in memory at MAINT DONE", la << 6));
+    end
+    foreach (env.mem[s])
+      if (env.mem[s].wr_id.num() != 0) env.error($sformatf("memory %0d: writes outstanding at MAINT DONE", s));
+    env.reset_dut(4);
+    env.model = new(build);
+    env.wait_init();
+    env.set_memory(20, 40, 100);
+    foreach (expect_data[la]) begin
+      fl_burst r = env.read(la << 6, 0, 6, INCR, rand_id(16), 0);
+      r.to_model = 0;
+      r.expect_resp = OKAY;
+      env.wait_done(r);
+      if (r.rdata[0] != expect_data[la]) env.error($sformatf("line 0x%0h lost across reset after clean", la << 6));
+    end
+  endtask
+
+  // S4: a late poison update never marks a freshly written line
+  task t_s4();
+    bit ok;
+    fl_burst b;
+    addr_t l;
+    need_injector(ok);
+    if (!ok) return;
+    l = cfg.rand_line(0);
+    b = env.write(l, 0, 6, INCR, 1, 0);
+    env.wait_done(b);
+    if (!err_injector.data_error(0, l >> 6, 1, 2)) env.error("data error injection failed");
+    b = env.read(l, 0, 6, INCR, 2, 0);
+    b.to_model = 0;
+    b.expect_resp = SLVERR;
+    b = env.write(l, 0, 6, INCR, 3, 0);
+    env.wait_done(b);
+    b = env.read(l, 0, 6, INCR, 4, 0);
+    b.expect_resp = OKAY;
+    env.drain();
+  endtask
+
+  // S5: one tenant's write-backs never stall another's
+  task t_s5();
+    bit stop = 0;
+    int bound = 1500;
+    foreach (env.mem[s]) begin
+      env.mem[s].lat_min = 3000;
+      env.mem[s].lat_max = 3000;
+    end
+    env.part_write(0, PREG_WAYS, 32'hF0);
+    env.part_write(1, PREG_WAYS, 32'h0F);
+    env.part_write(0, PREG_WB_MAX, cfg.wbbs - 4);
+    env.part_write(1, PREG_WB_MAX, 4);
+    env.part_write(0, PREG_MSHR_MAX, cfg.mshrs - 4);
+    env.part_write(1, PREG_MSHR_MAX, 4);
+    all_pf_fixed(0);
+    settle();
+    for (int s = 0; s < cfg.slices; s++) begin
+      int st = $urandom_range(cfg.sets - 1);
+      addr_t bl[$];
+      // B's ways in one set hold dirty lines
+      for (int k = 0; k < 4; k++) bl.push_back(cfg.line_in_set(s, st));
+      foreach (bl[k]) void'(env.write(bl[k], 0, 6, INCR, 12'h40, 1));
+      env.tick(50);
+      // A fills the write-back buffer with its own dirty evictions
+      fork
+        begin
+          int sa = s;
+          int n = 0;
+          while (!stop && n < 400) begin
+            if (env.mst[sa].wr_out < 24) begin
+              void'(env.write(cfg.rand_line(sa), 0, 6, INCR, 12'h41, 0));
+              n++;
+            end
+            env.tick();
+          end
+        end
+      join_none
+      env.tick(800);
+      // B's full-line write misses each evict one of its dirty lines
+      for (int k = 0; k < 4; k++) begin
+        fl_burst w = env.write(cfg.line_in_set(s, st), 0, 6, INCR, 12'h42, 1);
+        env.wait_done(w, 6000);
+        if (w.done && w.t_done - w.t_addr > bound)
+          env.error($sformatf("slice %0d: B's write took %0d cycles behind A's write-backs, bound %0d", s,
+                              w.t_done - w.t_addr, bound));
+      end
+      stop = 1;
+      env.drain(100000);
+      stop = 0;
+    end
+  endtask
+
+  // S6: poisoned lines stay candidates
+  task t_s6();
+    bit ok;
+    int st;
+    addr_t l;
+    fl_burst b;
+    need_injector(ok);
+    if (!ok) return;
+    env.part_write(1, PREG_WAYS, 32'h1);
+    settle();
+    st = $urandom_range(cfg.sets - 1);
+    l = cfg.line_in_set(0, st);
+    b = env.read(l, 0, 6, INCR, 1, 1);
+    env.wait_done(b);
+    if (!err_injector.data_error(0, l >> 6, 0, 2)) env.error("data error injection failed");
+    b = env.read(cfg.line_in_set(0, st), 0, 6, INCR, 2, 1);
+    b.expect_resp = OKAY;
+    env.drain();
+  endtask
+
+  // warms a working set of hits in partition 0
+  task warm(ref addr_t ws[int][$], input int lines);
+    for (int s = 0; s < cfg.slices; s++) begin
+      ws[s] = {};
+      for (int k = 0; k < lines; k++) ws[s].push_back(cfg.rand_line(s));
+      for (int k = 0; k < ws[s].size(); k++) void'(env.read(ws[s][k], 0, 6, INCR, rand_id(64), 0));
+    end
+    env.drain();
+  endtask
+
+  task t_perf_hit_throughput();
+    addr_t ws[int][$];
+    int n = 4000;
+    real worst = 1.0;
+    bit [31:0] miss0[int];
+    bit [31:0] miss1;
+    all_pf_fixed(0);
+    settle();
+    warm(ws, 512);
+    env.set_backpressure(100, 100);
+    for (int s = 0; s < cfg.slices; s++) cnt(s, 0, CNT_MISS, miss0[s]);
+    foreach (env.mst[s]) env.mst[s].max_rd = 128;
+    begin
+      longint l0[int];
+      longint l1[int];
+      longint t0;
+      longint t1;
+      for (int s = 0; s < cfg.slices; s++)
+        repeat (n) void'(env.read(ws[s][$urandom_range(ws[s].size() - 1)], 0, 6, INCR, rand_id(256), 0));
+      env.tick(200);
+      t0 = cycle;
+      foreach (env.mst[s]) l0[s] = env.mst[s].r_lines;
+      env.tick(2000);
+      t1 = cycle;
+      foreach (env.mst[s]) l1[s] = env.mst[s].r_lines;
+      foreach (env.mst[s]) begin
+        real rate = real'(l1[s] - l0[s]) / real'(t1 - t0);
+        $display("perf_hit_throughput: slice %0d %.3f line requests per cycle, target 0.95", s, rate);
+        if (rate < worst) worst = rate;
+      end
+    end
+    env.drain();
+    for (int s = 0; s < cfg.slices; s++) begin
+      cnt(s, 0, CNT_MISS, miss1);
+      if (miss1 != miss0[s]) env.error($sformatf("slice %0d: %0d misses in the all-hit phase", s, miss1 - miss0[s]));
+    end
+    $display("perf_hit_throughput: %.3f line requests per cycle per slice (worst slice), target 0.95", worst);
+    if (worst < 0.95) env.error($sformatf("hit throughput %.3f below 0.95", worst));
+  endtask
+
+  task t_perf_hit_latency();
+    addr_t ws[int][$];
+    int worst = 0;
+    longint sum = 0;
+    int n = 0;
+    all_pf_fixed(0);
+    settle();
+    warm(ws, 64);
+    env.set_backpressure(100, 100);
+    for (int s = 0; s < cfg.slices; s++)
+      repeat (100) begin
+        fl_burst r = env.read(ws[s][$urandom_range(ws[s].size() - 1)], 0, 6, INCR, rand_id(), 0);
+        int lat;
+        env.wait_done(r);
+        lat = int'(r.t_first - r.t_addr);
+        sum += lat;
+        n++;
+        if (lat > worst) worst = lat;
+        env.tick($urandom_range(3));
+      end
+    $display("perf_hit_latency: AR to first R %0d cycles worst, %.2f mean, target at most 10", worst,
+             real'(sum) / real'(n));
+    if (worst > 10) env.error($sformatf("read hit latency %0d cycles above 10", worst));
+  endtask
+
+  // random demand misses to fresh lines with the reorder buffer kept full
+  function real miss_rate_of(longint l0[int], longint l1[int], longint t0, longint t1);
+    real worst = 10.0;
+    foreach (l0[s]) begin
+      real rate = real'(l1[s] - l0[s]) / real'(t1 - t0);
+      $display("  slice %0d: %.3f lines per cycle", s, rate);
+      if (rate < worst) worst = rate;
+    end
+    return worst;
+  endfunction
+
+  task automatic miss_bandwidth_run(int pattern, int window, output real worst);
+    bit stop = 0;
+    longint l0[int];
+    longint l1[int];
+    longint t0;
+    longint t1;
+    addr_t next[int];
+    env.set_memory(100, 100, 100, 1);
+    foreach (env.mem[s]) env.mem[s].out_of_order = 0;
+    env.set_backpressure(100, 100);
+    foreach (env.mst[s]) env.mst[s].max_rd = cfg.robs;
+    for (int s = 0; s < cfg.slices; s++) next[s] = cfg.rand_line(s, 3) & ~48'hFFF;
+    fork
+      while (!stop) begin
+        for (int s = 0; s < cfg.slices; s++)
+          while (env.mst[s].ar_q.size() < 4) begin
+            addr_t a;
+            if (pattern == 0) a = cfg.rand_line(s, 5);
+            else begin
+              a = next[s];
+              next[s] += 64;
+              if (next[s][11:0] == 0)
+                do next[s] += 48'h1000; while (cfg.slice_of(next[s]) != s);
+            end
+            void'(env.read(a, 0, 6, INCR, rand_id(cfg.robs), 0));
+          end
+        env.tick();
+      end
+    join_none
+    env.tick(1000);
+    t0 = cycle;
+    foreach (env.mst[s]) l0[s] = env.mst[s].r_lines;
+    env.tick(window);
+    t1 = cycle;
+    foreach (env.mst[s]) l1[s] = env.mst[s].r_lines;
+    stop = 1;
+    worst = miss_rate_of(l0, l1, t0, t1);
+    foreach (env.mem[s])
+      $display("  memory %0d: at most %0d reads outstanding", s, env.mem[s].rd_out_max);
+    env.drain(100000);
+  endtask
+
+  task t_perf_miss_random();
+    real rate;
+    if (cfg.build != 0) env.error("the miss bandwidth target is set for the large build (96 MSHRs)");
+    all_pf_fixed(0);
+    settle();
+    miss_bandwidth_run(0, 3000, rate);
+    $display("perf_miss_random: %.3f lines per cycle per slice (worst slice), target 0.75", rate);
+    if (rate < 0.75) env.error($sformatf("random miss bandwidth %.3f below 0.75", rate));
+  endtask
+
+  task t_perf_stream();
+    real rate;
+    if (cfg.build != 0) env.error("the stream bandwidth target is set for the large build (96 MSHRs)");
+    all_pf_fixed(0);
+    pf_fixed(0, 5);
+    settle();
+    miss_bandwidth_run(1, 3000, rate);
+    $display("perf_stream: %.3f lines per cycle per slice (worst slice) at level 5, target 0.85", rate);
+    if (rate < 0.85) env.error($sformatf("stream bandwidth %.3f below 0.85", rate));
+  endtask
+
+  // B's hit rate and latency alone and beside A's level-5 stream in disjoint ways
+  task automatic isolation_phase(int s, addr_t ws[$], bit with_a, input int reads, output real hit_rate,
+                                 output real mean_lat);
+    bit stop = 0;
+    bit [31:0] h0;
+    bit [31:0] m0;
+    bit [31:0] h1;
+    bit [31:0] m1;
+    longint lat_sum = 0;
+    int done = 0;
+    fl_burst pend[$];
+    addr_t next = cfg.rand_line(s, 7) & ~48'hFFF;
+    int a_out_bound = 4;
+    int b_out_bound = 4;
+    cnt(s, 1, CNT_HIT, h0);
+    cnt(s, 1, CNT_MISS, m0);
+    if (with_a)
+      fork
+        begin
+          fl_burst a_pend[$];
+          while (!stop) begin
+            while (a_pend.size() > 0 && a_pend[0].done) void'(a_pend.pop_front());
+            if (a_pend.size() < a_out_bound) begin
+              a_pend.push_back(env.read(next, 15, 6, INCR, 12'(12'h100 + a_pend.size()), 0));
+              next += 64 * 16;
+              if (next[11:0] == 0)
+                do next += 48'h1000; while (cfg.slice_of(next) != s);
+            end
+            env.tick();
+          end
+        end
+      join_none
+    env.tick(with_a ? 500 : 0);
+    while (done < reads) begin
+      while (pend.size() > 0 && pend[0].done) begin
+        fl_burst b = pend.pop_front();
+        lat_sum += b.t_done - b.t_addr;
+        done++;
+      end
+      if (pend.size() < b_out_bound) pend.push_back(env.read(ws[$urandom_range(ws.size() - 1)], 0, 6, INCR,
+                                                             12'(12'h200 + $urandom_range(7)), 1));
+      env.tick();
+    end
+    stop = 1;
+    foreach (pend[i]) env.wait_done(pend[i]);
+    cnt(s, 1, CNT_HIT, h1);
+    cnt(s, 1, CNT_MISS, m1);
+    hit_rate = real'(h1 - h0) / real'((h1 - h0) + (m1 - m0) + 1e-9);
+    mean_lat = real'(lat_sum) / real'(done);
+    env.drain(100000);
+  endtask
+
+  task t_isolation(bit r10);
+    addr_t ws[int][$];
+    string tag = r10 ? "review_r10" : "perf_isolation";
+    // A and B split the ways, MSHRs and write-backs
+    env.part_write(0, PREG_WAYS, (32'h1 << cfg.ways) - (32'h1 << (cfg.ways / 2)));
+    env.part_write(1, PREG_WAYS, (32'h1 << (cfg.ways / 2)) - 1);
+    env.part_write(0, PREG_MSHR_MAX, cfg.mshrs - cfg.mshrs / 4);
+    env.part_write(1, PREG_MSHR_MAX, cfg.mshrs / 4);
+    env.part_write(0, PREG_WB_MAX, cfg.wbbs - 4);
+    env.part_write(1, PREG_WB_MAX, 4);
+    all_pf_fixed(0);
+    pf_fixed(0, 5);
+    settle();
+    env.set_memory(100, 100, 100, 1);
+    env.set_backpressure(100, 100);
+    $display("%s: A streams 16-line bursts with at most 4 outstanding, B reads single lines with at most 4 outstanding",
+             tag);
+    for (int s = 0; s < cfg.slices; s++) begin
+      real solo_hit;
+      real solo_lat;
+      real hit;
+      real lat;
+      ws[s] = {};
+      for (int k = 0; k < 256; k++) ws[s].push_back(cfg.rand_line(s, 6));
+      for (int k = 0; k < ws[s].size(); k++) void'(env.read(ws[s][k], 0, 6, INCR, rand_id(16), 1));
+      env.drain();
+      isolation_phase(s, ws[s], 0, 1000, solo_hit, solo_lat);
+      isolation_phase(s, ws[s], 1, 1000, hit, lat);
+      $display("%s: slice %0d B alone hit rate %.4f mean latency %.2f; beside A hit rate %.4f (%.1f%% of alone, target 98%%) mean latency %.2f (+%.1f%%, target at most 15%%)",
+               tag, s, solo_hit, solo_lat, hit, 100.0 * hit / solo_hit, lat, 100.0 * (lat / solo_lat - 1.0));
+      if (hit < 0.98 * solo_hit) env.error($sformatf("slice %0d: B's hit rate fell to %.4f of %.4f", s, hit, solo_hit));
+      if (lat > 1.15 * solo_lat) env.error($sformatf("slice %0d: B's mean latency rose from %.2f to %.2f", s, solo_lat, lat));
+    end
+  endtask
+endclass
