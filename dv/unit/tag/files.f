@@ -1,0 +1,13 @@
+-I../../../rtl/include
+../../../rtl/lib/fl_ram_1rw.v
+../../../rtl/lib/fl_ram_1r1w.v
+../../../rtl/lib/fl_ecc_enc.v
+../../../rtl/lib/fl_ecc_dec.v
+../../../rtl/lib/fl_set_hash.v
+../../../rtl/fl_tag_arb.v
+../../../rtl/fl_tag_victim.v
+../../../rtl/fl_tag_dec.v
+../../../rtl/fl_tag_twb.v
+../../../rtl/fl_tag.v
+../../../rtl/chk/fl_tag_chk.sv
+tb_tag.sv

@@ -1,0 +1,1132 @@
+`timescale 1ns / 1ps
+
+module tb_tag;
+  parameter integer BUILD = 1;
+
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+
+  localparam int WATCHDOG = 200000;
+  localparam int TP_OWNER = TAG_W;
+  localparam int TP_RETAINED = TAG_W + PART_W + 1;
+  localparam int TP_DIRTY = TAG_W + PART_W + 2;
+  localparam int TP_VALID = TAG_W + PART_W + 3;
+  localparam int SETS_USED = (SETS / 2 < 4) ? SETS / 2 : 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // dut ports
+  logic mnt_init_start;
+  logic tag_init_done;
+  logic axs_rd_valid;
+  logic tag_rd_ready;
+  logic [LA_W-1:0] axs_rd_addr;
+  logic [PART_W-1:0] axs_rd_part;
+  logic [ROB_W-1:0] axs_rd_rob;
+  logic axs_wr_valid;
+  logic tag_wr_ready;
+  logic [LA_W-1:0] axs_wr_addr;
+  logic [PART_W-1:0] axs_wr_part;
+  logic [WDB_W-1:0] axs_wr_wdb;
+  logic axs_wr_full;
+  logic tag_wdb_rd_en;
+  logic [WDB_W-1:0] tag_wdb_rd_idx;
+  logic [DATA_W-1:0] axs_wdb_rd_data;
+  logic [STRB_W-1:0] axs_wdb_rd_strb;
+  logic tag_rans_valid;
+  logic [ROB_W-1:0] tag_rans_rob;
+  logic [1:0] tag_rans_kind;
+  logic [1:0] tag_rans_resp;
+  logic [WAKE_W-1:0] tag_rans_wake;
+  logic tag_rans_now;
+  logic tag_wans_valid;
+  logic [WDB_W-1:0] tag_wans_wdb;
+  logic [1:0] tag_wans_kind;
+  logic [1:0] tag_wans_resp;
+  logic [WAKE_W-1:0] tag_wans_wake;
+  logic tag_wans_now;
+  logic msh_fupd_valid;
+  logic tag_fupd_ready;
+  logic [SET_W-1:0] msh_fupd_set;
+  logic [WAY_W-1:0] msh_fupd_way;
+  logic [LA_W-1:0] msh_fupd_addr;
+  logic mnt_req_valid;
+  logic tag_mreq_ready;
+  logic [MOP_W-1:0] mnt_req_op;
+  logic [LA_W-1:0] mnt_req_addr;
+  logic [SET_W-1:0] mnt_req_set;
+  logic [WAY_W-1:0] mnt_req_way;
+  logic [PART_W-1:0] mnt_req_part;
+  logic mnt_req_part_only;
+  logic tag_mans_valid;
+  logic tag_mans_retry;
+  logic pfe_prb_valid;
+  logic tag_prb_ready;
+  logic [LA_W-1:0] pfe_prb_addr;
+  logic [PART_W-1:0] pfe_prb_part;
+  logic tag_prb_done;
+  logic tag_prb_alloc;
+  logic [LA_W-1:0] tag_prb_addr;
+  logic tag_trig_valid;
+  logic [LA_W-1:0] tag_trig_addr;
+  logic [PART_W-1:0] tag_trig_part;
+  logic tag_mlk_valid;
+  logic [LA_W-1:0] tag_mlk_addr;
+  logic [SET_W-1:0] tag_mlk_set;
+  logic msh_mlk_hit;
+  logic [MSHR_W-1:0] msh_mlk_idx;
+  logic msh_mlk_filling;
+  logic msh_mlk_prefetch;
+  logic msh_mlk_has_read;
+  logic msh_mlk_tgt_full;
+  logic msh_mlk_noalloc;
+  logic [WAYS-1:0] msh_mlk_busy;
+  logic [MSHR_CNT_W-1:0] msh_free_cnt;
+  logic msh_free_evt;
+  logic tag_mcmd_valid;
+  logic [MCMD_W-1:0] tag_mcmd_op;
+  logic [MSHR_W-1:0] tag_mcmd_idx;
+  logic [LA_W-1:0] tag_mcmd_addr;
+  logic [SET_W-1:0] tag_mcmd_set;
+  logic [WAY_W-1:0] tag_mcmd_way;
+  logic tag_mcmd_noalloc;
+  logic tag_mcmd_prefetch;
+  logic [PART_W-1:0] tag_mcmd_part;
+  logic [TGT_KIND_W-1:0] tag_mcmd_tgt;
+  logic [ROB_W-1:0] tag_mcmd_rob;
+  logic [WDB_W-1:0] tag_mcmd_wdb;
+  logic [DATA_W-1:0] tag_mcmd_data;
+  logic [STRB_W-1:0] tag_mcmd_strb;
+  logic tag_mcmd_from_wbb;
+  logic tag_mcmd_fire;
+  logic [NAK_W-1:0] msh_mcmd_nak;
+  logic [MSHR_W-1:0] msh_mcmd_alloc_idx;
+  logic tag_blk_valid;
+  logic [LA_W-1:0] tag_blk_addr;
+  logic wbb_blk_hit;
+  logic [WBB_W-1:0] wbb_blk_idx;
+  logic wbb_blk_full;
+  logic wbb_free_evt;
+  logic tag_bcmd_valid;
+  logic [BCMD_W-1:0] tag_bcmd_op;
+  logic [WBB_W-1:0] tag_bcmd_idx;
+  logic [LA_W-1:0] tag_bcmd_addr;
+  logic [PART_W-1:0] tag_bcmd_part;
+  logic [MSHR_W-1:0] tag_bcmd_mshr;
+  logic [DATA_W-1:0] tag_bcmd_data;
+  logic [STRB_W-1:0] tag_bcmd_strb;
+  logic tag_bcmd_fire;
+  logic [NAK_W-1:0] wbb_bcmd_nak;
+  logic [WBB_W-1:0] wbb_bcmd_alloc_idx;
+  logic tag_drd_valid;
+  logic dat_drd_ready;
+  logic tag_drd_bank;
+  logic [DROW_W-1:0] tag_drd_row;
+  logic [ROB_W-1:0] tag_drd_rob;
+  logic [LA_W-1:0] tag_drd_addr;
+  logic tag_dop_valid;
+  logic dat_dop_ready;
+  logic tag_dop_bank;
+  logic [DROW_W-1:0] tag_dop_row;
+  logic tag_dop_rd;
+  logic [WBB_W-1:0] tag_dop_wbb;
+  logic tag_dop_wr;
+  logic [DATA_W-1:0] tag_dop_data;
+  logic [STRB_W-1:0] tag_dop_strb;
+  logic [LA_W-1:0] tag_dop_addr;
+  logic tag_dop_fire;
+  logic [PARTS*WAYS-1:0] qos_way_mask;
+  logic [PARTS*2-1:0] qos_ret_quota;
+  logic [PARTS*2-1:0] qos_ret_mode;
+  logic [PARTS-1:0] qos_pf_near;
+  logic [15:0] qos_lfsr;
+  logic tag_lfsr_step;
+  logic tag_ev_valid;
+  logic [PART_W-1:0] tag_ev_part;
+  logic tag_ev_hit;
+  logic tag_ev_miss;
+  logic tag_ev_pf_issue;
+  logic tag_ev_pf_used;
+  logic tag_ev_alloc;
+  logic tag_ev_evict;
+  logic [PART_W-1:0] tag_ev_vpart;
+  logic tag_ev_vtouched;
+  logic tag_ev_vunused;
+  logic tag_ev_inval;
+  logic tag_ev_retain;
+  logic tag_ev_release;
+  logic tag_err_valid;
+  logic [ERR_W-1:0] tag_err_code;
+  logic [LA_W-1:0] tag_err_info;
+  logic tag_mon_valid;
+  logic [MSRC_W-1:0] tag_mon_src;
+  logic [MOUT_W-1:0] tag_mon_out;
+  logic [LA_W-1:0] tag_mon_addr;
+  logic [PART_W-1:0] tag_mon_part;
+  logic [WAY_W-1:0] tag_mon_way;
+  logic tag_mon_vvalid;
+  logic [LA_W-1:0] tag_mon_vaddr;
+  logic [PART_W-1:0] tag_mon_vpart;
+  logic tag_mon_vdirty;
+  logic tag_mon_retained;
+  logic [ROB_W-1:0] tag_mon_rob;
+  logic [WDB_W-1:0] tag_mon_wdb;
+
+  fl_tag #(
+      .BUILD(BUILD),
+      .PIPE (0)
+  ) dut (
+      .*
+  );
+
+  // bookkeeping
+  int cycle;
+  int errors;
+  int n_checked;
+  int n_refused;
+  int n_ce_log;
+  int n_ue_log;
+  int n_rs_log;
+  int n_now;
+  int n_out[16];
+
+  function automatic void fail(string msg);
+    $error("cycle %0d: %s", cycle, msg);
+    errors++;
+  endfunction
+
+  // set hash, written from the interface document
+  function automatic logic [SET_W-1:0] set_of(logic [LA_W-1:0] la);
+    logic [SET_W-1:0] s;
+    s = la[SET_W-1:0];
+    for (int b = SET_W; b < LA_W; b += SET_W) begin
+      for (int i = 0; i < SET_W; i++) if (b + i < LA_W) s[i] = s[i] ^ la[b+i];
+    end
+    return s;
+  endfunction
+
+  function automatic logic [LA_W-1:0] line_of(logic [TAG_W-1:0] tag, logic [SET_W-1:0] set);
+    logic [LA_W-1:0] la;
+    la = {tag, {SET_W{1'b0}}};
+    la[SET_W-1:0] = set ^ set_of(la);
+    return la;
+  endfunction
+
+  // sets of pipe 0 that the test uses: 0, 2, 4, 6 (both tag banks)
+  function automatic logic [SET_W-1:0] test_set(int i);
+    return SET_W'(2 * (i % SETS_USED));
+  endfunction
+
+  // reference cache state
+  typedef struct {
+    bit valid;
+    bit dirty;
+    bit retained;
+    bit lost;
+    int owner;
+    logic [TAG_W-1:0] tag;
+    int rrpv;
+    bit accessed;
+    bit prefetched;
+  } way_t;
+  way_t ref_way[SETS][WAYS];
+  logic [15:0] ref_lfsr;
+  logic [15:0] lfsr_q;
+
+  // partition controls
+  logic [WAYS-1:0] cfg_mask[PARTS];
+  int cfg_quota[PARTS];
+  int cfg_mode[PARTS];
+  bit cfg_near[PARTS];
+
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      qos_way_mask[p*WAYS+:WAYS] = cfg_mask[p];
+      qos_ret_quota[p*2+:2] = 2'(cfg_quota[p]);
+      qos_ret_mode[p*2+:2] = 2'(cfg_mode[p]);
+      qos_pf_near[p] = cfg_near[p];
+    end
+  end
+
+  // lfsr as the partition block keeps it
+  function automatic logic [15:0] lfsr_adv(logic [15:0] s);
+    return {s[14:0], s[15] ^ s[13] ^ s[12] ^ s[10]};
+  endfunction
+
+  assign qos_lfsr = lfsr_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lfsr_q <= 16'hACE1;
+    else if (tag_lfsr_step) lfsr_q <= lfsr_adv(lfsr_q);
+  end
+
+  // mshr model
+  typedef struct {
+    bit valid;
+    logic [LA_W-1:0] line;
+    logic [SET_W-1:0] set;
+    int way;
+    bit noalloc;
+    bit prefetch;
+    bit has_read;
+    int timer;
+  } mshr_t;
+  mshr_t mshr[MSHRS];
+  int fill_lat_min = 4;
+  int fill_lat_max = 20;
+  int force_mnak;
+  int force_mnak_cycles;
+  int force_bnak;
+  int force_bnak_cycles;
+  bit saw_nak;
+  int dop_ready_pct = 90;
+  int drd_ready_pct = 90;
+
+  function automatic int mshr_find(logic [LA_W-1:0] la);
+    for (int i = 0; i < MSHRS; i++) if (mshr[i].valid && mshr[i].line == la) return i;
+    return -1;
+  endfunction
+
+  function automatic int mshr_free();
+    for (int i = 0; i < MSHRS; i++) if (!mshr[i].valid) return i;
+    return -1;
+  endfunction
+
+  function automatic logic [WAYS-1:0] busy_of(logic [SET_W-1:0] set);
+    logic [WAYS-1:0] b = '0;
+    for (int i = 0; i < MSHRS; i++)
+    if (mshr[i].valid && !mshr[i].noalloc && mshr[i].set == set) b[mshr[i].way] = 1'b1;
+    return b;
+  endfunction
+
+  // write-back buffer model
+  typedef struct {
+    bit valid;
+    logic [LA_W-1:0] line;
+    bit full;
+    int timer;
+  } wbe_t;
+  wbe_t wbe[WBBS];
+  int wb_lat = 30;
+
+  function automatic int wbe_find(logic [LA_W-1:0] la);
+    for (int i = 0; i < WBBS; i++) if (wbe[i].valid && wbe[i].line == la) return i;
+    return -1;
+  endfunction
+
+  function automatic int wbe_free();
+    for (int i = 0; i < WBBS; i++) if (!wbe[i].valid) return i;
+    return -1;
+  endfunction
+
+  // lookup answers as the pipe saw them, per set
+  logic [WAYS-1:0] seen_busy[SETS];
+  bit seen_mhit[SETS];
+  bit seen_whit[SETS];
+  bit seen_wfull[SETS];
+
+  always_ff @(posedge clk) begin
+    int m;
+    int e;
+    if (tag_mlk_valid) begin
+      m = mshr_find(tag_mlk_addr);
+      msh_mlk_hit <= (m >= 0);
+      msh_mlk_idx <= (m >= 0) ? MSHR_W'(m) : '0;
+      msh_mlk_filling <= 1'b0;
+      msh_mlk_prefetch <= (m >= 0) ? mshr[m].prefetch : 1'b0;
+      msh_mlk_has_read <= (m >= 0) ? mshr[m].has_read : 1'b0;
+      msh_mlk_tgt_full <= 1'b0;
+      msh_mlk_noalloc <= (m >= 0) ? mshr[m].noalloc : 1'b0;
+      msh_mlk_busy <= busy_of(tag_mlk_set);
+      seen_busy[tag_mlk_set] <= busy_of(tag_mlk_set);
+      seen_mhit[tag_mlk_set] <= (m >= 0);
+    end else begin
+      msh_mlk_hit  <= 1'b0;
+      msh_mlk_busy <= '0;
+    end
+    if (tag_blk_valid) begin
+      e = wbe_find(tag_blk_addr);
+      wbb_blk_hit <= (e >= 0);
+      wbb_blk_idx <= (e >= 0) ? WBB_W'(e) : '0;
+      wbb_blk_full <= (e >= 0) ? wbe[e].full : 1'b0;
+      seen_whit[tag_mlk_set] <= (e >= 0);
+      seen_wfull[tag_mlk_set] <= (e >= 0) ? wbe[e].full : 1'b0;
+    end else begin
+      wbb_blk_hit <= 1'b0;
+    end
+  end
+
+  // commit answers of the owners
+  always_comb begin
+    int m;
+    m = mshr_free();
+    msh_mcmd_alloc_idx = (m >= 0) ? MSHR_W'(m) : '0;
+    msh_free_cnt = '0;
+    for (int i = 0; i < MSHRS; i++) if (!mshr[i].valid) msh_free_cnt = msh_free_cnt + 1'b1;
+    msh_mcmd_nak = NAK_NONE;
+    if (force_mnak_cycles > 0) msh_mcmd_nak = NAK_W'(force_mnak);
+    else if (tag_mcmd_op == MCMD_ALLOC && m < 0) msh_mcmd_nak = NAK_POOL;
+    else if (tag_mcmd_op == MCMD_MERGE && (!mshr[tag_mcmd_idx].valid || mshr[tag_mcmd_idx].line != tag_mcmd_addr))
+      msh_mcmd_nak = NAK_LINE;
+    m = wbe_free();
+    wbb_bcmd_alloc_idx = (m >= 0) ? WBB_W'(m) : '0;
+    wbb_bcmd_nak = NAK_NONE;
+    if (force_bnak_cycles > 0) wbb_bcmd_nak = NAK_W'(force_bnak);
+    else if ((tag_bcmd_op == BCMD_PUSH_VICTIM || tag_bcmd_op == BCMD_PUSH_PARTIAL) && m < 0)
+      wbb_bcmd_nak = NAK_POOL;
+    else if ((tag_bcmd_op == BCMD_TAKE || tag_bcmd_op == BCMD_DROP || tag_bcmd_op == BCMD_COPY) &&
+             (!wbe[tag_bcmd_idx].valid || wbe[tag_bcmd_idx].line != tag_bcmd_addr))
+      wbb_bcmd_nak = NAK_LINE;
+  end
+
+  // owners' state changes, fills, drains
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (mshr[i]) mshr[i].valid <= 1'b0;
+      foreach (wbe[i]) wbe[i].valid <= 1'b0;
+      msh_free_evt  <= 1'b0;
+      wbb_free_evt  <= 1'b0;
+      dat_drd_ready <= 1'b1;
+      dat_dop_ready <= 1'b1;
+    end else begin
+      msh_free_evt  <= 1'b0;
+      wbb_free_evt  <= 1'b0;
+      dat_drd_ready <= ($urandom_range(99) < drd_ready_pct);
+      dat_dop_ready <= ($urandom_range(99) < dop_ready_pct);
+      if (force_mnak_cycles > 0) force_mnak_cycles <= force_mnak_cycles - 1;
+      if (force_bnak_cycles > 0) force_bnak_cycles <= force_bnak_cycles - 1;
+      foreach (mshr[i]) begin
+        if (mshr[i].valid) begin
+          if (mshr[i].timer <= 1) begin
+            mshr[i].valid <= 1'b0;
+            msh_free_evt  <= 1'b1;
+          end else begin
+            mshr[i].timer <= mshr[i].timer - 1;
+          end
+        end
+      end
+      foreach (wbe[i]) begin
+        if (wbe[i].valid) begin
+          if (wbe[i].timer <= 1) begin
+            wbe[i].valid <= 1'b0;
+            wbb_free_evt <= 1'b1;
+          end else begin
+            wbe[i].timer <= wbe[i].timer - 1;
+          end
+        end
+      end
+      if (tag_mcmd_fire) begin
+        if (tag_mcmd_op == MCMD_ALLOC) begin
+          mshr[msh_mcmd_alloc_idx].valid <= 1'b1;
+          mshr[msh_mcmd_alloc_idx].line <= tag_mcmd_addr;
+          mshr[msh_mcmd_alloc_idx].set <= tag_mcmd_set;
+          mshr[msh_mcmd_alloc_idx].way <= int'(tag_mcmd_way);
+          mshr[msh_mcmd_alloc_idx].noalloc <= tag_mcmd_noalloc;
+          mshr[msh_mcmd_alloc_idx].prefetch <= tag_mcmd_prefetch;
+          mshr[msh_mcmd_alloc_idx].has_read <= (tag_mcmd_tgt == TGT_READ);
+          mshr[msh_mcmd_alloc_idx].timer <= $urandom_range(fill_lat_max, fill_lat_min);
+        end else if (tag_mcmd_tgt == TGT_READ) begin
+          mshr[tag_mcmd_idx].has_read <= 1'b1;
+        end
+      end
+      if (tag_bcmd_fire) begin
+        if (tag_bcmd_op == BCMD_PUSH_VICTIM || tag_bcmd_op == BCMD_PUSH_PARTIAL) begin
+          wbe[wbb_bcmd_alloc_idx].valid <= 1'b1;
+          wbe[wbb_bcmd_alloc_idx].line  <= tag_bcmd_addr;
+          wbe[wbb_bcmd_alloc_idx].full  <= (tag_bcmd_op == BCMD_PUSH_VICTIM) || (&tag_bcmd_strb);
+          wbe[wbb_bcmd_alloc_idx].timer <= wb_lat;
+        end else if (tag_bcmd_op == BCMD_TAKE || tag_bcmd_op == BCMD_DROP) begin
+          wbe[tag_bcmd_idx].valid <= 1'b0;
+          wbb_free_evt <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // commit-cycle nak record for the refusal check
+  always_ff @(posedge clk) begin
+    saw_nak <= dut.tag_valid_s5 && (
+        (tag_mcmd_valid && msh_mcmd_nak != NAK_NONE) || (tag_bcmd_valid && wbb_bcmd_nak != NAK_NONE));
+  end
+
+  // write data buffer, registered read
+  logic [DATA_W-1:0] wdb_data[WDBS];
+  logic [STRB_W-1:0] wdb_strb[WDBS];
+  always_ff @(posedge clk) begin
+    if (tag_wdb_rd_en) begin
+      axs_wdb_rd_data <= wdb_data[tag_wdb_rd_idx];
+      axs_wdb_rd_strb <= wdb_strb[tag_wdb_rd_idx];
+    end
+  end
+
+  // request sources with retry on refusal
+  typedef struct {
+    int src;
+    logic [LA_W-1:0] addr;
+    int part;
+    bit full;
+    int op;
+    logic [SET_W-1:0] set;
+    int way;
+    bit only;
+  } req_t;
+  req_t q_rd[$];
+  req_t q_wr[$];
+  req_t q_prb[$];
+  req_t q_mnt[$];
+  req_t q_fupd[$];
+  int outstanding;
+  int rd_rob;
+  int wr_wdb;
+  req_t rd_pending[ROBS];
+  req_t wr_pending[WDBS];
+  req_t mnt_cur;
+  bit mnt_busy;
+
+  task automatic rd(logic [LA_W-1:0] a, int p);
+    automatic
+    req_t
+    r = '{src: MSRC_READ, addr: a, part: p, full: 0, op: 0, set: 0, way: 0, only: 0};
+    q_rd.push_back(r);
+    outstanding++;
+  endtask
+
+  task automatic wr(logic [LA_W-1:0] a, int p, bit full);
+    automatic
+    req_t
+    r = '{src: MSRC_WRITE, addr: a, part: p, full: full, op: 0, set: 0, way: 0, only: 0};
+    q_wr.push_back(r);
+    outstanding++;
+  endtask
+
+  task automatic prb(logic [LA_W-1:0] a, int p);
+    automatic
+    req_t
+    r = '{src: MSRC_PREFETCH, addr: a, part: p, full: 0, op: 0, set: 0, way: 0, only: 0};
+    q_prb.push_back(r);
+    outstanding++;
+  endtask
+
+  task automatic mnt(int op, logic [LA_W-1:0] a, logic [SET_W-1:0] s, int w, int p, bit only);
+    automatic
+    req_t
+    r = '{src: MSRC_MAINT, addr: a, part: p, full: 0, op: op, set: s, way: w, only: only};
+    q_mnt.push_back(r);
+    outstanding++;
+  endtask
+
+  task automatic fupd(logic [SET_W-1:0] s, int w, logic [LA_W-1:0] a);
+    automatic
+    req_t
+    r = '{src: MSRC_FILLUPD, addr: a, part: 0, full: 0, op: 0, set: s, way: w, only: 0};
+    q_fupd.push_back(r);
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axs_rd_valid <= 1'b0;
+      axs_wr_valid <= 1'b0;
+      pfe_prb_valid <= 1'b0;
+      mnt_req_valid <= 1'b0;
+      msh_fupd_valid <= 1'b0;
+      rd_rob <= 0;
+      wr_wdb <= 0;
+      mnt_busy <= 1'b0;
+    end else begin
+      // reads
+      if (axs_rd_valid && tag_rd_ready) axs_rd_valid <= 1'b0;
+      if ((!axs_rd_valid || tag_rd_ready) && q_rd.size() > 0 && $urandom_range(3) != 0) begin
+        automatic req_t r = q_rd.pop_front();
+        axs_rd_valid <= 1'b1;
+        axs_rd_addr <= r.addr;
+        axs_rd_part <= PART_W'(r.part);
+        axs_rd_rob <= ROB_W'(rd_rob);
+        rd_pending[rd_rob] <= r;
+        rd_rob <= (rd_rob + 1) % ROBS;
+      end
+      // writes, one per line at a time as the slave issues them
+      if (axs_wr_valid && tag_wr_ready) axs_wr_valid <= 1'b0;
+      if ((!axs_wr_valid || tag_wr_ready) && q_wr.size() > 0 && $urandom_range(3) != 0) begin
+        automatic req_t r = q_wr.pop_front();
+        axs_wr_valid <= 1'b1;
+        axs_wr_addr <= r.addr;
+        axs_wr_part <= PART_W'(r.part);
+        axs_wr_wdb <= WDB_W'(wr_wdb);
+        axs_wr_full <= r.full;
+        wdb_data[wr_wdb] <= {DATA_W / 32{$urandom}};
+        wdb_strb[wr_wdb] <= r.full ? '1 : STRB_W'(64'h00FF);
+        wr_pending[wr_wdb] <= r;
+        wr_wdb <= (wr_wdb + 1) % WDBS;
+      end
+      if (pfe_prb_valid && tag_prb_ready) pfe_prb_valid <= 1'b0;
+      if ((!pfe_prb_valid || tag_prb_ready) && q_prb.size() > 0) begin
+        automatic req_t r = q_prb.pop_front();
+        pfe_prb_valid <= 1'b1;
+        pfe_prb_addr  <= r.addr;
+        pfe_prb_part  <= PART_W'(r.part);
+      end
+      if (msh_fupd_valid && tag_fupd_ready) msh_fupd_valid <= 1'b0;
+      if ((!msh_fupd_valid || tag_fupd_ready) && q_fupd.size() > 0) begin
+        automatic req_t r = q_fupd.pop_front();
+        msh_fupd_valid <= 1'b1;
+        msh_fupd_set   <= r.set;
+        msh_fupd_way   <= WAY_W'(r.way);
+        msh_fupd_addr  <= r.addr;
+      end
+      // maintenance, one at a time, retried by itself
+      if (mnt_req_valid && tag_mreq_ready) mnt_req_valid <= 1'b0;
+      if (!mnt_busy && q_mnt.size() > 0) begin
+        automatic req_t r = q_mnt.pop_front();
+        mnt_cur <= r;
+        mnt_busy <= 1'b1;
+        mnt_req_valid <= 1'b1;
+        mnt_req_op <= MOP_W'(r.op);
+        mnt_req_addr <= r.addr;
+        mnt_req_set <= r.set;
+        mnt_req_way <= WAY_W'(r.way);
+        mnt_req_part <= PART_W'(r.part);
+        mnt_req_part_only <= r.only;
+      end
+      if (tag_mans_valid) begin
+        if (tag_mans_retry) mnt_req_valid <= 1'b1;
+        else begin
+          mnt_busy <= 1'b0;
+          outstanding--;
+        end
+      end
+      // answers
+      if (tag_rans_valid) begin
+        if (tag_rans_kind == RANS_REFUSE) q_rd.push_front(rd_pending[tag_rans_rob]);
+        else outstanding--;
+      end
+      if (tag_wans_valid) begin
+        if (tag_wans_kind == WANS_REFUSE) q_wr.push_front(wr_pending[tag_wans_wdb]);
+        else outstanding--;
+      end
+      if (tag_prb_done) outstanding--;
+    end
+  end
+
+  // reference model: expected commit of one monitored request
+  function automatic int hit_way(logic [SET_W-1:0] s, logic [TAG_W-1:0] t);
+    for (int w = 0; w < WAYS; w++)
+    if (ref_way[s][w].valid && !ref_way[s][w].lost && ref_way[s][w].tag == t) return w;
+    return -1;
+  endfunction
+
+  function automatic bit any_lost(logic [SET_W-1:0] s);
+    for (int w = 0; w < WAYS; w++) if (ref_way[s][w].lost) return 1;
+    return 0;
+  endfunction
+
+  // srrip victim; ages the candidates in the model when it picks a valid way
+  function automatic int pick_victim(logic [SET_W-1:0] s, int p, logic [WAYS-1:0] busy, bit commit);
+    int m;
+    int v;
+    logic [WAYS-1:0] cand;
+    for (int w = 0; w < WAYS; w++)
+    cand[w] = cfg_mask[p][w] && !(ref_way[s][w].valid && ref_way[s][w].retained) && !busy[w] && !ref_way[s][w].lost;
+    if (cand == 0) return -1;
+    for (int w = 0; w < WAYS; w++) if (cand[w] && !ref_way[s][w].valid) return w;
+    m = 0;
+    for (int w = 0; w < WAYS; w++) if (cand[w] && ref_way[s][w].rrpv > m) m = ref_way[s][w].rrpv;
+    v = -1;
+    for (int w = 0; w < WAYS; w++) if (cand[w] && ref_way[s][w].rrpv == m && v < 0) v = w;
+    if (commit) for (int w = 0; w < WAYS; w++) if (cand[w]) ref_way[s][w].rrpv += 3 - m;
+    return v;
+  endfunction
+
+  function automatic void check_record();
+    logic [SET_W-1:0] s;
+    logic [TAG_W-1:0] t;
+    int p;
+    int h;
+    int v;
+    int exp_out;
+    bit lost;
+    bit mhit;
+    bit whit;
+    bit wfull;
+    bit wr_full;
+    logic [WAYS-1:0] busy;
+    int nret;
+    int nfree;
+    bit adopt;
+    bit prefetch;
+    string what;
+
+    s = set_of(tag_mon_addr);
+    t = tag_mon_addr[LA_W-1:SET_W];
+    p = int'(tag_mon_part);
+    h = hit_way(s, t);
+    lost = any_lost(s);
+    mhit = seen_mhit[s];
+    whit = seen_whit[s];
+    wfull = seen_wfull[s];
+    busy = seen_busy[s];
+    n_checked++;
+    if (tag_mon_out <= MOUT_FULLWRITE) n_out[tag_mon_out]++;
+    what = $sformatf("src %0d addr %h", tag_mon_src, tag_mon_addr);
+
+    if (tag_mon_out == MOUT_REFUSE && tag_mon_src != MSRC_MAINT) begin
+      n_refused++;
+      // refused at stage 4 only for a write-back hazard or a blocked merge, otherwise an owner said no
+      if (!saw_nak && !whit && !mhit) fail({"refusal without cause: ", what});
+      return;
+    end
+
+    case (tag_mon_src)
+      MSRC_READ, MSRC_WRITE: begin
+        wr_full = (tag_mon_src == MSRC_WRITE) && wr_pending[tag_mon_wdb].full;
+        if (h < 0 && lost) exp_out = MOUT_ERROR;
+        else if (h >= 0) exp_out = mhit ? MOUT_MERGE : MOUT_HIT;
+        else if (mhit) exp_out = MOUT_MERGE;
+        else begin
+          v = pick_victim(s, p, busy, 0);
+          if (v >= 0) exp_out = wr_full ? MOUT_FULLWRITE : MOUT_ALLOC;
+          else exp_out = MOUT_NOALLOC;
+        end
+        if (tag_mon_out != exp_out) begin
+          fail($sformatf("%s: outcome %0d, model %0d", what, tag_mon_out, exp_out));
+          return;
+        end
+        if (h >= 0) begin
+          if (tag_mon_way != WAY_W'(h))
+            fail($sformatf("%s: hit way %0d, model %0d", what, tag_mon_way, h));
+          ref_way[s][h].rrpv = 0;
+          ref_way[s][h].accessed = 1;
+          ref_way[s][h].prefetched = 0;
+          if (tag_mon_src == MSRC_WRITE) ref_way[s][h].dirty = 1;
+        end else if (exp_out == MOUT_ALLOC || exp_out == MOUT_FULLWRITE) begin
+          v = pick_victim(s, p, busy, 1);
+          if (tag_mon_way != WAY_W'(v))
+            fail($sformatf("%s: victim %0d, model %0d", what, tag_mon_way, v));
+          if (tag_mon_vvalid != ref_way[s][v].valid) fail({"victim valid differs: ", what});
+          if (ref_way[s][v].valid && tag_mon_vaddr != line_of(ref_way[s][v].tag, s))
+            fail($sformatf(
+                 "%s: victim line %h, model %h", what, tag_mon_vaddr, line_of(ref_way[s][v].tag, s)
+                 ));
+          if (ref_way[s][v].valid && tag_mon_vdirty != ref_way[s][v].dirty)
+            fail({"victim dirty differs: ", what});
+          // adoption
+          nret  = 0;
+          nfree = 0;
+          for (int w = 0; w < WAYS; w++) begin
+            if (ref_way[s][w].valid && !ref_way[s][w].lost && ref_way[s][w].retained && ref_way[s][w].owner == p)
+              nret++;
+            if (cfg_mask[p][w] && !(ref_way[s][w].valid && ref_way[s][w].retained) && !ref_way[s][w].lost)
+              nfree++;
+          end
+          adopt = 0;
+          if (nret < ((cfg_quota[p] == 3) ? 2 : cfg_quota[p]) && nfree >= 2) begin
+            ref_lfsr = lfsr_adv(ref_lfsr);
+            adopt = (cfg_mode[p] == 0) || (cfg_mode[p] == 1 && ref_lfsr[0]) || (cfg_mode[p] >= 2 && ref_lfsr[1:0] == 2'b11);
+          end
+          if (tag_mon_retained != adopt)
+            fail($sformatf("%s: retained %0d, model %0d", what, tag_mon_retained, adopt));
+          ref_way[s][v] = '{
+              valid: 1,
+              dirty: (tag_mon_src == MSRC_WRITE) || whit,
+              retained: adopt,
+              lost: 0,
+              owner: p,
+              tag: t,
+              rrpv: 2,
+              accessed: 0,
+              prefetched: 0
+          };
+        end
+      end
+      MSRC_PREFETCH: begin
+        v = (h >= 0 || mhit || whit || lost) ? -1 : pick_victim(s, p, busy, 0);
+        if (tag_mon_out == MOUT_DROP) begin
+          if (v >= 0 && !saw_nak) fail({"prefetch dropped, model allocates: ", what});
+        end else if (v < 0) begin
+          fail({"prefetch allocated, model drops: ", what});
+        end else begin
+          v = pick_victim(s, p, busy, 1);
+          if (tag_mon_way != WAY_W'(v))
+            fail($sformatf("%s: victim %0d, model %0d", what, tag_mon_way, v));
+          if (tag_mon_retained) fail({"prefetch adopted: ", what});
+          ref_way[s][v] = '{
+              valid: 1,
+              dirty: 0,
+              retained: 0,
+              lost: 0,
+              owner: p,
+              tag: t,
+              rrpv: cfg_near[p] ? 2 : 3,
+              accessed: 0,
+              prefetched: 1
+          };
+        end
+      end
+      MSRC_MAINT: begin
+        // the stimulus applies maintenance to the model when the answer is final
+      end
+      MSRC_FILLUPD: begin
+        if (tag_mon_vvalid) begin
+          v = int'(tag_mon_way);
+          if (!(ref_way[s][v].valid && ref_way[s][v].tag == t))
+            fail({"fill-side update invalidated a foreign line: ", what});
+          ref_way[s][v].valid = 0;
+          ref_way[s][v].retained = 0;
+        end
+      end
+      default: fail({"unknown source: ", what});
+    endcase
+  endfunction
+
+  // maintenance in the model, applied at its monitor record
+  function automatic void check_maint();
+    logic [SET_W-1:0] s;
+    int w;
+    int op;
+    op = mnt_cur.op;
+    if (tag_mon_out == MOUT_REFUSE) return;
+    if (op == MOP_INV_ADDR || op == MOP_CINV_ADDR || op == MOP_CLEAN_ADDR) begin
+      s = set_of(mnt_cur.addr);
+      w = hit_way(s, mnt_cur.addr[LA_W-1:SET_W]);
+    end else begin
+      s = mnt_cur.set;
+      w = mnt_cur.way;
+    end
+    if (w < 0) return;
+    if (op == MOP_RELEASE_WAY) begin
+      if (ref_way[s][w].valid && ref_way[s][w].owner == mnt_cur.part) ref_way[s][w].retained = 0;
+      return;
+    end
+    if (ref_way[s][w].lost) begin
+      if (op == MOP_INV_WAY || op == MOP_CINV_WAY) ref_way[s][w] = '{default: 0, tag: '0};
+      return;
+    end
+    if (mnt_cur.only && ref_way[s][w].owner != mnt_cur.part) return;
+    if (op == MOP_CLEAN_ADDR || op == MOP_CLEAN_WAY || op == MOP_CINV_ADDR || op == MOP_CINV_WAY)
+      ref_way[s][w].dirty = 0;
+    if (op == MOP_INV_ADDR || op == MOP_INV_WAY || op == MOP_CINV_ADDR || op == MOP_CINV_WAY) begin
+      ref_way[s][w].valid = 0;
+      ref_way[s][w].retained = 0;
+      ref_way[s][w].dirty = 0;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && tag_mon_valid) begin
+      if (tag_mon_src == MSRC_MAINT) check_maint();
+      else check_record();
+    end
+    if (rst_n && tag_err_valid) begin
+      if (tag_err_code == ERR_TAG_CE) n_ce_log++;
+      if (tag_err_code == ERR_TAG_UE) n_ue_log++;
+      if (tag_err_code == ERR_RSTATE) n_rs_log++;
+    end
+    if (rst_n && ((tag_rans_valid && tag_rans_now) || (tag_wans_valid && tag_wans_now))) n_now++;
+  end
+
+  // tag array access for error injection
+  function automatic void tag_flip(logic [SET_W-1:0] s, int w, int bit_index);
+    int row = (SET_W > 2) ? int'(s >> 2) : 0;
+    int b = int'(s[1]);
+    int pos = w * TCODE_W + bit_index;
+    if (b == 0)
+      dut.g_bank[0].u_ram.g_model.ram_mem[row][pos] = ~dut.g_bank[0].u_ram.g_model.ram_mem[row][pos];
+    else
+      dut.g_bank[1].u_ram.g_model.ram_mem[row][pos] = ~dut.g_bank[1].u_ram.g_model.ram_mem[row][pos];
+  endfunction
+
+  function automatic logic [TCODE_W-1:0] tag_code(logic [SET_W-1:0] s, int w);
+    int row = (SET_W > 2) ? int'(s >> 2) : 0;
+    if (s[1] == 0) return dut.g_bank[0].u_ram.g_model.ram_mem[row][w*TCODE_W+:TCODE_W];
+    return dut.g_bank[1].u_ram.g_model.ram_mem[row][w*TCODE_W+:TCODE_W];
+  endfunction
+
+  function automatic void rs_flip(logic [SET_W-1:0] s);
+    dut.u_rstate.g_model.ram_mem[s>>1][0] = ~dut.u_rstate.g_model.ram_mem[s>>1][0];
+  endfunction
+
+  task automatic quiesce();
+    automatic int n = 0;
+    while ((outstanding != 0 || dut.tag_valid_s5 || dut.tag_valid_s2 || dut.tag_valid_s3 || dut.tag_valid_s4 ||
+            q_fupd.size() != 0 || msh_fupd_valid || dut.tag_twb_entry_valid != 0) && n < 20000) begin
+      @(posedge clk);
+      n++;
+    end
+    if (n >= 20000) fail($sformatf("no quiescence, %0d requests open", outstanding));
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic wait_fills();
+    automatic int n = 0;
+    while (n < 5000) begin
+      automatic bit any = 0;
+      foreach (mshr[i]) if (mshr[i].valid) any = 1;
+      foreach (wbe[i]) if (wbe[i].valid) any = 1;
+      if (!any) break;
+      @(posedge clk);
+      n++;
+    end
+  endtask
+
+  function automatic logic [LA_W-1:0] addr_in(logic [SET_W-1:0] s, int tag);
+    return line_of(TAG_W'(tag), s);
+  endfunction
+
+  // cycle watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog: %0d cycles", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  int ce0;
+  int ue0;
+  int rs0;
+  int n_before;
+  int now0;
+  logic [SET_W-1:0] s0;
+  logic [SET_W-1:0] s1;
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    ref_lfsr = 16'hACE1;
+    force_mnak_cycles = 0;
+    force_bnak_cycles = 0;
+    mnt_init_start = 0;
+    for (int p = 0; p < PARTS; p++) begin
+      cfg_mask[p]  = '1;
+      cfg_quota[p] = 0;
+      cfg_mode[p]  = 0;
+      cfg_near[p]  = 0;
+    end
+    for (int s = 0; s < SETS; s++)
+    for (int w = 0; w < WAYS; w++) ref_way[s][w] = '{default: 0, tag: '0, rrpv: 3};
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // initialization: nothing accepted n_before done
+    rd(addr_in(test_set(0), 1), 0);
+    mnt_init_start <= 1'b1;
+    @(posedge clk);
+    mnt_init_start <= 1'b0;
+    begin
+      automatic int n = 0;
+      while (!tag_init_done) begin
+        if (tag_rd_ready) fail("read accepted during initialization");
+        @(posedge clk);
+        n++;
+      end
+      if (n > RSTATE_ROWS + 2) fail($sformatf("initialization took %0d cycles", n));
+    end
+    quiesce();
+
+    // misses fill invalid ways from way 0, then hits
+    s0 = test_set(0);
+    for (int i = 2; i < WAYS + 1; i++) rd(addr_in(s0, i), 0);
+    quiesce();
+    wait_fills();
+    for (int i = 1; i < WAYS + 1; i += 2) rd(addr_in(s0, i), 0);
+    quiesce();
+
+    // full set: srrip victims and aging, writes and hits mixed
+    for (int i = 0; i < 3 * WAYS; i++) begin
+      if ($urandom_range(2) == 0)
+        wr(addr_in(s0, 1 + $urandom_range(2 * WAYS)), 0, $urandom_range(1));
+      else rd(addr_in(s0, 1 + $urandom_range(2 * WAYS)), 0);
+      if (i % 4 == 3) begin
+        quiesce();
+        wait_fills();
+      end
+    end
+    quiesce();
+    wait_fills();
+
+    // way masks: partition 1 owns the upper half
+    s1 = test_set(1);
+    cfg_mask[1] = '0;
+    for (int w = WAYS / 2; w < WAYS; w++) cfg_mask[1][w] = 1'b1;
+    for (int i = 0; i < 2 * WAYS; i++) begin
+      rd(addr_in(s1, 100 + $urandom_range(3 * WAYS)), 1 - (i % 2));
+      if (i % 3 == 2) begin
+        quiesce();
+        wait_fills();
+      end
+    end
+    quiesce();
+    wait_fills();
+    cfg_mask[1] = '0;
+    rd(addr_in(s1, 500), 1);
+    quiesce();
+    cfg_mask[1] = '1;
+
+    // retention quota and adoption in each mode
+    for (int mode = 0; mode < 3; mode++) begin
+      automatic logic [SET_W-1:0] sr = test_set(2 + mode);
+      cfg_quota[2%PARTS] = 2;
+      cfg_mode[2%PARTS]  = mode;
+      for (int i = 0; i < 2 * WAYS; i++) begin
+        rd(addr_in(sr, 1000 + 50 * mode + i), 2 % PARTS);
+        if (i % 3 == 2) begin
+          quiesce();
+          wait_fills();
+        end
+      end
+      quiesce();
+      wait_fills();
+      for (int w = 0; w < WAYS; w++) mnt(MOP_RELEASE_WAY, '0, sr, w, 2 % PARTS, 1);
+      quiesce();
+    end
+    cfg_quota[2%PARTS] = 0;
+    if (lfsr_q != ref_lfsr) fail($sformatf("lfsr %h after adoption, model %h", lfsr_q, ref_lfsr));
+
+    // prefetch probes, near and distant
+    cfg_near[3%PARTS] = 1;
+    for (int i = 0; i < WAYS; i++) begin
+      prb(addr_in(test_set(3), 2000 + $urandom_range(2 * WAYS)), 3 % PARTS);
+      if (i % 4 == 3) begin
+        quiesce();
+        wait_fills();
+        rd(addr_in(test_set(3), 2000 + $urandom_range(2 * WAYS)), 0);
+      end
+    end
+    quiesce();
+    wait_fills();
+
+    // correctable tag error: corrected, logged, written back
+    ce0 = n_ce_log;
+    tag_flip(s0, 0, 0);
+    rd(addr_in(s0, 3000), 0);
+    quiesce();
+    wait_fills();
+    if (n_ce_log != ce0 + 1) fail("tag correctable error not logged once");
+    begin
+      automatic logic [TCODE_W-1:0] code = tag_code(s0, 0);
+      logic [TCHK_W-1:0] chk;
+      chk = '0;
+      // re-read: the row must decode clean now
+      ce0 = n_ce_log;
+      rd(addr_in(s0, 3001), 0);
+      quiesce();
+      wait_fills();
+      if (n_ce_log != ce0) fail($sformatf("corrected row not written back (code %h)", code));
+    end
+
+    // uncorrectable tag error: misses in the set answer slverr, hits go on, set/way invalidate clears
+    ue0 = n_ue_log;
+    begin
+      automatic int lw = 1;
+      automatic int hw = -1;
+      logic [TAG_W-1:0] other;
+      for (int w = 0; w < WAYS; w++) if (w != lw && ref_way[s0][w].valid && hw < 0) hw = w;
+      other = ref_way[s0][hw].tag;
+      tag_flip(s0, lw, 0);
+      tag_flip(s0, lw, 1);
+      ref_way[s0][lw].lost = 1;
+      rd(addr_in(s0, 4000), 0);
+      wr(addr_in(s0, 4001), 0, 0);
+      rd(line_of(other, s0), 0);
+      quiesce();
+      if (n_ue_log < ue0 + 1) fail("tag uncorrectable error not logged");
+      if (n_out[MOUT_ERROR] < 2) fail("lost way did not answer slverr");
+      mnt(MOP_INV_WAY, '0, s0, lw, 0, 0);
+      quiesce();
+      n_before = n_out[MOUT_ERROR];
+      rd(addr_in(s0, 4002), 0);
+      quiesce();
+      wait_fills();
+      if (n_out[MOUT_ERROR] != n_before) fail("lost way not cleared by set/way invalidate");
+    end
+
+    // replacement-state parity error resets the set to distant
+    rs0 = n_rs_log;
+    rs_flip(s1);
+    for (int w = 0; w < WAYS; w++) begin
+      ref_way[s1][w].rrpv = 3;
+      ref_way[s1][w].accessed = 0;
+      ref_way[s1][w].prefetched = 0;
+    end
+    rd(addr_in(s1, 5000), 0);
+    quiesce();
+    wait_fills();
+    if (n_rs_log != rs0 + 1) fail("replacement-state parity error not logged");
+
+    // stage-5 wait on a pool nak, then a partition nak refused with wake and now
+    force_mnak = NAK_POOL;
+    force_mnak_cycles = 400;
+    rd(addr_in(test_set(2), 6000), 0);
+    rd(addr_in(test_set(1), 6001), 0);
+    quiesce();
+    wait_fills();
+    n_before = n_refused;
+    now0 = n_now;
+    force_mnak = NAK_PART;
+    force_mnak_cycles = 100000;
+    rd(addr_in(test_set(2), 6100), 0);
+    while (n_refused == n_before && cycle < WATCHDOG) @(posedge clk);
+    force_mnak_cycles = 0;
+    quiesce();
+    wait_fills();
+    if (n_refused == n_before) fail("partition nak did not refuse");
+    // a pool wait gives way to a fill-side update
+    force_mnak = NAK_POOL;
+    force_mnak_cycles = 100000;
+    n_before = n_refused;
+    rd(addr_in(test_set(3), 6200), 0);
+    while (!(dut.tag_valid_s5 && tag_mcmd_valid) && cycle < WATCHDOG) @(posedge clk);
+    repeat (5) @(posedge clk);
+    if (!(dut.tag_valid_s5 && tag_mcmd_valid)) fail("pool nak did not hold stage 5");
+    fupd(test_set(0), 0, addr_in(test_set(0), 9999));
+    while (n_refused == n_before && cycle < WATCHDOG) @(posedge clk);
+    force_mnak_cycles = 0;
+    quiesce();
+    wait_fills();
+    if (n_refused == n_before) fail("pool wait not refused for a fill-side update");
+    // fill-side update that matches invalidates the way
+    begin
+      automatic int fw = -1;
+      for (int w = 0; w < WAYS; w++) if (ref_way[s0][w].valid && fw < 0) fw = w;
+      fupd(s0, fw, line_of(ref_way[s0][fw].tag, s0));
+      quiesce();
+    end
+
+    // same-bank stream keeps stage 2 busy while tag writes wait: the buffer must still drain
+    for (int i = 0; i < 6 * WAYS; i++) begin
+      rd(addr_in(test_set(i % 2 * 2), 7000 + i), 0);
+      wr(addr_in(test_set(i % 2 * 2), 7000 + $urandom_range(i)), 0, 1);
+    end
+    quiesce();
+    wait_fills();
+
+    // random traffic on the test sets
+    drd_ready_pct = 60;
+    dop_ready_pct = 60;
+    for (int i = 0; i < 400; i++) begin
+      automatic int k = $urandom_range(9);
+      automatic logic [SET_W-1:0] s = test_set($urandom_range(SETS_USED - 1));
+      automatic logic [LA_W-1:0] a = addr_in(s, 8000 + $urandom_range(2 * WAYS));
+      if (k < 4) rd(a, $urandom_range(PARTS - 1));
+      else if (k < 7) wr(a, $urandom_range(PARTS - 1), $urandom_range(1));
+      else if (k < 9) prb(a, $urandom_range(PARTS - 1));
+      else mnt($urandom_range(2), a, '0, 0, 0, 0);
+      if (i % 16 == 15) quiesce();
+    end
+    quiesce();
+    wait_fills();
+
+    $display(
+        "checked %0d commits: hit %0d alloc %0d noalloc %0d merge %0d refuse %0d error %0d drop %0d fullwrite %0d",
+        n_checked, n_out[MOUT_HIT], n_out[MOUT_ALLOC], n_out[MOUT_NOALLOC], n_out[MOUT_MERGE],
+        n_refused, n_out[MOUT_ERROR], n_out[MOUT_DROP], n_out[MOUT_FULLWRITE]);
+    if (n_out[MOUT_HIT] == 0 || n_out[MOUT_ALLOC] == 0 || n_out[MOUT_FULLWRITE] == 0)
+      fail("outcome not exercised");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,192 @@
+// the checker samples rst_n in its disable condition beside the design's asynchronous use
+/* verilator lint_off SYNCASYNCNET */
+module fl_tag_chk #(
+    parameter integer PIPE = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic axs_rd_valid,
+    input logic tag_rd_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [15:0] axs_rd_rob,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic axs_wr_valid,
+    input logic tag_wr_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [15:0] axs_wr_wdb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic tag_rans_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [15:0] tag_rans_rob,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic tag_wans_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [15:0] tag_wans_wdb,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic tag_drd_valid,
+    input logic dat_drd_ready,
+    input logic [63:0] tag_drd_row,
+    input logic [15:0] tag_drd_rob,
+    input logic tag_mcmd_valid,
+    input logic tag_mcmd_fire,
+    input logic tag_bcmd_valid,
+    input logic tag_bcmd_fire,
+    input logic tag_dop_valid,
+    input logic tag_dop_fire,
+    input logic dat_dop_ready,
+    input logic [4:0] stage_valid,
+    input logic [5*16-1:0] stage_set,
+    input logic [1:0] twb_valid,
+    input logic [2*16-1:0] twb_set,
+    input logic [1:0] twb_age0,
+    input logic [1:0] twb_age1,
+    input logic alloc_s4,
+    input logic [31:0] victim_s4,
+    input logic [31:0] mask_s4,
+    input logic [31:0] retained_s4,
+    input logic [31:0] lost_s4,
+    input logic [31:0] hit_s3,
+    input logic valid_s3,
+    input logic hold,
+    input logic init_done
+);
+  localparam int GRANT_BOUND = 48;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // data-bank read handshake
+  a_drd_stable :
+  assert property (tag_drd_valid && !dat_drd_ready |=> tag_drd_valid && $stable(
+      tag_drd_row
+  ) && $stable(
+      tag_drd_rob
+  ));
+
+  // commit commands fire together, only when presented
+  a_mcmd_fire :
+  assert property (tag_mcmd_fire |-> tag_mcmd_valid);
+  a_bcmd_fire :
+  assert property (tag_bcmd_fire |-> tag_bcmd_valid);
+  a_dop_fire :
+  assert property (tag_dop_fire |-> tag_dop_valid && dat_dop_ready);
+  a_fire_together :
+  assert property ((tag_mcmd_fire || tag_bcmd_fire || tag_dop_fire) |->
+      (tag_mcmd_fire == tag_mcmd_valid) && (tag_bcmd_fire == tag_bcmd_valid) &&
+      (tag_dop_fire == tag_dop_valid));
+
+  // one request per set between the skid register and stage 5, and none of them in the write buffer
+  for (genvar i = 0; i < 5; i++) begin : g_one_set
+    for (genvar j = i + 1; j < 5; j++) begin : g_pair
+      a_one_set :
+      assert property (!(stage_valid[i] && stage_valid[j] && stage_set[i*16+:16] == stage_set[j*16+:16]));
+    end
+    for (genvar t = 0; t < 2; t++) begin : g_twb
+      a_not_buffered :
+      assert property (!(stage_valid[i] && i < 4 && twb_valid[t] && stage_set[i*16+:16] == twb_set[t*16+:16]));
+    end
+    a_own_sets :
+    assert property (stage_valid[i] |-> stage_set[i*16] == PIPE[0]);
+  end
+
+  // tag write buffer
+  a_twb_distinct :
+  assert property (!(twb_valid == 2'b11 && twb_set[0+:16] == twb_set[16+:16]));
+  a_twb_drains0 :
+  assert property (twb_valid[0] && twb_age0 == 2'd3 && !hold |=> ##[0:4] !twb_valid[0]);
+  a_twb_drains1 :
+  assert property (twb_valid[1] && twb_age1 == 2'd3 && !hold |=> ##[0:4] !twb_valid[1]);
+
+  // victim inside the mask, never retained or lost
+  a_victim_mask :
+  assert property (alloc_s4 |-> $onehot(victim_s4) && (victim_s4 & ~mask_s4) == 0);
+  a_victim_kept :
+  assert property (alloc_s4 |-> (victim_s4 & (retained_s4 | lost_s4)) == 0);
+
+  // a line is in at most one way
+  a_one_way :
+  assert property (valid_s3 |-> $onehot0(hit_s3));
+
+  // every accepted demand request is answered once
+  logic [127:0] rob_open;
+  logic [ 31:0] wdb_open;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_open <= '0;
+      wdb_open <= '0;
+    end else begin
+      if (axs_rd_valid && tag_rd_ready) rob_open[axs_rd_rob[6:0]] <= 1'b1;
+      if (tag_rans_valid) rob_open[tag_rans_rob[6:0]] <= 1'b0;
+      if (axs_wr_valid && tag_wr_ready) wdb_open[axs_wr_wdb[4:0]] <= 1'b1;
+      if (tag_wans_valid) wdb_open[tag_wans_wdb[4:0]] <= 1'b0;
+    end
+  end
+  a_rd_once :
+  assert property (axs_rd_valid && tag_rd_ready |-> !rob_open[axs_rd_rob[6:0]]);
+  a_rans_open :
+  assert property (tag_rans_valid |-> rob_open[tag_rans_rob[6:0]]);
+  a_wr_once :
+  assert property (axs_wr_valid && tag_wr_ready |-> !wdb_open[axs_wr_wdb[4:0]]);
+  a_wans_open :
+  assert property (tag_wans_valid |-> wdb_open[tag_wans_wdb[4:0]]);
+
+  // demand grant bound, counted over cycles in which the pipe moves
+  int rd_wait;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rd_wait <= 0;
+    else if (!axs_rd_valid || tag_rd_ready || !init_done) rd_wait <= 0;
+    else if (!hold) rd_wait <= rd_wait + 1;
+  end
+  a_rd_grant :
+  assert property (rd_wait < GRANT_BOUND);
+endmodule
+
+bind fl_tag fl_tag_chk #(
+    .PIPE(PIPE)
+) u_fl_tag_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .axs_rd_valid(axs_rd_valid),
+    .tag_rd_ready(tag_rd_ready),
+    .axs_rd_rob(16'(axs_rd_rob)),
+    .axs_wr_valid(axs_wr_valid),
+    .tag_wr_ready(tag_wr_ready),
+    .axs_wr_wdb(16'(axs_wr_wdb)),
+    .tag_rans_valid(tag_rans_valid),
+    .tag_rans_rob(16'(tag_rans_rob)),
+    .tag_wans_valid(tag_wans_valid),
+    .tag_wans_wdb(16'(tag_wans_wdb)),
+    .tag_drd_valid(tag_drd_valid),
+    .dat_drd_ready(dat_drd_ready),
+    .tag_drd_row(64'(tag_drd_row)),
+    .tag_drd_rob(16'(tag_drd_rob)),
+    .tag_mcmd_valid(tag_mcmd_valid),
+    .tag_mcmd_fire(tag_mcmd_fire),
+    .tag_bcmd_valid(tag_bcmd_valid),
+    .tag_bcmd_fire(tag_bcmd_fire),
+    .tag_dop_valid(tag_dop_valid),
+    .tag_dop_fire(tag_dop_fire),
+    .dat_dop_ready(dat_dop_ready),
+    .stage_valid({tag_skid_valid_q, tag_valid_s2, tag_valid_s3, tag_valid_s4, tag_valid_s5}),
+    .stage_set({
+      16'(tag_skid_req_q[R_SET+:SET_W]),
+      16'(tag_req_s2[R_SET+:SET_W]),
+      16'(tag_req_s3[R_SET+:SET_W]),
+      16'(tag_req_s4[R_SET+:SET_W]),
+      16'(tag_req_s5[R_SET+:SET_W])
+    }),
+    .twb_valid(tag_twb_entry_valid),
+    .twb_set({16'(tag_twb_entry_set[SET_W+:SET_W]), 16'(tag_twb_entry_set[0+:SET_W])}),
+    .twb_age0(u_twb.twb_age_q[0]),
+    .twb_age1(u_twb.twb_age_q[1]),
+    .alloc_s4(tag_valid_s4 && tag_ev_s4[4] && !tag_refused_s4),
+    .victim_s4(32'd1 << tag_way_s4),
+    .mask_s4(32'(qos_way_mask[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS])),
+    .retained_s4(32'(u_dec.dec_retained)),
+    .lost_s4(32'(tag_ue_s4)),
+    .hit_s3(32'(tag_hit_s3)),
+    .valid_s3(tag_valid_s3),
+    .hold(tag_hold_s5 | tag_drd_stall_s4),
+    .init_done(tag_init_done)
+);
