@@ -1,0 +1,75 @@
+# synthesis of one top for one build, all inputs from the environment:
+#   FL_TOP, FL_BUILD (0 large, 1 small, 2 formal), FL_FILELIST, FL_SDC, FL_LIBS (cells first,
+#   macros last, because the first Liberty file sets the time unit), FL_OUT (netlist),
+#   FL_THREADS (optional), FL_DONT_USE (optional)
+
+proc env_or {name default} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    return $::env($name)
+  }
+  return $default
+}
+
+proc need {name} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    puts stderr "synth.tcl: $name is not set"
+    exit 1
+  }
+  return $::env($name)
+}
+
+# file list: one path or +incdir+ per line, relative to the list
+proc read_list {path} {
+  set base [file dirname [file normalize $path]]
+  set files {}
+  set incdirs {}
+  set handle [open $path r]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim [regsub {//.*$} $line ""]]
+    if {$line eq ""} {
+      continue
+    }
+    if {[string match {+incdir+*} $line]} {
+      foreach dir [split [string range $line 8 end] "+"] {
+        if {$dir ne ""} {
+          lappend incdirs [file join $base $dir]
+        }
+      }
+    } else {
+      lappend files [file join $base $line]
+    }
+  }
+  close $handle
+  return [list $files $incdirs]
+}
+
+set top [need FL_TOP]
+set build [need FL_BUILD]
+set out [need FL_OUT]
+set sdc [need FL_SDC]
+
+set_thread_count [env_or FL_THREADS 2]
+
+foreach lib [need FL_LIBS] {
+  read_liberty $lib
+}
+set dont_use [env_or FL_DONT_USE ""]
+if {$dont_use ne ""} {
+  set_dont_use $dont_use
+}
+
+lassign [read_list [need FL_FILELIST]] files incdirs
+set args [list -top $top -parameter BUILD=$build -define FL_SYNTH_MACROS=1]
+foreach dir $incdirs {
+  lappend args -include $dir
+}
+read_rtl {*}$args {*}$files
+
+set_design_rules -same_polarity
+link_design $top
+read_sdc $sdc
+
+synthesize
+report_results
+report_memories
+write_verilog $out
