@@ -1,0 +1,153 @@
+# build flow of the cache: lint, elaboration check and tests
+# BUILD=large|small|formal selects fl_top's BUILD parameter, SEED the test seed
+
+BUILD ?= large
+SEED ?= 1
+
+BUILDS := large small formal
+BUILD_NUM_large := 0
+BUILD_NUM_small := 1
+BUILD_NUM_formal := 2
+
+ifeq ($(filter $(BUILD),$(BUILDS)),)
+$(error BUILD must be one of: $(BUILDS))
+endif
+BUILD_NUM := $(BUILD_NUM_$(BUILD))
+
+include tools/flow.mk
+
+TOP := fl_top
+RTL_LIST := rtl/fl_rtl.f
+CHK_LIST := rtl/fl_chk.f
+LINT_WAIVERS := rtl/fl_lint.vlt
+
+OUT := build
+OUT_BUILD := $(OUT)/$(BUILD)
+
+# verilog-2005 keywords in .v files, systemverilog in the checkers
+VERILATOR ?= verilator
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall +1364-2005ext+v --top-module $(TOP)
+SLANG ?= slang
+SLANG_LINT := $(SLANG) -q -Wextra --top $(TOP)
+
+# unit tests: dv/unit/<unit>/files.f with top module tb_<unit>
+UNITS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
+
+# top-level tests: one name per line of dv/tests.list, run as +TEST=<name>
+TEST_LIST := dv/tests.list
+TB_LIST := dv/tb/files.f
+TB_TOP := tb_top
+TESTS := $(shell test -f $(TEST_LIST) && sed -e 's/\#.*//' $(TEST_LIST))
+
+UNIT_RESULTS := $(UNITS:%=$(OUT_BUILD)/unit/%.result)
+TEST_RESULTS := $(TESTS:%=$(OUT_BUILD)/test/%.result)
+
+.PHONY: all lint lint-lists elab test tools-check model coverage formal mutants synth pnr clean FORCE
+.PHONY: $(UNITS:%=unit-%) $(TESTS:%=test-%)
+
+all: lint test elab
+
+# tools that ci runs must be installed; a missing one fails the check
+tools-check:
+	@for tool in $(CI_COMMANDS) $(VERILATOR) $(SLANG); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+# every rtl file must be in a list
+lint-lists:
+	@missing=0; \
+	for file in $(wildcard rtl/*.v rtl/lib/*.v); do \
+	  grep -qx "$${file#rtl/}" $(RTL_LIST) || { echo "$$file is not in $(RTL_LIST)"; missing=1; }; \
+	done; \
+	for file in $(wildcard rtl/chk/*.sv); do \
+	  grep -qx "$${file#rtl/}" $(CHK_LIST) || { echo "$$file is not in $(CHK_LIST)"; missing=1; }; \
+	done; \
+	exit $$missing
+
+lint:
+	@mkdir -p $(OUT)/lint
+	@failed=0; \
+	$(MAKE) --no-print-directory lint-lists || failed=1; \
+	for build in $(BUILDS); do \
+	  case $$build in large) number=0;; small) number=1;; formal) number=2;; esac; \
+	  log=$(OUT)/lint/$$build-verilator.log; \
+	  if $(VERILATOR_LINT) -GBUILD=$$number $(LINT_WAIVERS) -F $(RTL_LIST) -F $(CHK_LIST) > $$log 2>&1; then \
+	    echo "lint $$build verilator: clean"; \
+	  else \
+	    echo "lint $$build verilator: $$(grep -c '^%' $$log) messages in $$log"; failed=1; \
+	  fi; \
+	  log=$(OUT)/lint/$$build-slang.log; \
+	  if $(SLANG_LINT) -G BUILD=$$number -F $(RTL_LIST) -F $(CHK_LIST) > $$log 2>&1 && ! grep -q 'warning:' $$log; then \
+	    echo "lint $$build slang: clean"; \
+	  else \
+	    echo "lint $$build slang: $$(grep -c -E 'warning:|error:' $$log) messages in $$log"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+elab:
+	@mkdir -p $(OUT)/elab
+	@failed=0; \
+	for build in $(BUILDS); do \
+	  case $$build in large) number=0;; small) number=1;; formal) number=2;; esac; \
+	  log=$(OUT)/elab/$$build.log; \
+	  if $(call elab_cmd,$(TOP),$$number,$(RTL_LIST)) > $$log 2>&1 && ! grep -q -E '$(ELAB_FINDING_PATTERN)' $$log; then \
+	    echo "elab $$build: clean"; \
+	  else \
+	    echo "elab $$build: $$(grep -c -E '$(ELAB_FINDING_PATTERN)' $$log) findings in $$log"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+# one simulation: exit 0, a TEST PASSED line and no failure line, within the wall-clock limit
+# $(call run_sim,FILELIST,TOP,EXTRA_ARGS,LABEL)
+define run_sim
+	@mkdir -p $(@D)
+	@log=$(basename $@).log; \
+	if [ -f $(1) ]; then \
+	  timeout $(SIM_TIMEOUT) $(call sim_cmd,$(1),$(2),$(SEED),$(BUILD_NUM),$(3)) > $$log 2>&1; rc=$$?; \
+	else \
+	  echo "$(1) is missing" > $$log; rc=1; \
+	fi; \
+	if [ $$rc -eq 124 ]; then result="FAIL (timeout after $(SIM_TIMEOUT) s)"; \
+	elif [ $$rc -ne 0 ]; then result="FAIL (exit $$rc)"; \
+	elif grep -q -E '$(SIM_FAIL_PATTERN)' $$log; then result="FAIL (error in log)"; \
+	elif ! grep -q '^TEST PASSED' $$log; then result="FAIL (no TEST PASSED)"; \
+	else result=PASS; fi; \
+	echo "$$result" > $@; \
+	echo "$$result  $(4)  $$log"
+endef
+
+$(OUT_BUILD)/unit/%.result: FORCE
+	$(call run_sim,dv/unit/$*/files.f,tb_$*,,unit $*)
+
+$(OUT_BUILD)/test/%.result: FORCE
+	$(call run_sim,$(TB_LIST),$(TB_TOP),+TEST=$*,test $*)
+
+test: $(UNIT_RESULTS) $(TEST_RESULTS)
+	@test -f $(TEST_LIST) || echo "no $(TEST_LIST): no top-level tests"
+	@passed=0; failed=0; \
+	for result in $(UNIT_RESULTS) $(TEST_RESULTS); do \
+	  if [ "$$(cat $$result)" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+$(UNITS:%=unit-%): unit-%: $(OUT_BUILD)/unit/%.result
+	@[ "$$(cat $<)" = PASS ]
+
+$(TESTS:%=test-%): test-%: $(OUT_BUILD)/test/%.result
+	@[ "$$(cat $<)" = PASS ]
+
+# protocol models, outside ci
+model:
+	@test -x model/run.sh || { echo "model: model/run.sh is missing"; exit 1; }
+	model/run.sh
+
+coverage formal mutants synth pnr:
+	@echo "$@: not built yet"; exit 1
+
+clean:
+	rm -rf $(OUT)
+
+FORCE:

@@ -1,0 +1,6 @@
+chk/fl_axs_chk.sv
+chk/fl_dat_chk.sv
+chk/fl_mem_chk.sv
+chk/fl_msh_chk.sv
+chk/fl_tag_chk.sv
+chk/fl_wbb_chk.sv

@@ -1,0 +1,37 @@
++incdir+include
+lib/fl_reset_sync.v
+lib/fl_ram_1rw.v
+lib/fl_ram_1r1w.v
+lib/fl_ecc_enc.v
+lib/fl_ecc_dec.v
+lib/fl_set_hash.v
+lib/fl_slice_hash.v
+fl_axs_arb.v
+fl_axs_rsplit.v
+fl_axs_wr.v
+fl_axs_rob.v
+fl_axs.v
+fl_tag_arb.v
+fl_tag_dec.v
+fl_tag_twb.v
+fl_tag_victim.v
+fl_tag_arb.v
+fl_tag_victim.v
+fl_tag_dec.v
+fl_tag_twb.v
+fl_tag.v
+fl_dat_fifo.v
+fl_dat_bank.v
+fl_dat.v
+fl_msh_buf.v
+fl_msh.v
+fl_wbb.v
+fl_mem.v
+fl_pfe.v
+fl_thr.v
+fl_qos.v
+fl_mnt.v
+fl_csr.v
+fl_apb.v
+fl_slice.v
+fl_top.v
