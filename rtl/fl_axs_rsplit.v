@@ -150,21 +150,22 @@ module fl_axs_rsplit (
     for (g = 0; g < SLOTS; g = g + 1) begin : g_cand
       assign slot_head[g] = slot_valid[g] && !(|(slot_wait[g] & slot_valid));
       assign slot_err[g] = (slot_resp[g] != RESP_OKAY);
-      assign port_cand[g] = slot_head[g] && !slot_err[g] && tag_rd_ready[slot_pipe[g]] &&
-          rob_free_valid;
+      assign port_cand[g] = slot_head[g] && !slot_err[g] && rob_free_valid;
     end
   endgenerate
 
   // refused requests and new lines take turns on the port
   reg  retry_turn_q;
-  wire retry_can = retry_valid && tag_rd_ready[retry_pipe];
+  // the valid never looks at the pipe's ready, which depends on it
+  wire rd_accept = |(axs_rd_valid & tag_rd_ready);
+  wire retry_can = retry_valid;
   wire retry_go = retry_can && (retry_turn_q || !(|port_cand));
-  assign retry_fire = retry_go;
+  assign retry_fire = retry_go && rd_accept;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retry_turn_q <= 1'b1;
-    end else if (retry_can && (|port_cand)) begin
+    end else if (retry_can && (|port_cand) && rd_accept) begin
       retry_turn_q <= !retry_go;
     end
   end
@@ -174,6 +175,7 @@ module fl_axs_rsplit (
   wire [SLOTS-1:0] split_grant;
   wire [SLOT_W-1:0] split_idx;
   wire split_fire;
+  wire split_take;
 
   fl_axs_arb #(
       .N(SLOTS)
@@ -181,7 +183,7 @@ module fl_axs_rsplit (
       .clk(clk),
       .rst_n(rst_n),
       .req(split_req),
-      .advance(1'b1),
+      .advance(split_take),
       .grant(split_grant),
       .grant_idx(split_idx),
       .any(split_fire)
@@ -214,7 +216,8 @@ module fl_axs_rsplit (
   wire unused_split = ^{ar_set[SET_W-1:1], next_set[SET_W-1:1], ar_cont[OFF_W-1:0],
       sel_run[BEAT_W], s_aruser};
 
-  wire [SLOTS-1:0] slot_done = split_grant & {SLOTS{split_fire && sel_fits}};
+  assign split_take = split_fire && (slot_err[split_idx] || (!retry_go && rd_accept));
+  wire [SLOTS-1:0] slot_done = split_grant & {SLOTS{split_take && sel_fits}};
 
   // outputs
   wire sel_pipe = slot_pipe[split_idx];
@@ -226,7 +229,7 @@ module fl_axs_rsplit (
   assign axs_rd_part = retry_go ? retry_part : slot_part[split_idx];
   assign axs_rd_rob = retry_go ? retry_idx : rob_free_idx;
 
-  assign alloc_fire = split_fire;
+  assign alloc_fire = split_take;
   assign alloc_id = slot_id[split_idx];
   assign alloc_beats = sel_run[BEAT_W-1:0] - {{(BEAT_W - 1) {1'b0}}, 1'b1};
   assign alloc_last = sel_fits;
@@ -255,7 +258,7 @@ module fl_axs_rsplit (
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
         slot_wait[s] <= slot_wait[s] & ~slot_done;
-        if (split_fire && split_grant[s]) begin
+        if (split_take && split_grant[s]) begin
           if (sel_fits) begin
             slot_valid[s] <= 1'b0;
           end else begin

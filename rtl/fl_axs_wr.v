@@ -331,13 +331,13 @@ module fl_axs_wr (
   reg [WDBS-1:0] iss_req;
   always @(*) begin
     for (i = 0; i < WDBS; i = i + 1) begin
-      iss_req[i] = sl_valid[i] && (sl_state[i] == ST_ISSUE) && !sl_predv[i] && !pend[i] &&
-          tag_wr_ready[sl_pipe[i]];
+      iss_req[i] = sl_valid[i] && (sl_state[i] == ST_ISSUE) && !sl_predv[i] && !pend[i];
     end
   end
 
   wire [WDBS-1:0] iss_grant;
   wire [WDB_W-1:0] iss_idx;
+  wire iss_valid;
   wire iss_fire;
 
   fl_axs_arb #(
@@ -346,17 +346,19 @@ module fl_axs_wr (
       .clk(clk),
       .rst_n(rst_n),
       .req(iss_req),
-      .advance(1'b1),
+      .advance(iss_fire),
       .grant(iss_grant),
       .grant_idx(iss_idx),
-      .any(iss_fire)
+      .any(iss_valid)
   );
 
   // the beat count of the aw marks the last beat, so wlast is not needed
   wire unused_wr = ^{iss_grant, mk_set[SET_W-1:1], s_wlast, s_awuser};
 
-  assign axs_wr_valid[0] = iss_fire && !sl_pipe[iss_idx];
-  assign axs_wr_valid[1] = iss_fire && sl_pipe[iss_idx];
+  // the valid never looks at the pipe's ready, which depends on it
+  assign axs_wr_valid[0] = iss_valid && !sl_pipe[iss_idx];
+  assign axs_wr_valid[1] = iss_valid && sl_pipe[iss_idx];
+  assign iss_fire = |(axs_wr_valid & tag_wr_ready);
   assign axs_wr_addr = sl_la[iss_idx];
   assign axs_wr_part = sl_part[iss_idx];
   assign axs_wr_wdb = iss_idx;

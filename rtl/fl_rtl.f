@@ -15,10 +15,6 @@ fl_tag_arb.v
 fl_tag_dec.v
 fl_tag_twb.v
 fl_tag_victim.v
-fl_tag_arb.v
-fl_tag_victim.v
-fl_tag_dec.v
-fl_tag_twb.v
 fl_tag.v
 fl_dat_fifo.v
 fl_dat_bank.v

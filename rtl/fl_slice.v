@@ -317,24 +317,24 @@ module fl_slice (
   wire [PIPES-1:0] tag_ev_vtouched;
   wire [PIPES-1:0] tag_ev_vunused;
   wire [PIPES-1:0] tag_ev_inval;
-  wire tag_ev_retain;
-  wire tag_ev_release;
+  wire [PIPES-1:0] tag_ev_retain;
+  wire [PIPES-1:0] tag_ev_release;
   wire [PIPES-1:0] tag_err_valid;
   wire [PIPES*ERR_W-1:0] tag_err_code;
   wire [PIPES*LA_W-1:0] tag_err_info;
-  wire tag_mon_valid;
-  wire [MSRC_W-1:0] tag_mon_src;
-  wire [MOUT_W-1:0] tag_mon_out;
-  wire [LA_W-1:0] tag_mon_addr;
-  wire [PART_W-1:0] tag_mon_part;
-  wire [WAY_W-1:0] tag_mon_way;
-  wire tag_mon_vvalid;
-  wire [LA_W-1:0] tag_mon_vaddr;
-  wire [PART_W-1:0] tag_mon_vpart;
-  wire tag_mon_vdirty;
-  wire tag_mon_retained;
-  wire [ROB_W-1:0] tag_mon_rob;
-  wire [WDB_W-1:0] tag_mon_wdb;
+  wire [PIPES-1:0] tag_mon_valid;
+  wire [PIPES*MSRC_W-1:0] tag_mon_src;
+  wire [PIPES*MOUT_W-1:0] tag_mon_out;
+  wire [PIPES*LA_W-1:0] tag_mon_addr;
+  wire [PIPES*PART_W-1:0] tag_mon_part;
+  wire [PIPES*WAY_W-1:0] tag_mon_way;
+  wire [PIPES-1:0] tag_mon_vvalid;
+  wire [PIPES*LA_W-1:0] tag_mon_vaddr;
+  wire [PIPES*PART_W-1:0] tag_mon_vpart;
+  wire [PIPES-1:0] tag_mon_vdirty;
+  wire [PIPES-1:0] tag_mon_retained;
+  wire [PIPES*ROB_W-1:0] tag_mon_rob;
+  wire [PIPES*WDB_W-1:0] tag_mon_wdb;
   wire msh_fill_valid;
   wire dat_fill_ready;
   wire [2-1:0] msh_fill_bank;
@@ -410,6 +410,12 @@ module fl_slice (
   wire [PARTS*REG_W-1:0] csr_part_pf_reuse;
   wire [PARTS*REG_W-1:0] csr_part_pf_acc;
   wire [PARTS*LEVEL_W-1:0] thr_level;
+  wire [PARTS*REG_W-1:0] thr_stat_level;
+  wire [PARTS*REG_W-1:0] thr_stat_avg;
+  wire [PARTS*REG_W-1:0] thr_stat_raw;
+  wire [PARTS*REG_W-1:0] thr_stat_cnt0;
+  wire [PARTS*REG_W-1:0] thr_stat_cnt1;
+  wire [PARTS*REG_W-1:0] thr_stat_cnt2;
   wire thr_mon_valid;
   wire [PART_W-1:0] thr_mon_part;
   wire [LEVEL_W-1:0] thr_mon_level;
@@ -425,6 +431,8 @@ module fl_slice (
   wire [REG_W-1:0] csr_mnt_arg0;
   wire [REG_W-1:0] csr_mnt_arg1;
   wire [REG_W-1:0] csr_mnt_arg2;
+  wire mnt_wb_err;
+  wire axs_misroute_evt;
 
   fl_axs #(
       .BUILD(BUILD),
@@ -657,24 +665,24 @@ module fl_slice (
           .tag_ev_vtouched(tag_ev_vtouched[pipe]),
           .tag_ev_vunused(tag_ev_vunused[pipe]),
           .tag_ev_inval(tag_ev_inval[pipe]),
-          .tag_ev_retain(tag_ev_retain),
-          .tag_ev_release(tag_ev_release),
+          .tag_ev_retain(tag_ev_retain[pipe]),
+          .tag_ev_release(tag_ev_release[pipe]),
           .tag_err_valid(tag_err_valid[pipe]),
           .tag_err_code(tag_err_code[pipe*ERR_W+:ERR_W]),
           .tag_err_info(tag_err_info[pipe*LA_W+:LA_W]),
-          .tag_mon_valid(tag_mon_valid),
-          .tag_mon_src(tag_mon_src),
-          .tag_mon_out(tag_mon_out),
-          .tag_mon_addr(tag_mon_addr),
-          .tag_mon_part(tag_mon_part),
-          .tag_mon_way(tag_mon_way),
-          .tag_mon_vvalid(tag_mon_vvalid),
-          .tag_mon_vaddr(tag_mon_vaddr),
-          .tag_mon_vpart(tag_mon_vpart),
-          .tag_mon_vdirty(tag_mon_vdirty),
-          .tag_mon_retained(tag_mon_retained),
-          .tag_mon_rob(tag_mon_rob),
-          .tag_mon_wdb(tag_mon_wdb)
+          .tag_mon_valid(tag_mon_valid[pipe]),
+          .tag_mon_src(tag_mon_src[pipe*MSRC_W+:MSRC_W]),
+          .tag_mon_out(tag_mon_out[pipe*MOUT_W+:MOUT_W]),
+          .tag_mon_addr(tag_mon_addr[pipe*LA_W+:LA_W]),
+          .tag_mon_part(tag_mon_part[pipe*PART_W+:PART_W]),
+          .tag_mon_way(tag_mon_way[pipe*WAY_W+:WAY_W]),
+          .tag_mon_vvalid(tag_mon_vvalid[pipe]),
+          .tag_mon_vaddr(tag_mon_vaddr[pipe*LA_W+:LA_W]),
+          .tag_mon_vpart(tag_mon_vpart[pipe*PART_W+:PART_W]),
+          .tag_mon_vdirty(tag_mon_vdirty[pipe]),
+          .tag_mon_retained(tag_mon_retained[pipe]),
+          .tag_mon_rob(tag_mon_rob[pipe*ROB_W+:ROB_W]),
+          .tag_mon_wdb(tag_mon_wdb[pipe*WDB_W+:WDB_W])
       );
     end
   endgenerate
@@ -976,6 +984,12 @@ module fl_slice (
       .tag_ev_vpart(tag_ev_vpart),
       .tag_ev_vtouched(tag_ev_vtouched),
       .thr_level(thr_level),
+      .thr_stat_level(thr_stat_level),
+      .thr_stat_avg(thr_stat_avg),
+      .thr_stat_raw(thr_stat_raw),
+      .thr_stat_cnt0(thr_stat_cnt0),
+      .thr_stat_cnt1(thr_stat_cnt1),
+      .thr_stat_cnt2(thr_stat_cnt2),
       .thr_mon_valid(thr_mon_valid),
       .thr_mon_part(thr_mon_part),
       .thr_mon_level(thr_mon_level),
@@ -1024,6 +1038,8 @@ module fl_slice (
       .csr_scrub_cfg(csr_scrub_cfg),
       .mnt_busy(mnt_busy),
       .mnt_done(mnt_done),
+      .mnt_wb_err(mnt_wb_err),
+      .mem_err_valid(mem_err_valid),
       .mnt_req_valid(mnt_req_valid),
       .tag_mreq_ready(tag_mreq_ready),
       .mnt_req_op(mnt_req_op),
@@ -1086,6 +1102,16 @@ module fl_slice (
       .tag_ev_vunused(tag_ev_vunused),
       .qos_occupancy(qos_occupancy),
       .thr_level(thr_level),
+      .thr_stat_level(thr_stat_level),
+      .thr_stat_avg(thr_stat_avg),
+      .thr_stat_raw(thr_stat_raw),
+      .thr_stat_cnt0(thr_stat_cnt0),
+      .thr_stat_cnt1(thr_stat_cnt1),
+      .thr_stat_cnt2(thr_stat_cnt2),
+      .qos_lfsr(qos_lfsr),
+      .mnt_ready(mnt_ready),
+      .mnt_wb_err(mnt_wb_err),
+      .axs_misroute_evt(axs_misroute_evt),
       .tag_err_valid(tag_err_valid),
       .tag_err_code(tag_err_code),
       .tag_err_info(tag_err_info),
