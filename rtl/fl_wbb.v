@@ -106,5 +106,426 @@ module fl_wbb (
   output wire wbb_perr_valid;
   output wire [LA_W-1:0] wbb_perr_addr;
 
+  localparam integer ROW_W = DATA_W + STRB_W;
+  localparam [WBB_CNT_W-1:0] POOL_SIZE = WBBS[WBB_CNT_W-1:0];
+
+  integer e;
+  integer j;
+  integer p;
+
+  // entry state: occupied slots, of which live ones are unsent and visible to lookups
+  reg [WBBS-1:0] ent_occ_q;
+  reg [WBBS-1:0] ent_live_q;
+  reg [WBBS-1:0] ent_full_q;
+  reg [WBBS-1:0] ent_dat_q;
+  reg [WBBS-1:0] ent_urg_q;
+  reg [WBBS-1:0] ent_fwd_q;
+  reg [WBBS-1:0] ent_older_q[0:WBBS-1];
+  reg [LA_W-1:0] ent_addr_q[0:WBBS-1];
+  reg [PART_W-1:0] ent_part_q[0:WBBS-1];
+  reg [MSHR_W-1:0] ent_mshr_q[0:WBBS-1];
+  reg [ECC_WORDS-1:0] ent_poison_q[0:WBBS-1];
+
+  // partial-write data waits here for the ram write port
+  reg [PIPES-1:0] hold_valid_q;
+  reg [WBB_W-1:0] hold_idx_q[0:PIPES-1];
+  reg [DATA_W-1:0] hold_data_q[0:PIPES-1];
+  reg [STRB_W-1:0] hold_strb_q[0:PIPES-1];
+
+  // memory write offer
+  reg snd_valid_q;
+  reg snd_fresh_q;
+  reg [WBB_W-1:0] snd_idx_q;
+  reg [ROW_W-1:0] snd_row_q;
+  wire snd_take = snd_valid_q & mem_mwr_ready;
+
+  wire [WBBS-1:0] ent_urg = ent_urg_q | {WBBS{mnt_drain}};
+  reg [WBBS-1:0] ent_staged;
+
+  always @(*) begin
+    ent_staged = {WBBS{1'b0}};
+    ent_staged[snd_idx_q] = snd_valid_q;
+  end
+
+  // lookups
+  reg [PIPES-1:0] lk_hit;
+  reg [PIPES*WBB_W-1:0] lk_idx;
+  reg [PIPES-1:0] lk_full;
+  reg [WBBS-1:0] lk_mark;
+  reg [PIPES-1:0] lk_hit_q;
+  reg [PIPES*WBB_W-1:0] lk_idx_q;
+  reg [PIPES-1:0] lk_full_q;
+
+  always @(*) begin
+    lk_hit  = {PIPES{1'b0}};
+    lk_idx  = {PIPES * WBB_W{1'b0}};
+    lk_full = {PIPES{1'b0}};
+    lk_mark = {WBBS{1'b0}};
+    for (p = 0; p < PIPES; p = p + 1) begin
+      for (e = 0; e < WBBS; e = e + 1) begin
+        if (tag_blk_valid[p] && ent_live_q[e] && (ent_addr_q[e] == tag_blk_addr[p*LA_W+:LA_W])) begin
+          lk_hit[p] = 1'b1;
+          lk_idx[p*WBB_W+:WBB_W] = lk_idx[p*WBB_W+:WBB_W] | e[WBB_W-1:0];
+          lk_full[p] = lk_full[p] | ent_full_q[e];
+          lk_mark[e] = ~ent_full_q[e] | ent_staged[e];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_hit_q  <= {PIPES{1'b0}};
+      lk_idx_q  <= {PIPES * WBB_W{1'b0}};
+      lk_full_q <= {PIPES{1'b0}};
+    end else begin
+      lk_hit_q  <= lk_hit;
+      lk_idx_q  <= lk_idx;
+      lk_full_q <= lk_full;
+    end
+  end
+
+  assign wbb_blk_hit  = lk_hit_q;
+  assign wbb_blk_idx  = lk_idx_q;
+  assign wbb_blk_full = lk_full_q;
+
+  // free slots: pipe 0 takes the lowest, pipe 1 the highest
+  reg [WBB_W-1:0] free_lo;
+  reg [WBB_W-1:0] free_hi;
+  reg [WBB_CNT_W-1:0] occ_cnt;
+
+  always @(*) begin
+    free_lo = {WBB_W{1'b0}};
+    free_hi = {WBB_W{1'b0}};
+    occ_cnt = {WBB_CNT_W{1'b0}};
+    for (e = WBBS - 1; e >= 0; e = e - 1) begin
+      if (!ent_occ_q[e]) free_lo = e[WBB_W-1:0];
+    end
+    for (e = 0; e < WBBS; e = e + 1) begin
+      if (!ent_occ_q[e]) free_hi = e[WBB_W-1:0];
+      occ_cnt = occ_cnt + {{(WBB_CNT_W - 1) {1'b0}}, ent_occ_q[e]};
+    end
+  end
+
+  wire [WBB_CNT_W-1:0] free_cnt = POOL_SIZE - occ_cnt;
+
+  assign wbb_bcmd_alloc_idx = {free_hi, free_lo};
+  assign wbb_count = occ_cnt;
+
+  // commit answers: the pipe named by prio_q is judged alone, the other one after its claim
+  reg prio_q;
+  reg [PIPES-1:0] cmd_push;
+  reg [PIPES-1:0] cmd_partial;
+  reg [PIPES-1:0] cmd_take;
+  reg [PIPES-1:0] cmd_copy;
+  reg [PIPES-1:0] cmd_drop;
+  reg [PIPES-1:0] line_ok;
+  reg [PIPES-1:0] room_ok;
+  reg [PIPES-1:0] claim;
+  reg [PIPES*NAK_W-1:0] nak_alone;
+  reg [PIPES*NAK_W-1:0] nak_shared;
+  reg [PIPES*NAK_W-1:0] nak;
+  reg [WBB_W-1:0] cmd_ent;
+  reg [PART_W-1:0] cmd_part;
+  reg [1:0] room;
+  reg other_takes;
+
+  always @(*) begin
+    for (p = 0; p < PIPES; p = p + 1) begin
+      cmd_ent = tag_bcmd_idx[p*WBB_W+:WBB_W];
+      cmd_part = tag_bcmd_part[p*PART_W+:PART_W];
+      cmd_partial[p] = tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_PUSH_PARTIAL);
+      cmd_push[p] = cmd_partial[p] |
+          (tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_PUSH_VICTIM));
+      cmd_take[p] = tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_TAKE);
+      cmd_copy[p] = tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_COPY);
+      cmd_drop[p] = tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_DROP);
+      line_ok[p] = ent_live_q[cmd_ent] & (ent_addr_q[cmd_ent] == tag_bcmd_addr[p*LA_W+:LA_W]) &
+          ~ent_staged[cmd_ent] & ~ent_fwd_q[cmd_ent] & (ent_full_q[cmd_ent] | cmd_drop[p]);
+      room = qos_wb_room[cmd_part*2+:2];
+      room_ok[p] = room != 2'd0;
+      if (cmd_push[p]) begin
+        nak_alone[p*NAK_W+:NAK_W] = !room_ok[p] ? NAK_PART :
+            ((free_cnt == {WBB_CNT_W{1'b0}}) | (cmd_partial[p] & hold_valid_q[p])) ? NAK_POOL :
+            NAK_NONE;
+      end else begin
+        nak_alone[p*NAK_W+:NAK_W] = line_ok[p] ? NAK_NONE : NAK_LINE;
+      end
+      claim[p] = cmd_push[p] & (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE);
+    end
+
+    // a shortage caused only by the other pipe's claim waits a cycle
+    for (p = 0; p < PIPES; p = p + 1) begin
+      cmd_part = tag_bcmd_part[p*PART_W+:PART_W];
+      room = qos_wb_room[cmd_part*2+:2];
+      other_takes = claim[PIPES-1-p] & (tag_bcmd_part[(PIPES-1-p)*PART_W+:PART_W] == cmd_part);
+      if (cmd_push[p] && (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE)) begin
+        nak_shared[p*NAK_W+:NAK_W] =
+            ((free_cnt == {{(WBB_CNT_W - 1) {1'b0}}, claim[PIPES-1-p]}) | (other_takes & (room == 2'd1))) ?
+            NAK_POOL : NAK_NONE;
+      end else begin
+        nak_shared[p*NAK_W+:NAK_W] = nak_alone[p*NAK_W+:NAK_W];
+      end
+      nak[p*NAK_W+:NAK_W] = (prio_q == p[0]) ? nak_alone[p*NAK_W+:NAK_W] : nak_shared[p*NAK_W+:NAK_W];
+    end
+  end
+
+  assign wbb_bcmd_nak = nak;
+
+  wire [PIPES-1:0] go_push = cmd_push & tag_bcmd_fire;
+  wire [PIPES-1:0] go_take = cmd_take & tag_bcmd_fire;
+  wire [PIPES-1:0] go_copy = cmd_copy & tag_bcmd_fire;
+  wire [PIPES-1:0] go_drop = cmd_drop & tag_bcmd_fire;
+
+  // a request refused on its partition's quota waits for that partition's entries
+  reg  [ WBBS-1:0] quota_mark;
+
+  always @(*) begin
+    quota_mark = {WBBS{1'b0}};
+    for (p = 0; p < PIPES; p = p + 1) begin
+      for (e = 0; e < WBBS; e = e + 1) begin
+        if (cmd_push[p] && (nak[p*NAK_W+:NAK_W] == NAK_PART) &&
+            (ent_part_q[e] == tag_bcmd_part[p*PART_W+:PART_W])) begin
+          quota_mark[e] = ent_live_q[e];
+        end
+      end
+    end
+  end
+
+  // an entry taken, copied or dropped this cycle is not offered to memory
+  reg [WBBS-1:0] cmd_hit;
+
+  always @(*) begin
+    cmd_hit = {WBBS{1'b0}};
+    for (p = 0; p < PIPES; p = p + 1) begin
+      if (go_take[p] | go_copy[p] | go_drop[p]) cmd_hit[tag_bcmd_idx[p*WBB_W+:WBB_W]] = 1'b1;
+    end
+  end
+
+  // ram write port: victim data has no ready, partial data waits
+  wire hold_go0 = hold_valid_q[0] & ~dat_vic_valid;
+  wire hold_go1 = hold_valid_q[1] & ~dat_vic_valid & ~hold_valid_q[0];
+  wire ram_wen = dat_vic_valid | hold_valid_q[0] | hold_valid_q[1];
+  wire [WBB_W-1:0] ram_waddr = dat_vic_valid ? dat_vic_wbb : hold_go0 ? hold_idx_q[0] : hold_idx_q[1];
+  wire [ROW_W-1:0] ram_wdata = dat_vic_valid ? {{STRB_W{1'b1}}, dat_vic_data} :
+      hold_go0 ? {hold_strb_q[0], hold_data_q[0]} : {hold_strb_q[1], hold_data_q[1]};
+
+  // ram read port: forwards first, then the memory write offer
+  reg [WBBS-1:0] fwd_cand;
+  reg [WBB_W-1:0] fwd_pick;
+  reg [WBBS-1:0] snd_cand;
+  reg [WBBS-1:0] snd_use;
+  reg [WBBS-1:0] snd_sel;
+  reg [WBB_W-1:0] snd_pick;
+
+  always @(*) begin
+    fwd_cand = ent_occ_q & ent_fwd_q & ent_dat_q;
+    fwd_pick = {WBB_W{1'b0}};
+    for (e = WBBS - 1; e >= 0; e = e - 1) begin
+      if (fwd_cand[e]) fwd_pick = e[WBB_W-1:0];
+    end
+    snd_cand = ent_live_q & ent_dat_q & ~ent_fwd_q & ~ent_staged & ~cmd_hit;
+    snd_use  = (|(snd_cand & ent_urg)) ? (snd_cand & ent_urg) : snd_cand;
+    snd_pick = {WBB_W{1'b0}};
+    for (e = 0; e < WBBS; e = e + 1) begin
+      snd_sel[e] = snd_use[e];
+      for (j = 0; j < WBBS; j = j + 1) begin
+        if (snd_use[j] && ent_older_q[j][e]) snd_sel[e] = 1'b0;
+      end
+      if (snd_sel[e]) snd_pick = e[WBB_W-1:0];
+    end
+  end
+
+  wire fwd_go = |fwd_cand;
+  wire snd_go = (|snd_use) & ~fwd_go & (~snd_valid_q | snd_take);
+  wire ram_ren = fwd_go | snd_go;
+  wire [WBB_W-1:0] ram_raddr = fwd_go ? fwd_pick : snd_pick;
+  wire [ROW_W-1:0] ram_rdata;
+
+  fl_ram_1r1w #(
+      .DEPTH(WBBS),
+      .WIDTH(ROW_W)
+  ) u_data (
+      .clk  (clk),
+      .wen  (ram_wen),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata),
+      .ren  (ram_ren),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata)
+  );
+
+  // forwarding to an mshr
+  reg fwd_valid_q;
+  reg [MSHR_W-1:0] fwd_mshr_q;
+  reg [ECC_WORDS-1:0] fwd_poison_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_valid_q <= 1'b0;
+    end else begin
+      fwd_valid_q <= fwd_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fwd_go) begin
+      fwd_mshr_q   <= ent_mshr_q[fwd_pick];
+      fwd_poison_q <= ent_poison_q[fwd_pick];
+    end
+  end
+
+  assign wbb_fwd_valid  = fwd_valid_q;
+  assign wbb_fwd_mshr   = fwd_mshr_q;
+  assign wbb_fwd_data   = ram_rdata[DATA_W-1:0];
+  assign wbb_fwd_poison = fwd_poison_q;
+
+  // memory write offer holds until taken
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snd_valid_q <= 1'b0;
+      snd_fresh_q <= 1'b0;
+      snd_idx_q   <= {WBB_W{1'b0}};
+    end else begin
+      snd_fresh_q <= snd_go;
+      if (snd_go) begin
+        snd_valid_q <= 1'b1;
+        snd_idx_q   <= snd_pick;
+      end else if (snd_take) begin
+        snd_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (snd_fresh_q) snd_row_q <= ram_rdata;
+  end
+
+  wire [ROW_W-1:0] snd_row = snd_fresh_q ? ram_rdata : snd_row_q;
+
+  assign wbb_mwr_valid  = snd_valid_q;
+  assign wbb_mwr_addr   = ent_addr_q[snd_idx_q];
+  assign wbb_mwr_data   = snd_row[DATA_W-1:0];
+  assign wbb_mwr_strb   = snd_row[DATA_W+:STRB_W];
+  assign wbb_mwr_part   = ent_part_q[snd_idx_q];
+  assign wbb_mwr_urgent = ent_urg[snd_idx_q] | (|(snd_cand & ent_urg));
+
+  // poisoned write-back report
+  reg perr_valid_q;
+  reg [LA_W-1:0] perr_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      perr_valid_q <= 1'b0;
+      perr_addr_q  <= {LA_W{1'b0}};
+    end else begin
+      perr_valid_q <= snd_take & (|ent_poison_q[snd_idx_q]);
+      if (snd_take) perr_addr_q <= ent_addr_q[snd_idx_q];
+    end
+  end
+
+  assign wbb_perr_valid = perr_valid_q;
+  assign wbb_perr_addr = perr_addr_q;
+
+  // events
+  assign wbb_free_evt = snd_take | (|go_take) | (|go_drop);
+  assign wbb_wb_inc = go_push;
+  assign wbb_wb_inc_part = tag_bcmd_part;
+  assign wbb_wb_dec = go_take | go_drop;
+  assign wbb_wb_dec_part = {
+    ent_part_q[tag_bcmd_idx[WBB_W+:WBB_W]], ent_part_q[tag_bcmd_idx[0+:WBB_W]]
+  };
+
+  // entry updates
+  reg [WBB_W-1:0] push_idx[0:PIPES-1];
+  reg [WBB_W-1:0] cmd_idx[0:PIPES-1];
+  reg [WBBS-1:0] push_vec[0:PIPES-1];
+  reg [WBBS-1:0] occ_after;
+
+  always @(*) begin
+    for (p = 0; p < PIPES; p = p + 1) begin
+      push_idx[p] = wbb_bcmd_alloc_idx[p*WBB_W+:WBB_W];
+      cmd_idx[p] = tag_bcmd_idx[p*WBB_W+:WBB_W];
+      push_vec[p] = {WBBS{1'b0}};
+      push_vec[p][push_idx[p]] = go_push[p];
+    end
+    occ_after = ent_occ_q | push_vec[0] | push_vec[1];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_occ_q  <= {WBBS{1'b0}};
+      ent_live_q <= {WBBS{1'b0}};
+      ent_full_q <= {WBBS{1'b0}};
+      ent_dat_q  <= {WBBS{1'b0}};
+      ent_urg_q  <= {WBBS{1'b0}};
+      ent_fwd_q  <= {WBBS{1'b0}};
+      for (e = 0; e < WBBS; e = e + 1) begin
+        ent_older_q[e] <= {WBBS{1'b0}};
+      end
+      hold_valid_q <= {PIPES{1'b0}};
+      prio_q <= 1'b0;
+    end else begin
+      prio_q <= ~prio_q;
+      ent_urg_q <= ent_urg_q | lk_mark | quota_mark;
+
+      // data arrives
+      if (dat_vic_valid) ent_dat_q[dat_vic_wbb] <= 1'b1;
+      if (hold_go0) begin
+        ent_dat_q[hold_idx_q[0]] <= 1'b1;
+        hold_valid_q[0] <= 1'b0;
+      end
+      if (hold_go1) begin
+        ent_dat_q[hold_idx_q[1]] <= 1'b1;
+        hold_valid_q[1] <= 1'b0;
+      end
+
+      // sent, forwarded, reclaimed
+      if (snd_take) ent_live_q[snd_idx_q] <= 1'b0;
+      if (fwd_go) ent_fwd_q[fwd_pick] <= 1'b0;
+      for (e = 0; e < WBBS; e = e + 1) begin
+        if (ent_occ_q[e] && !ent_live_q[e] && ent_dat_q[e] && !ent_fwd_q[e]) ent_occ_q[e] <= 1'b0;
+      end
+
+      // commands
+      for (p = 0; p < PIPES; p = p + 1) begin
+        if (go_push[p]) begin
+          ent_occ_q[push_idx[p]]  <= 1'b1;
+          ent_live_q[push_idx[p]] <= 1'b1;
+          ent_full_q[push_idx[p]] <= ~cmd_partial[p];
+          ent_dat_q[push_idx[p]]  <= 1'b0;
+          ent_urg_q[push_idx[p]]  <= 1'b0;
+          ent_fwd_q[push_idx[p]]  <= 1'b0;
+          for (e = 0; e < WBBS; e = e + 1) begin
+            ent_older_q[e][push_idx[p]] <= ent_occ_q[e] | ((p == 1) & push_vec[0][e]);
+          end
+          ent_older_q[push_idx[p]] <= (p == 0) ? push_vec[1] : {WBBS{1'b0}};
+          if (cmd_partial[p]) hold_valid_q[p] <= 1'b1;
+        end
+        if (go_take[p] | go_drop[p]) ent_live_q[cmd_idx[p]] <= 1'b0;
+        if (go_take[p] | go_copy[p]) ent_fwd_q[cmd_idx[p]] <= 1'b1;
+      end
+    end
+  end
+
+  // entry payload
+  always @(posedge clk) begin
+    if (dat_vic_valid) ent_poison_q[dat_vic_wbb] <= dat_vic_poison;
+    for (p = 0; p < PIPES; p = p + 1) begin
+      if (go_push[p]) begin
+        ent_addr_q[push_idx[p]]   <= tag_bcmd_addr[p*LA_W+:LA_W];
+        ent_part_q[push_idx[p]]   <= tag_bcmd_part[p*PART_W+:PART_W];
+        ent_poison_q[push_idx[p]] <= {ECC_WORDS{1'b0}};
+      end
+      if (go_push[p] & cmd_partial[p]) begin
+        hold_idx_q[p]  <= push_idx[p];
+        hold_data_q[p] <= tag_bcmd_data[p*DATA_W+:DATA_W];
+        hold_strb_q[p] <= tag_bcmd_strb[p*STRB_W+:STRB_W];
+      end
+      if (go_take[p] | go_copy[p]) ent_mshr_q[cmd_idx[p]] <= tag_bcmd_mshr[p*MSHR_W+:MSHR_W];
+    end
+  end
+
+  wire unused_ok = &{1'b0, occ_after, room_ok};
 
 endmodule

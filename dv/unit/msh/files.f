@@ -1,0 +1,6 @@
+-I../../../rtl/include
+../../../rtl/lib/fl_ram_1r1w.v
+../../../rtl/fl_msh_buf.v
+../../../rtl/fl_msh.v
+../../../rtl/chk/fl_msh_chk.sv
+tb_msh.sv

@@ -1,0 +1,939 @@
+`timescale 1ns / 1ps
+
+module tb_msh;
+  parameter integer BUILD = 1;
+
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+
+  localparam int LINES_PER_PIPE = 24;
+  localparam int RUN_CYCLES = 30000;
+  localparam int WATCHDOG = 4000;
+  localparam int TIDX_W = (ROB_W > WDB_W) ? ROB_W : WDB_W;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // dut ports
+  logic [PIPES-1:0] tag_mlk_valid;
+  logic [PIPES*LA_W-1:0] tag_mlk_addr;
+  logic [PIPES*SET_W-1:0] tag_mlk_set;
+  logic [PIPES-1:0] msh_mlk_hit;
+  logic [PIPES*MSHR_W-1:0] msh_mlk_idx;
+  logic [PIPES-1:0] msh_mlk_filling;
+  logic [PIPES-1:0] msh_mlk_prefetch;
+  logic [PIPES-1:0] msh_mlk_has_read;
+  logic [PIPES-1:0] msh_mlk_tgt_full;
+  logic [PIPES-1:0] msh_mlk_noalloc;
+  logic [PIPES*WAYS-1:0] msh_mlk_busy;
+  logic [PIPES-1:0] tag_mcmd_valid;
+  logic [PIPES*MCMD_W-1:0] tag_mcmd_op;
+  logic [PIPES*MSHR_W-1:0] tag_mcmd_idx;
+  logic [PIPES*LA_W-1:0] tag_mcmd_addr;
+  logic [PIPES*SET_W-1:0] tag_mcmd_set;
+  logic [PIPES*WAY_W-1:0] tag_mcmd_way;
+  logic [PIPES-1:0] tag_mcmd_noalloc;
+  logic [PIPES-1:0] tag_mcmd_prefetch;
+  logic [PIPES*PART_W-1:0] tag_mcmd_part;
+  logic [PIPES*TGT_KIND_W-1:0] tag_mcmd_tgt;
+  logic [PIPES*ROB_W-1:0] tag_mcmd_rob;
+  logic [PIPES*WDB_W-1:0] tag_mcmd_wdb;
+  logic [PIPES*DATA_W-1:0] tag_mcmd_data;
+  logic [PIPES*STRB_W-1:0] tag_mcmd_strb;
+  logic [PIPES-1:0] tag_mcmd_from_wbb;
+  logic [PIPES-1:0] tag_mcmd_fire;
+  logic [PIPES*NAK_W-1:0] msh_mcmd_nak;
+  logic [PIPES*MSHR_W-1:0] msh_mcmd_alloc_idx;
+  logic [PARTS*2-1:0] qos_mshr_room;
+  logic [PARTS*2-1:0] qos_pf_room;
+  logic [MSHR_CNT_W-1:0] msh_free_cnt;
+  logic msh_free_evt;
+  logic [PIPES-1:0] msh_alloc_evt;
+  logic [PIPES*PART_W-1:0] msh_alloc_part;
+  logic [PIPES-1:0] msh_alloc_pf;
+  logic msh_rel_evt;
+  logic [PART_W-1:0] msh_rel_part;
+  logic msh_rel_pf;
+  logic msh_mrd_valid;
+  logic mem_mrd_ready;
+  logic [MSHR_W-1:0] msh_mrd_idx;
+  logic [LA_W-1:0] msh_mrd_addr;
+  logic msh_mrd_demand;
+  logic mem_mrsp_valid;
+  logic msh_mrsp_ready;
+  logic [MSHR_W-1:0] mem_mrsp_idx;
+  logic [DATA_W-1:0] mem_mrsp_data;
+  logic [1:0] mem_mrsp_resp;
+  logic wbb_fwd_valid;
+  logic [MSHR_W-1:0] wbb_fwd_mshr;
+  logic [DATA_W-1:0] wbb_fwd_data;
+  logic [ECC_WORDS-1:0] wbb_fwd_poison;
+  logic msh_fill_valid;
+  logic dat_fill_ready;
+  logic [1:0] msh_fill_bank;
+  logic [DROW_W-1:0] msh_fill_row;
+  logic [DATA_W-1:0] msh_fill_data;
+  logic [ECC_WORDS-1:0] msh_fill_poison;
+  logic msh_rret_valid;
+  logic axs_mret_ready;
+  logic [ROB_W-1:0] msh_rret_rob;
+  logic [DATA_W-1:0] msh_rret_data;
+  logic [1:0] msh_rret_resp;
+  logic msh_wdone_valid;
+  logic [WDB_W-1:0] msh_wdone_wdb;
+  logic [1:0] msh_wdone_resp;
+  logic [PIPES-1:0] msh_fupd_valid;
+  logic [PIPES-1:0] tag_fupd_ready;
+  logic [SET_W-1:0] msh_fupd_set;
+  logic [WAY_W-1:0] msh_fupd_way;
+  logic [LA_W-1:0] msh_fupd_addr;
+  logic msh_err_valid;
+  logic [ERR_W-1:0] msh_err_code;
+  logic [LA_W-1:0] msh_err_info;
+
+  logic [PIPES-1:0] fire_en;
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      tag_mcmd_fire[p] = tag_mcmd_valid[p] && fire_en[p] && msh_mcmd_nak[p*NAK_W+:NAK_W] == NAK_NONE;
+    end
+  end
+
+  fl_msh #(
+      .BUILD(BUILD)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tag_mlk_valid(tag_mlk_valid),
+      .tag_mlk_addr(tag_mlk_addr),
+      .tag_mlk_set(tag_mlk_set),
+      .msh_mlk_hit(msh_mlk_hit),
+      .msh_mlk_idx(msh_mlk_idx),
+      .msh_mlk_filling(msh_mlk_filling),
+      .msh_mlk_prefetch(msh_mlk_prefetch),
+      .msh_mlk_has_read(msh_mlk_has_read),
+      .msh_mlk_tgt_full(msh_mlk_tgt_full),
+      .msh_mlk_noalloc(msh_mlk_noalloc),
+      .msh_mlk_busy(msh_mlk_busy),
+      .tag_mcmd_valid(tag_mcmd_valid),
+      .tag_mcmd_op(tag_mcmd_op),
+      .tag_mcmd_idx(tag_mcmd_idx),
+      .tag_mcmd_addr(tag_mcmd_addr),
+      .tag_mcmd_set(tag_mcmd_set),
+      .tag_mcmd_way(tag_mcmd_way),
+      .tag_mcmd_noalloc(tag_mcmd_noalloc),
+      .tag_mcmd_prefetch(tag_mcmd_prefetch),
+      .tag_mcmd_part(tag_mcmd_part),
+      .tag_mcmd_tgt(tag_mcmd_tgt),
+      .tag_mcmd_rob(tag_mcmd_rob),
+      .tag_mcmd_wdb(tag_mcmd_wdb),
+      .tag_mcmd_data(tag_mcmd_data),
+      .tag_mcmd_strb(tag_mcmd_strb),
+      .tag_mcmd_from_wbb(tag_mcmd_from_wbb),
+      .tag_mcmd_fire(tag_mcmd_fire),
+      .msh_mcmd_nak(msh_mcmd_nak),
+      .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
+      .qos_mshr_room(qos_mshr_room),
+      .qos_pf_room(qos_pf_room),
+      .msh_free_cnt(msh_free_cnt),
+      .msh_free_evt(msh_free_evt),
+      .msh_alloc_evt(msh_alloc_evt),
+      .msh_alloc_part(msh_alloc_part),
+      .msh_alloc_pf(msh_alloc_pf),
+      .msh_rel_evt(msh_rel_evt),
+      .msh_rel_part(msh_rel_part),
+      .msh_rel_pf(msh_rel_pf),
+      .msh_mrd_valid(msh_mrd_valid),
+      .mem_mrd_ready(mem_mrd_ready),
+      .msh_mrd_idx(msh_mrd_idx),
+      .msh_mrd_addr(msh_mrd_addr),
+      .msh_mrd_demand(msh_mrd_demand),
+      .mem_mrsp_valid(mem_mrsp_valid),
+      .msh_mrsp_ready(msh_mrsp_ready),
+      .mem_mrsp_idx(mem_mrsp_idx),
+      .mem_mrsp_data(mem_mrsp_data),
+      .mem_mrsp_resp(mem_mrsp_resp),
+      .wbb_fwd_valid(wbb_fwd_valid),
+      .wbb_fwd_mshr(wbb_fwd_mshr),
+      .wbb_fwd_data(wbb_fwd_data),
+      .wbb_fwd_poison(wbb_fwd_poison),
+      .msh_fill_valid(msh_fill_valid),
+      .dat_fill_ready(dat_fill_ready),
+      .msh_fill_bank(msh_fill_bank),
+      .msh_fill_row(msh_fill_row),
+      .msh_fill_data(msh_fill_data),
+      .msh_fill_poison(msh_fill_poison),
+      .msh_rret_valid(msh_rret_valid),
+      .axs_mret_ready(axs_mret_ready),
+      .msh_rret_rob(msh_rret_rob),
+      .msh_rret_data(msh_rret_data),
+      .msh_rret_resp(msh_rret_resp),
+      .msh_wdone_valid(msh_wdone_valid),
+      .msh_wdone_wdb(msh_wdone_wdb),
+      .msh_wdone_resp(msh_wdone_resp),
+      .msh_fupd_valid(msh_fupd_valid),
+      .tag_fupd_ready(tag_fupd_ready),
+      .msh_fupd_set(msh_fupd_set),
+      .msh_fupd_way(msh_fupd_way),
+      .msh_fupd_addr(msh_fupd_addr),
+      .msh_err_valid(msh_err_valid),
+      .msh_err_code(msh_err_code),
+      .msh_err_info(msh_err_info)
+  );
+
+  int cycle;
+  int errors;
+  int seed;
+
+  function automatic void fail(string msg);
+    $error("cycle %0d: %s", cycle, msg);
+    errors++;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] rand_line();
+    logic [DATA_W-1:0] d;
+    for (int i = 0; i < DATA_W / 32; i++) d[i*32+:32] = $urandom;
+    return d;
+  endfunction
+
+  // lines: pipe = set bit 0, set taken from the low address bits
+  logic [LA_W-1:0] lines[PIPES][LINES_PER_PIPE];
+  logic [DATA_W-1:0] mem_image[logic [LA_W-1:0]];
+
+  function automatic logic [SET_W-1:0] set_of(logic [LA_W-1:0] line);
+    return line[SET_W-1:0];
+  endfunction
+
+  function automatic logic [DROW_W-1:0] row_of(logic [SET_W-1:0] set, logic [WAY_W-1:0] way);
+    logic [DROW_W-1:0] r;
+    if (SET_W > 2) r = DROW_W'({set >> 2, way});
+    else r = DROW_W'(way);
+    return r;
+  endfunction
+
+  // reference mshrs
+  typedef struct {
+    bit write;
+    int tag;
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+    bit answered;
+  } target_t;
+
+  typedef struct {
+    bit live;
+    logic [LA_W-1:0] line;
+    logic [SET_W-1:0] set;
+    logic [WAY_W-1:0] way;
+    bit noalloc;
+    bit pf;
+    bit pf_alloc;
+    bit from_wbb;
+    int part;
+    bit rd_pend;
+    int pend_since;
+    bit filled;
+    int fill_cycle;
+    bit written;
+    logic [DATA_W-1:0] base;
+    logic [1:0] resp;
+    logic [ECC_WORDS-1:0] poison;
+    target_t tgts[$];
+  } ent_t;
+
+  ent_t ents[MSHRS];
+  int held[PARTS];
+  int part_max[PARTS];
+  int free_model;
+  bit rob_busy[ROBS];
+  bit wdb_busy[WDBS];
+
+  function automatic logic [DATA_W-1:0] merged(int e);
+    logic [DATA_W-1:0] d = ents[e].base;
+    foreach (ents[e].tgts[k]) begin
+      if (ents[e].tgts[k].write) begin
+        for (int b = 0; b < STRB_W; b++) begin
+          if (ents[e].tgts[k].strb[b]) d[b*8+:8] = ents[e].tgts[k].data[b*8+:8];
+        end
+      end
+    end
+    return d;
+  endfunction
+
+  function automatic bit has_read(int e);
+    foreach (ents[e].tgts[k]) if (!ents[e].tgts[k].write) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit all_answered(int e);
+    foreach (ents[e].tgts[k]) if (!ents[e].tgts[k].answered) return 0;
+    return 1;
+  endfunction
+
+  function automatic int next_target(int e);
+    foreach (ents[e].tgts[k]) if (!ents[e].tgts[k].answered) return k;
+    return -1;
+  endfunction
+
+  function automatic bit ent_done(int e);
+    return ents[e].live && ents[e].filled && all_answered(e) &&
+        (ents[e].noalloc || ents[e].written);
+  endfunction
+
+  // memory responses and forwards waiting to be delivered
+  typedef struct {
+    int idx;
+    int due;
+  } due_t;
+  due_t rsp_q[$];
+  due_t fwd_q[$];
+  logic [DATA_W-1:0] fwd_data[MSHRS];
+  logic [ECC_WORDS-1:0] fwd_poison[MSHRS];
+
+  // per-pipe request generator
+  typedef enum {
+    G_IDLE,
+    G_LOOKED,
+    G_WAIT,
+    G_CMD
+  } gen_state_t;
+  gen_state_t gen_state[PIPES];
+  logic [LA_W-1:0] gen_line[PIPES];
+  int gen_kind[PIPES];  // 0 read, 1 write, 2 prefetch
+  int gen_part[PIPES];
+  int gen_delay[PIPES];
+  bit lk_hit_c[PIPES];
+  int lk_idx_c[PIPES];
+  bit lk_filling_c[PIPES];
+  logic [WAYS-1:0] lk_busy_c[PIPES];
+
+  // expected lookup answers, compared the cycle after
+  bit exp_lk_valid[PIPES];
+  bit exp_hit[PIPES];
+  int exp_idx[PIPES];
+  bit exp_filling[PIPES];
+  bit exp_pf[PIPES];
+  bit exp_has_read[PIPES];
+  bit exp_full[PIPES];
+  bit exp_noalloc[PIPES];
+  logic [WAYS-1:0] exp_busy[PIPES];
+
+  bit mrsp_taken;
+  bit cmd_fired[PIPES];
+  logic [NAK_W-1:0] cmd_nak[PIPES];
+  int stat_alloc;
+  int stat_merge;
+  int stat_nak[4];
+  int stat_rret;
+  int stat_wdone;
+  int stat_err;
+  int stat_fwd;
+  int stat_promote;
+  int max_fill_to_rel;
+  int max_fill_to_write;
+  int last_progress;
+  int last_mrd_offer;
+  bit generate_on;
+  int err_pct;
+  int rdy_pct;
+  int mrd_pct;
+
+  // lookup expectation from the model as it stands before this edge
+  task automatic expect_lookup(int p, logic [LA_W-1:0] line, logic [SET_W-1:0] set);
+    exp_lk_valid[p] = 1;
+    exp_hit[p] = 0;
+    exp_idx[p] = 0;
+    exp_filling[p] = 0;
+    exp_pf[p] = 0;
+    exp_has_read[p] = 0;
+    exp_full[p] = 0;
+    exp_noalloc[p] = 0;
+    exp_busy[p] = '0;
+    for (int e = 0; e < MSHRS; e++) begin
+      if (!ents[e].live) continue;
+      if (ents[e].line == line) begin
+        exp_hit[p] = 1;
+        exp_idx[p] = e;
+        exp_filling[p] = ents[e].filled;
+        exp_pf[p] = ents[e].pf;
+        exp_has_read[p] = has_read(e);
+        exp_full[p] = ents[e].tgts.size() == TARGETS;
+        exp_noalloc[p] = ents[e].noalloc;
+      end
+      if (!ents[e].noalloc && !ents[e].written && ents[e].set == set) exp_busy[p][ents[e].way] = 1;
+    end
+  endtask
+
+  task automatic check_lookup(int p);
+    if (!exp_lk_valid[p]) return;
+    if (msh_mlk_hit[p] !== exp_hit[p])
+      fail($sformatf("pipe %0d lookup hit %b, model %b", p, msh_mlk_hit[p], exp_hit[p]));
+    if (msh_mlk_busy[p*WAYS+:WAYS] !== exp_busy[p])
+      fail($sformatf("pipe %0d busy %b, model %b", p, msh_mlk_busy[p*WAYS+:WAYS], exp_busy[p]));
+    if (exp_hit[p] && msh_mlk_hit[p]) begin
+      if (msh_mlk_idx[p*MSHR_W+:MSHR_W] != exp_idx[p]) fail($sformatf("pipe %0d lookup idx", p));
+      if (msh_mlk_filling[p] !== exp_filling[p]) fail($sformatf("pipe %0d lookup filling", p));
+      if (msh_mlk_prefetch[p] !== exp_pf[p]) fail($sformatf("pipe %0d lookup prefetch", p));
+      if (msh_mlk_has_read[p] !== exp_has_read[p]) fail($sformatf("pipe %0d lookup has_read", p));
+      if (msh_mlk_tgt_full[p] !== exp_full[p]) fail($sformatf("pipe %0d lookup tgt_full", p));
+      if (msh_mlk_noalloc[p] !== exp_noalloc[p]) fail($sformatf("pipe %0d lookup noalloc", p));
+    end
+  endtask
+
+  function automatic int room_of(int part);
+    int r = part_max[part] - held[part];
+    return (r > 2) ? 2 : (r < 0) ? 0 : r;
+  endfunction
+
+  // checks and model updates at each edge, on the values the dut shows before it
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int grant_part[PIPES];
+      bit grant[PIPES];
+      cycle++;
+
+      for (int p = 0; p < PIPES; p++) check_lookup(p);
+      for (int p = 0; p < PIPES; p++) begin
+        exp_lk_valid[p] = 0;
+        if (tag_mlk_valid[p])
+          expect_lookup(p, tag_mlk_addr[p*LA_W+:LA_W], tag_mlk_set[p*SET_W+:SET_W]);
+      end
+
+      if (msh_free_cnt != free_model)
+        fail($sformatf("free count %0d, model %0d", msh_free_cnt, free_model));
+
+      // commands
+      for (int p = 0; p < PIPES; p++) begin
+        cmd_fired[p] = tag_mcmd_fire[p];
+        cmd_nak[p] = msh_mcmd_nak[p*NAK_W+:NAK_W];
+        grant[p] = 0;
+        if (!tag_mcmd_valid[p]) continue;
+        begin
+          automatic logic [NAK_W-1:0] nak = msh_mcmd_nak[p*NAK_W+:NAK_W];
+          automatic int o = 1 - p;
+          automatic
+          bit
+          other_alloc = tag_mcmd_valid[o] && tag_mcmd_op[o*MCMD_W+:MCMD_W] == MCMD_ALLOC;
+          automatic bit wr = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_WRITE;
+          automatic bit pf = tag_mcmd_prefetch[p];
+          automatic int part = tag_mcmd_part[p*PART_W+:PART_W];
+          stat_nak[nak]++;
+          if (tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_MERGE) begin
+            automatic int e = tag_mcmd_idx[p*MSHR_W+:MSHR_W];
+            automatic
+            bit
+            ok = ents[e].live && ents[e].line == tag_mcmd_addr[p*LA_W+:LA_W] && !ents[e].filled &&
+                ents[e].tgts.size() < TARGETS && !(wr && has_read(
+                e
+            ));
+            if (!ok && nak != NAK_LINE)
+              fail($sformatf("pipe %0d merge into %0d should be refused", p, e));
+            if (ok && !(nak == NAK_NONE || (wr && nak == NAK_POOL)))
+              fail($sformatf("pipe %0d merge into %0d refused with %0d", p, e, nak));
+          end else begin
+            automatic int room = qos_mshr_room[part*2+:2];
+            automatic int pfroom = qos_pf_room[part*2+:2];
+            if (nak == NAK_PART && room != 0 && !(pf && pfroom == 0))
+              fail($sformatf("pipe %0d NAK_PART with room", p));
+            if (nak == NAK_LINE) fail($sformatf("pipe %0d alloc answered NAK_LINE", p));
+            if (nak == NAK_NONE) begin
+              if (room == 0 || (pf && pfroom == 0))
+                fail($sformatf("pipe %0d alloc granted over quota", p));
+              if (free_model == 0) fail($sformatf("pipe %0d alloc granted with no free mshr", p));
+              if (pf && free_model <= MSHR_RSV)
+                fail($sformatf("pipe %0d prefetch granted in the reserve", p));
+            end
+            if (nak == NAK_POOL && !other_alloc && !wr) begin
+              if (free_model > (pf ? MSHR_RSV : 0))
+                fail($sformatf("pipe %0d NAK_POOL with free mshrs", p));
+            end
+          end
+        end
+      end
+
+      // grants against each other
+      begin
+        automatic int na = 0;
+        for (int p = 0; p < PIPES; p++) begin
+          if (tag_mcmd_fire[p] && tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_ALLOC) begin
+            na++;
+            grant[p] = 1;
+            grant_part[p] = tag_mcmd_part[p*PART_W+:PART_W];
+          end
+        end
+        if (na > free_model) fail("more allocations than free mshrs");
+        if (na == 2) begin
+          if (msh_mcmd_alloc_idx[0+:MSHR_W] == msh_mcmd_alloc_idx[MSHR_W+:MSHR_W])
+            fail("both pipes got one index");
+          if (grant_part[0] == grant_part[1] && qos_mshr_room[grant_part[0]*2+:2] < 2)
+            fail("two grants over a room of one");
+          if (tag_mcmd_prefetch[0] && tag_mcmd_prefetch[1] && grant_part[0] == grant_part[1] &&
+              qos_pf_room[grant_part[0]*2+:2] < 2)
+            fail("two prefetch grants over a room of one");
+        end
+        if (na == 2 && (tag_mcmd_prefetch[0] || tag_mcmd_prefetch[1]) && free_model - 1 <= MSHR_RSV &&
+            tag_mcmd_prefetch[0] && tag_mcmd_prefetch[1])
+          fail("two prefetch grants into the reserve");
+      end
+
+      // memory reads
+      if (msh_mrd_valid) begin
+        automatic int e = msh_mrd_idx;
+        if (!ents[e].live || !ents[e].rd_pend)
+          fail($sformatf("read offered for mshr %0d not waiting", e));
+        else begin
+          if (msh_mrd_addr != ents[e].line) fail("read address");
+          if (msh_mrd_demand != !ents[e].pf)
+            fail($sformatf("read %0d demand %b, model pf %b", e, msh_mrd_demand, ents[e].pf));
+          if (!msh_mrd_demand) begin
+            for (int d = 0; d < MSHRS; d++) begin
+              if (ents[d].live && ents[d].rd_pend && !ents[d].pf && ents[d].pend_since < cycle - 3 && d != last_mrd_offer)
+                fail($sformatf("prefetch read %0d offered ahead of demand %0d", e, d));
+            end
+          end
+          if (mem_mrd_ready) begin
+            due_t r;
+            ents[e].rd_pend = 0;
+            r.idx = e;
+            r.due = cycle + $urandom_range(4, 40);
+            rsp_q.push_back(r);
+          end
+        end
+      end
+      last_mrd_offer = msh_mrd_valid ? int'(msh_mrd_idx) : -1;
+
+      // apply fired commands
+      for (int p = 0; p < PIPES; p++) begin
+        if (!tag_mcmd_fire[p]) continue;
+        begin
+          automatic int kind = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W];
+          target_t t;
+          int e;
+          t.write = kind == TGT_WRITE;
+          t.tag = t.write ? int'(tag_mcmd_wdb[p*WDB_W+:WDB_W]) : int'(tag_mcmd_rob[p*ROB_W+:ROB_W]);
+          t.data = tag_mcmd_data[p*DATA_W+:DATA_W];
+          t.strb = tag_mcmd_strb[p*STRB_W+:STRB_W];
+          t.answered = 0;
+          if (tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_ALLOC) begin
+            e = msh_mcmd_alloc_idx[p*MSHR_W+:MSHR_W];
+            if (ents[e].live) fail($sformatf("allocated live mshr %0d", e));
+            if (!msh_alloc_evt[p] || msh_alloc_part[p*PART_W+:PART_W] != tag_mcmd_part[p*PART_W+:PART_W] ||
+                msh_alloc_pf[p] != tag_mcmd_prefetch[p])
+              fail("alloc event");
+            ents[e].live = 1;
+            ents[e].line = tag_mcmd_addr[p*LA_W+:LA_W];
+            ents[e].set = tag_mcmd_set[p*SET_W+:SET_W];
+            ents[e].way = tag_mcmd_way[p*WAY_W+:WAY_W];
+            ents[e].noalloc = tag_mcmd_noalloc[p];
+            ents[e].pf = tag_mcmd_prefetch[p];
+            ents[e].pf_alloc = tag_mcmd_prefetch[p];
+            ents[e].from_wbb = tag_mcmd_from_wbb[p];
+            ents[e].part = tag_mcmd_part[p*PART_W+:PART_W];
+            ents[e].rd_pend = !tag_mcmd_from_wbb[p];
+            ents[e].pend_since = cycle;
+            ents[e].filled = 0;
+            ents[e].written = 0;
+            ents[e].poison = '0;
+            ents[e].resp = RESP_OKAY;
+            ents[e].tgts.delete();
+            if (kind != TGT_NONE) ents[e].tgts.push_back(t);
+            held[ents[e].part]++;
+            free_model--;
+            stat_alloc++;
+            if (tag_mcmd_from_wbb[p]) begin
+              due_t d;
+              d.idx = e;
+              d.due = cycle + 2 + $urandom_range(0, 8);
+              fwd_data[e] = rand_line();
+              fwd_poison[e] = ($urandom_range(0, 9) == 0) ? ECC_WORDS'($urandom) : '0;
+              fwd_q.push_back(d);
+            end
+          end else begin
+            e = tag_mcmd_idx[p*MSHR_W+:MSHR_W];
+            if (kind != TGT_NONE) ents[e].tgts.push_back(t);
+            if (!tag_mcmd_prefetch[p] && ents[e].pf) begin
+              ents[e].pf = 0;
+              ents[e].pend_since = cycle;
+              if (ents[e].rd_pend) stat_promote++;
+            end
+            stat_merge++;
+          end
+        end
+      end
+      for (int p = 0; p < PIPES; p++) begin
+        if (msh_alloc_evt[p] != (tag_mcmd_fire[p] && tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_ALLOC))
+          fail("alloc event without an allocation");
+      end
+
+      // fills
+      mrsp_taken = mem_mrsp_valid && msh_mrsp_ready;
+      if (mem_mrsp_valid && msh_mrsp_ready) begin
+        automatic int e = mem_mrsp_idx;
+        ents[e].filled = 1;
+        ents[e].fill_cycle = cycle;
+        ents[e].base = mem_mrsp_data;
+        ents[e].resp = mem_mrsp_resp;
+        ents[e].poison = '0;
+        foreach (rsp_q[i])
+        if (rsp_q[i].idx == e) begin
+          rsp_q.delete(i);
+          break;
+        end
+      end
+      if (wbb_fwd_valid) begin
+        automatic int e = wbb_fwd_mshr;
+        if (!ents[e].live || !ents[e].from_wbb || ents[e].filled)
+          fail("forward to an mshr not waiting for it");
+        ents[e].filled = 1;
+        ents[e].fill_cycle = cycle;
+        ents[e].base = wbb_fwd_data;
+        ents[e].resp = RESP_OKAY;
+        ents[e].poison = wbb_fwd_poison;
+        stat_fwd++;
+      end
+
+      // bank write
+      if (msh_fill_valid && dat_fill_ready) begin
+        automatic int found = -1;
+        for (int e = 0; e < MSHRS; e++) begin
+          if (ents[e].live && ents[e].filled && !ents[e].noalloc && !ents[e].written && ents[e].resp[1] == 0 &&
+              ents[e].set[1:0] == msh_fill_bank && row_of(
+                  ents[e].set, ents[e].way
+              ) == msh_fill_row)
+            found = e;
+        end
+        if (found < 0) fail("bank write for no filled mshr");
+        else begin
+          if (msh_fill_data !== merged(found))
+            fail($sformatf("bank write data of mshr %0d", found));
+          if (msh_fill_poison !== ents[found].poison) fail("bank write poison");
+          ents[found].written = 1;
+          if (cycle - ents[found].fill_cycle > max_fill_to_write)
+            max_fill_to_write = cycle - ents[found].fill_cycle;
+        end
+      end
+
+      // fill-side update
+      for (int p = 0; p < PIPES; p++) begin
+        if (msh_fupd_valid[p] && tag_fupd_ready[p]) begin
+          automatic int found = -1;
+          for (int e = 0; e < MSHRS; e++) begin
+            if (ents[e].live && ents[e].filled && !ents[e].noalloc && !ents[e].written && ents[e].resp[1] &&
+                ents[e].line == msh_fupd_addr)
+              found = e;
+          end
+          if (found < 0) fail("fill-side update for no failed fill");
+          else begin
+            if (msh_fupd_set != ents[found].set || msh_fupd_way != ents[found].way || ents[found].set[0] != p)
+              fail("fill-side update fields");
+            ents[found].written = 1;
+          end
+        end
+      end
+
+      // answers
+      if (msh_rret_valid && axs_mret_ready) begin
+        automatic int found = -1;
+        for (int e = 0; e < MSHRS; e++) begin
+          automatic int k = next_target(e);
+          if (ents[e].live && ents[e].filled && k >= 0 && !ents[e].tgts[k].write && ents[e].tgts[k].tag == msh_rret_rob)
+            found = e;
+        end
+        if (found < 0) fail($sformatf("read answer rob %0d out of order or unknown", msh_rret_rob));
+        else begin
+          automatic
+          logic [1:0]
+          exp_resp = ents[found].resp[1] ? ents[found].resp : (|ents[found].poison) ? RESP_SLVERR : RESP_OKAY;
+          if (msh_rret_resp != exp_resp)
+            fail($sformatf("read answer resp %0d, model %0d", msh_rret_resp, exp_resp));
+          if (!ents[found].resp[1] && msh_rret_data !== merged(found))
+            fail($sformatf("read answer data of mshr %0d", found));
+          ents[found].tgts[next_target(found)].answered = 1;
+          rob_busy[msh_rret_rob] = 0;
+          stat_rret++;
+        end
+      end
+      if (msh_wdone_valid) begin
+        automatic int found = -1;
+        for (int e = 0; e < MSHRS; e++) begin
+          automatic int k = next_target(e);
+          if (ents[e].live && ents[e].filled && k >= 0 && ents[e].tgts[k].write && ents[e].tgts[k].tag == msh_wdone_wdb)
+            found = e;
+        end
+        if (found < 0) fail($sformatf("write done wdb %0d out of order or unknown", msh_wdone_wdb));
+        else begin
+          automatic logic [1:0] exp_resp = ents[found].resp[1] ? ents[found].resp : RESP_OKAY;
+          if (msh_wdone_resp != exp_resp) fail("write done resp");
+          ents[found].tgts[next_target(found)].answered = 1;
+          wdb_busy[msh_wdone_wdb] = 0;
+          stat_wdone++;
+        end
+      end
+      if (msh_err_valid) begin
+        stat_err++;
+        if (msh_err_code != ERR_FILL) fail("error code");
+      end
+
+      // release exactly when an entry is done
+      begin
+        automatic int done_n = 0;
+        automatic int done_e = -1;
+        for (int e = 0; e < MSHRS; e++) begin
+          if (ent_done(e)) begin
+            done_n++;
+            done_e = e;
+          end
+        end
+        if (msh_rel_evt != msh_free_evt) fail("free and release events differ");
+        if (msh_rel_evt) begin
+          if (done_n != 1) fail($sformatf("release with %0d finished mshrs", done_n));
+          else begin
+            if (msh_rel_part != ents[done_e].part || msh_rel_pf != ents[done_e].pf_alloc)
+              fail("release event fields");
+            if (ents[done_e].fill_cycle > 0 && cycle - ents[done_e].fill_cycle > max_fill_to_rel)
+              max_fill_to_rel = cycle - ents[done_e].fill_cycle;
+            ents[done_e].live = 0;
+            held[ents[done_e].part]--;
+            free_model++;
+            last_progress = cycle;
+          end
+        end else if (done_n != 0) begin
+          fail($sformatf("mshr %0d finished but not released", done_e));
+        end
+      end
+    end
+  end
+
+  // stimulus, driven away from the sampling edge
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      tag_mlk_valid <= '0;
+      tag_mcmd_valid <= '0;
+      fire_en <= '0;
+      mem_mrsp_valid <= 1'b0;
+      wbb_fwd_valid <= 1'b0;
+    end else begin
+      // quotas from the model counts
+      for (int q = 0; q < PARTS; q++) begin
+        qos_mshr_room[q*2+:2] <= 2'(room_of(q));
+        if ($urandom_range(0, 63) == 0) qos_pf_room[q*2+:2] <= 2'($urandom_range(0, 2));
+      end
+
+      // requesters
+      for (int p = 0; p < PIPES; p++) begin
+        tag_mlk_valid[p] <= 1'b0;
+        case (gen_state[p])
+          G_IDLE: begin
+            tag_mcmd_valid[p] <= 1'b0;
+            if (generate_on && $urandom_range(0, 3) != 0) begin
+              automatic int r = $urandom_range(0, 99);
+              gen_line[p] = lines[p][$urandom_range(0, LINES_PER_PIPE-1)];
+              gen_kind[p] = (r < 45) ? 0 : (r < 80) ? 1 : 2;
+              gen_part[p] = $urandom_range(0, PARTS - 1);
+              tag_mlk_valid[p] <= 1'b1;
+              tag_mlk_addr[p*LA_W+:LA_W] <= gen_line[p];
+              tag_mlk_set[p*SET_W+:SET_W] <= set_of(gen_line[p]);
+              gen_state[p] = G_LOOKED;
+            end
+          end
+          G_LOOKED: begin
+            lk_hit_c[p] = msh_mlk_hit[p];
+            lk_idx_c[p] = msh_mlk_idx[p*MSHR_W+:MSHR_W];
+            lk_filling_c[p] = msh_mlk_filling[p];
+            lk_busy_c[p] = msh_mlk_busy[p*WAYS+:WAYS];
+            gen_delay[p] = ($urandom_range(0, 1) == 0) ? 1 : $urandom_range(1, 9);
+            gen_state[p] = G_WAIT;
+          end
+          G_WAIT: begin
+            gen_delay[p]--;
+            if (gen_delay[p] <= 0) begin
+              automatic int rob = -1;
+              automatic int wdb = -1;
+              automatic int kind = gen_kind[p];
+              automatic bit noalloc = $urandom_range(0, 6) == 0;
+              automatic bit from_wbb = $urandom_range(0, 9) == 0;
+              automatic logic [WAY_W-1:0] way = WAY_W'($urandom_range(0, WAYS - 1));
+              gen_state[p] = G_IDLE;
+              for (int i = 0; i < WAYS && lk_busy_c[p][way]; i++) way = WAY_W'((way + 1) % WAYS);
+              if (lk_busy_c[p][way]) noalloc = 1;
+              if (kind == 0) begin
+                for (int i = 0; i < ROBS; i++) begin
+                  automatic int c = (i * PIPES + p) % ROBS;
+                  if (!rob_busy[c]) begin
+                    rob = c;
+                    break;
+                  end
+                end
+              end
+              if (kind == 1) begin
+                for (int i = 0; i < WDBS; i++) begin
+                  automatic int c = (i * PIPES + p) % WDBS;
+                  if (!wdb_busy[c]) begin
+                    wdb = c;
+                    break;
+                  end
+                end
+              end
+              if ((kind == 0 && rob < 0) || (kind == 1 && wdb < 0) || (lk_hit_c[p] && (lk_filling_c[p] || kind == 2))) begin
+                tag_mcmd_valid[p] <= 1'b0;
+              end else begin
+                tag_mcmd_valid[p] <= 1'b1;
+                tag_mcmd_op[p*MCMD_W+:MCMD_W] <= lk_hit_c[p] ? MCMD_MERGE : MCMD_ALLOC;
+                tag_mcmd_idx[p*MSHR_W+:MSHR_W] <= MSHR_W'(lk_idx_c[p]);
+                tag_mcmd_addr[p*LA_W+:LA_W] <= gen_line[p];
+                tag_mcmd_set[p*SET_W+:SET_W] <= set_of(gen_line[p]);
+                tag_mcmd_way[p*WAY_W+:WAY_W] <= way;
+                tag_mcmd_noalloc[p] <= (kind != 2) && noalloc;
+                tag_mcmd_prefetch[p] <= kind == 2;
+                tag_mcmd_part[p*PART_W+:PART_W] <= PART_W'(gen_part[p]);
+                tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] <= (kind == 0) ? TGT_READ : (kind == 1) ? TGT_WRITE : TGT_NONE;
+                tag_mcmd_rob[p*ROB_W+:ROB_W] <= ROB_W'(rob < 0 ? 0 : rob);
+                tag_mcmd_wdb[p*WDB_W+:WDB_W] <= WDB_W'(wdb < 0 ? 0 : wdb);
+                tag_mcmd_data[p*DATA_W+:DATA_W] <= rand_line();
+                tag_mcmd_strb[p*STRB_W+:STRB_W] <= {$urandom, $urandom} & {$urandom, $urandom};
+                tag_mcmd_from_wbb[p] <= (kind != 2) && from_wbb;
+                fire_en[p] <= $urandom_range(0, 9) != 0;
+                gen_state[p] = G_CMD;
+              end
+            end
+          end
+          G_CMD: begin
+            // the edge just sampled the answer: fired, waits on the pool, or refused
+            automatic logic [NAK_W-1:0] nak = cmd_nak[p];
+            if (cmd_fired[p]) begin
+              if (gen_kind[p] == 0) rob_busy[tag_mcmd_rob[p*ROB_W+:ROB_W]] = 1;
+              if (gen_kind[p] == 1) wdb_busy[tag_mcmd_wdb[p*WDB_W+:WDB_W]] = 1;
+              tag_mcmd_valid[p] <= 1'b0;
+              gen_state[p] = G_IDLE;
+            end else if ((nak == NAK_POOL && gen_kind[p] != 2) || (nak == NAK_NONE)) begin
+              fire_en[p] <= $urandom_range(0, 3) != 0;
+            end else begin
+              tag_mcmd_valid[p] <= 1'b0;
+              gen_state[p] = G_IDLE;
+            end
+          end
+          default: gen_state[p] = G_IDLE;
+        endcase
+      end
+
+      // memory read acceptance and fill handshakes
+      mem_mrd_ready  <= $urandom_range(0, 99) < mrd_pct;
+      dat_fill_ready <= $urandom_range(0, 99) < rdy_pct;
+      axs_mret_ready <= $urandom_range(0, 99) < rdy_pct;
+      tag_fupd_ready <= {$urandom_range(0, 99) < rdy_pct, $urandom_range(0, 99) < rdy_pct};
+
+      if (!mem_mrsp_valid || mrsp_taken) begin
+        mem_mrsp_valid <= 1'b0;
+        foreach (rsp_q[i]) begin
+          if (rsp_q[i].due <= cycle) begin
+            automatic int e = rsp_q[i].idx;
+            automatic int r = $urandom_range(0, 99);
+            rsp_q[i].due = 1 << 30;
+            mem_mrsp_valid <= 1'b1;
+            mem_mrsp_idx   <= MSHR_W'(e);
+            if (!mem_image.exists(ents[e].line)) mem_image[ents[e].line] = rand_line();
+            mem_mrsp_data <= mem_image[ents[e].line];
+            mem_mrsp_resp <= (r < err_pct) ? RESP_SLVERR : (r < 2 * err_pct) ? RESP_DECERR : (r < 50) ? RESP_OKAY : RESP_EXOKAY;
+            break;
+          end
+        end
+      end
+
+      wbb_fwd_valid <= 1'b0;
+      foreach (fwd_q[i]) begin
+        if (fwd_q[i].due <= cycle) begin
+          wbb_fwd_valid  <= 1'b1;
+          wbb_fwd_mshr   <= MSHR_W'(fwd_q[i].idx);
+          wbb_fwd_data   <= fwd_data[fwd_q[i].idx];
+          wbb_fwd_poison <= fwd_poison[fwd_q[i].idx];
+          fwd_q.delete(i);
+          break;
+        end
+      end
+    end
+  end
+
+  int live_n;
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    free_model = MSHRS;
+    generate_on = 1;
+    err_pct = 4;
+    rdy_pct = 85;
+    mrd_pct = 85;
+    last_mrd_offer = -1;
+    for (int q = 0; q < PARTS; q++) begin
+      held[q] = 0;
+      part_max[q] = (q == 0) ? 2 : (q == 1) ? MSHRS : $urandom_range(3, MSHRS);
+    end
+    qos_mshr_room = '1;
+    qos_pf_room = '1;
+    mem_mrd_ready = 1'b0;
+    dat_fill_ready = 1'b0;
+    axs_mret_ready = 1'b0;
+    tag_fupd_ready = '0;
+    fire_en = '0;
+    for (int p = 0; p < PIPES; p++) begin
+      gen_state[p] = G_IDLE;
+      exp_lk_valid[p] = 0;
+      for (int i = 0; i < LINES_PER_PIPE; i++) begin
+        lines[p][i] = LA_W'((i % 6) * 4 + p + (i / 6 + 1) * (1 << SET_W));
+        if (set_of(lines[p][i]) % 2 != p) $fatal(1, "line pipe");
+      end
+    end
+    for (int e = 0; e < MSHRS; e++) ents[e].live = 0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    // traffic moods: normal, error-heavy with slow consumers, slow memory reads, then clean and fast
+    repeat (RUN_CYCLES / 3) @(posedge clk);
+    err_pct = 15;
+    rdy_pct = 50;
+    mrd_pct = 50;
+    repeat (RUN_CYCLES / 3) @(posedge clk);
+    mrd_pct = 8;
+    repeat (RUN_CYCLES / 6) @(posedge clk);
+    err_pct = 0;
+    rdy_pct = 100;
+    mrd_pct = 100;
+    repeat (RUN_CYCLES / 3) @(posedge clk);
+    generate_on   = 0;
+
+    // drain
+    last_progress = cycle;
+    do begin
+      @(posedge clk);
+      live_n = 0;
+      for (int e = 0; e < MSHRS; e++) live_n += ents[e].live;
+      if (cycle - last_progress > WATCHDOG) begin
+        fail($sformatf("watchdog: %0d mshrs stuck", live_n));
+        break;
+      end
+    end while (live_n != 0 || gen_state[0] != G_IDLE || gen_state[1] != G_IDLE);
+    repeat (4) @(posedge clk);
+    if (msh_free_cnt != MSHRS) fail("pool not empty at the end");
+
+    $display(
+        "allocs %0d merges %0d reads answered %0d writes done %0d fill errors %0d forwards %0d promotions %0d",
+        stat_alloc, stat_merge, stat_rret, stat_wdone, stat_err, stat_fwd, stat_promote);
+    $display(
+        "naks none %0d pool %0d part %0d line %0d, fill to bank write max %0d, fill to release max %0d",
+        stat_nak[0], stat_nak[1], stat_nak[2], stat_nak[3], max_fill_to_write, max_fill_to_rel);
+    if (stat_alloc < 1000 || stat_merge < 100 || stat_rret < 500 || stat_wdone < 200 || stat_err < 10 ||
+        stat_fwd < 50 || stat_promote < 2 || stat_nak[1] < 10 || stat_nak[2] < 10 || stat_nak[3] < 10)
+      fail("coverage of the run too low");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  // the whole run is bounded
+  initial begin
+    #(2 * (RUN_CYCLES + 20 * WATCHDOG) + 100);
+    $display("TEST FAILED: cycle watchdog");
+    $finish;
+  end
+
+endmodule

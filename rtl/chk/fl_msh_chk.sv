@@ -1,0 +1,254 @@
+module fl_msh_chk #(
+    parameter integer BUILD = 0
+) (
+    clk,
+    rst_n,
+    tag_mcmd_valid,
+    tag_mcmd_op,
+    tag_mcmd_prefetch,
+    tag_mcmd_fire,
+    msh_mcmd_nak,
+    msh_free_cnt,
+    msh_alloc_evt,
+    msh_alloc_pf,
+    msh_rel_evt,
+    msh_rret_valid,
+    axs_mret_ready,
+    msh_rret_rob,
+    msh_rret_data,
+    msh_rret_resp,
+    msh_wdone_valid,
+    msh_fill_valid,
+    dat_fill_ready,
+    msh_fill_bank,
+    msh_fill_row,
+    msh_fill_data,
+    msh_fill_poison,
+    msh_fupd_valid,
+    tag_fupd_ready,
+    msh_fupd_set,
+    msh_fupd_way,
+    mem_mrsp_valid,
+    msh_mrsp_ready,
+    mem_mrsp_idx,
+    wbb_fwd_valid,
+    wbb_fwd_mshr,
+    msh_mrd_valid,
+    mem_mrd_ready,
+    msh_mrd_idx,
+    ent_live_q,
+    ent_noalloc_q,
+    ent_rd_pend_q,
+    ent_filled_q,
+    ent_written_q,
+    ent_addr_q,
+    ent_cnt_q,
+    ans_act_q,
+    ans_idx_q,
+    ans_cnt_q,
+    prio_q,
+    mq_count
+);
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+
+  localparam integer TCNT_W = TGT_W + 1;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [PIPES-1:0] tag_mcmd_valid;
+  input logic [PIPES*MCMD_W-1:0] tag_mcmd_op;
+  input logic [PIPES-1:0] tag_mcmd_prefetch;
+  input logic [PIPES-1:0] tag_mcmd_fire;
+  input logic [PIPES*NAK_W-1:0] msh_mcmd_nak;
+  input logic [MSHR_CNT_W-1:0] msh_free_cnt;
+  input logic [PIPES-1:0] msh_alloc_evt;
+  input logic [PIPES-1:0] msh_alloc_pf;
+  input logic msh_rel_evt;
+  input logic msh_rret_valid;
+  input logic axs_mret_ready;
+  input logic [ROB_W-1:0] msh_rret_rob;
+  input logic [DATA_W-1:0] msh_rret_data;
+  input logic [1:0] msh_rret_resp;
+  input logic msh_wdone_valid;
+  input logic msh_fill_valid;
+  input logic dat_fill_ready;
+  input logic [1:0] msh_fill_bank;
+  input logic [DROW_W-1:0] msh_fill_row;
+  input logic [DATA_W-1:0] msh_fill_data;
+  input logic [ECC_WORDS-1:0] msh_fill_poison;
+  input logic [PIPES-1:0] msh_fupd_valid;
+  input logic [PIPES-1:0] tag_fupd_ready;
+  input logic [SET_W-1:0] msh_fupd_set;
+  input logic [WAY_W-1:0] msh_fupd_way;
+  input logic mem_mrsp_valid;
+  input logic msh_mrsp_ready;
+  input logic [MSHR_W-1:0] mem_mrsp_idx;
+  input logic wbb_fwd_valid;
+  input logic [MSHR_W-1:0] wbb_fwd_mshr;
+  input logic msh_mrd_valid;
+  input logic mem_mrd_ready;
+  input logic [MSHR_W-1:0] msh_mrd_idx;
+  input logic [MSHRS-1:0] ent_live_q;
+  input logic [MSHRS-1:0] ent_noalloc_q;
+  input logic [MSHRS-1:0] ent_rd_pend_q;
+  input logic [MSHRS-1:0] ent_filled_q;
+  input logic [MSHRS-1:0] ent_written_q;
+  input logic [LA_W-1:0] ent_addr_q[MSHRS];
+  input logic [TCNT_W-1:0] ent_cnt_q[MSHRS];
+  input logic ans_act_q;
+  input logic [MSHR_W-1:0] ans_idx_q;
+  input logic [TCNT_W-1:0] ans_cnt_q;
+  input logic prio_q;
+  input logic [2:0] mq_count;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // one mshr per line, targets in bounds
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < MSHRS; i++) begin
+        a_tgt_bound : assert (!ent_live_q[i] || ent_cnt_q[i] <= TARGETS);
+        for (int j = i + 1; j < MSHRS; j++) begin
+          a_one_per_line :
+          assert (!(ent_live_q[i] && ent_live_q[j] && ent_addr_q[i] == ent_addr_q[j]))
+          else $error("mshrs %0d and %0d hold line %h", i, j, ent_addr_q[i]);
+        end
+      end
+    end
+  end
+
+  // free count matches the live entries
+  a_free_count :
+  assert property (msh_free_cnt == MSHRS - $countones(ent_live_q));
+
+  // commands fire only on a clean answer, a prefetch leaves the reserve
+  for (genvar p = 0; p < PIPES; p++) begin : g_pipe
+    a_fire_clean :
+    assert property (tag_mcmd_valid[p] && tag_mcmd_fire[p] |-> msh_mcmd_nak[p*NAK_W+:NAK_W] == NAK_NONE);
+    a_fire_valid :
+    assert property (tag_mcmd_fire[p] |-> tag_mcmd_valid[p]);
+    a_pf_reserve :
+    assert property (msh_alloc_evt[p] && msh_alloc_pf[p] |->
+        msh_free_cnt - ((prio_q != p) && msh_alloc_evt[1-p]) > MSHR_RSV);
+    a_fupd_stable :
+    assert property (msh_fupd_valid[p] && !tag_fupd_ready[p] |=> msh_fupd_valid[p] && $stable(
+        msh_fupd_set
+    ) && $stable(
+        msh_fupd_way
+    ));
+  end
+  a_pool :
+  assert property ($countones(msh_alloc_evt) <= msh_free_cnt);
+
+  // answers hold until taken
+  a_rret_stable :
+  assert property (msh_rret_valid && !axs_mret_ready |=> msh_rret_valid && $stable(
+      msh_rret_rob
+  ) && $stable(
+      msh_rret_data
+  ) && $stable(
+      msh_rret_resp
+  ));
+  a_fill_stable :
+  assert property (msh_fill_valid && !dat_fill_ready |=> msh_fill_valid && $stable(
+      msh_fill_bank
+  ) && $stable(
+      msh_fill_row
+  ) && $stable(
+      msh_fill_data
+  ) && $stable(
+      msh_fill_poison
+  ));
+
+  // fills land on entries waiting for them
+  a_mrsp_target :
+  assert property (mem_mrsp_valid && msh_mrsp_ready |-> ent_live_q[mem_mrsp_idx] &&
+      !ent_rd_pend_q[mem_mrsp_idx] && !ent_filled_q[mem_mrsp_idx]);
+  a_fwd_target :
+  assert property (wbb_fwd_valid |-> ent_live_q[wbb_fwd_mshr] && !ent_filled_q[wbb_fwd_mshr]);
+  a_mrd_pending :
+  assert property (msh_mrd_valid |-> ent_rd_pend_q[msh_mrd_idx]);
+  a_queue_bound :
+  assert property (mq_count <= 4);
+
+  // release only after the bank write and every answer, counted here on their own
+  int   answers;
+  logic written;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answers <= 0;
+      written <= 1'b0;
+    end else if (!ans_act_q || msh_rel_evt) begin
+      answers <= 0;
+      written <= 1'b0;
+    end else begin
+      answers <= answers + (msh_rret_valid && axs_mret_ready) + msh_wdone_valid;
+      written <= written || (msh_fill_valid && dat_fill_ready) || (|(msh_fupd_valid & tag_fupd_ready));
+    end
+  end
+
+  a_release_after_answers :
+  assert property (msh_rel_evt |-> ans_act_q && answers + (msh_rret_valid && axs_mret_ready) +
+      msh_wdone_valid == ans_cnt_q);
+  a_release_after_write :
+  assert property (msh_rel_evt && !ent_noalloc_q[ans_idx_q] |-> written ||
+      (msh_fill_valid && dat_fill_ready) || (|(msh_fupd_valid & tag_fupd_ready)));
+  a_written_live :
+  assert property (msh_rel_evt |=> !ent_live_q[$past(ans_idx_q)]);
+
+endmodule
+
+bind fl_msh fl_msh_chk #(
+    .BUILD(BUILD)
+) u_fl_msh_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tag_mcmd_valid(tag_mcmd_valid),
+    .tag_mcmd_op(tag_mcmd_op),
+    .tag_mcmd_prefetch(tag_mcmd_prefetch),
+    .tag_mcmd_fire(tag_mcmd_fire),
+    .msh_mcmd_nak(msh_mcmd_nak),
+    .msh_free_cnt(msh_free_cnt),
+    .msh_alloc_evt(msh_alloc_evt),
+    .msh_alloc_pf(msh_alloc_pf),
+    .msh_rel_evt(msh_rel_evt),
+    .msh_rret_valid(msh_rret_valid),
+    .axs_mret_ready(axs_mret_ready),
+    .msh_rret_rob(msh_rret_rob),
+    .msh_rret_data(msh_rret_data),
+    .msh_rret_resp(msh_rret_resp),
+    .msh_wdone_valid(msh_wdone_valid),
+    .msh_fill_valid(msh_fill_valid),
+    .dat_fill_ready(dat_fill_ready),
+    .msh_fill_bank(msh_fill_bank),
+    .msh_fill_row(msh_fill_row),
+    .msh_fill_data(msh_fill_data),
+    .msh_fill_poison(msh_fill_poison),
+    .msh_fupd_valid(msh_fupd_valid),
+    .tag_fupd_ready(tag_fupd_ready),
+    .msh_fupd_set(msh_fupd_set),
+    .msh_fupd_way(msh_fupd_way),
+    .mem_mrsp_valid(mem_mrsp_valid),
+    .msh_mrsp_ready(msh_mrsp_ready),
+    .mem_mrsp_idx(mem_mrsp_idx),
+    .wbb_fwd_valid(wbb_fwd_valid),
+    .wbb_fwd_mshr(wbb_fwd_mshr),
+    .msh_mrd_valid(msh_mrd_valid),
+    .mem_mrd_ready(mem_mrd_ready),
+    .msh_mrd_idx(msh_mrd_idx),
+    .ent_live_q(ent_live_q),
+    .ent_noalloc_q(ent_noalloc_q),
+    .ent_rd_pend_q(ent_rd_pend_q),
+    .ent_filled_q(ent_filled_q),
+    .ent_written_q(ent_written_q),
+    .ent_addr_q(ent_addr_q),
+    .ent_cnt_q(ent_cnt_q),
+    .ans_act_q(ans_act_q),
+    .ans_idx_q(ans_idx_q),
+    .ans_cnt_q(ans_cnt_q),
+    .prio_q(prio_q),
+    .mq_count(mq_count)
+);
