@@ -1,0 +1,1856 @@
+package fl_ref_pkg;
+  import fl_mem_init_pkg::*;
+
+  `include "fl_defs.vh"
+
+  typedef bit [47:0] la_t;
+  typedef bit [511:0] line_t;
+  typedef bit [63:0] strb_t;
+
+  localparam bit [1:0] R_OKAY = 2'd0;
+  localparam bit [1:0] R_EXOKAY = 2'd1;
+  localparam bit [1:0] R_SLVERR = 2'd2;
+  localparam bit [1:0] R_DECERR = 2'd3;
+
+  // cycles after the memory R handshake within which a fill may still be busy
+  localparam int BUSY_WINDOW = 12;
+  // a register write reaches every commit this many cycles after the transfer
+  localparam int REG_WINDOW = 4;
+  // monitor skew allowed on top of the specified windows
+  localparam int SLACK = 2;
+  localparam int MAX_HYPS = 16;
+  localparam int MAX_AMBIGUOUS = 6;
+
+  // monitor event kinds, processed in this order within one cycle
+  localparam int EV_RESET = 0;
+  localparam int EV_MEM_AR = 1;
+  localparam int EV_MEM_R = 2;
+  localparam int EV_MEM_AW = 3;
+  localparam int EV_MEM_B = 4;
+  localparam int EV_COMMIT = 5;
+  localparam int EV_TAG = 6;
+  localparam int EV_THR = 7;
+  localparam int EV_KINDS = 8;
+
+  // tag event flags
+  localparam int TE_HIT = 0;
+  localparam int TE_MISS = 1;
+  localparam int TE_PF_ISSUE = 2;
+  localparam int TE_PF_USED = 3;
+  localparam int TE_ALLOC = 4;
+  localparam int TE_EVICT = 5;
+  localparam int TE_VTOUCHED = 6;
+  localparam int TE_VUNUSED = 7;
+  localparam int TE_RETAIN = 8;
+  localparam int TE_LFSR = 9;
+  localparam int TE_N = 10;
+
+  typedef struct {
+    int kind;
+    longint cycle;
+    int slice;
+    int pipe;
+    int src;
+    int out;
+    la_t addr;
+    int part;
+    int way;
+    bit vvalid;
+    la_t vaddr;
+    int vpart;
+    bit vdirty;
+    bit retained;
+    bit [1:0] resp;
+    bit rst;
+    int level;
+    int raw;
+    int avg;
+    int max;
+    bit phase;
+    bit [15:0] flags;
+  } fl_mon_ev;
+
+  typedef struct {
+    bit [15:0] ways;
+    int mshr_max;
+    int pf_n;
+    int pf_p;
+    int quota;
+    int mode;
+    int policy;
+    int level;
+    bit near;
+    int interval;
+    int drop;
+    int phase;
+    int thresh;
+    int wb_max;
+  } part_cfg_t;
+
+  typedef struct {
+    int victim;
+    bit [31:0] h;
+    int variant;
+  } pred_t;
+
+  typedef class fl_ref_model;
+
+  fl_ref_model active;
+  fl_mon_ev inbox[$];
+  int slice_paths[string];
+
+  function automatic string outcome_name(int o);
+    case (o)
+      MOUT_HIT: return "HIT";
+      MOUT_ALLOC: return "ALLOC";
+      MOUT_NOALLOC: return "NOALLOC";
+      MOUT_MERGE: return "MERGE";
+      MOUT_REFUSE: return "REFUSE";
+      MOUT_ERROR: return "ERROR";
+      MOUT_DROP: return "DROP";
+      MOUT_MAINT: return "MAINT";
+      MOUT_FULLWRITE: return "FULLWRITE";
+      default: return $sformatf("outcome%0d", o);
+    endcase
+  endfunction
+
+  function automatic string source_name(int s);
+    case (s)
+      MSRC_READ: return "read";
+      MSRC_WRITE: return "write";
+      MSRC_PREFETCH: return "prefetch";
+      MSRC_MAINT: return "maint";
+      MSRC_FILLUPD: return "fill-update";
+      default: return $sformatf("source%0d", s);
+    endcase
+  endfunction
+
+  function automatic int severity(bit [1:0] r);
+    return (r == R_DECERR) ? 2 : (r == R_SLVERR) ? 1 : 0;
+  endfunction
+
+  function automatic bit [15:0] lfsr_next(bit [15:0] s);
+    return {s[14:0], s[15] ^ s[13] ^ s[12] ^ s[10]};
+  endfunction
+
+  // slice numbers of monitor instances: fl_slice registers its path with its
+  // SLICE parameter, and a monitor takes the longest registered prefix of its
+  // own path; without one, the first index in brackets, else 0
+  function automatic void register_slice(string path, int slice);
+    slice_paths[path] = slice;
+  endfunction
+
+  function automatic int slice_of_path(string path);
+    int best = -1;
+    int best_len = -1;
+    foreach (slice_paths[k]) begin
+      int n = k.len();
+      if (n > best_len && path.len() > n && path.substr(0, n - 1) == k && path[n] == ".") begin
+        best = slice_paths[k];
+        best_len = n;
+      end
+    end
+    if (best >= 0) return best;
+    for (int i = 0; i < path.len(); i++)
+    if (path[i] == "[") begin
+      int v = 0;
+      int j = i + 1;
+      while (j < path.len() && path[j] >= "0" && path[j] <= "9") begin
+        v = v * 10 + (path[j] - "0");
+        j++;
+      end
+      if (j < path.len() && path[j] == "]" && j > i + 1) return v;
+    end
+    return 0;
+  endfunction
+
+  function automatic void post(fl_mon_ev e);
+    inbox.push_back(e);
+  endfunction
+
+  // called by every monitor at the falling edge, so all samples of a rising
+  // edge are in the inbox before any of them is processed
+  function automatic void drain();
+    fl_mon_ev q[$];
+    if (inbox.size() == 0) return;
+    q = inbox;
+    inbox.delete();
+    if (active == null) return;
+    for (int k = 0; k < EV_KINDS; k++) foreach (q[i]) if (q[i].kind == k) active.process(q[i]);
+  endfunction
+
+  class fl_ref_cfg;
+    int build;
+    int slices;
+    int sets;
+    int ways;
+    int pa_w;
+    int la_w;
+    int set_w;
+    int slice_bits;
+    int parts;
+    int mshrs;
+    int wbbs;
+    int mwrs;
+
+    function new(int build);
+      this.build = build;
+      case (build)
+        0: begin
+          slices = 8;
+          sets   = 2048;
+          ways   = 16;
+          pa_w   = 48;
+          parts  = 16;
+          mshrs  = 96;
+          wbbs   = 16;
+          mwrs   = 32;
+        end
+        1: begin
+          slices = 2;
+          sets   = 1024;
+          ways   = 8;
+          pa_w   = 48;
+          parts  = 4;
+          mshrs  = 24;
+          wbbs   = 16;
+          mwrs   = 32;
+        end
+        default: begin
+          slices = 1;
+          sets   = 4;
+          ways   = 2;
+          pa_w   = 16;
+          parts  = 2;
+          mshrs  = 4;
+          wbbs   = 2;
+          mwrs   = 2;
+        end
+      endcase
+      la_w = pa_w - 6;
+      set_w = $clog2(sets);
+      slice_bits = $clog2(slices);
+    endfunction
+
+    function la_t la_mask();
+      return (la_t'(1) << la_w) - 1;
+    endfunction
+
+    function int slice_of(la_t la);
+      la_t page = (la & la_mask()) >> 6;
+      int  s = 0;
+      if (slices == 1) return 0;
+      while (page != 0) begin
+        s ^= int'(page & ((la_t'(1) << slice_bits) - 1));
+        page >>= slice_bits;
+      end
+      return s;
+    endfunction
+
+    function int set_of(la_t la);
+      la_t a = la & la_mask();
+      int  s = int'(a & (sets - 1));
+      la_t t = a >> set_w;
+      while (t != 0) begin
+        s ^= int'(t & (sets - 1));
+        t >>= set_w;
+      end
+      return s;
+    endfunction
+
+    function int interval_floor();
+      return 64 * parts;
+    endfunction
+  endclass
+
+  // one change of a line's value, in commit order
+  class fl_ver;
+    line_t data;
+    strb_t strb;
+    bit unknown;
+    bit cancelled;
+    bit pinned;
+  endclass
+
+  // a miss waiting for its fill, allocating or not
+  class fl_miss;
+    int slice;
+    la_t la;
+    int way;
+    bit prefetch;
+    longint commit_cycle;
+    bit maybe_wbb;
+    bit ar_seen;
+    bit r_seen;
+    longint r_cycle;
+    // 0 waiting, 1 data returned, 2 failed
+    int status;
+    bit [1:0] fail_resp;
+    bit resp_known;
+    bit complete;
+    fl_ver vers[$];
+  endclass
+
+  class fl_rexp;
+    int part;
+    longint ver;
+    // 0 data at ver, 1 SLVERR, 2 as the miss ends
+    int kind;
+    fl_miss miss;
+    longint cycle;
+  endclass
+
+  class fl_wreq;
+    int slice;
+    int part;
+    line_t data;
+    strb_t strb;
+    int kind;
+    fl_miss miss;
+  endclass
+
+  class fl_line;
+    la_t la;
+    line_t base;
+    strb_t base_unknown;
+    longint base_ver;
+    fl_ver vers[$];
+    int rd_pend[$];
+    fl_rexp rd_done[$];
+    fl_wreq wr_pend[$];
+    fl_wreq wr_done[$];
+    fl_miss miss;
+    int wb_pushed;
+    int wb_sent;
+
+    function new(la_t la);
+      this.la = la;
+      base = fl_mem_init_line(la);
+    endfunction
+
+    function longint head();
+      return base_ver + vers.size();
+    endfunction
+
+    function fl_ver add(line_t d, strb_t s, bit unknown);
+      fl_ver v = new;
+      v.data = d;
+      v.strb = s;
+      v.unknown = unknown;
+      vers.push_back(v);
+      compact();
+      return v;
+    endfunction
+
+    function void value_at(longint ver, output line_t d, output strb_t unknown);
+      int n = int'(ver - base_ver);
+      d = base;
+      unknown = base_unknown;
+      if (n > vers.size()) n = vers.size();
+      for (int i = 0; i < n; i++) begin
+        fl_ver v;
+        v = vers[i];
+        if (v.cancelled) continue;
+        for (int b = 0; b < 64; b++)
+        if (v.strb[b]) begin
+          d[b*8+:8]  = v.data[b*8+:8];
+          unknown[b] = v.unknown;
+        end
+      end
+    endfunction
+
+    // fold old changes into the base once no read and no open miss needs them
+    function void compact();
+      longint lim;
+      if (vers.size() < 32) return;
+      lim = head();
+      foreach (rd_done[i]) if (rd_done[i].ver < lim) lim = rd_done[i].ver;
+      while (base_ver < lim && vers.size() > 0 && !vers[0].pinned) begin
+        fl_ver v = vers.pop_front();
+        if (!v.cancelled)
+          for (int b = 0; b < 64; b++)
+          if (v.strb[b]) begin
+            base[b*8+:8] = v.data[b*8+:8];
+            base_unknown[b] = v.unknown;
+          end
+        base_ver++;
+      end
+    endfunction
+  endclass
+
+  class fl_set;
+    int ways;
+    bit valid[];
+    la_t la[];
+    bit dirty[];
+    bit dirty_unknown[];
+    int owner[];
+    bit retained[];
+    bit accessed[];
+    bit prefetched[];
+    bit lost[];
+    bit [7:0] poison[];
+    fl_miss fill[];
+    longint born[];
+    // candidate RRPV vectors, two bits per way
+    bit [31:0] rrpv[$];
+
+    function new(int ways);
+      this.ways = ways;
+      valid = new[ways];
+      la = new[ways];
+      dirty = new[ways];
+      dirty_unknown = new[ways];
+      owner = new[ways];
+      retained = new[ways];
+      accessed = new[ways];
+      prefetched = new[ways];
+      lost = new[ways];
+      poison = new[ways];
+      fill = new[ways];
+      born = new[ways];
+      rrpv.push_back('1);
+    endfunction
+
+    function int find(la_t a);
+      for (int w = 0; w < ways; w++) if (valid[w] && !lost[w] && la[w] == a) return w;
+      return -1;
+    endfunction
+
+    function bit any_lost();
+      for (int w = 0; w < ways; w++) if (lost[w]) return 1;
+      return 0;
+    endfunction
+
+    function void set_rrpv(int w, int v);
+      foreach (rrpv[i]) rrpv[i][2*w+:2] = 2'(v);
+      unique_hyps();
+    endfunction
+
+    function void unique_hyps();
+      bit [31:0] u[$];
+      foreach (rrpv[i]) begin
+        bit seen = 0;
+        foreach (u[j]) if (u[j] == rrpv[i]) seen = 1;
+        if (!seen && u.size() < MAX_HYPS) u.push_back(rrpv[i]);
+      end
+      rrpv = u;
+    endfunction
+
+    function string rrpv_str();
+      string s = "";
+      foreach (rrpv[i]) begin
+        s = {s, (i == 0) ? "" : " | "};
+        for (int w = 0; w < ways; w++) s = {s, $sformatf("%0d", rrpv[i][2*w+:2])};
+      end
+      return s;
+    endfunction
+  endclass
+
+  class fl_lfsr;
+    bit [15:0] state[$];
+    bit from_seed[$];
+    bit [15:0] seed;
+    longint deadline;
+
+    function void load(bit [15:0] s);
+      state.delete();
+      from_seed.delete();
+      state.push_back(s);
+      from_seed.push_back(1);
+      deadline = 0;
+    endfunction
+
+    function void add(bit [15:0] s, bit fs);
+      foreach (state[i])
+      if (state[i] == s) begin
+        from_seed[i] |= fs;
+        return;
+      end
+      if (state.size() < MAX_HYPS) begin
+        state.push_back(s);
+        from_seed.push_back(fs);
+      end
+    endfunction
+
+    // drop histories that never took a seed written more than the register window ago
+    function void settle(longint cycle);
+      bit [15:0] s[$];
+      bit f[$];
+      bit any = 0;
+      if (deadline == 0 || cycle < deadline) return;
+      foreach (from_seed[i]) any |= from_seed[i];
+      if (any)
+        foreach (state[i])
+        if (from_seed[i]) begin
+          s.push_back(state[i]);
+          f.push_back(1);
+        end
+      if (any) begin
+        state = s;
+        from_seed = f;
+      end
+      deadline = 0;
+    endfunction
+  endclass
+
+  class fl_thr_state;
+    int cnt[5];
+    int level;
+    int prev;
+    int max;
+    int closes;
+  endclass
+
+  class fl_thr_exp;
+    int part;
+    int policy;
+    int level;
+    int raw;
+    int avg;
+    int prev;
+    int max;
+    bit phase;
+    longint cycle;
+  endclass
+
+  class fl_ref_model;
+    fl_ref_cfg cfg;
+    int n_errors;
+    int max_messages = 40;
+    bit check_tag_events = 1;
+
+    // line state and values
+    fl_set sets[int];
+    fl_line lines[la_t];
+
+    // registers
+    bit [31:0] preg[][8];
+    bit [31:0] preg_old[][8];
+    longint preg_deadline[];
+    bit [31:0] seed_reg;
+    bit [31:0] maint_lo;
+    bit [31:0] maint_hi;
+    bit [31:0] maint_size;
+
+    // maintenance in progress
+    bit maint_active;
+    bit [3:0] maint_op;
+    int maint_part;
+    int maint_way;
+    int maint_set;
+    la_t maint_first;
+    la_t maint_end;
+    longint maint_start;
+
+    // per slice
+    fl_lfsr lfsr[][2];
+    fl_thr_state thr[][];
+    fl_thr_exp thr_exp[][$];
+    int thr_discard[][];
+    longint thr_cycle[];
+    longint stat[][][6];
+    int occupancy[][];
+    longint tok_anchor[][];
+    longint tok_window[][];
+    int tok_count[][];
+    longint model_ev[][TE_N];
+    longint mon_ev[][TE_N];
+    longint model_ev_part[][][TE_N];
+    longint mon_ev_part[][][TE_N];
+
+    // run state
+    longint now;
+    bit in_reset;
+    longint release_cycle;
+    longint commits;
+    longint refusals;
+    longint mem_events;
+    longint thr_checked;
+    longint reads_checked;
+    longint ambiguous_victims;
+    int part_scratch[$];
+    part_cfg_t variants[$];
+
+    function new(int build);
+      cfg = new(build);
+      preg = new[cfg.parts];
+      preg_old = new[cfg.parts];
+      preg_deadline = new[cfg.parts];
+      lfsr = new[cfg.slices];
+      thr = new[cfg.slices];
+      thr_exp = new[cfg.slices];
+      thr_discard = new[cfg.slices];
+      thr_cycle = new[cfg.slices];
+      stat = new[cfg.slices];
+      occupancy = new[cfg.slices];
+      tok_anchor = new[cfg.slices];
+      tok_window = new[cfg.slices];
+      tok_count = new[cfg.slices];
+      model_ev = new[cfg.slices];
+      mon_ev = new[cfg.slices];
+      model_ev_part = new[cfg.slices];
+      mon_ev_part = new[cfg.slices];
+      for (int s = 0; s < cfg.slices; s++) begin
+        lfsr[s][0] = new;
+        lfsr[s][1] = new;
+        thr[s] = new[cfg.parts];
+        for (int p = 0; p < cfg.parts; p++) thr[s][p] = new;
+        thr_discard[s] = new[cfg.parts];
+        stat[s] = new[cfg.parts];
+        occupancy[s] = new[cfg.parts];
+        tok_anchor[s] = new[cfg.parts];
+        tok_window[s] = new[cfg.parts];
+        tok_count[s] = new[cfg.parts];
+        model_ev_part[s] = new[cfg.parts];
+        mon_ev_part[s] = new[cfg.parts];
+      end
+      reset_state();
+      active = this;
+    endfunction
+
+    // messages
+
+    function void error(string msg);
+      n_errors++;
+      if (n_errors <= max_messages) $display("[model] ERROR %s", msg);
+      else if (n_errors == max_messages + 1 && max_messages > 0) $display("[model] ERROR further messages suppressed");
+    endfunction
+
+    function string where(fl_mon_ev e);
+      return $sformatf(
+          "slice %0d pipe %0d cycle %0d %s line 0x%0h part %0d",
+          e.slice,
+          e.pipe,
+          e.cycle,
+          source_name(
+              e.src
+          ),
+          e.addr,
+          e.part
+      );
+    endfunction
+
+    function int errors();
+      return n_errors;
+    endfunction
+
+    // registers
+
+    function void reset_regs();
+      for (int p = 0; p < cfg.parts; p++) begin
+        preg[p][0] = (cfg.ways == 16) ? 32'hFFFF : (32'd1 << cfg.ways) - 1;
+        preg[p][1] = cfg.mshrs;
+        preg[p][2] = {16'd64, 16'd64};
+        preg[p][3] = 0;
+        preg[p][4] = 32'h30;
+        preg[p][5] = {1'b0, 7'd5, 1'b0, 7'd25, 16'd2048};
+        preg[p][6] = 80;
+        preg[p][7] = cfg.wbbs + cfg.mwrs;
+        preg_old[p] = preg[p];
+        preg_deadline[p] = 0;
+      end
+      seed_reg = 32'h1D2B_ACE1;
+      maint_lo = 0;
+      maint_hi = 0;
+      maint_size = 0;
+      maint_active = 0;
+    endfunction
+
+    function part_cfg_t decode(bit [31:0] r[8]);
+      part_cfg_t c;
+      c.ways = r[0][15:0] & ((cfg.ways == 16) ? 16'hFFFF : 16'((1 << cfg.ways) - 1));
+      c.mshr_max = (r[1][6:0] == 0) ? 1 : (r[1][6:0] > cfg.mshrs) ? cfg.mshrs : int'(r[1][6:0]);
+      c.pf_n = r[2][7:0];
+      c.pf_p = (r[2][31:16] == 0) ? 1 : int'(r[2][31:16]);
+      c.quota = (r[3][1:0] == 3) ? 2 : int'(r[3][1:0]);
+      c.mode = (r[3][5:4] == 3) ? 2 : int'(r[3][5:4]);
+      c.policy = (r[4][1:0] == 3) ? 1 : int'(r[4][1:0]);
+      c.level = (r[4][6:4] > 5) ? 5 : int'(r[4][6:4]);
+      c.near = r[4][8];
+      c.interval = r[5][15:0];
+      c.drop = (r[5][22:16] > 100) ? 100 : int'(r[5][22:16]);
+      c.phase = (r[5][30:24] > 100) ? 100 : int'(r[5][30:24]);
+      c.thresh = (r[6][6:0] > 100) ? 100 : int'(r[6][6:0]);
+      c.wb_max = (r[7][5:0] == 0) ? 1 : int'(r[7][5:0]);
+      return c;
+    endfunction
+
+    function part_cfg_t pcfg(int p);
+      return decode(preg[p]);
+    endfunction
+
+    // the register values a commit at this cycle may have seen
+    function void part_variants(int p, longint cycle);
+      variants.delete();
+      variants.push_back(decode(preg[p]));
+      if (cycle < preg_deadline[p]) variants.push_back(decode(preg_old[p]));
+    endfunction
+
+    function void apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF, bit err = 0);
+      bit [31:0] m = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+      bit [15:0] a = addr & 16'hFFFC;
+      if (err) return;
+      if (a >= 16'h1000 && a < 16'h8000) begin
+        int p = (a - 16'h1000) >> 8;
+        int r = (a & 16'hFF) >> 2;
+        part_cfg_t cfg_old;
+        part_cfg_t cfg_new;
+        if (p >= cfg.parts || r >= 8) return;
+        cfg_old = pcfg(p);
+        if (now >= preg_deadline[p]) preg_old[p] = preg[p];
+        preg[p][r] = (preg[p][r] & ~m) | (data & m);
+        preg_deadline[p] = now + 1 + REG_WINDOW + SLACK;
+        cfg_new = pcfg(p);
+        if (r == 4 && (cfg_old.policy != cfg_new.policy || cfg_old.level != cfg_new.level)) thr_restart(p);
+        if (r == 2)
+          for (int s = 0; s < cfg.slices; s++) begin
+            tok_anchor[s][p] = now + 2;
+            tok_window[s][p] = -1;
+            tok_count[s][p]  = 0;
+          end
+        return;
+      end
+      case (a)
+        16'h010: if (data[0] && strb[0]) clear_stats();
+        16'h020: if (strb[0]) start_maint(data & m);
+        16'h024: maint_lo = (maint_lo & ~m) | (data & m);
+        16'h028: maint_hi = (maint_hi & ~m) | (data & m);
+        16'h02C: maint_size = (maint_size & ~m) | (data & m);
+        16'h058: begin
+          seed_reg = (seed_reg & ~m) | (data & m);
+          for (int s = 0; s < cfg.slices; s++)
+          for (int pp = 0; pp < 2; pp++) begin
+            bit [15:0] sd = pp ? seed_reg[31:16] : seed_reg[15:0];
+            fl_lfsr lf = lfsr[s][pp];
+            if (sd == 0) sd = 16'h0001;
+            for (int i = 0; i < lf.from_seed.size(); i++) lf.from_seed[i] = 0;
+            lf.seed = sd;
+            lf.add(sd, 1);
+            lf.deadline = now + 1 + REG_WINDOW + SLACK;
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function void clear_stats();
+      for (int s = 0; s < cfg.slices; s++)
+      for (int p = 0; p < cfg.parts; p++) for (int k = 0; k < 5; k++) stat[s][p][k] = 0;
+    endfunction
+
+    function void start_maint(bit [31:0] cmd);
+      bit [3:0] op = cmd[3:0];
+      la_t base;
+      longint unsigned n;
+      if (op == 4'h0 || op == 4'h4 || op == 4'hC) return;
+      if (maint_active) check_maint_done();
+      maint_op = op;
+      maint_part = int'(cmd[7:4]) % cfg.parts;
+      maint_way = int'(cmd[11:8]) % cfg.ways;
+      maint_set = int'(cmd[27:16]) % cfg.sets;
+      base = ({maint_hi[15:0], maint_lo} & ((la_t'(1) << cfg.pa_w) - 1)) >> 6;
+      n = (longint'(maint_size) + 63) / 64;
+      maint_first = base;
+      maint_end = (longint'(base) + n > longint'(la_t'(1) << cfg.la_w)) ? (la_t'(1) << cfg.la_w) : base + la_t'(n);
+      maint_start = now;
+      maint_active = 1;
+    endfunction
+
+    function bit maint_covers(fl_set st, int w);
+      if (!st.valid[w] || st.lost[w]) return 0;
+      case (maint_op[3:2])
+        2'd0: return st.la[w] >= maint_first && st.la[w] < maint_end;
+        2'd2: return st.owner[w] == maint_part;
+        default: return 0;
+      endcase
+    endfunction
+
+    // lines an invalidating range or partition operation must have removed,
+    // checked when the next command starts, since firmware waits for DONE
+    function void check_maint_done();
+      if (!maint_active || maint_op[1] != 1'b1 || maint_op[3:2] == 2'd1 || maint_op[3:2] == 2'd3) return;
+      foreach (sets[k]) begin
+        fl_set st = sets[k];
+        for (int w = 0; w < st.ways; w++)
+        if (maint_covers(st, w) && st.fill[w] == null && st.born[w] < maint_start)
+          error($sformatf(
+                "line 0x%0h (slice %0d set %0d way %0d) still valid after maintenance op 0x%0h",
+                st.la[w],
+                k / cfg.sets,
+                k % cfg.sets,
+                w,
+                maint_op
+                ));
+      end
+    endfunction
+
+    // reset
+
+    function void reset_state();
+      sets.delete();
+      reset_regs();
+      for (int s = 0; s < cfg.slices; s++) begin
+        lfsr[s][0].load(seed_reg[15:0]);
+        lfsr[s][1].load(seed_reg[31:16]);
+        thr_exp[s].delete();
+        thr_cycle[s] = -1;
+        for (int p = 0; p < cfg.parts; p++) begin
+          thr[s][p].cnt = '{default: 0};
+          thr[s][p].level = pcfg(p).level;
+          thr[s][p].prev = 0;
+          thr[s][p].max = 0;
+          thr[s][p].closes = 0;
+          thr_discard[s][p] = 0;
+          for (int k = 0; k < 6; k++) stat[s][p][k] = 0;
+          occupancy[s][p]  = 0;
+          tok_anchor[s][p] = release_cycle;
+          tok_window[s][p] = -1;
+          tok_count[s][p]  = 0;
+        end
+      end
+    endfunction
+
+    // cached dirty data and writes in flight are lost; their lines become unknown
+    function void reset_begin(longint cycle);
+      if (in_reset) return;
+      in_reset = 1;
+      foreach (sets[k]) begin
+        fl_set st = sets[k];
+        for (int w = 0; w < st.ways; w++)
+        if (st.valid[w] && (st.dirty[w] || st.dirty_unknown[w] || st.fill[w] != null)) make_unknown(st.la[w]);
+      end
+      foreach (lines[a]) begin
+        fl_line l = lines[a];
+        if (l.wr_done.size() > 0 || l.wb_pushed > l.wb_sent || l.miss != null) make_unknown(a);
+        l.rd_pend.delete();
+        l.rd_done.delete();
+        l.wr_pend.delete();
+        l.wr_done.delete();
+        l.miss = null;
+        l.wb_pushed = 0;
+        l.wb_sent = 0;
+        foreach (l.vers[i]) l.vers[i].pinned = 0;
+      end
+      reset_state();
+    endfunction
+
+    function void reset_end(longint cycle);
+      if (!in_reset) return;
+      in_reset = 0;
+      release_cycle = cycle;
+      for (int s = 0; s < cfg.slices; s++) for (int p = 0; p < cfg.parts; p++) tok_anchor[s][p] = cycle;
+    endfunction
+
+    // lines
+
+    function fl_line line(la_t la);
+      if (!lines.exists(la)) lines[la] = new(la);
+      return lines[la];
+    endfunction
+
+    function void make_unknown(la_t la, strb_t s = '1);
+      void'(line(la).add('0, s, 1));
+    endfunction
+
+    function fl_set get_set(int slice, int set);
+      int k = slice * cfg.sets + set;
+      if (!sets.exists(k)) sets[k] = new(cfg.ways);
+      return sets[k];
+    endfunction
+
+    // testbench calls
+
+    function void read_issued(int slice, la_t line_addr, int part);
+      line(line_addr).rd_pend.push_back(part);
+    endfunction
+
+    function void write_issued(int slice, la_t line_addr, line_t data, strb_t strb, int part);
+      fl_wreq w = new;
+      w.slice = slice;
+      w.part  = part;
+      w.data  = data;
+      w.strb  = strb;
+      line(line_addr).wr_pend.push_back(w);
+    endfunction
+
+    function bit check_read(int slice, la_t line_addr, line_t data, bit [1:0] resp, output string msg);
+      fl_line l;
+      string  first = "";
+      msg = "";
+      reads_checked++;
+      if (!lines.exists(line_addr) || lines[line_addr].rd_done.size() == 0) begin
+        msg = "no committed read of this line is outstanding in the model";
+        error($sformatf("slice %0d line 0x%0h: %s", slice, line_addr, msg));
+        return 0;
+      end
+      l = lines[line_addr];
+      foreach (l.rd_done[i]) begin
+        string why;
+        if (read_matches(l, l.rd_done[i], data, resp, why)) begin
+          l.rd_done.delete(i);
+          return 1;
+        end
+        if (i == 0) first = why;
+      end
+      msg = $sformatf("%0d committed reads outstanding, none matches; oldest: %s", l.rd_done.size(), first);
+      error($sformatf("slice %0d line 0x%0h: %s", slice, line_addr, msg));
+      l.rd_done.delete(0);
+      return 0;
+    endfunction
+
+    function bit read_matches(fl_line l, fl_rexp x, line_t data, bit [1:0] resp, output string why);
+      line_t d;
+      strb_t unk;
+      bit [1:0] want = R_OKAY;
+      bit any_error = 0;
+      why = "";
+      if (x.kind == 1) want = R_SLVERR;
+      else if (x.kind == 2 && x.miss.status == 2) begin
+        want = x.miss.fail_resp;
+        any_error = !x.miss.resp_known;
+      end
+      if (any_error ? (resp != R_SLVERR && resp != R_DECERR) : (resp != want)) begin
+        why = $sformatf("expected resp %0d, observed %0d (read committed at cycle %0d)", want, resp, x.cycle);
+        return 0;
+      end
+      if (resp != R_OKAY) return 1;
+      l.value_at(x.ver, d, unk);
+      for (int b = 0; b < 64; b++)
+      if (!unk[b] && d[b*8+:8] != data[b*8+:8]) begin
+        why = $sformatf(
+            "byte %0d expected 0x%02h observed 0x%02h (read committed at cycle %0d)",
+            b,
+            d[b*8+:8],
+            data[b*8+:8],
+            x.cycle
+        );
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    function bit [1:0] write_resp(fl_wreq w, output bit any_error);
+      any_error = 0;
+      if (w.kind == 1) return R_SLVERR;
+      if (w.kind == 2 && w.miss.status == 2) begin
+        any_error = !w.miss.resp_known;
+        return w.miss.fail_resp;
+      end
+      return R_OKAY;
+    endfunction
+
+    function bit check_bresp(int slice, la_t req_la[$], bit [1:0] resp, output string msg);
+      bit [1:0] worst = R_OKAY;
+      bit loose = 0;
+      msg = "";
+      foreach (req_la[i]) begin
+        fl_wreq w;
+        bit any;
+        bit [1:0] r;
+        if (!lines.exists(req_la[i]) || lines[req_la[i]].wr_done.size() == 0) begin
+          msg = $sformatf("B before the model saw line 0x%0h committed", req_la[i]);
+          error($sformatf("slice %0d: %s", slice, msg));
+          return 0;
+        end
+        w = lines[req_la[i]].wr_done.pop_front();
+        r = write_resp(w, any);
+        if (any) loose = 1;
+        if (severity(r) > severity(worst)) worst = r;
+      end
+      if (resp == worst || (loose && worst != R_OKAY && (resp == R_SLVERR || resp == R_DECERR))) return 1;
+      msg = $sformatf("BRESP %0d, model expects %0d", resp, worst);
+      error($sformatf("slice %0d line 0x%0h: %s", slice, req_la[0], msg));
+      return 0;
+    endfunction
+
+    // error injection
+
+    function void tag_error(int slice, int set, int way, int bits);
+      fl_set st = get_set(slice, set);
+      if (bits < 2) return;
+      if (st.valid[way] && !st.lost[way] && (st.dirty[way] || st.dirty_unknown[way])) make_unknown(st.la[way]);
+      st.lost[way] = 1;
+      st.fill[way] = null;
+    endfunction
+
+    function void data_error(int slice, la_t line_addr, int word, int bits);
+      fl_set st = get_set(slice, cfg.set_of(line_addr));
+      int w = st.find(line_addr);
+      if (bits < 2 || w < 0) return;
+      st.poison[w][word] = 1'b1;
+    endfunction
+
+    // dispatch
+
+    function void process(fl_mon_ev e);
+      if (e.cycle > now) now = e.cycle;
+      if (e.kind == EV_RESET) begin
+        if (e.rst) reset_begin(e.cycle);
+        else reset_end(e.cycle);
+        return;
+      end
+      if (in_reset) return;
+      case (e.kind)
+        EV_MEM_AR, EV_MEM_R, EV_MEM_AW, EV_MEM_B: mem_event(e);
+        EV_COMMIT: commit(e);
+        EV_TAG: tag_events(e);
+        EV_THR: thr_result(e);
+        default: ;
+      endcase
+    endfunction
+
+    function void mem_event(fl_mon_ev e);
+      fl_line l = line(e.addr);
+      mem_events++;
+      case (e.kind)
+        EV_MEM_AR: if (l.miss != null && !l.miss.r_seen) l.miss.ar_seen = 1;
+        EV_MEM_R:
+        if (l.miss != null && !l.miss.r_seen && l.miss.commit_cycle <= e.cycle) begin
+          l.miss.r_seen  = 1;
+          l.miss.r_cycle = e.cycle;
+          if (e.resp == R_SLVERR || e.resp == R_DECERR) fail_miss(l.miss, e.resp, 1);
+          else l.miss.status = 1;
+        end
+        EV_MEM_AW: l.wb_sent++;
+        EV_MEM_B:  if (e.resp == R_SLVERR || e.resp == R_DECERR) make_unknown(e.addr);
+        default:   ;
+      endcase
+    endfunction
+
+    function void fail_miss(fl_miss m, bit [1:0] resp, bit known);
+      if (m.status == 2) return;
+      m.status = 2;
+      m.fail_resp = resp;
+      m.resp_known = known;
+      foreach (m.vers[i]) begin
+        m.vers[i].cancelled = 1;
+        m.vers[i].pinned = 0;
+      end
+    endfunction
+
+    function void finish_miss(fl_miss m);
+      m.complete = 1;
+      if (m.status == 0) m.status = 1;
+      foreach (m.vers[i]) m.vers[i].pinned = 0;
+    endfunction
+
+    // busy state of a way for a commit: 0 free, 1 busy, 2 either
+    function int busy_of(fl_set st, int w, longint cycle);
+      fl_miss f = st.fill[w];
+      if (f == null || f.complete) return 0;
+      if (f.status == 2) return 1;
+      if (f.r_seen) begin
+        if (cycle < f.r_cycle) return 1;
+        if (cycle <= f.r_cycle + BUSY_WINDOW + SLACK) return 2;
+        finish_miss(f);
+        st.fill[w] = null;
+        return 0;
+      end
+      if (f.maybe_wbb && !f.ar_seen) return 2;
+      return 1;
+    endfunction
+
+    // replacement
+
+    function int rrip(fl_set st, bit [15:0] cand, bit [31:0] h, output bit [31:0] hn);
+      int m = 0;
+      hn = h;
+      if (cand == 0) return -1;
+      for (int w = 0; w < st.ways; w++) if (cand[w] && !st.valid[w]) return w;
+      for (int w = 0; w < st.ways; w++) if (cand[w] && h[2*w+:2] > m) m = h[2*w+:2];
+      if (m < 3) for (int w = 0; w < st.ways; w++) if (cand[w]) hn[2*w+:2] = 2'(int'(h[2*w+:2]) + 3 - m);
+      for (int w = 0; w < st.ways; w++) if (cand[w] && hn[2*w+:2] == 3) return w;
+      return -1;
+    endfunction
+
+    pred_t preds[$];
+
+    function void predict_victims(fl_set st, int part, longint cycle);
+      preds.delete();
+      part_variants(part, cycle);
+      foreach (variants[vi]) begin
+        bit [15:0] sure = 0;
+        int amb[$];
+        for (int w = 0; w < st.ways; w++)
+        if (variants[vi].ways[w] && !st.retained[w] && !st.lost[w]) begin
+          int b = busy_of(st, w, cycle);
+          if (b == 0) sure[w] = 1'b1;
+          else if (b == 2 && amb.size() < MAX_AMBIGUOUS) amb.push_back(w);
+        end
+        for (int sub = 0; sub < (1 << amb.size()); sub++) begin
+          bit [15:0] cand = sure;
+          foreach (amb[i]) if (sub[i]) cand[amb[i]] = 1'b1;
+          foreach (st.rrpv[hi]) begin
+            pred_t p;
+            p.victim  = rrip(st, cand, st.rrpv[hi], p.h);
+            p.variant = vi;
+            preds.push_back(p);
+          end
+        end
+      end
+    endfunction
+
+    function string pred_list();
+      int seen[int];
+      string s = "";
+      foreach (preds[i])
+      if (!seen.exists(preds[i].victim)) begin
+        seen[preds[i].victim] = 1;
+        s = {s, (s == "") ? "" : "/", (preds[i].victim < 0) ? "none" : $sformatf("%0d", preds[i].victim)};
+      end
+      return s;
+    endfunction
+
+    function bit can_noalloc();
+      foreach (preds[i]) if (preds[i].victim < 0) return 1;
+      return 0;
+    endfunction
+
+    function bit can_alloc();
+      foreach (preds[i]) if (preds[i].victim >= 0) return 1;
+      return 0;
+    endfunction
+
+    // commits
+
+    function void commit(fl_mon_ev e);
+      fl_set st;
+      int set;
+      thr_flush(e.slice, e.cycle);
+      if (e.slice < 0 || e.slice >= cfg.slices) begin
+        error($sformatf("commit record with slice %0d", e.slice));
+        return;
+      end
+      commits++;
+      if (e.out == MOUT_REFUSE) begin
+        refusals++;
+        return;
+      end
+      e.addr &= cfg.la_mask();
+      set = cfg.set_of(e.addr);
+      if ((set & 1) != e.pipe) error($sformatf("%s: set %0d committed in pipe %0d", where(e), set, e.pipe));
+      if (cfg.slice_of(e.addr) != e.slice)
+        error($sformatf("%s: line hashes to slice %0d", where(e), cfg.slice_of(e.addr)));
+      st = get_set(e.slice, set);
+      case (e.src)
+        MSRC_READ, MSRC_WRITE: demand(e, st);
+        MSRC_PREFETCH: prefetch(e, st);
+        MSRC_MAINT: maint_step(e, st, set);
+        MSRC_FILLUPD: fill_update(e, st);
+        default: error($sformatf("%s: unknown source", where(e)));
+      endcase
+    endfunction
+
+    function void count_event(int slice, int part, int k);
+      model_ev[slice][k]++;
+      if (part >= 0) model_ev_part[slice][part][k]++;
+    endfunction
+
+    function void thr_add(int slice, int part, int k);
+      if (thr[slice][part].cnt[k] < 16'hFFFF) thr[slice][part].cnt[k]++;
+    endfunction
+
+    function void demand(fl_mon_ev e, fl_set st);
+      int w = st.find(e.addr);
+      bit wr = (e.src == MSRC_WRITE);
+      fl_line l = line(e.addr);
+      fl_wreq wq;
+      bit full;
+
+      // writes take their data in AW order of the line
+      if (wr) begin
+        if (l.wr_pend.size() > 0 && l.wr_pend[0].part == e.part && l.wr_pend[0].slice == e.slice)
+          wq = l.wr_pend.pop_front();
+        full = (wq != null) ? (wq.strb == '1) : (e.out == MOUT_FULLWRITE);
+      end
+
+      if (w >= 0) begin
+        int b = busy_of(st, w, e.cycle);
+        if (!(e.out == MOUT_HIT && b != 1) && !(e.out == MOUT_MERGE && b != 0)) begin
+          error($sformatf(
+                "%s: observed %s, expected %s (line in way %0d%s)",
+                where(
+                    e
+                ),
+                outcome_name(
+                    e.out
+                ),
+                (b == 1) ? "MERGE" : (b == 0) ? "HIT" : "HIT or MERGE",
+                w,
+                (b == 0) ? ", fill done" : ", fill in flight"
+                ));
+          return;
+        end
+        if (e.way != w) error($sformatf("%s: hit in way %0d, expected way %0d", where(e), e.way, w));
+        if (e.out == MOUT_HIT && st.fill[w] != null) begin
+          finish_miss(st.fill[w]);
+          st.fill[w] = null;
+        end
+        do_hit(e, st, w);
+        if (wr) apply_write(e, l, wq, (st.fill[w] != null) ? st.fill[w] : null, 0);
+        if (wr && full) st.poison[w] = 0;
+        if (wr) begin
+          st.dirty[w] = 1;
+          st.dirty_unknown[w] = 0;
+        end
+        if (!wr)
+          add_read(e, l, (st.poison[w] != 0 && st.fill[w] == null) ? 1 : (st.fill[w] != null) ? 2 : 0, st.fill[w]);
+        return;
+      end
+
+      // miss
+      if (st.any_lost() || e.out == MOUT_ERROR) begin
+        if (e.out != MOUT_ERROR || !st.any_lost()) begin
+          error($sformatf(
+                "%s: observed %s, expected %s",
+                where(
+                    e
+                ),
+                outcome_name(
+                    e.out
+                ),
+                st.any_lost() ? "ERROR (lost way in set)" : "a miss outcome (no lost way)"
+                ));
+          return;
+        end
+        count_miss(e);
+        if (wr) apply_write(e, l, wq, null, 1);
+        else add_read(e, l, 1, null);
+        return;
+      end
+
+      if (e.out == MOUT_MERGE) begin
+        if (l.miss == null || l.miss.way >= 0 || l.miss.complete || l.miss.slice != e.slice) begin
+          error($sformatf(
+                "%s: observed MERGE, but the line is neither in the tags nor waiting on a no-allocate read", where(e)));
+          return;
+        end
+        count_miss(e);
+        if (wr) apply_write(e, l, wq, l.miss, 0);
+        else add_read(e, l, 2, l.miss);
+        return;
+      end
+
+      predict_victims(st, e.part, e.cycle);
+      if (e.out == MOUT_NOALLOC) begin
+        if (!can_noalloc()) begin
+          error($sformatf("%s: observed NOALLOC, model expects victim way %s", where(e), pred_list()));
+          return;
+        end
+        count_miss(e);
+        if (wr) begin
+          apply_write(e, l, wq, null, 0);
+          l.wb_pushed++;
+        end else begin
+          fl_miss m = new_miss(e, l, -1, 0);
+          add_read(e, l, 2, m);
+        end
+        return;
+      end
+      if (e.out == MOUT_ALLOC || e.out == MOUT_FULLWRITE) begin
+        int want = (wr && full) ? MOUT_FULLWRITE : MOUT_ALLOC;
+        fl_miss m;
+        if (e.out != want)
+          error($sformatf("%s: observed %s, expected %s", where(e), outcome_name(e.out), outcome_name(want)));
+        if (!allocate(e, st, 0)) return;
+        count_miss(e);
+        if (e.out == MOUT_ALLOC) begin
+          m = new_miss(e, l, e.way, 0);
+          st.fill[e.way] = m;
+        end
+        if (wr) begin
+          apply_write(e, l, wq, m, 0);
+          st.dirty[e.way] = 1;
+          st.dirty_unknown[e.way] = 0;
+        end else add_read(e, l, 2, m);
+        return;
+      end
+      error($sformatf(
+            "%s: observed %s for a miss, expected %s",
+            where(
+                e
+            ),
+            outcome_name(
+                e.out
+            ),
+            can_alloc() ? $sformatf(
+                "ALLOC in way %s", pred_list()
+            ) : "NOALLOC"
+            ));
+    endfunction
+
+    function void count_miss(fl_mon_ev e);
+      stat[e.slice][e.part][1]++;
+      count_event(e.slice, e.part, TE_MISS);
+    endfunction
+
+    function void do_hit(fl_mon_ev e, fl_set st, int w);
+      st.set_rrpv(w, 0);
+      st.accessed[w] = 1;
+      stat[e.slice][e.part][0]++;
+      count_event(e.slice, e.part, TE_HIT);
+      thr_add(e.slice, e.part, 1);
+      if (st.prefetched[w]) begin
+        st.prefetched[w] = 0;
+        stat[e.slice][st.owner[w]][3]++;
+        count_event(e.slice, -1, TE_PF_USED);
+        thr_add(e.slice, st.owner[w], 4);
+      end
+    endfunction
+
+    function fl_miss new_miss(fl_mon_ev e, fl_line l, int way, bit prefetch);
+      fl_miss m = new;
+      m.slice = e.slice;
+      m.la = e.addr;
+      m.way = way;
+      m.prefetch = prefetch;
+      m.commit_cycle = e.cycle;
+      m.maybe_wbb = (l.wb_pushed > l.wb_sent);
+      l.miss = m;
+      return m;
+    endfunction
+
+    function void add_read(fl_mon_ev e, fl_line l, int kind, fl_miss m);
+      fl_rexp x;
+      int idx = -1;
+      foreach (l.rd_pend[i])
+      if (l.rd_pend[i] == e.part) begin
+        idx = i;
+        break;
+      end
+      if (idx < 0) return;
+      l.rd_pend.delete(idx);
+      x = new;
+      x.part = e.part;
+      x.ver = l.head();
+      x.kind = kind;
+      x.miss = m;
+      x.cycle = e.cycle;
+      if (kind == 2 && m == null) x.kind = 0;
+      l.rd_done.push_back(x);
+    endfunction
+
+    // error: the write is answered SLVERR and changes nothing
+    function void apply_write(fl_mon_ev e, fl_line l, fl_wreq wq, fl_miss m, bit err);
+      fl_ver v;
+      if (wq == null) begin
+        if (!err) v = l.add('0, '1, 1);
+      end else if (!err) v = l.add(wq.data, wq.strb, 0);
+      if (v != null && m != null && !m.complete) begin
+        v.pinned = 1;
+        m.vers.push_back(v);
+        if (m.status == 2) v.cancelled = 1;
+      end
+      if (wq != null) begin
+        wq.kind = err ? 1 : (m != null && !m.complete) ? 2 : 0;
+        wq.miss = m;
+        l.wr_done.push_back(wq);
+      end
+    endfunction
+
+    // checks the victim and adoption of an allocation and installs the line
+    function bit allocate(fl_mon_ev e, fl_set st, bit prefetch);
+      int v = e.way;
+      bit [31:0] keep[$];
+      int keep_var[$];
+      bit adopt;
+      part_cfg_t kv[$];
+      fl_line l = line(e.addr);
+
+      if (v < 0 || v >= st.ways) begin
+        error($sformatf("%s: allocation in way %0d", where(e), v));
+        return 0;
+      end
+      foreach (preds[i])
+      if (preds[i].victim == v) begin
+        keep.push_back(preds[i].h);
+        keep_var.push_back(preds[i].variant);
+      end
+      if (preds.size() > st.rrpv.size() * variants.size()) ambiguous_victims++;
+      if (keep.size() == 0) begin
+        error($sformatf("%s: victim way %0d, expected way %s (RRPV %s)", where(e), v, pred_list(), st.rrpv_str()));
+        keep = st.rrpv;
+        foreach (keep[i]) keep_var.push_back(0);
+      end
+      foreach (keep_var[i]) kv.push_back(variants[keep_var[i]]);
+
+      // victim fields
+      if (e.vvalid != (st.valid[v] && !st.lost[v]))
+        error($sformatf("%s: victim valid %0b, expected %0b", where(e), e.vvalid, st.valid[v]));
+      else if (st.valid[v]) begin
+        if (e.vaddr != st.la[v]) error($sformatf("%s: victim line 0x%0h, expected 0x%0h", where(e), e.vaddr, st.la[v]));
+        if (e.vpart != st.owner[v])
+          error($sformatf("%s: victim owner %0d, expected %0d", where(e), e.vpart, st.owner[v]));
+        if (!st.dirty_unknown[v] && e.vdirty != st.dirty[v])
+          error($sformatf("%s: victim dirty %0b, expected %0b", where(e), e.vdirty, st.dirty[v]));
+      end
+
+      // adoption, before the set changes
+      adopt = adoption(e, st, v, prefetch, kv);
+
+      // eviction
+      if (st.valid[v] && !st.lost[v]) begin
+        int o = st.owner[v];
+        bit dirty = st.dirty_unknown[v] ? e.vdirty : st.dirty[v];
+        thr_add(e.slice, e.part, 0);
+        if (st.accessed[v]) begin
+          thr_add(e.slice, o, 2);
+          count_event(e.slice, -1, TE_VTOUCHED);
+        end
+        if (st.prefetched[v]) begin
+          stat[e.slice][o][4]++;
+          count_event(e.slice, -1, TE_VUNUSED);
+        end
+        count_event(e.slice, -1, TE_EVICT);
+        occupancy[e.slice][o]--;
+        // a line installed dirty from the write-back buffer cancelled that entry
+        if (st.dirty_unknown[v] && dirty) begin
+          fl_line vl = line(st.la[v]);
+          vl.wb_pushed--;
+        end
+        if (dirty) write_back(st, v);
+      end
+
+      // install
+      foreach (keep[i]) keep[i][2*v+:2] = prefetch ? (kv[i].near ? 2'd2 : 2'd3) : 2'd2;
+      st.rrpv = keep;
+      st.unique_hyps();
+      st.valid[v] = 1;
+      st.la[v] = e.addr;
+      st.owner[v] = e.part;
+      st.retained[v] = adopt;
+      st.accessed[v] = 0;
+      st.prefetched[v] = prefetch;
+      st.dirty[v] = 0;
+      st.dirty_unknown[v] = l.wb_pushed > l.wb_sent && e.out == MOUT_ALLOC;
+      st.poison[v] = 0;
+      st.lost[v] = 0;
+      st.fill[v] = null;
+      st.born[v] = e.cycle;
+      occupancy[e.slice][e.part]++;
+      count_event(e.slice, e.part, TE_ALLOC);
+      if (adopt) count_event(e.slice, -1, TE_RETAIN);
+      return 1;
+    endfunction
+
+    function void write_back(fl_set st, int w);
+      fl_line l = line(st.la[w]);
+      strb_t  s = 0;
+      l.wb_pushed++;
+      for (int k = 0; k < 8; k++) if (st.poison[w][k]) s[k*8+:8] = 8'hFF;
+      if (s != 0) make_unknown(st.la[w], s);
+    endfunction
+
+    function bit adoption(fl_mon_ev e, fl_set st, int v, bit prefetch, part_cfg_t kv[$]);
+      fl_lfsr lf = lfsr[e.slice][e.pipe];
+      bit [15:0] next_state[$];
+      bit next_seed[$];
+      bit cand_any = 0;
+      bit ok = 0;
+      if (prefetch) begin
+        if (e.retained) error($sformatf("%s: prefetch allocation adopted", where(e)));
+        return 0;
+      end
+      lf.settle(e.cycle);
+      foreach (kv[i]) begin
+        int r = 0;
+        bit other = 0;
+        bit cand;
+        for (int w = 0; w < st.ways; w++) begin
+          if (st.valid[w] && !st.lost[w] && st.owner[w] == e.part && st.retained[w]) r++;
+          if (w != v && kv[i].ways[w] && !st.retained[w] && !st.lost[w]) other = 1;
+        end
+        cand = (r < kv[i].quota) && other;
+        cand_any |= cand;
+        foreach (lf.state[j]) begin
+          bit [15:0] s = cand ? lfsr_next(lf.state[j]) : lf.state[j];
+          bit a = cand && (kv[i].mode == 0 || (kv[i].mode == 1 && s[0]) || (kv[i].mode == 2 && s[1:0] == 2'b11));
+          if (a == e.retained) begin
+            ok = 1;
+            next_state.push_back(s);
+            next_seed.push_back(lf.from_seed[j]);
+          end
+        end
+      end
+      if (!ok) begin
+        error($sformatf("%s: adopted %0b, expected %0b (LFSR %0h)", where(e), e.retained, !e.retained, lf.state[0]));
+        return e.retained;
+      end
+      lf.state.delete();
+      lf.from_seed.delete();
+      foreach (next_state[i]) lf.add(next_state[i], next_seed[i]);
+      if (cand_any) count_event(e.slice, -1, TE_LFSR);
+      if (cand_any && lf.deadline != 0 && e.cycle < lf.deadline) lf.add(lf.seed, 1);
+      return e.retained;
+    endfunction
+
+    function void prefetch(fl_mon_ev e, fl_set st);
+      fl_line l = line(e.addr);
+      bit must_drop;
+      must_drop = (st.find(e.addr) >= 0) || st.any_lost() ||
+          (l.miss != null && !l.miss.complete && l.miss.status != 2 && l.miss.way < 0 && l.miss.slice == e.slice);
+      if (must_drop) begin
+        if (e.out != MOUT_DROP) error($sformatf("%s: observed %s, expected DROP", where(e), outcome_name(e.out)));
+        return;
+      end
+      predict_victims(st, e.part, e.cycle);
+      if (e.out == MOUT_DROP) return;
+      if (e.out != MOUT_ALLOC || !can_alloc()) begin
+        error($sformatf(
+              "%s: observed %s, expected %s",
+              where(
+                  e
+              ),
+              outcome_name(
+                  e.out
+              ),
+              can_alloc() ? "ALLOC or DROP" : "DROP (no candidate way)"
+              ));
+        return;
+      end
+      if (!allocate(e, st, 1)) return;
+      st.fill[e.way] = new_miss(e, l, e.way, 1);
+      thr_add(e.slice, e.part, 3);
+      stat[e.slice][e.part][2]++;
+      count_event(e.slice, e.part, TE_PF_ISSUE);
+      take_token(e);
+    endfunction
+
+    function void take_token(fl_mon_ev e);
+      part_cfg_t c = pcfg(e.part);
+      longint idx;
+      int limit;
+      if (e.cycle < preg_deadline[e.part]) return;
+      idx = (e.cycle - tok_anchor[e.slice][e.part]) / c.pf_p;
+      if (idx != tok_window[e.slice][e.part]) begin
+        tok_window[e.slice][e.part] = idx;
+        tok_count[e.slice][e.part]  = 0;
+      end
+      tok_count[e.slice][e.part]++;
+      limit = (c.pf_n == 0) ? 0 : c.pf_n + 2 * (REG_WINDOW + SLACK);
+      if (tok_count[e.slice][e.part] > limit)
+        error($sformatf(
+              "%s: prefetch allocation %0d in one window of %0d cycles, PF_TOKENS N is %0d",
+              where(
+                  e
+              ),
+              tok_count[e.slice][e.part],
+              c.pf_p,
+              c.pf_n
+              ));
+    endfunction
+
+    function void invalidate(int slice, fl_set st, int w);
+      if (!st.lost[w]) occupancy[slice][st.owner[w]]--;
+      st.valid[w] = 0;
+      st.retained[w] = 0;
+      st.lost[w] = 0;
+      st.fill[w] = null;
+      st.dirty[w] = 0;
+      st.dirty_unknown[w] = 0;
+      st.poison[w] = 0;
+    endfunction
+
+    function void maint_step(fl_mon_ev e, fl_set st, int set);
+      int w = e.way;
+      int scope = maint_op[3:2];
+      int act = maint_op[1:0];
+      bit rel = (maint_op == 4'h8);
+      if (e.out != MOUT_MAINT) begin
+        error($sformatf("%s: observed %s for a maintenance step", where(e), outcome_name(e.out)));
+        return;
+      end
+      // scrub and other steps outside a command change nothing
+      if (!maint_active) return;
+      if (scope == 0) begin
+        if (e.addr < maint_first || e.addr >= maint_end) begin
+          error($sformatf("%s: range step outside [0x%0h, 0x%0h)", where(e), maint_first, maint_end));
+          return;
+        end
+        w = st.find(e.addr);
+        if (w < 0) return;
+        if (e.way != w) error($sformatf("%s: range step in way %0d, line is in way %0d", where(e), e.way, w));
+      end else if (w < 0 || w >= st.ways) begin
+        error($sformatf("%s: maintenance step in way %0d", where(e), w));
+        return;
+      end
+      if (scope == 1 && (w != maint_way || set != maint_set))
+        error(
+            $sformatf(
+            "%s: set/way step at set %0d way %0d, command names set %0d way %0d", where(e), set, w, maint_set, maint_way
+            ));
+
+      if (st.lost[w]) begin
+        if ((scope == 1 || scope == 3) && act[1]) begin
+          st.lost[w] = 0;
+          st.valid[w] = 0;
+          st.retained[w] = 0;
+          st.fill[w] = null;
+        end
+        return;
+      end
+      if (!st.valid[w]) return;
+      if (e.vvalid != 1 || e.vaddr != st.la[w] || e.vpart != st.owner[w] ||
+          (!st.dirty_unknown[w] && e.vdirty != st.dirty[w]))
+        error($sformatf(
+              "%s: step reports way %0d as valid %0b line 0x%0h owner %0d dirty %0b, model has line 0x%0h owner %0d dirty %0b",
+              where(
+                  e
+              ),
+              w,
+              e.vvalid,
+              e.vaddr,
+              e.vpart,
+              e.vdirty,
+              st.la[w],
+              st.owner[w],
+              st.dirty[w]
+              ));
+      if (scope == 2 && st.owner[w] != maint_part) return;
+      if (busy_of(st, w, e.cycle) == 1) begin
+        error($sformatf("%s: maintenance step on way %0d whose fill is in flight", where(e), w));
+        return;
+      end
+      if (st.dirty_unknown[w]) begin
+        st.dirty[w] = e.vdirty;
+        st.dirty_unknown[w] = 0;
+      end
+      if (rel) begin
+        st.retained[w] = 0;
+        return;
+      end
+      if (act[0] && st.dirty[w]) write_back(st, w);
+      else if (act == 2 && st.dirty[w]) make_unknown(st.la[w]);
+      st.dirty[w] = 0;
+      if (act[1]) invalidate(e.slice, st, w);
+    endfunction
+
+    // a fill-side update on a way whose fill failed leaves it invalid; other
+    // updates (corrections) change nothing
+    function void fill_update(fl_mon_ev e, fl_set st);
+      int w = e.way;
+      fl_miss f;
+      if (w < 0 || w >= st.ways) begin
+        error($sformatf("%s: fill-side update in way %0d", where(e), w));
+        return;
+      end
+      f = st.fill[w];
+      if (f == null || f.complete || f.status == 1 || !st.valid[w] || st.la[w] != e.addr) return;
+      fail_miss(f, R_SLVERR, 0);
+      invalidate(e.slice, st, w);
+      f = null;
+      lines[e.addr].miss = null;
+    endfunction
+
+    // tag events
+
+    function void tag_events(fl_mon_ev e);
+      int map[TE_N];
+      map = '{
+          TE_HIT,
+          TE_MISS,
+          TE_PF_ISSUE,
+          TE_PF_USED,
+          TE_ALLOC,
+          TE_EVICT,
+          TE_VTOUCHED,
+          TE_VUNUSED,
+          TE_RETAIN,
+          TE_LFSR
+      };
+      foreach (map[i])
+      if (e.flags[i]) begin
+        mon_ev[e.slice][map[i]]++;
+        if (e.part >= 0 && e.part < cfg.parts) mon_ev_part[e.slice][e.part][map[i]]++;
+      end
+    endfunction
+
+    // throttle
+
+    function void thr_restart(int p);
+      part_cfg_t c = pcfg(p);
+      for (int s = 0; s < cfg.slices; s++) begin
+        fl_thr_exp keep[$];
+        thr[s][p].cnt   = '{default: 0};
+        thr[s][p].level = c.level;
+        thr[s][p].prev  = 0;
+        thr[s][p].max   = 0;
+        for (int i = 0; i < thr_exp[s].size(); i++)
+        if (thr_exp[s][i].part == p) thr_discard[s][p]++;
+        else keep.push_back(thr_exp[s][i]);
+        thr_exp[s] = keep;
+      end
+    endfunction
+
+    // closes are decided cfg_new every event of their cycle has been counted
+    function void thr_flush(int slice, longint cycle);
+      if (slice < 0 || slice >= cfg.slices || cycle <= thr_cycle[slice]) return;
+      for (int p = 0; p < cfg.parts; p++) begin
+        part_cfg_t c = pcfg(p);
+        int limit = (c.interval > cfg.interval_floor()) ? c.interval : cfg.interval_floor();
+        if (thr[slice][p].cnt[0] >= limit) thr_close(slice, p, thr_cycle[slice]);
+      end
+      thr_cycle[slice] = cycle;
+    endfunction
+
+    function void thr_close(int slice, int p, longint cycle);
+      fl_thr_state t = thr[slice][p];
+      part_cfg_t c = pcfg(p);
+      fl_thr_exp x = new;
+      int h = t.cnt[1];
+      int tc = t.cnt[2];
+      int i = t.cnt[3];
+      int u = t.cnt[4];
+      t.cnt = '{default: 0};
+      t.closes++;
+      x.part   = p;
+      x.policy = c.policy;
+      x.cycle  = cycle;
+      case (c.policy)
+        0: begin
+          longint raw;
+          longint avg;
+          if (tc == 0) raw = (h == 0) ? 0 : 16'hFFFF;
+          else begin
+            raw = (longint'(h) * 256) / tc;
+            if (raw > 16'hFFFF) raw = 16'hFFFF;
+          end
+          avg = (raw + t.prev) >> 1;
+          x.raw = int'(raw);
+          x.avg = int'(avg);
+          x.phase = (avg * 100 <= longint'(t.max) * c.phase);
+          if (x.phase) begin
+            t.level = (t.level < 5) ? t.level + 1 : 5;
+            t.prev  = int'(raw);
+            t.max   = int'(raw);
+          end else begin
+            if (avg * 100 < longint'(t.prev) * (100 - c.drop)) t.level = (t.level > 0) ? t.level - 1 : 0;
+            else t.level = (t.level < 5) ? t.level + 1 : 5;
+            t.prev = int'(avg);
+            if (avg > t.max) t.max = int'(avg);
+          end
+        end
+        2: begin
+          if (longint'(u) * 100 >= longint'(c.thresh) * i) t.level = (t.level < 5) ? t.level + 1 : 5;
+          else t.level = (t.level > 0) ? t.level - 1 : 0;
+        end
+        default: t.level = c.level;
+      endcase
+      x.level = t.level;
+      x.prev  = t.prev;
+      x.max   = t.max;
+      thr_exp[slice].push_back(x);
+    endfunction
+
+    function void thr_result(fl_mon_ev e);
+      fl_thr_exp x;
+      int idx = -1;
+      string tag;
+      thr_flush(e.slice, e.cycle);
+      for (int i = 0; i < thr_exp[e.slice].size(); i++)
+      if (thr_exp[e.slice][i].part == e.part) begin
+        idx = i;
+        break;
+      end
+      tag = $sformatf("slice %0d cycle %0d throttle part %0d", e.slice, e.cycle, e.part);
+      if (idx < 0) begin
+        if (e.part >= 0 && e.part < cfg.parts && thr_discard[e.slice][e.part] > 0) thr_discard[e.slice][e.part]--;
+        else error($sformatf("%s: computation reported without an interval close", tag));
+        return;
+      end
+      x = thr_exp[e.slice][idx];
+      thr_exp[e.slice].delete(idx);
+      thr_checked++;
+      if (e.cycle - x.cycle > 28 * cfg.parts + SLACK)
+        error(
+            $sformatf(
+            "%s: result %0d cycles cfg_new the close at %0d, bound %0d", tag, e.cycle - x.cycle, x.cycle, 28 * cfg.parts
+            ));
+      if (e.level != x.level) error($sformatf("%s: level %0d, expected %0d", tag, e.level, x.level));
+      if (x.policy == 0) begin
+        if (e.raw != x.raw) error($sformatf("%s: raw %0d, expected %0d", tag, e.raw, x.raw));
+        if (e.avg != x.avg && e.avg != x.prev)
+          error($sformatf("%s: avg %0d, expected %0d (new prev %0d)", tag, e.avg, x.avg, x.prev));
+        if (e.max != x.max) error($sformatf("%s: max %0d, expected %0d", tag, e.max, x.max));
+        if (e.phase != x.phase) error($sformatf("%s: phase %0b, expected %0b", tag, e.phase, x.phase));
+      end
+    endfunction
+
+    // queries
+
+    // predicted value of a slice's partition counter register, by its offset
+    function longint counter(int slice, int part, int offset);
+      case (offset)
+        'h00: return stat[slice][part][0];
+        'h04: return stat[slice][part][1];
+        'h08: return stat[slice][part][2];
+        'h0C: return stat[slice][part][3];
+        'h10: return stat[slice][part][4];
+        'h14: return occupancy[slice][part];
+        'h18: return thr[slice][part].level;
+        default: return -1;
+      endcase
+    endfunction
+
+    function int level(int slice, int part);
+      return thr[slice][part].level;
+    endfunction
+
+    function int closes(int slice, int part);
+      return thr[slice][part].closes;
+    endfunction
+
+    // end of test
+
+    function void report();
+      longint pending_reads = 0;
+      longint pending_writes = 0;
+      string names[TE_N];
+      names = '{"hit", "miss", "pf_issue", "pf_used", "alloc", "evict", "vtouched", "vunused", "retain", "lfsr_step"};
+      for (int s = 0; s < cfg.slices; s++) begin
+        thr_flush(s, now + 1);
+        for (int i = 0; i < thr_exp[s].size(); i++)
+        if (thr_exp[s][i].policy != 1 && now - thr_exp[s][i].cycle > 28 * cfg.parts + SLACK)
+          error($sformatf(
+                "slice %0d throttle part %0d: interval closed at cycle %0d, no computation reported",
+                s,
+                thr_exp[s][i].part,
+                thr_exp[s][i].cycle
+                ));
+        if (check_tag_events && commits > 0 && !in_reset)
+          for (int k = 0; k < TE_N; k++) begin
+            if (model_ev[s][k] != mon_ev[s][k])
+              error($sformatf(
+                    "slice %0d: %0d %s events from the tag pipes, model counts %0d",
+                    s,
+                    mon_ev[s][k],
+                    names[k],
+                    model_ev[s][k]
+                    ));
+          end
+        for (int p = 0; p < cfg.parts && check_tag_events && commits > 0 && !in_reset; p++)
+        foreach (names[k])
+        if ((k == TE_HIT || k == TE_MISS || k == TE_PF_ISSUE) && model_ev_part[s][p][k] != mon_ev_part[s][p][k])
+          error($sformatf(
+                "slice %0d part %0d: %0d %s events from the tag pipes, model counts %0d",
+                s,
+                p,
+                mon_ev_part[s][p][k],
+                names[k],
+                model_ev_part[s][p][k]
+                ));
+      end
+      foreach (lines[a]) begin
+        pending_reads += lines[a].rd_done.size();
+        pending_writes += lines[a].wr_done.size();
+      end
+      $display(
+          "[model] %0d commits (%0d refused), %0d memory events, %0d reads checked, %0d throttle results, %0d ambiguous victims, %0d errors",
+          commits, refusals, mem_events, reads_checked, thr_checked, ambiguous_victims, n_errors);
+      if (pending_reads + pending_writes > 0)
+        $display("[model] %0d committed reads and %0d committed writes not answered", pending_reads, pending_writes);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,464 @@
+module tb_model;
+  import fl_mem_init_pkg::*;
+  import fl_ref_pkg::*;
+
+  fl_ref_model m;
+  fl_ref_cfg cfg;
+  int fails;
+  int checks;
+  longint cyc;
+  la_t next_tag;
+
+  // helpers
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      fails++;
+      $display("FAIL %s", what);
+    end
+  endfunction
+
+  function automatic void fresh(int build);
+    m = new(build);
+    m.check_tag_events = 0;
+    m.max_messages = 0;
+    cfg = m.cfg;
+    cyc = 100;
+    m.now = cyc;
+    next_tag = 48'h40;
+  endfunction
+
+  // commits after a register write see the new value
+  function automatic void settle();
+    cyc += 20;
+    m.now = cyc;
+  endfunction
+
+  // a new line of the given slice and set: pick the tag, then the index bits
+  function automatic la_t line_in(int slice, int set);
+    forever begin
+      la_t t = next_tag << cfg.set_w;
+      la_t la = t | la_t'(set ^ cfg.set_of(t));
+      next_tag++;
+      if (cfg.slice_of(la) == slice) return la;
+    end
+  endfunction
+
+  function automatic void part_reg(int p, int offset, bit [31:0] v);
+    m.apb_write(16'h1000 + 16'(p * 'h100) + 16'(offset), v);
+  endfunction
+
+  function automatic void post_commit(int src, int out, la_t la, int part, int way, bit vvalid = 0, la_t vaddr = 0,
+                                      int vpart = 0, bit vdirty = 0, bit retained = 0, int slice = 0);
+    fl_mon_ev e;
+    e.kind = EV_COMMIT;
+    e.cycle = cyc;
+    e.slice = slice;
+    e.pipe = cfg.set_of(la) & 1;
+    e.src = src;
+    e.out = out;
+    e.addr = la;
+    e.part = part;
+    e.way = way;
+    e.vvalid = vvalid;
+    e.vaddr = vaddr;
+    e.vpart = vpart;
+    e.vdirty = vdirty;
+    e.retained = retained;
+    m.process(e);
+    cyc++;
+  endfunction
+
+  function automatic void post_mem(int kind, la_t la, bit [1:0] resp = 0, int slice = 0);
+    fl_mon_ev e;
+    e.kind  = kind;
+    e.cycle = cyc;
+    e.slice = slice;
+    e.addr  = la;
+    e.resp  = resp;
+    m.process(e);
+    cyc++;
+  endfunction
+
+  function automatic void post_thr(int part, int level, int raw, int avg, int max, bit phase, int slice = 0);
+    fl_mon_ev e;
+    e.kind  = EV_THR;
+    e.cycle = cyc;
+    e.slice = slice;
+    e.part  = part;
+    e.level = level;
+    e.raw   = raw;
+    e.avg   = avg;
+    e.max   = max;
+    e.phase = phase;
+    m.process(e);
+    cyc++;
+  endfunction
+
+  // full-line write miss: allocates without a fill, so the way is never busy
+  function automatic void full_write(la_t la, int part, int way, bit vvalid = 0, la_t vaddr = 0, int vpart = 0,
+                                     bit vdirty = 0, bit retained = 0);
+    line_t d;
+    for (int i = 0; i < 16; i++) d[i*32+:32] = $urandom;
+    m.write_issued(0, la, d, '1, part);
+    post_commit(MSRC_WRITE, MOUT_FULLWRITE, la, part, way, vvalid, vaddr, vpart, vdirty, retained);
+  endfunction
+
+  function automatic bit [31:0] rrpv_of(int slice, int set);
+    fl_set st = m.get_set(slice, set);
+    return (st.rrpv.size() == 1) ? st.rrpv[0] : 32'hDEAD_BEEF;
+  endfunction
+
+  function automatic int rr(int slice, int set, int w);
+    return int'(rrpv_of(slice, set) [2*w+:2]);
+  endfunction
+
+  // SRRIP
+
+  // the replacement example of the specification, reached by commits only:
+  // ways 0 to 3 valid at RRPV 2, 0, 1, 2, a miss raises them to 3, 1, 2, 3,
+  // takes way 0 and leaves 2, 1, 2, 3; ways 4 to 7 are not candidates and
+  // keep their RRPV
+  task automatic t_srrip();
+    int s = 6;
+    la_t l[12];
+    int e0;
+    fresh(1);
+    part_reg(0, 'h00, 32'h0F);
+    part_reg(1, 'h00, 32'hF0);
+    settle();
+    foreach (l[i]) l[i] = line_in(0, s);
+
+    for (int w = 4; w < 8; w++) full_write(l[w], 1, w);
+    post_commit(MSRC_READ, MOUT_HIT, l[4], 1, 4);
+    for (int w = 0; w < 4; w++) full_write(l[w], 0, w);
+    check(rrpv_of(0, s) == 32'hFFFF_A8AA, $sformatf("srrip: fills leave 2 everywhere, way 4 at 0 (%0h)", rrpv_of(0, s)
+          ));
+
+    post_commit(MSRC_READ, MOUT_HIT, l[2], 0, 2);
+    full_write(l[8], 0, 0, 1, l[0], 0, 1);
+    check(rr(0, s, 0) == 2 && rr(0, s, 1) == 3 && rr(0, s, 2) == 1 && rr(0, s, 3) == 3,
+          "srrip: aging by one, lowest RRPV-3 way taken");
+    post_commit(MSRC_READ, MOUT_HIT, l[1], 0, 1);
+    full_write(l[9], 0, 3, 1, l[3], 0, 1);
+    check(rr(0, s, 0) == 2 && rr(0, s, 1) == 0 && rr(0, s, 2) == 1 && rr(0, s, 3) == 2,
+          "srrip: no aging when a candidate is already at 3");
+
+    // the specification's example from here
+    full_write(l[10], 0, 0, 1, l[8], 0, 1);
+    check(rr(0, s, 0) == 2 && rr(0, s, 1) == 1 && rr(0, s, 2) == 2 && rr(0, s, 3) == 3, $sformatf(
+          "srrip: example leaves 2, 1, 2, 3 (%0h)", rrpv_of(0, s)));
+    check(rr(0, s, 4) == 0 && rr(0, s, 5) == 2 && rr(0, s, 6) == 2 && rr(0, s, 7) == 2,
+          "srrip: ways outside the mask keep their RRPV");
+    check(m.errors() == 0, $sformatf("srrip: %0d model errors on the correct sequence", m.errors()));
+
+    // a wrong victim is caught: the model expects way 3
+    e0 = m.errors();
+    full_write(l[11], 0, 1, 1, l[9], 0, 1);
+    check(m.errors() > e0, "srrip: wrong victim not flagged");
+
+    // hit on a line outside the mask, and a read of it is a hit, not a miss
+    e0 = m.errors();
+    post_commit(MSRC_READ, MOUT_ALLOC, l[5], 0, 3, 1, l[9], 0, 1);
+    check(m.errors() > e0, "srrip: miss reported for a cached line not flagged");
+  endtask
+
+  // retention
+
+  task automatic t_retain();
+    int se = 10;
+    int se2 = 12;
+    int so = 11;
+    int sx = 14;
+    la_t a[8];
+    la_t b[8];
+    la_t c[2];
+    la_t x[3];
+    int e0;
+    fresh(1);
+    part_reg(2, 'h0C, 32'h12);
+    part_reg(3, 'h0C, 32'h22);
+    part_reg(1, 'h00, 32'h01);
+    part_reg(1, 'h0C, 32'h01);
+    settle();
+    foreach (a[i]) a[i] = line_in(0, se);
+    foreach (b[i]) b[i] = line_in(0, se2);
+    foreach (c[i]) c[i] = line_in(0, so);
+    foreach (x[i]) x[i] = line_in(0, sx);
+
+    // half mode from 0xACE1: 0x59C3 and 0xB387 adopt, then the quota of 2 is full
+    full_write(a[0], 2, 0, 0, 0, 0, 0, 1);
+    full_write(a[1], 2, 1, 0, 0, 0, 0, 1);
+    check(m.lfsr[0][0].state.size() == 1 && m.lfsr[0][0].state[0] == 16'hB387, "retain: LFSR after two advances");
+    full_write(a[2], 2, 2, 0, 0, 0, 0, 0);
+    check(m.lfsr[0][0].state[0] == 16'hB387, "retain: LFSR holds when the quota is full");
+
+    // quarter mode continues the pipe-0 sequence: 0x670F adopts, 0xCE1E,
+    // 0x9C3C and 0x3879 do not
+    full_write(b[0], 3, 0, 0, 0, 0, 0, 1);
+    full_write(b[1], 3, 1, 0, 0, 0, 0, 0);
+    full_write(b[2], 3, 2, 0, 0, 0, 0, 0);
+    full_write(b[3], 3, 3, 0, 0, 0, 0, 0);
+    check(m.lfsr[0][0].state[0] == 16'h3879, "retain: quarter mode sequence");
+
+    // the odd-set pipe has its own LFSR from 0x1D2B
+    full_write(c[0], 2, 0, 0, 0, 0, 0, (lfsr_next(16'h1D2B) & 1));
+    check(m.lfsr[0][1].state[0] == lfsr_next(16'h1D2B) && m.lfsr[0][0].state[0] == 16'h3879,
+          "retain: pipes advance independently");
+
+    // no other way in the mask: not a candidate, no advance, not adopted
+    full_write(x[0], 1, 0, 0, 0, 0, 0, 0);
+    check(m.lfsr[0][0].state[0] == 16'h3879, "retain: single-way mask is no adoption candidate");
+
+    // retained ways 0 and 1 of set se are never victims: fill the set and take
+    // the lowest-numbered RRPV-3 candidate among ways 2 to 7
+    for (int w = 3; w < 8; w++) full_write(a[w], 0, w);
+    full_write(line_in(0, se), 0, 2, 1, a[2], 2, 1);
+    check(m.errors() == 0, $sformatf("retain: %0d model errors on the correct sequence", m.errors()));
+
+    e0 = m.errors();
+    full_write(b[4], 3, 4, 0, 0, 0, 0, 1);
+    check(m.errors() > e0, "retain: wrong adoption not flagged");
+  endtask
+
+  // throttle
+
+  // reproduces the worked example of the specification: partition 0 owns way 0
+  // of one set, partition 1 evicts its lines there (touched evictions count
+  // for the owner) and hits them where partition 0 must not count hits
+  task automatic t_throttle();
+    int s = 20;
+    int rows_h[8] = '{3000, 3400, 500, 10, 0, 0, 0, 3000};
+    int rows_t[8] = '{1000, 1000, 1000, 1000, 1000, 1000, 1000, 1000};
+    int rows_raw[8] = '{768, 870, 128, 2, 0, 0, 0, 768};
+    int rows_avg[8] = '{384, 627, 377, 189, 94, 47, 23, 384};
+    int rows_level[8] = '{4, 5, 4, 3, 2, 1, 2, 3};
+    int rows_max[8] = '{384, 627, 627, 627, 627, 627, 0, 384};
+    bit rows_phase[8] = '{0, 0, 0, 0, 0, 0, 1, 0};
+    la_t b;
+    la_t prev_a;
+    bit have_a = 0;
+    int e0;
+    fresh(1);
+    part_reg(0, 'h00, 32'h01);
+    part_reg(1, 'h00, 32'h01);
+    part_reg(1, 'h10, 32'h31);
+    settle();
+
+    b = line_in(0, s);
+    full_write(b, 1, 0);
+    foreach (rows_h[k]) begin
+      int extra = (rows_h[k] > rows_t[k]) ? rows_h[k] - rows_t[k] : 0;
+      for (int j = 0; j < 2048; j++) begin
+        la_t a = line_in(0, s);
+        full_write(a, 0, 0, 1, b, 1, 1);
+        if (j < rows_t[k]) begin
+          if (j < rows_h[k]) post_commit(MSRC_READ, MOUT_HIT, a, 0, 0);
+          else post_commit(MSRC_READ, MOUT_HIT, a, 1, 0);
+        end
+        if (j == 0) repeat (extra) post_commit(MSRC_READ, MOUT_HIT, a, 0, 0);
+        b = line_in(0, s);
+        if (j < 2047) full_write(b, 1, 0, 1, a, 0, 1);
+        else prev_a = a;
+      end
+      // the close happened at the last allocation; the result comes later
+      cyc += 30;
+      post_thr(0, rows_level[k], rows_raw[k], rows_avg[k], rows_max[k], rows_phase[k]);
+      check(m.level(0, 0) == rows_level[k], $sformatf(
+            "throttle row %0d: level %0d, table %0d", k, m.level(0, 0), rows_level[k]));
+      check(m.thr[0][0].prev == ((k == 6) ? 0 : rows_avg[k]), $sformatf(
+            "throttle row %0d: prev %0d", k, m.thr[0][0].prev));
+      check(m.thr[0][0].max == rows_max[k], $sformatf("throttle row %0d: max %0d", k, m.thr[0][0].max));
+      full_write(b, 1, 0, 1, prev_a, 0, 1);
+    end
+    check(m.closes(0, 0) == 8, $sformatf("throttle: %0d closes, expected 8", m.closes(0, 0)));
+    check(m.errors() == 0, $sformatf("throttle: %0d model errors on the table", m.errors()));
+
+    // a result that disagrees with the arithmetic is flagged
+    e0 = m.errors();
+    for (int j = 0; j < 2048; j++) begin
+      la_t a = line_in(0, s);
+      full_write(a, 0, 0, 1, b, 1, 1);
+      b = line_in(0, s);
+      full_write(b, 1, 0, 1, a, 0, 1);
+    end
+    cyc += 30;
+    post_thr(0, 5, 0, 0, 0, 0);
+    check(m.errors() > e0, "throttle: wrong level not flagged");
+
+    // a report with no close behind it is flagged
+    e0 = m.errors();
+    post_thr(0, 3, 0, 0, 0, 0);
+    check(m.errors() > e0, "throttle: result without a close not flagged");
+  endtask
+
+  // accuracy policy: the level rises with U * 100 >= THRESHOLD * I
+  task automatic t_accuracy();
+    int  s = 2;
+    la_t b;
+    fresh(2);
+    part_reg(0, 'h00, 32'h01);
+    part_reg(0, 'h10, 32'h32);
+    part_reg(0, 'h14, 32'd128);
+    settle();
+    // 128 replacements with no prefetch issued: the test holds, level 3 to 4
+    for (int j = 0; j <= 128; j++) begin
+      la_t a = line_in(0, s);
+      full_write(a, 0, 0, (j > 0), b, 0, 1);
+      b = a;
+    end
+    cyc += 10;
+    post_thr(0, 4, 0, 0, 0, 0);
+    check(m.level(0, 0) == 4, "accuracy: no prefetch issued raises the level");
+    check(m.errors() == 0, $sformatf("accuracy: %0d model errors", m.errors()));
+  endtask
+
+  // busy ways and data
+
+  task automatic t_busy_and_data();
+    int s = 30;
+    la_t x;
+    la_t y;
+    la_t z;
+    line_t d;
+    line_t v;
+    string msg;
+    int e0;
+    fresh(1);
+    part_reg(0, 'h00, 32'h03);
+    settle();
+    x = line_in(0, s);
+    y = line_in(0, s);
+    z = line_in(0, s);
+
+    // x allocates way 0 and is busy until its fill; y must take way 1
+    m.read_issued(0, x, 0);
+    post_commit(MSRC_READ, MOUT_ALLOC, x, 0, 0);
+    post_mem(EV_MEM_AR, x);
+    m.read_issued(0, y, 0);
+    post_commit(MSRC_READ, MOUT_ALLOC, y, 0, 1);
+    post_mem(EV_MEM_AR, y);
+
+    // a partial write to x merges with its fill, and a later read sees it
+    for (int i = 0; i < 16; i++) d[i*32+:32] = $urandom;
+    m.write_issued(0, x, d, 64'h0000_0000_0000_FF00, 0);
+    post_commit(MSRC_WRITE, MOUT_MERGE, x, 0, 0);
+    m.read_issued(0, x, 0);
+    post_commit(MSRC_READ, MOUT_MERGE, x, 0, 0);
+
+    e0 = m.errors();
+    post_commit(MSRC_READ, MOUT_HIT, x, 0, 0);
+    check(m.errors() > e0, "busy: HIT before the fill returned not flagged");
+
+    // the fill of x returns; inside the window way 0 may or may not be busy
+    post_mem(EV_MEM_R, x, R_OKAY);
+    cyc += 3;
+    e0 = m.errors();
+    post_commit(MSRC_READ, MOUT_NOALLOC, z, 0, 0);
+    check(m.errors() == e0, "busy: NOALLOC inside the fill window rejected");
+
+    // long after, way 0 is free and way 1 still busy: z must take way 0
+    cyc += 40;
+    e0 = m.errors();
+    post_commit(MSRC_READ, MOUT_ALLOC, z, 0, 1, 1, y, 0, 0);
+    check(m.errors() > e0, "busy: victim in a busy way not flagged");
+
+    // reads of x: the first saw the fill only, the second the merged write
+    v = fl_mem_init_line(x);
+    check(m.check_read(0, x, v, R_OKAY, msg), {"data: the first read must see the fill only: ", msg});
+    m.read_issued(0, x, 0);
+    m.read_issued(0, x, 0);
+    post_commit(MSRC_READ, MOUT_HIT, x, 0, 0);
+    v[127:64] = d[127:64];
+    check(m.check_read(0, x, v, R_OKAY, msg), {"data: merged value rejected: ", msg});
+    v[127:120] = ~d[127:120];
+    check(!m.check_read(0, x, v, R_OKAY, msg), "data: wrong byte accepted");
+
+    // a failed fill fails its merged targets and drops the merged write
+    fresh(1);
+    part_reg(0, 'h00, 32'h03);
+    settle();
+    x = line_in(0, s);
+    m.read_issued(0, x, 0);
+    post_commit(MSRC_READ, MOUT_ALLOC, x, 0, 0);
+    m.write_issued(0, x, d, 64'hFF, 0);
+    post_commit(MSRC_WRITE, MOUT_MERGE, x, 0, 0);
+    post_mem(EV_MEM_AR, x);
+    post_mem(EV_MEM_R, x, R_DECERR);
+    post_commit(MSRC_FILLUPD, MOUT_MAINT, x, 0, 0);
+    check(m.check_read(0, x, 'x, R_DECERR, msg), {"fill error: read not failed with DECERR: ", msg});
+    begin
+      la_t q[$];
+      q.push_back(x);
+      check(m.check_bresp(0, q, R_DECERR, msg), {"fill error: write not failed: ", msg});
+    end
+    m.read_issued(0, x, 0);
+    post_commit(MSRC_READ, MOUT_ALLOC, x, 0, 0);
+    post_mem(EV_MEM_R, x, R_OKAY);
+    check(m.check_read(0, x, fl_mem_init_line(x), R_OKAY, msg), {"fill error: failed write not dropped: ", msg});
+    check(m.errors() == 0, $sformatf("fill error: %0d model errors", m.errors()));
+  endtask
+
+  // lost ways and maintenance
+
+  task automatic t_lost_and_maint();
+    int s = 40;
+    la_t a;
+    la_t b;
+    string msg;
+    int e0;
+    fresh(1);
+    settle();
+    a = line_in(0, s);
+    b = line_in(0, s);
+    full_write(a, 0, 0);
+    m.tag_error(0, s, 0, 2);
+    m.read_issued(0, b, 0);
+    post_commit(MSRC_READ, MOUT_ERROR, b, 0, 0);
+    check(m.check_read(0, b, 'x, R_SLVERR, msg), {"lost: miss not answered SLVERR: ", msg});
+    e0 = m.errors();
+    post_commit(MSRC_READ, MOUT_ALLOC, b, 0, 1);
+    check(m.errors() > e0, "lost: allocation in a set with a lost way not flagged");
+
+    // set/way invalidate clears the lost way, then misses allocate again
+    fresh(1);
+    settle();
+    full_write(a, 0, 0);
+    m.tag_error(0, s, 0, 2);
+    m.apb_write(16'h020, {4'h0, 12'(s), 4'h0, 4'h0, 4'h0, 4'h6});
+    post_commit(MSRC_MAINT, MOUT_MAINT, a, 0, 0);
+    full_write(b, 0, 0);
+    check(m.errors() == 0, $sformatf("lost: %0d model errors after set/way invalidate", m.errors()));
+
+    // clean-invalidate by range removes a line, a later miss allocates it again
+    fresh(1);
+    settle();
+    full_write(a, 0, 0);
+    m.apb_write(16'h024, 32'(a << 6));
+    m.apb_write(16'h028, 32'(a >> 26));
+    m.apb_write(16'h02C, 64);
+    m.apb_write(16'h020, 32'h3);
+    post_commit(MSRC_MAINT, MOUT_MAINT, a, 0, 0, 1, a, 0, 1);
+    check(m.counter(0, 0, 'h14) == 0, "maint: occupancy after clean-invalidate");
+    m.read_issued(0, a, 0);
+    post_commit(MSRC_READ, MOUT_ALLOC, a, 0, 0);
+    check(m.errors() == 0, $sformatf("maint: %0d model errors", m.errors()));
+  endtask
+
+  initial begin
+    t_srrip();
+    t_retain();
+    t_throttle();
+    t_accuracy();
+    t_busy_and_data();
+    t_lost_and_maint();
+    $display("%0d checks, %0d failed", checks, fails);
+    if (fails == 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED");
+      $fatal(1, "model self-test failed");
+    end
+    $finish;
+  end
+endmodule
