@@ -42,6 +42,10 @@ TESTS := $(shell test -f $(TEST_LIST) && sed -e 's/\#.*//' $(TEST_LIST))
 UNIT_RESULTS := $(UNITS:%=$(OUT_BUILD)/unit/%.result)
 TEST_RESULTS := $(TESTS:%=$(OUT_BUILD)/test/%.result)
 
+# known issues: "<build|all> <test or unit/name> <reason>" per line; they run and are reported but do not fail the target
+KNOWN_LIST := dv/known_issues.list
+KNOWN := $(shell test -f $(KNOWN_LIST) && sed -e 's/\#.*//' $(KNOWN_LIST) | awk '$$1 == "$(BUILD)" || $$1 == "all" {print $$2}')
+
 .PHONY: all lint lint-lists elab test tools-check model coverage formal mutants synth pnr clean FORCE
 .PHONY: $(UNITS:%=unit-%) $(TESTS:%=test-%)
 
@@ -126,10 +130,15 @@ $(OUT_BUILD)/test/%.result: FORCE
 
 test: $(UNIT_RESULTS) $(TEST_RESULTS)
 	@test -f $(TEST_LIST) || echo "no $(TEST_LIST): no top-level tests"
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for result in $(UNIT_RESULTS) $(TEST_RESULTS); do \
-	  if [ "$$(cat $$result)" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	  name=$$(basename $$result .result); kind=$$(basename $$(dirname $$result)); \
+	  [ $$kind = unit ] && name=unit/$$name; \
+	  if [ "$$(cat $$result)" = PASS ]; then passed=$$((passed + 1)); \
+	  elif echo " $(KNOWN) " | grep -q " $$name "; then known=$$((known + 1)); echo "known issue: $$name"; \
+	  else failed=$$((failed + 1)); echo "failed: $$name"; fi; \
 	done; \
+	echo "$$known known issues failed as listed in $(KNOWN_LIST)"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 

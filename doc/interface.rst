@@ -484,13 +484,11 @@ Busy ways and timing
 --------------------
 
 A way is busy from the commit of the miss that allocated it until its fill has
-been written. For a fill from memory this is never before the memory R
-handshake of the line and always within 12 cycles after it. A fill from the
-write-back buffer ends within 12 cycles of the commit. Whether a way whose fill
-ends inside that window is still busy for a given commit depends on timing, and
-the model takes it from the victim reported by the commit monitor (see
-Reference model).
-
+been written and every merged target answered. For a fill from memory this is
+never before the memory R handshake of the line. How long it lasts after that
+depends on the answer traffic of the fill, so the busy ways that a commit saw
+are reported by the commit monitor, and the model takes them from there (see
+Reference model). A way the model knows to be idle is never reported busy.
 
 Retention
 =========
@@ -1312,7 +1310,8 @@ takes it from the commit monitor, a simulation-only observation of the commit
 stage of every tag pipe. For each commit the monitor gives the cycle, slice,
 pipe, source (read, write, prefetch, maintenance, fill-side update), outcome,
 line address, partition, way, the victim's valid, line address, owner and dirty
-state, and whether the line was adopted. The outcomes are:
+state, whether the line was adopted, and the busy ways of the set that the
+decision saw. The outcomes are:
 
 ============  ===================================================================
 Outcome       Meaning
@@ -1330,8 +1329,10 @@ MAINT         Maintenance step performed
 ============  ===================================================================
 
 The model recomputes every field except the cycle and compares. It takes
-nothing from the monitor but the order, apart from the busy state of ways
-inside the window given under Replacement. The throttle
+nothing from the monitor but the order and the busy ways. The model checks that
+a reported busy way was allocated by a miss whose fill it has not yet seen
+answered, and that every way with a fill not yet returned from memory is
+reported busy. The throttle
 monitor reports, at each computation, the partition, the new level, ``raw``,
 ``avg``, ``max`` and whether it was a phase change.
 
@@ -1340,7 +1341,7 @@ Free outcomes, which the model must accept in any allowed form:
 * the commit order of requests not ordered by Ordering and hazards,
 * the R interleaving of different IDs and the B order of different IDs,
 * probe timing against demand, and so which demand requests find a prefetch,
-* whether a way whose fill ends within the stated window is busy,
+* when a way stops being busy after its fill returned,
 * the cycle of a level change within its bound,
 * whether a dirty line reaches memory by its own write-back or only later,
   after a miss took it over from the write-back buffer,

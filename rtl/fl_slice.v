@@ -332,6 +332,7 @@ module fl_slice (
   wire [PIPES*LA_W-1:0] tag_mon_vaddr;
   wire [PIPES*PART_W-1:0] tag_mon_vpart;
   wire [PIPES-1:0] tag_mon_vdirty;
+  wire [PIPES*WAYS-1:0] tag_mon_busy;
   wire [PIPES-1:0] tag_mon_retained;
   wire [PIPES*ROB_W-1:0] tag_mon_rob;
   wire [PIPES*WDB_W-1:0] tag_mon_wdb;
@@ -680,6 +681,7 @@ module fl_slice (
           .tag_mon_vaddr(tag_mon_vaddr[pipe*LA_W+:LA_W]),
           .tag_mon_vpart(tag_mon_vpart[pipe*PART_W+:PART_W]),
           .tag_mon_vdirty(tag_mon_vdirty[pipe]),
+          .tag_mon_busy(tag_mon_busy[pipe*WAYS+:WAYS]),
           .tag_mon_retained(tag_mon_retained[pipe]),
           .tag_mon_rob(tag_mon_rob[pipe*ROB_W+:ROB_W]),
           .tag_mon_wdb(tag_mon_wdb[pipe*WDB_W+:WDB_W])

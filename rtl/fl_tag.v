@@ -153,6 +153,7 @@ module fl_tag (
     tag_mon_vaddr,
     tag_mon_vpart,
     tag_mon_vdirty,
+    tag_mon_busy,
     tag_mon_retained,
     tag_mon_rob,
     tag_mon_wdb
@@ -370,6 +371,7 @@ module fl_tag (
   output wire [LA_W-1:0] tag_mon_vaddr;
   output wire [PART_W-1:0] tag_mon_vpart;
   output wire tag_mon_vdirty;
+  output wire [WAYS-1:0] tag_mon_busy;
   output wire tag_mon_retained;
   output wire [ROB_W-1:0] tag_mon_rob;
   output wire [WDB_W-1:0] tag_mon_wdb;
@@ -1029,6 +1031,7 @@ module fl_tag (
   reg tag_mon_vvalid_s5;
   reg [LA_W-1:0] tag_mon_vaddr_s5;
   reg tag_mon_vdirty_s5;
+  reg [WAYS-1:0] tag_mon_busy_s5;
   reg tag_err_valid_s5;
   reg [ERR_W-1:0] tag_err_code_s5;
   reg [WAY_W-1:0] tag_err_way_s5;
@@ -1086,6 +1089,7 @@ module fl_tag (
       tag_mon_vvalid_s5 <= tag_mon_vvalid_s4;
       tag_mon_vaddr_s5 <= tag_mon_vaddr_s4;
       tag_mon_vdirty_s5 <= tag_mon_vdirty_s4;
+      tag_mon_busy_s5 <= tag_busy_s4;
       tag_err_valid_s5 <= tag_err_valid_s4 & tag_keep_s4;
       tag_err_code_s5 <= tag_err_code_s4;
       tag_err_way_s5 <= tag_err_way_s4;
@@ -1278,6 +1282,7 @@ module fl_tag (
   reg [LA_W-1:0] tag_mon_vaddr_q;
   reg [PART_W-1:0] tag_mon_vpart_q;
   reg tag_mon_vdirty_q;
+  reg [WAYS-1:0] tag_mon_busy_q;
 
   wire tag_mon_effect = tag_effect_s5 & ~tag_dropped;
 
@@ -1331,6 +1336,7 @@ module fl_tag (
       tag_mon_vaddr_q <= tag_mon_vaddr_s5;
       tag_mon_vpart_q <= tag_ev_vpart_s5;
       tag_mon_vdirty_q <= tag_mon_vdirty_s5;
+      tag_mon_busy_q <= tag_mon_busy_s5;
     end
   end
 
@@ -1384,6 +1390,7 @@ module fl_tag (
   assign tag_mon_vaddr = tag_mon_vaddr_q;
   assign tag_mon_vpart = tag_mon_vpart_q;
   assign tag_mon_vdirty = tag_mon_vdirty_q;
+  assign tag_mon_busy = tag_mon_busy_q;
   assign tag_mon_retained = tag_ev_retain_q;
   assign tag_mon_rob = tag_rob_q;
   assign tag_mon_wdb = tag_wdb_q;

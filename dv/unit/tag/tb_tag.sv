@@ -170,6 +170,7 @@ module tb_tag;
   logic [LA_W-1:0] tag_mon_vaddr;
   logic [PART_W-1:0] tag_mon_vpart;
   logic tag_mon_vdirty;
+  logic [WAYS-1:0] tag_mon_busy;
   logic tag_mon_retained;
   logic [ROB_W-1:0] tag_mon_rob;
   logic [WDB_W-1:0] tag_mon_wdb;
