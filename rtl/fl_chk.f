@@ -4,3 +4,6 @@ chk/fl_mem_chk.sv
 chk/fl_msh_chk.sv
 chk/fl_tag_chk.sv
 chk/fl_wbb_chk.sv
+chk/fl_qos_chk.sv
+chk/fl_thr_chk.sv
+chk/fl_pfe_chk.sv

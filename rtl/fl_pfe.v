@@ -50,5 +50,372 @@ module fl_pfe (
   input wire [PIPES-1:0] tag_prb_alloc;
   input wire [PIPES*LA_W-1:0] tag_prb_addr;
 
+  localparam integer LINE_W = PAGE_W - OFF_W;
+  localparam integer PNUM_W = LA_W - LINE_W;
+  localparam integer NEXT_W = LINE_W + 1;
+  localparam integer RANK_W = STREAM_W;
+  localparam integer PQ_DEPTH = (BUILD == FL_FORMAL) ? 4 : 16;
+  localparam integer PQ_W = $clog2(PQ_DEPTH);
+  localparam integer PQ_CNT_W = $clog2(PQ_DEPTH + 1);
+
+  localparam [LINE_W-1:0] LINE_LAST = {LINE_W{1'b1}};
+  localparam integer LRU_POS = STREAMS - 1;
+  localparam integer NEXT_LRU_POS = STREAMS - 2;
+  localparam [RANK_W-1:0] RANK_LRU = LRU_POS[RANK_W-1:0];
+  localparam [RANK_W-1:0] RANK_NEXT_LRU = NEXT_LRU_POS[RANK_W-1:0];
+  localparam [PQ_CNT_W-1:0] PQ_FULL = PQ_DEPTH[PQ_CNT_W-1:0];
+  localparam [MSHR_CNT_W-1:0] MSHR_RESERVE = MSHR_RSV[MSHR_CNT_W-1:0];
+
+  // prefetch queue entry states
+  localparam [1:0] PQ_FREE = 2'd0;
+  localparam [1:0] PQ_WAIT = 2'd1;
+  localparam [1:0] PQ_SENT = 2'd2;
+
+  genvar q;
+  genvar i;
+  integer n;
+
+  // depth of each level, clipped at the page end
+  function automatic [NEXT_W-1:0] level_depth;
+    input [LEVEL_W-1:0] level;
+    begin
+      case (level)
+        3'd0: level_depth = 7'd0;
+        3'd1: level_depth = 7'd4;
+        3'd2: level_depth = 7'd8;
+        3'd3: level_depth = 7'd16;
+        3'd4: level_depth = 7'd32;
+        default: level_depth = 7'd64;
+      endcase
+    end
+  endfunction
+
+  // trigger stage: page, line and target of each pipe's trigger
+  reg [PIPES-1:0] trg_valid_q;
+  reg [PIPES*PNUM_W-1:0] trg_page_q;
+  reg [PIPES*LINE_W-1:0] trg_line_q;
+  reg [PIPES*PART_W-1:0] trg_part_q;
+  reg [PIPES*LINE_W-1:0] trg_target_q;
+
+  generate
+    for (q = 0; q < PIPES; q = q + 1) begin : g_trig
+      wire [  LA_W-1:0] addr = tag_trig_addr[q*LA_W+:LA_W];
+      wire [PART_W-1:0] part = tag_trig_part[q*PART_W+:PART_W];
+      wire [NEXT_W-1:0] depth = level_depth(thr_level[part*LEVEL_W+:LEVEL_W]);
+      wire [NEXT_W-1:0] reach = {1'b0, addr[LINE_W-1:0]} + depth;
+      wire [LINE_W-1:0] target = reach[LINE_W] ? LINE_LAST : reach[LINE_W-1:0];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) trg_valid_q[q] <= 1'b0;
+        else trg_valid_q[q] <= tag_trig_valid[q];
+      end
+
+      always @(posedge clk) begin
+        if (tag_trig_valid[q]) begin
+          trg_page_q[q*PNUM_W+:PNUM_W]   <= addr[LA_W-1:LINE_W];
+          trg_line_q[q*LINE_W+:LINE_W]   <= addr[LINE_W-1:0];
+          trg_part_q[q*PART_W+:PART_W]   <= part;
+          trg_target_q[q*LINE_W+:LINE_W] <= target;
+        end
+      end
+    end
+  endgenerate
+
+  wire t0_valid = trg_valid_q[0];
+  wire t1_valid = trg_valid_q[1];
+  wire [PNUM_W-1:0] t0_page = trg_page_q[0+:PNUM_W];
+  wire [PNUM_W-1:0] t1_page = trg_page_q[PNUM_W+:PNUM_W];
+  wire [NEXT_W-1:0] t0_first = {1'b0, trg_line_q[0+:LINE_W]} + 1'b1;
+  wire [NEXT_W-1:0] t1_first = {1'b0, trg_line_q[LINE_W+:LINE_W]} + 1'b1;
+
+  // stream table
+  reg [STREAMS-1:0] st_valid_q;
+  reg [STREAMS*PNUM_W-1:0] st_page_q;
+  reg [STREAMS*NEXT_W-1:0] st_next_q;
+  reg [STREAMS*LINE_W-1:0] st_target_q;
+  reg [STREAMS*PART_W-1:0] st_part_q;
+  reg [STREAMS*RANK_W-1:0] st_rank_q;
+  reg [STREAMS-1:0] st_kill_q;
+
+  // page match of both triggers, and the replacement choices of this cycle
+  reg [STREAMS-1:0] match0;
+  reg [STREAMS-1:0] match1;
+  reg [STREAMS-1:0] lru_first;
+  reg [STREAMS-1:0] lru_second;
+
+  always @(*) begin
+    for (n = 0; n < STREAMS; n = n + 1) begin
+      match0[n] = st_valid_q[n] && st_page_q[n*PNUM_W+:PNUM_W] == t0_page;
+      match1[n] = st_valid_q[n] && st_page_q[n*PNUM_W+:PNUM_W] == t1_page;
+      lru_first[n] = st_rank_q[n*RANK_W+:RANK_W] == RANK_LRU;
+      lru_second[n] = st_rank_q[n*RANK_W+:RANK_W] == RANK_NEXT_LRU;
+    end
+  end
+
+  wire [STREAMS-1:0] st_free = ~st_valid_q;
+  wire [STREAMS-1:0] free_first = st_free & (~st_free + 1'b1);
+  wire [STREAMS-1:0] free_rest = st_free & ~free_first;
+  wire [STREAMS-1:0] free_second = free_rest & (~free_rest + 1'b1);
+
+  // pipe 0's trigger is applied first, then pipe 1's on the updated table
+  wire hit0 = |match0;
+  wire [STREAMS-1:0] entry0 = ~t0_valid ? {STREAMS{1'b0}} : hit0 ? match0 : (|st_free) ? free_first : lru_first;
+  wire alloc0 = t0_valid & ~hit0;
+  wire same_page = t0_valid & t1_valid & (t0_page == t1_page);
+  wire [STREAMS-1:0] match1_left = match1 & ~(alloc0 ? entry0 : {STREAMS{1'b0}});
+  wire hit1 = same_page | (|match1_left);
+  wire [STREAMS-1:0] free1 = st_free & ~entry0;
+  wire [STREAMS-1:0] free1_first = (|(entry0 & free_first)) ? free_second : free_first;
+  wire [STREAMS-1:0] lru1 = (|(entry0 & lru_first)) ? lru_second : lru_first;
+  wire [STREAMS-1:0] entry1 = ~t1_valid ? {STREAMS{1'b0}} : same_page ? entry0 :
+      (|match1_left) ? match1_left : (|free1) ? free1_first : lru1;
+  wire alloc1 = t1_valid & ~hit1;
+
+  reg [RANK_W-1:0] rank0;
+  reg [RANK_W-1:0] rank1;
+
+  always @(*) begin
+    rank0 = {RANK_W{1'b0}};
+    rank1 = {RANK_W{1'b0}};
+    for (n = 0; n < STREAMS; n = n + 1) begin
+      if (entry0[n]) rank0 = rank0 | st_rank_q[n*RANK_W+:RANK_W];
+      if (entry1[n]) rank1 = rank1 | st_rank_q[n*RANK_W+:RANK_W];
+    end
+  end
+
+  // issue: round robin over active streams whose partition holds a token
+  reg [STREAMS-1:0] st_ready;
+  wire [STREAMS-1:0] issue_grant;
+  wire [STREAM_W-1:0] issue_idx;
+  wire issue_any;
+  reg [PQ_CNT_W-1:0] pq_count_q;
+  reg cand_valid_q;
+  wire pool_open = msh_free_cnt > MSHR_RESERVE;
+  wire queue_open = (pq_count_q + {{(PQ_CNT_W - 1) {1'b0}}, cand_valid_q}) < PQ_FULL;
+  wire issue_go = issue_any & pool_open & queue_open;
+
+  always @(*) begin
+    for (n = 0; n < STREAMS; n = n + 1) begin
+      st_ready[n] = st_valid_q[n] && (st_next_q[n*NEXT_W+:NEXT_W] <= {1'b0, st_target_q[n*LINE_W+:LINE_W]}) &&
+          qos_pf_token[st_part_q[n*PART_W+:PART_W]];
+    end
+  end
+
+  fl_axs_arb #(
+      .N(STREAMS)
+  ) u_issue_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(st_ready),
+      .advance(pool_open & queue_open),
+      .grant(issue_grant),
+      .grant_idx(issue_idx),
+      .any(issue_any)
+  );
+
+  // table update
+  generate
+    for (i = 0; i < STREAMS; i = i + 1) begin : g_stream
+      wire [NEXT_W-1:0] next_now = st_next_q[i*NEXT_W+:NEXT_W];
+      wire [RANK_W-1:0] rank_now = st_rank_q[i*RANK_W+:RANK_W];
+      wire [NEXT_W-1:0] next_issued = next_now + {{(NEXT_W - 1) {1'b0}}, issue_go & issue_grant[i]};
+      wire [NEXT_W-1:0] next_t0 = ~entry0[i] ? next_issued : alloc0 ? t0_first :
+          (next_issued > t0_first) ? next_issued : t0_first;
+      wire [NEXT_W-1:0] next_t1 = ~entry1[i] ? next_t0 : alloc1 ? t1_first : (next_t0 > t1_first) ? next_t0 : t1_first;
+      wire behind0 = t0_valid && rank_now < rank0;
+      wire behind1 = t1_valid && !same_page && rank_now < rank1;
+      wire [RANK_W-1:0] rank_next = entry1[i] ? {RANK_W{1'b0}} :
+          entry0[i] ? {{(RANK_W - 1) {1'b0}}, t1_valid & ~same_page} :
+          rank_now + {{(RANK_W - 1) {1'b0}}, behind0} + {{(RANK_W - 1) {1'b0}}, behind1};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          st_valid_q[i] <= 1'b0;
+          st_next_q[i*NEXT_W+:NEXT_W] <= {NEXT_W{1'b0}};
+          st_target_q[i*LINE_W+:LINE_W] <= {LINE_W{1'b0}};
+          st_rank_q[i*RANK_W+:RANK_W] <= i[RANK_W-1:0];
+        end else begin
+          st_valid_q[i] <= entry0[i] | entry1[i] | (st_valid_q[i] & ~st_kill_q[i]);
+          st_next_q[i*NEXT_W+:NEXT_W] <= next_t1;
+          st_rank_q[i*RANK_W+:RANK_W] <= rank_next;
+          if (entry1[i]) st_target_q[i*LINE_W+:LINE_W] <= trg_target_q[LINE_W+:LINE_W];
+          else if (entry0[i]) st_target_q[i*LINE_W+:LINE_W] <= trg_target_q[0+:LINE_W];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (entry1[i]) st_part_q[i*PART_W+:PART_W] <= trg_part_q[PART_W+:PART_W];
+        else if (entry0[i]) st_part_q[i*PART_W+:PART_W] <= trg_part_q[0+:PART_W];
+        if (entry1[i] && alloc1) st_page_q[i*PNUM_W+:PNUM_W] <= t1_page;
+        else if (entry0[i] && alloc0) st_page_q[i*PNUM_W+:PNUM_W] <= t0_page;
+      end
+    end
+  endgenerate
+
+  // streams whose page meets a starting maintenance range are dropped
+  reg rng_active_q;
+  wire [PNUM_W-1:0] rng_base_page = mnt_rng_base[LA_W-1:LINE_W];
+  wire [PNUM_W-1:0] rng_limit_page = mnt_rng_limit[LA_W-1:LINE_W];
+  wire rng_start = mnt_rng_active & ~rng_active_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rng_active_q <= 1'b0;
+      st_kill_q <= {STREAMS{1'b0}};
+    end else begin
+      rng_active_q <= mnt_rng_active;
+      for (n = 0; n < STREAMS; n = n + 1) begin
+        st_kill_q[n] <= rng_start && st_valid_q[n] && st_page_q[n*PNUM_W+:PNUM_W] >= rng_base_page &&
+            st_page_q[n*PNUM_W+:PNUM_W] <= rng_limit_page;
+      end
+    end
+  end
+
+  // candidate of the granted stream
+  reg [LA_W-1:0] cand_addr_q;
+  reg [PART_W-1:0] cand_part_q;
+  wire [LA_W-1:0] grant_addr = {
+    st_page_q[issue_idx*PNUM_W+:PNUM_W], st_next_q[issue_idx*NEXT_W+:LINE_W]
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cand_valid_q <= 1'b0;
+    else cand_valid_q <= issue_go;
+  end
+
+  always @(posedge clk) begin
+    if (issue_go) begin
+      cand_addr_q <= grant_addr;
+      cand_part_q <= st_part_q[issue_idx*PART_W+:PART_W];
+    end
+  end
+
+  // prefetch queue: a line waits here until its probe has committed
+  reg [PQ_DEPTH*2-1:0] pq_state_q;
+  reg [PQ_DEPTH*LA_W-1:0] pq_addr_q;
+  reg [PQ_DEPTH*PART_W-1:0] pq_part_q;
+  reg [PQ_DEPTH-1:0] pq_pipe_q;
+  reg [PQ_DEPTH*PQ_W-1:0] sendq_idx_q;
+  reg [PQ_W-1:0] sendq_head_q;
+  reg [PQ_W-1:0] sendq_tail_q;
+  reg [PQ_CNT_W-1:0] sendq_count_q;
+  reg [PQ_DEPTH-1:0] pq_busy;
+  reg [PQ_DEPTH-1:0] pq_dup;
+  reg [PQ_DEPTH-1:0] pq_done;
+  reg [PQ_W-1:0] pq_free_idx;
+
+  wire [SET_W-1:0] cand_set;
+
+  fl_set_hash #(
+      .BUILD(BUILD)
+  ) u_cand_hash (
+      .line_addr(cand_addr_q),
+      .set(cand_set)
+  );
+
+  always @(*) begin
+    pq_free_idx = {PQ_W{1'b0}};
+    for (n = PQ_DEPTH - 1; n >= 0; n = n - 1) begin
+      if (pq_state_q[n*2+:2] == PQ_FREE) pq_free_idx = n[PQ_W-1:0];
+    end
+    for (n = 0; n < PQ_DEPTH; n = n + 1) begin
+      pq_busy[n] = pq_state_q[n*2+:2] != PQ_FREE;
+      pq_dup[n] = pq_busy[n] && pq_addr_q[n*LA_W+:LA_W] == cand_addr_q;
+      pq_done[n] = pq_state_q[n*2+:2] == PQ_SENT && (
+          (tag_prb_done[0] && !pq_pipe_q[n] && pq_addr_q[n*LA_W+:LA_W] == tag_prb_addr[0+:LA_W]) ||
+          (tag_prb_done[1] && pq_pipe_q[n] && pq_addr_q[n*LA_W+:LA_W] == tag_prb_addr[LA_W+:LA_W]));
+    end
+  end
+
+  wire pq_insert = cand_valid_q & ~(|pq_dup);
+
+  // probe register toward the pipes
+  reg prb_valid_q;
+  reg [LA_W-1:0] prb_addr_q;
+  reg [PART_W-1:0] prb_part_q;
+  reg prb_pipe_q;
+  reg [PQ_W-1:0] prb_idx_q;
+
+  // a probe not yet taken never enters a running maintenance range
+  wire prb_taken = prb_valid_q & tag_prb_ready[prb_pipe_q];
+  wire prb_in_range = mnt_rng_active && prb_addr_q >= mnt_rng_base && prb_addr_q <= mnt_rng_limit;
+  wire prb_withdraw = prb_valid_q & ~prb_taken & prb_in_range;
+  wire prb_open = ~prb_valid_q | prb_taken | prb_withdraw;
+
+  wire [PQ_W-1:0] head_idx = sendq_idx_q[sendq_head_q*PQ_W+:PQ_W];
+  wire [LA_W-1:0] head_addr = pq_addr_q[head_idx*LA_W+:LA_W];
+  wire head_in_range = mnt_rng_active && head_addr >= mnt_rng_base && head_addr <= mnt_rng_limit;
+  wire pq_pop = (sendq_count_q != {PQ_CNT_W{1'b0}}) & prb_open & pool_open;
+  wire pop_send = pq_pop & ~head_in_range;
+  wire pop_drop = pq_pop & head_in_range;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prb_valid_q <= 1'b0;
+    end else if (pop_send) begin
+      prb_valid_q <= 1'b1;
+    end else if (prb_taken || prb_withdraw) begin
+      prb_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop_send) begin
+      prb_addr_q <= head_addr;
+      prb_part_q <= pq_part_q[head_idx*PART_W+:PART_W];
+      prb_pipe_q <= pq_pipe_q[head_idx];
+      prb_idx_q  <= head_idx;
+    end
+  end
+
+  // queue entries and the send order
+  reg [PQ_CNT_W-1:0] pq_released;
+
+  always @(*) begin
+    pq_released = {{(PQ_CNT_W - 1) {1'b0}}, pop_drop} + {{(PQ_CNT_W - 1) {1'b0}}, prb_withdraw};
+    for (n = 0; n < PQ_DEPTH; n = n + 1) begin
+      pq_released = pq_released + {{(PQ_CNT_W - 1) {1'b0}}, pq_done[n]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pq_state_q <= {(PQ_DEPTH * 2) {1'b0}};
+      pq_count_q <= {PQ_CNT_W{1'b0}};
+      sendq_head_q <= {PQ_W{1'b0}};
+      sendq_tail_q <= {PQ_W{1'b0}};
+      sendq_count_q <= {PQ_CNT_W{1'b0}};
+    end else begin
+      for (n = 0; n < PQ_DEPTH; n = n + 1) begin
+        if (pq_insert && pq_free_idx == n[PQ_W-1:0]) pq_state_q[n*2+:2] <= PQ_WAIT;
+        else if (pq_pop && head_idx == n[PQ_W-1:0])
+          pq_state_q[n*2+:2] <= pop_drop ? PQ_FREE : PQ_SENT;
+        else if (prb_withdraw && prb_idx_q == n[PQ_W-1:0]) pq_state_q[n*2+:2] <= PQ_FREE;
+        else if (pq_done[n]) pq_state_q[n*2+:2] <= PQ_FREE;
+      end
+      pq_count_q <= pq_count_q + {{(PQ_CNT_W - 1) {1'b0}}, pq_insert} - pq_released;
+      if (pq_insert) sendq_tail_q <= sendq_tail_q + 1'b1;
+      if (pq_pop) sendq_head_q <= sendq_head_q + 1'b1;
+      sendq_count_q <= sendq_count_q + {{(PQ_CNT_W - 1) {1'b0}}, pq_insert} - {{(PQ_CNT_W - 1) {1'b0}}, pq_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pq_insert) begin
+      pq_addr_q[pq_free_idx*LA_W+:LA_W] <= cand_addr_q;
+      pq_part_q[pq_free_idx*PART_W+:PART_W] <= cand_part_q;
+      pq_pipe_q[pq_free_idx] <= cand_set[0];
+      sendq_idx_q[sendq_tail_q*PQ_W+:PQ_W] <= pq_free_idx;
+    end
+  end
+
+  assign pfe_prb_valid = {prb_valid_q & prb_pipe_q, prb_valid_q & ~prb_pipe_q};
+  assign pfe_prb_addr  = prb_addr_q;
+  assign pfe_prb_part  = prb_part_q;
+
+  // the rest of the set index, and whether a probe allocated, carry nothing here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, cand_set, tag_prb_alloc};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -96,5 +96,213 @@ module fl_qos (
   input wire [PIPES-1:0] tag_ev_inval;
   output wire [PARTS*REG_W-1:0] qos_occupancy;
 
+  // partition register fields
+  localparam integer WAYS_LSB = 0;
+  localparam integer MSHR_MAX_LSB = 0;
+  localparam integer MSHR_MAX_W = 7;
+  localparam integer TOK_N_LSB = 0;
+  localparam integer TOK_N_W = 8;
+  localparam integer TOK_P_LSB = 16;
+  localparam integer TOK_P_W = 16;
+  localparam integer RET_QUOTA_LSB = 0;
+  localparam integer RET_MODE_LSB = 4;
+  localparam integer PF_NEAR_BIT = 8;
+  localparam integer WB_MAX_LSB = 0;
+  localparam integer WB_MAX_W = 6;
+  localparam integer SEED_W = 16;
+
+  // reset images of the registers this unit follows
+  localparam [REG_W-1:0] TOK_RESET = 32'h0040_0040;
+  localparam [TOK_N_W-1:0] TOK_N_RESET = 8'd64;
+  localparam [SEED_W-1:0] SEED0_RESET = 16'hACE1;
+  localparam [SEED_W-1:0] SEED1_RESET = 16'h1D2B;
+
+  localparam integer OCC_W = $clog2(SETS * WAYS + 1);
+  localparam integer HELD_W = MSHR_MAX_W + 1;
+  localparam integer WBC_W = WB_MAX_W + 1;
+  localparam [HELD_W-1:0] MSHRS_CAP = MSHRS[HELD_W-1:0];
+
+  genvar p;
+  genvar q;
+
+  // counters of every partition, flattened for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PARTS*HELD_W-1:0] held_flat;
+  wire [PARTS*WBC_W-1:0] wb_flat;
+  wire [PARTS*OCC_W-1:0] occ_flat;
+  wire [PARTS*TOK_N_W-1:0] tokens_flat;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // lfsr loads take the seed register one cycle after the load strobe
+  reg lfsr_load_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lfsr_load_q <= 1'b0;
+    else lfsr_load_q <= csr_lfsr_load;
+  end
+
+  // adoption lfsrs, one per pipe
+  generate
+    for (q = 0; q < PIPES; q = q + 1) begin : g_lfsr
+      wire [SEED_W-1:0] seed_field = csr_lfsr_seed[q*SEED_W+:SEED_W];
+      wire [SEED_W-1:0] seed_load = (seed_field == {SEED_W{1'b0}}) ? {{(SEED_W - 1) {1'b0}}, 1'b1} : seed_field;
+      reg [15:0] lfsr_q;
+      wire lfsr_feedback = lfsr_q[15] ^ lfsr_q[13] ^ lfsr_q[12] ^ lfsr_q[10];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) lfsr_q <= (q == 0) ? SEED0_RESET : SEED1_RESET;
+        else if (lfsr_load_q) lfsr_q <= seed_load;
+        else if (tag_lfsr_step[q]) lfsr_q <= {lfsr_q[14:0], lfsr_feedback};
+      end
+
+      assign qos_lfsr[q*16+:16] = lfsr_q;
+    end
+  endgenerate
+
+  generate
+    for (p = 0; p < PARTS; p = p + 1) begin : g_part
+      wire [REG_W-1:0] ways_reg = csr_part_ways[p*REG_W+:REG_W];
+      wire [REG_W-1:0] mshr_reg = csr_part_mshr_max[p*REG_W+:REG_W];
+      wire [REG_W-1:0] tok_reg = csr_part_pf_tokens[p*REG_W+:REG_W];
+      wire [REG_W-1:0] ret_reg = csr_part_retain[p*REG_W+:REG_W];
+      wire [REG_W-1:0] pf_reg = csr_part_pf[p*REG_W+:REG_W];
+      wire [REG_W-1:0] wb_reg = csr_part_wb_max[p*REG_W+:REG_W];
+
+      // static controls
+      wire [1:0] quota_field = ret_reg[RET_QUOTA_LSB+:2];
+      wire [1:0] mode_field = ret_reg[RET_MODE_LSB+:2];
+
+      assign qos_way_mask[p*WAYS+:WAYS] = ways_reg[WAYS_LSB+:WAYS];
+      assign qos_ret_quota[p*2+:2] = (quota_field == 2'd3) ? 2'd2 : quota_field;
+      assign qos_ret_mode[p*2+:2] = (mode_field == 2'd3) ? 2'd2 : mode_field;
+      assign qos_pf_near[p] = pf_reg[PF_NEAR_BIT];
+
+      // events of this partition, up to two per cycle
+      reg [1:0] alloc_count;
+      reg [1:0] pf_alloc_count;
+      reg [1:0] wb_inc_count;
+      reg [1:0] wb_dec_count;
+      reg [1:0] occ_inc_count;
+      reg [1:0] occ_dec_count;
+      integer pipe;
+
+      always @(*) begin
+        alloc_count = 2'd0;
+        pf_alloc_count = 2'd0;
+        wb_inc_count = 2'd0;
+        wb_dec_count = 2'd0;
+        occ_inc_count = 2'd0;
+        occ_dec_count = 2'd0;
+        for (pipe = 0; pipe < PIPES; pipe = pipe + 1) begin
+          if (msh_alloc_evt[pipe] && msh_alloc_part[pipe*PART_W+:PART_W] == p[PART_W-1:0]) begin
+            alloc_count = alloc_count + 2'd1;
+            if (msh_alloc_pf[pipe]) pf_alloc_count = pf_alloc_count + 2'd1;
+          end
+          if (wbb_wb_inc[pipe] && wbb_wb_inc_part[pipe*PART_W+:PART_W] == p[PART_W-1:0]) begin
+            wb_inc_count = wb_inc_count + 2'd1;
+          end
+          if (wbb_wb_dec[pipe] && wbb_wb_dec_part[pipe*PART_W+:PART_W] == p[PART_W-1:0]) begin
+            wb_dec_count = wb_dec_count + 2'd1;
+          end
+          if (tag_ev_valid[pipe] && tag_ev_alloc[pipe] && tag_ev_part[pipe*PART_W+:PART_W] == p[PART_W-1:0]) begin
+            occ_inc_count = occ_inc_count + 2'd1;
+          end
+          if (tag_ev_valid[pipe] && (tag_ev_evict[pipe] || tag_ev_inval[pipe]) &&
+              tag_ev_vpart[pipe*PART_W+:PART_W] == p[PART_W-1:0]) begin
+            occ_dec_count = occ_dec_count + 2'd1;
+          end
+        end
+      end
+
+      wire rel_hit = msh_rel_evt && msh_rel_part == p[PART_W-1:0];
+      wire done_hit = mem_wb_done && mem_wb_done_part == p[PART_W-1:0];
+
+      // mshrs held
+      wire [HELD_W-1:0] mshr_field = {1'b0, mshr_reg[MSHR_MAX_LSB+:MSHR_MAX_W]};
+      wire [HELD_W-1:0] mshr_limit = (mshr_field == {HELD_W{1'b0}}) ? {{(HELD_W - 1) {1'b0}}, 1'b1} :
+          (mshr_field > MSHRS_CAP) ? MSHRS_CAP : mshr_field;
+      reg [HELD_W-1:0] held_q;
+      wire [HELD_W:0] held_up = {1'b0, held_q} + {{(HELD_W - 1) {1'b0}}, alloc_count};
+      wire [HELD_W:0] held_sum = held_up - {{HELD_W{1'b0}}, rel_hit && held_up != {(HELD_W + 1) {1'b0}}};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) held_q <= {HELD_W{1'b0}};
+        else held_q <= (held_sum > {1'b0, MSHRS_CAP}) ? MSHRS_CAP : held_sum[HELD_W-1:0];
+      end
+
+      assign held_flat[p*HELD_W+:HELD_W] = held_q;
+      assign qos_mshr_room[p*2+:2] = (held_q >= mshr_limit) ? 2'd0 :
+          ((held_q + {{(HELD_W - 1) {1'b0}}, 1'b1}) == mshr_limit) ? 2'd1 : 2'd2;
+
+      // prefetch token windows; a changed register restarts them in the cycle it is first seen
+      wire [TOK_N_W-1:0] tok_n = tok_reg[TOK_N_LSB+:TOK_N_W];
+      wire [TOK_P_W-1:0] tok_p = tok_reg[TOK_P_LSB+:TOK_P_W];
+      wire [TOK_P_W-1:0] win_last = (tok_p == {TOK_P_W{1'b0}}) ? {TOK_P_W{1'b0}} : tok_p - {{(TOK_P_W - 1) {1'b0}}, 1'b1};
+      reg [REG_W-1:0] tok_seen_q;
+      reg [TOK_P_W-1:0] win_q;
+      reg [TOK_N_W-1:0] tokens_q;
+      wire tok_restart = tok_reg != tok_seen_q;
+      wire [TOK_P_W-1:0] win_pos = tok_restart ? {TOK_P_W{1'b0}} : win_q;
+      wire [TOK_N_W-1:0] tokens_now = tok_restart ? tok_n : tokens_q;
+      wire win_end = win_pos == win_last;
+      wire [TOK_N_W-1:0] tokens_left = (tokens_now > {{(TOK_N_W - 2) {1'b0}}, pf_alloc_count}) ?
+          tokens_now - {{(TOK_N_W - 2) {1'b0}}, pf_alloc_count} : {TOK_N_W{1'b0}};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tok_seen_q <= TOK_RESET;
+          win_q <= {TOK_P_W{1'b0}};
+          tokens_q <= TOK_N_RESET;
+        end else begin
+          tok_seen_q <= tok_reg;
+          win_q <= win_end ? {TOK_P_W{1'b0}} : win_pos + {{(TOK_P_W - 1) {1'b0}}, 1'b1};
+          tokens_q <= win_end ? tok_n : tokens_left;
+        end
+      end
+
+      assign qos_pf_room[p*2+:2] = (tokens_now > {{(TOK_N_W - 2) {1'b0}}, 2'd2}) ? 2'd2 : tokens_now[1:0];
+      assign qos_pf_token[p] = tokens_now != {TOK_N_W{1'b0}};
+      assign tokens_flat[p*TOK_N_W+:TOK_N_W] = tokens_now;
+
+      // write-backs in flight
+      wire [WBC_W-1:0] wb_field = {1'b0, wb_reg[WB_MAX_LSB+:WB_MAX_W]};
+      wire [WBC_W-1:0] wb_limit = (wb_field == {WBC_W{1'b0}}) ? {{(WBC_W - 1) {1'b0}}, 1'b1} : wb_field;
+      reg [WBC_W-1:0] wb_q;
+      wire [WBC_W:0] wb_up = {1'b0, wb_q} + {{(WBC_W - 1) {1'b0}}, wb_inc_count};
+      wire [WBC_W:0] wb_down = {{(WBC_W - 1) {1'b0}}, wb_dec_count} + {{WBC_W{1'b0}}, done_hit};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) wb_q <= {WBC_W{1'b0}};
+        else wb_q <= (wb_up > wb_down) ? wb_up[WBC_W-1:0] - wb_down[WBC_W-1:0] : {WBC_W{1'b0}};
+      end
+
+      assign wb_flat[p*WBC_W+:WBC_W] = wb_q;
+      assign qos_wb_room[p*2+:2] = (wb_q >= wb_limit) ? 2'd0 :
+          ((wb_q + {{(WBC_W - 1) {1'b0}}, 1'b1}) == wb_limit) ? 2'd1 : 2'd2;
+
+      // occupancy
+      reg  [OCC_W-1:0] occ_q;
+      wire [  OCC_W:0] occ_up = {1'b0, occ_q} + {{(OCC_W - 1) {1'b0}}, occ_inc_count};
+      wire [  OCC_W:0] occ_down = {{(OCC_W - 1) {1'b0}}, occ_dec_count};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) occ_q <= {OCC_W{1'b0}};
+        else occ_q <= (occ_up > occ_down) ? occ_up[OCC_W-1:0] - occ_down[OCC_W-1:0] : {OCC_W{1'b0}};
+      end
+
+      assign occ_flat[p*OCC_W+:OCC_W] = occ_q;
+      assign qos_occupancy[p*REG_W+:REG_W] = {{(REG_W - OCC_W) {1'b0}}, occ_q};
+
+      // register bits that carry nothing here
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_fields = &{1'b0, ways_reg, mshr_reg[REG_W-1:MSHR_MAX_W], ret_reg, pf_reg, wb_reg[REG_W-1:WB_MAX_W]};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  // the release class does not matter to the count of mshrs held
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, msh_rel_pf};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

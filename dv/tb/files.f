@@ -1,4 +1,5 @@
 -F ../../rtl/fl_rtl.f
+-F ../../rtl/fl_chk.f
 +incdir+../../rtl/include
 +incdir+.
 ../chk/fl_chk_pkg.sv

@@ -1,0 +1,543 @@
+`timescale 1ns / 1ps
+`ifndef FL_BUILD
+`define FL_BUILD 1
+`endif
+
+module tb_pfe;
+  parameter integer BUILD = `FL_BUILD;
+
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+
+  localparam int WATCHDOG = 300000;
+  localparam int LINE_W = PAGE_W - OFF_W;
+  localparam int PNUM_W = LA_W - LINE_W;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic [PIPES-1:0] tag_trig_valid;
+  logic [PIPES*LA_W-1:0] tag_trig_addr;
+  logic [PIPES*PART_W-1:0] tag_trig_part;
+  logic [PARTS*LEVEL_W-1:0] thr_level;
+  logic [PARTS-1:0] qos_pf_token;
+  logic [MSHR_CNT_W-1:0] msh_free_cnt;
+  logic mnt_rng_active;
+  logic [LA_W-1:0] mnt_rng_base;
+  logic [LA_W-1:0] mnt_rng_limit;
+  logic [PIPES-1:0] pfe_prb_valid;
+  logic [PIPES-1:0] tag_prb_ready;
+  logic [LA_W-1:0] pfe_prb_addr;
+  logic [PART_W-1:0] pfe_prb_part;
+  logic [PIPES-1:0] tag_prb_done;
+  logic [PIPES-1:0] tag_prb_alloc;
+  logic [PIPES*LA_W-1:0] tag_prb_addr;
+
+  fl_pfe #(
+      .BUILD(BUILD)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tag_trig_valid(tag_trig_valid),
+      .tag_trig_addr(tag_trig_addr),
+      .tag_trig_part(tag_trig_part),
+      .thr_level(thr_level),
+      .qos_pf_token(qos_pf_token),
+      .msh_free_cnt(msh_free_cnt),
+      .mnt_rng_active(mnt_rng_active),
+      .mnt_rng_base(mnt_rng_base),
+      .mnt_rng_limit(mnt_rng_limit),
+      .pfe_prb_valid(pfe_prb_valid),
+      .tag_prb_ready(tag_prb_ready),
+      .pfe_prb_addr(pfe_prb_addr),
+      .pfe_prb_part(pfe_prb_part),
+      .tag_prb_done(tag_prb_done),
+      .tag_prb_alloc(tag_prb_alloc),
+      .tag_prb_addr(tag_prb_addr)
+  );
+
+  int cycle;
+  int errors;
+
+  function automatic void fail(string msg);
+    $error("cycle %0d: %s", cycle, msg);
+    errors++;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // set of a line, as the specification folds it
+  function automatic int spec_set(logic [LA_W-1:0] line);
+    int set = 0;
+    for (int bit_index = 0; bit_index < LA_W; bit_index++) begin
+      if (line[bit_index]) set ^= 1 << (bit_index % SET_W);
+    end
+    return set;
+  endfunction
+
+  function automatic int depth_of(int level);
+    case (level)
+      0: return 0;
+      1: return 4;
+      2: return 8;
+      3: return 16;
+      4: return 32;
+      default: return 64;
+    endcase
+  endfunction
+
+  function automatic logic [LA_W-1:0] line_addr(longint page, int line);
+    return {page[PNUM_W-1:0], line[LINE_W-1:0]};
+  endfunction
+
+  // stream table of the specification
+  typedef struct {
+    bit valid;
+    longint page;
+    int next;
+    int target;
+    int high;
+    int part;
+    int prior_part;
+    longint stamp;
+  } stream_t;
+
+  stream_t streams[STREAMS];
+  stream_t ghosts[$];
+  bit range_seen;
+  longint stamp_now;
+  int probes_by_page[longint][$];
+  int probe_count;
+  int part_seen[PARTS];
+
+  function automatic int find_stream(longint page);
+    for (int s = 0; s < STREAMS; s++) if (streams[s].valid && streams[s].page == page) return s;
+    return -1;
+  endfunction
+
+  function automatic void apply_trigger(longint page, int line, int part, int level);
+    int s = find_stream(page);
+    int target = line + depth_of(level);
+    if (target > 63) target = 63;
+    if (s < 0) begin
+      for (int k = 0; k < STREAMS; k++) begin
+        if (!streams[k].valid) begin
+          s = k;
+          break;
+        end
+      end
+      if (s < 0) begin
+        s = 0;
+        for (int k = 1; k < STREAMS; k++) if (streams[k].stamp < streams[s].stamp) s = k;
+      end
+      streams[s].valid = 1;
+      streams[s].page  = page;
+      streams[s].next  = line + 1;
+      streams[s].high  = target;
+    end else begin
+      if (line + 1 > streams[s].next) streams[s].next = line + 1;
+      if (target > streams[s].high) streams[s].high = target;
+    end
+    streams[s].target = target;
+    streams[s].prior_part = streams[s].part;
+    streams[s].part = part;
+    streams[s].stamp = stamp_now++;
+  endfunction
+
+  // tag pipe stand-in: random ready, completion after a random delay
+  int ready_pct;
+  typedef struct {
+    logic [LA_W-1:0] addr;
+    int due;
+  } done_t;
+  done_t done_q[PIPES][$];
+  bit range_open;
+  int range_cycle;
+
+  function automatic bit in_range(logic [LA_W-1:0] addr);
+    return addr >= mnt_rng_base && addr <= mnt_rng_limit;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // probes taken this cycle
+      for (int q = 0; q < PIPES; q++) begin
+        if (pfe_prb_valid[q] && tag_prb_ready[q]) begin
+          automatic longint page = pfe_prb_addr >> LINE_W;
+          automatic int line = pfe_prb_addr[LINE_W-1:0];
+          automatic int s = find_stream(page);
+          automatic int g = -1;
+          if ((spec_set(pfe_prb_addr) & 1) != q)
+            fail($sformatf("probe %h on pipe %0d", pfe_prb_addr, q));
+          if (mnt_rng_active && range_open && cycle > range_cycle && in_range(pfe_prb_addr))
+            fail($sformatf("probe %h inside the running range", pfe_prb_addr));
+          // lines of a stream killed by a range may still leave the queue
+          if (s < 0) begin
+            foreach (ghosts[k]) if (ghosts[k].page == page && ghosts[k].next == line) g = k;
+            if (g >= 0) ghosts[g].next = line + 1;
+            else fail($sformatf("probe %h of a page with no stream", pfe_prb_addr));
+          end else begin
+            // lines inside a range were dropped, the stream having moved on
+            while (range_seen && streams[s].next < line && in_range(
+                line_addr(page, streams[s].next)
+            ))
+            streams[s].next++;
+            if (line != streams[s].next || line > streams[s].high)
+              fail($sformatf(
+                   "probe %h: expected line %0d up to %0d",
+                   pfe_prb_addr,
+                   streams[s].next,
+                   streams[s].high
+                   ));
+            if (pfe_prb_part != streams[s].part && pfe_prb_part != streams[s].prior_part)
+              fail($sformatf("probe %h part %0d", pfe_prb_addr, pfe_prb_part));
+            streams[s].next = line + 1;
+          end
+          probes_by_page[page].push_back(line);
+          probe_count++;
+          part_seen[pfe_prb_part]++;
+          done_q[q].push_back('{pfe_prb_addr, cycle + $urandom_range(2, 10)});
+        end
+      end
+
+      // triggers sampled this cycle, pipe 0 first
+      for (int q = 0; q < PIPES; q++) begin
+        if (tag_trig_valid[q]) begin
+          automatic int part = tag_trig_part[q*PART_W+:PART_W];
+          apply_trigger(tag_trig_addr[q*LA_W+:LA_W] >> LINE_W, tag_trig_addr[q*LA_W+:LINE_W], part,
+                        thr_level[part*LEVEL_W+:LEVEL_W]);
+        end
+      end
+
+      // streams meeting a starting range are gone
+      if (mnt_rng_active && !range_open) begin
+        range_open  = 1;
+        range_seen  = 1;
+        range_cycle = cycle;
+        for (int s = 0; s < STREAMS; s++) begin
+          if (streams[s].valid && streams[s].page >= (mnt_rng_base >> LINE_W) && streams[s].page <= (mnt_rng_limit >> LINE_W)) begin
+            ghosts.push_back(streams[s]);
+            streams[s].valid = 0;
+          end
+        end
+      end
+      if (!mnt_rng_active) range_open = 0;
+    end
+  end
+
+  // completions and ready, driven away from the edge
+  always @(negedge clk) begin
+    for (int q = 0; q < PIPES; q++) begin
+      tag_prb_done[q]  <= 1'b0;
+      tag_prb_ready[q] <= $urandom_range(99) < ready_pct;
+      if (done_q[q].size() != 0 && done_q[q][0].due <= cycle) begin
+        automatic done_t d = done_q[q].pop_front();
+        tag_prb_done[q] <= 1'b1;
+        tag_prb_alloc[q] <= $urandom_range(1);
+        tag_prb_addr[q*LA_W+:LA_W] <= d.addr;
+      end
+    end
+  end
+
+  task automatic trigger(int q, longint page, int line, int part);
+    tag_trig_valid[q] = 1'b1;
+    tag_trig_addr[q*LA_W+:LA_W] = line_addr(page, line);
+    tag_trig_part[q*PART_W+:PART_W] = part;
+  endtask
+
+  task automatic clear_triggers();
+    tag_trig_valid = '0;
+  endtask
+
+  task automatic set_level(int part, int level);
+    thr_level[part*LEVEL_W+:LEVEL_W] = level;
+  endtask
+
+  // wait until no probe is pending anywhere
+  task automatic drain();
+    int quiet = 0;
+    @(negedge clk);
+    clear_triggers();
+    while (quiet < 60) begin
+      @(negedge clk);
+      quiet = (pfe_prb_valid == '0 && done_q[0].size() == 0 && done_q[1].size() == 0) ? quiet + 1 : 0;
+    end
+  endtask
+
+  function automatic void expect_lines(longint page, int first, int last, string what);
+    int got [$];
+    int want[$];
+    if (probes_by_page.exists(page)) got = probes_by_page[page];
+    for (int l = first; l <= last; l++) want.push_back(l);
+    if (got != want)
+      fail($sformatf("%s: page %h got %p, expected %0d..%0d", what, page, got, first, last));
+  endfunction
+
+  function automatic longint new_page(int n);
+    return (longint'(n) * 64'h9E37_79B9 + 64'h1234) & ((64'd1 << PNUM_W) - 1);
+  endfunction
+
+  int page_serial;
+
+  // a page that no stream, live or killed, holds
+  function automatic longint fresh_page();
+    longint page;
+    bit taken;
+    do begin
+      page  = new_page(page_serial++);
+      taken = find_stream(page) >= 0;
+      foreach (ghosts[k]) if (ghosts[k].page == page) taken = 1;
+    end while (taken);
+    return page;
+  endfunction
+
+  task automatic all_open();
+    qos_pf_token = '1;
+    msh_free_cnt = MSHRS;
+    ready_pct = 100;
+  endtask
+
+  initial begin
+    int seed;
+    longint page_a, page_b, page_c;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    cycle = 0;
+    errors = 0;
+    stamp_now = 0;
+    page_serial = 1;
+    for (int s = 0; s < STREAMS; s++) streams[s] = '{valid: 0, stamp: -STREAMS + s, default: 0};
+    tag_trig_valid = '0;
+    tag_trig_addr  = '0;
+    tag_trig_part  = '0;
+    for (int p = 0; p < PARTS; p++) set_level(p, 3);
+    mnt_rng_active = 1'b0;
+    mnt_rng_base   = '0;
+    mnt_rng_limit  = '0;
+    tag_prb_done   = '0;
+    tag_prb_alloc  = '0;
+    tag_prb_addr   = '0;
+    all_open();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // one stream: a miss at line 10 at level 3 gives lines 11 to 26
+    page_a = fresh_page();
+    trigger(0, page_a, 10, 0);
+    drain();
+    expect_lines(page_a, 11, 26, "single stream");
+
+    // a later trigger extends it, and the page end clips
+    probes_by_page.delete();
+    set_level(0, 5);
+    trigger(1, page_a, 20, 0);
+    drain();
+    expect_lines(page_a, 27, 63, "extended to the page end");
+
+    // two triggers in one cycle on one new page, and on two pages of different partitions
+    probes_by_page.delete();
+    if (STREAMS >= 4) begin
+      page_b = fresh_page();
+      page_c = fresh_page();
+      set_level(1, 1);
+      set_level(PARTS - 1, 2);
+      trigger(0, page_b, 60, 1);
+      trigger(1, page_b, 61, 1);
+      @(negedge clk);
+      trigger(0, page_c, 0, PARTS - 1);
+      trigger(1, fresh_page(), 63, 1);
+      drain();
+      expect_lines(page_b, 62, 63, "same page twice in a cycle, clipped at the page end");
+      expect_lines(page_c, 1, 8, "second stream");
+      set_level(PARTS - 1, 3);
+      trigger(1, page_c, 2, PARTS - 1);
+      drain();
+      expect_lines(page_c, 1, 18, "second stream extended");
+    end
+
+    // level 0 allocates a stream but makes no candidate
+    probes_by_page.delete();
+    set_level(0, 0);
+    trigger(0, fresh_page(), 5, 0);
+    drain();
+    if (probe_count != 0 && probes_by_page.num() != 0) fail("level 0 made a candidate");
+
+    // queue duplicates: lines still waiting are not made twice after the stream is replaced
+    probes_by_page.delete();
+    if (STREAMS >= 4) begin
+      set_level(0, 1);
+      ready_pct = 0;
+      page_a = fresh_page();
+      trigger(0, page_a, 0, 0);
+      @(negedge clk);
+      clear_triggers();
+      repeat (10) @(negedge clk);
+      set_level(0, 0);
+      for (int s = 0; s < STREAMS; s++) begin
+        trigger(0, fresh_page(), 0, 0);
+        @(negedge clk);
+      end
+      set_level(0, 1);
+      trigger(0, page_a, 0, 0);
+      @(negedge clk);
+      clear_triggers();
+      repeat (10) @(negedge clk);
+      ready_pct = 100;
+      drain();
+      expect_lines(page_a, 1, 4, "queue duplicates dropped");
+    end
+
+    // least recently triggered stream is replaced
+    probes_by_page.delete();
+    if (STREAMS >= 4) begin
+      set_level(0, 1);
+      for (int s = 0; s < STREAMS; s++) begin
+        trigger(s % PIPES, new_page(1000 + s), 0, 0);
+        @(negedge clk);
+      end
+      clear_triggers();
+      drain();
+      trigger(0, new_page(1000), 1, 0);
+      @(negedge clk);
+      trigger(0, new_page(2000), 0, 0);
+      @(negedge clk);
+      clear_triggers();
+      drain();
+      probes_by_page.delete();
+      for (int s = 0; s < STREAMS; s++) begin
+        if (s == 1) continue;
+        trigger(0, new_page(1000 + s), 0, 0);
+        @(negedge clk);
+      end
+      trigger(0, new_page(1001), 0, 0);
+      drain();
+      expect_lines(new_page(1001), 1, 4, "oldest stream replaced");
+      for (int s = 0; s < STREAMS; s++)
+      if (s != 1 && probes_by_page.exists(new_page(1000 + s))) fail("a newer stream was replaced");
+    end
+
+    // a partition without a token and a full mshr pool pause without loss
+    probes_by_page.delete();
+    set_level(0, 5);
+    set_level(1, 5);
+    ready_pct = 30;
+    page_a = fresh_page();
+    page_b = fresh_page();
+    trigger(0, page_a, 0, 0);
+    trigger(1, page_b, 0, 1);
+    @(negedge clk);
+    clear_triggers();
+    repeat (20) @(negedge clk);
+    qos_pf_token[0] = 1'b0;
+    repeat (200) @(negedge clk);
+    begin
+      automatic int seen = part_seen[0];
+      repeat (200) @(negedge clk);
+      if (part_seen[0] != seen) fail("probes for a partition without a token");
+      if (part_seen[1] == 0) fail("the other partition stopped too");
+    end
+    qos_pf_token[0] = 1'b1;
+    repeat (20) @(negedge clk);
+    msh_free_cnt = MSHR_RSV;
+    repeat (2) @(negedge clk);
+    begin
+      automatic int seen = probe_count;
+      repeat (100) @(negedge clk);
+      if (probe_count > seen + 1) fail("probes while the mshr pool is at the reserve");
+    end
+    msh_free_cnt = MSHR_RSV + 1;
+    drain();
+    expect_lines(page_a, 1, 63, "paused stream of a partition");
+    expect_lines(page_b, 1, 63, "paused stream of the other partition");
+
+    // a range operation drops queued lines, kills streams in it, and blocks new ones
+    probes_by_page.delete();
+    all_open();
+    ready_pct = 20;
+    page_a = fresh_page();
+    page_b = fresh_page();
+    trigger(0, page_a, 0, 0);
+    trigger(1, page_b, 0, 1);
+    @(negedge clk);
+    clear_triggers();
+    repeat (30) @(negedge clk);
+    mnt_rng_base   = line_addr(page_a, 5);
+    mnt_rng_limit  = line_addr(page_a + 2, 10);
+    mnt_rng_active = 1'b1;
+    repeat (5) @(negedge clk);
+    page_c = page_a + 1;
+    if (STREAMS >= 4) begin
+      trigger(0, page_c, 0, 0);
+      trigger(1, page_a + 2, 0, 1);
+      @(negedge clk);
+      clear_triggers();
+    end
+    ready_pct = 100;
+    drain();
+    mnt_rng_active = 1'b0;
+    expect_lines(page_b, 1, 63, "stream outside the range");
+    if (STREAMS >= 4) expect_lines(page_a + 2, 11, 63, "stream partly inside the range");
+    if (probes_by_page.exists(page_c)) fail("probe of a stream made inside the running range");
+    begin
+      automatic int s = find_stream(page_c);
+      if (s >= 0) streams[s].next = streams[s].target + 1;
+    end
+
+    // random triggers over many streams, with pauses and backpressure
+    probes_by_page.delete();
+    ghosts.delete();
+    for (int n = 0; n < 40000; n++) begin
+      @(negedge clk);
+      clear_triggers();
+      ready_pct = (n / 3000) % 2 ? 40 : 95;
+      msh_free_cnt = ($urandom_range(99) < 5) ? MSHR_RSV : MSHRS;
+      if ($urandom_range(99) < 2) qos_pf_token = $urandom;
+      if ($urandom_range(99) < 3) set_level($urandom_range(PARTS - 1), $urandom_range(7));
+      for (int q = 0; q < PIPES; q++) begin
+        automatic int s = $urandom_range(STREAMS - 1);
+        if ($urandom_range(99) >= 20) continue;
+        if (streams[s].valid && streams[s].next > 0 && $urandom_range(3) != 0) begin
+          automatic int lo = streams[s].next > 8 ? streams[s].next - 8 : 0;
+          trigger(q, streams[s].page, $urandom_range(streams[s].next - 1, lo), streams[s].part);
+        end else if (!streams[s].valid || (streams[s].next > streams[s].high && find_stream(
+                streams[s].page
+            ) == s && n % 500 == 0)) begin
+          automatic bit pending = 0;
+          for (int k = 0; k < STREAMS; k++)
+          if (streams[k].valid && streams[k].next <= streams[k].high) pending = 1;
+          if (!pending || !streams[s].valid)
+            trigger(q, fresh_page(), $urandom_range(63), $urandom_range(PARTS - 1));
+        end
+      end
+      // both pipes on one page now and then
+      if (tag_trig_valid == 2'b11 && $urandom_range(3) == 0)
+        tag_trig_addr[LA_W+:LA_W] = tag_trig_addr[0+:LA_W];
+    end
+    all_open();
+    drain();
+    for (int s = 0; s < STREAMS; s++) begin
+      if (streams[s].valid && streams[s].next <= streams[s].target)
+        fail($sformatf(
+             "stream %0d page %h stopped at %0d before %0d",
+             s,
+             streams[s].page,
+             streams[s].next,
+             streams[s].target
+             ));
+    end
+    if (dut.pq_count_q != 0) fail("prefetch queue not empty at the end");
+
+    $display("cycles %0d probes %0d", cycle, probe_count);
+    if (probe_count < ((STREAMS >= 4) ? 2000 : 300)) fail("too few probes");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+endmodule

@@ -1,0 +1,196 @@
+// the checker samples rst_n in its disable condition beside the design's asynchronous use
+/* verilator lint_off SYNCASYNCNET */
+module fl_pfe_chk #(
+    parameter integer BUILD = 0
+) (
+    clk,
+    rst_n,
+    pfe_prb_valid,
+    tag_prb_ready,
+    pfe_prb_addr,
+    pfe_prb_part,
+    tag_prb_done,
+    tag_prb_addr,
+    mnt_rng_active,
+    mnt_rng_base,
+    mnt_rng_limit,
+    st_valid_q,
+    st_page_q,
+    st_next_q,
+    st_target_q,
+    st_rank_q,
+    issue_go,
+    issue_grant,
+    pq_state_q,
+    pq_addr_q,
+    pq_count_q,
+    sendq_count_q
+);
+  `include "fl_params.vh"
+
+  localparam int LINE_W = PAGE_W - OFF_W;
+  localparam int PNUM_W = LA_W - LINE_W;
+  localparam int NEXT_W = LINE_W + 1;
+  localparam int RANK_W = STREAM_W;
+  localparam int PQ_DEPTH = (BUILD == FL_FORMAL) ? 4 : 16;
+  localparam int PQ_CNT_W = $clog2(PQ_DEPTH + 1);
+  localparam logic [1:0] PQ_FREE = 2'd0;
+  localparam logic [1:0] PQ_WAIT = 2'd1;
+  localparam logic [1:0] PQ_SENT = 2'd2;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [PIPES-1:0] pfe_prb_valid;
+  input logic [PIPES-1:0] tag_prb_ready;
+  input logic [LA_W-1:0] pfe_prb_addr;
+  input logic [PART_W-1:0] pfe_prb_part;
+  input logic [PIPES-1:0] tag_prb_done;
+  input logic [PIPES*LA_W-1:0] tag_prb_addr;
+  input logic mnt_rng_active;
+  input logic [LA_W-1:0] mnt_rng_base;
+  input logic [LA_W-1:0] mnt_rng_limit;
+  input logic [STREAMS-1:0] st_valid_q;
+  input logic [STREAMS*PNUM_W-1:0] st_page_q;
+  input logic [STREAMS*NEXT_W-1:0] st_next_q;
+  input logic [STREAMS*LINE_W-1:0] st_target_q;
+  input logic [STREAMS*RANK_W-1:0] st_rank_q;
+  input logic issue_go;
+  input logic [STREAMS-1:0] issue_grant;
+  input logic [PQ_DEPTH*2-1:0] pq_state_q;
+  input logic [PQ_DEPTH*LA_W-1:0] pq_addr_q;
+  input logic [PQ_CNT_W-1:0] pq_count_q;
+  input logic [PQ_CNT_W-1:0] sendq_count_q;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  function automatic logic in_range(input logic [LA_W-1:0] addr, input logic [LA_W-1:0] base,
+                                    input logic [LA_W-1:0] limit);
+    in_range = addr >= base && addr <= limit;
+  endfunction
+
+  // probe handshake: one pipe at a time, held until taken unless a range covers it
+  wire prb_any = |pfe_prb_valid;
+  wire prb_taken = |(pfe_prb_valid & tag_prb_ready);
+  wire prb_may_leave = mnt_rng_active && in_range(pfe_prb_addr, mnt_rng_base, mnt_rng_limit);
+  // only set bit 0, the pipe, is checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SET_W-1:0] prb_set;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fl_set_hash #(
+      .BUILD(BUILD)
+  ) u_prb_hash (
+      .line_addr(pfe_prb_addr),
+      .set(prb_set)
+  );
+
+  a_prb_onehot :
+  assert property ($onehot0(pfe_prb_valid));
+  a_prb_stable :
+  assert property (prb_any && !prb_taken && !prb_may_leave |=> pfe_prb_valid == $past(
+      pfe_prb_valid
+  ) && $stable(
+      pfe_prb_addr
+  ) && $stable(
+      pfe_prb_part
+  ));
+  a_prb_pipe :
+  assert property (prb_any |-> pfe_prb_valid[prb_set[0]]);
+  a_prb_outside_range :
+  assert property (prb_any |-> !($past(
+      mnt_rng_active
+  ) && in_range(
+      pfe_prb_addr, $past(mnt_rng_base), $past(mnt_rng_limit)
+  )));
+
+  // stream table: distinct pages, ranks a permutation, issue never past the target
+  logic table_bad;
+  logic issue_bad;
+
+  always_comb begin
+    logic [STREAMS-1:0] rank_seen;
+    table_bad = 1'b0;
+    issue_bad = 1'b0;
+    rank_seen = '0;
+    for (int i = 0; i < STREAMS; i++) begin
+      rank_seen[st_rank_q[i*RANK_W+:RANK_W]] = 1'b1;
+      for (int j = i + 1; j < STREAMS; j++) begin
+        if (st_valid_q[i] && st_valid_q[j] && st_page_q[i*PNUM_W+:PNUM_W] == st_page_q[j*PNUM_W+:PNUM_W])
+          table_bad = 1'b1;
+      end
+      if (st_next_q[i*NEXT_W+:NEXT_W] > 64) table_bad = 1'b1;
+      if (issue_go && issue_grant[i] && (!st_valid_q[i] ||
+          st_next_q[i*NEXT_W+:NEXT_W] > {1'b0, st_target_q[i*LINE_W+:LINE_W]}))
+        issue_bad = 1'b1;
+    end
+    if (!(&rank_seen)) table_bad = 1'b1;
+  end
+
+  a_table :
+  assert property (!table_bad);
+  a_issue_in_page :
+  assert property (!issue_bad);
+  a_issue_onehot :
+  assert property (issue_go |-> $onehot(issue_grant));
+
+  // prefetch queue: counts agree with the entries, lines distinct, completions known
+  logic queue_bad;
+  logic [PIPES-1:0] done_known;
+
+  always_comb begin
+    int busy, waiting;
+    queue_bad = 1'b0;
+    busy = 0;
+    waiting = 0;
+    done_known = '0;
+    for (int e = 0; e < PQ_DEPTH; e++) begin
+      if (pq_state_q[e*2+:2] != PQ_FREE) busy++;
+      if (pq_state_q[e*2+:2] == PQ_WAIT) waiting++;
+      if (pq_state_q[e*2+:2] == 2'd3) queue_bad = 1'b1;
+      for (int f = e + 1; f < PQ_DEPTH; f++) begin
+        if (pq_state_q[e*2+:2] != PQ_FREE && pq_state_q[f*2+:2] != PQ_FREE &&
+            pq_addr_q[e*LA_W+:LA_W] == pq_addr_q[f*LA_W+:LA_W])
+          queue_bad = 1'b1;
+      end
+      for (int q = 0; q < PIPES; q++) begin
+        if (pq_state_q[e*2+:2] == PQ_SENT && pq_addr_q[e*LA_W+:LA_W] == tag_prb_addr[q*LA_W+:LA_W])
+          done_known[q] = 1'b1;
+      end
+    end
+    if (busy != int'(pq_count_q) || waiting != int'(sendq_count_q)) queue_bad = 1'b1;
+  end
+
+  a_queue :
+  assert property (!queue_bad);
+  a_done_known :
+  assert property ((tag_prb_done & ~done_known) == '0);
+endmodule
+
+bind fl_pfe fl_pfe_chk #(
+    .BUILD(BUILD)
+) u_fl_pfe_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pfe_prb_valid(pfe_prb_valid),
+    .tag_prb_ready(tag_prb_ready),
+    .pfe_prb_addr(pfe_prb_addr),
+    .pfe_prb_part(pfe_prb_part),
+    .tag_prb_done(tag_prb_done),
+    .tag_prb_addr(tag_prb_addr),
+    .mnt_rng_active(mnt_rng_active),
+    .mnt_rng_base(mnt_rng_base),
+    .mnt_rng_limit(mnt_rng_limit),
+    .st_valid_q(st_valid_q),
+    .st_page_q(st_page_q),
+    .st_next_q(st_next_q),
+    .st_target_q(st_target_q),
+    .st_rank_q(st_rank_q),
+    .issue_go(issue_go),
+    .issue_grant(issue_grant),
+    .pq_state_q(pq_state_q),
+    .pq_addr_q(pq_addr_q),
+    .pq_count_q(pq_count_q),
+    .sendq_count_q(sendq_count_q)
+);
