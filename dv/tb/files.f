@@ -12,4 +12,5 @@ fl_axi_if.sv
 fl_apb_if.sv
 fl_rst_if.sv
 fl_tb_pkg.sv
+fl_err_inject.sv
 tb_top.sv
