@@ -76,7 +76,8 @@ module fl_axs (
     msh_wdone_wdb,
     msh_wdone_resp,
     msh_free_evt,
-    wbb_free_evt
+    wbb_free_evt,
+    axs_misroute_evt
 );
   parameter integer BUILD = 0;
   parameter integer SLICE = 0;
@@ -183,6 +184,9 @@ module fl_axs (
   input wire msh_free_evt;
   input wire wbb_free_evt;
 
+  // misrouted burst accepted
+  output wire axs_misroute_evt;
+
   // ports open once the tag arrays are initialized; the flop keeps them closed in reset
   reg init_q;
   always @(posedge clk or negedge rst_n) begin
@@ -193,6 +197,36 @@ module fl_axs (
     end
   end
   wire port_ready = init_q && mnt_ready;
+
+  // misrouted bursts, for the interrupt status
+  wire [SLICE_W-1:0] ar_slice;
+  wire [SLICE_W-1:0] aw_slice;
+  reg misroute_q;
+
+  fl_slice_hash #(
+      .BUILD(BUILD)
+  ) u_ar_slice (
+      .addr(s_araddr),
+      .slice(ar_slice)
+  );
+
+  fl_slice_hash #(
+      .BUILD(BUILD)
+  ) u_aw_slice (
+      .addr(s_awaddr),
+      .slice(aw_slice)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      misroute_q <= 1'b0;
+    end else begin
+      misroute_q <= (s_arvalid && s_arready && (ar_slice != SLICE[SLICE_W-1:0])) ||
+          (s_awvalid && s_awready && (aw_slice != SLICE[SLICE_W-1:0]));
+    end
+  end
+
+  assign axs_misroute_evt = misroute_q;
 
   // exclusive accesses are performed as normal ones and answered okay
   wire unused_lock = s_arlock ^ s_awlock;

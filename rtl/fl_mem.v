@@ -199,7 +199,17 @@ module fl_mem (
   wire rsp_pop = mem_mrsp_valid & msh_mrsp_ready;
   wire [RSP_W-1:0] rsp_head = rsp_slot_q[rsp_rd_ptr_q];
 
-  assign m_rready = rsp_count_q != 2'd2;
+  // ready outputs stay low until the first cycle out of reset
+  reg mem_run_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_run_q <= 1'b0;
+    end else begin
+      mem_run_q <= 1'b1;
+    end
+  end
+
+  assign m_rready = mem_run_q && (rsp_count_q != 2'd2);
   assign mem_mrsp_valid = rsp_count_q != 2'd0;
   assign mem_mrsp_idx = rsp_head[DATA_W+2+:MSHR_W];
   assign mem_mrsp_resp = rsp_head[DATA_W+:2];
@@ -288,7 +298,7 @@ module fl_mem (
   wire [MWR_W-1:0] b_idx = m_bid[MWR_W-1:0];
   wire b_error = m_bresp[1];
 
-  assign m_bready = 1'b1;
+  assign m_bready = mem_run_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

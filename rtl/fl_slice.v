@@ -209,6 +209,7 @@ module fl_slice (
   wire [2-1:0] msh_wdone_resp;
   wire msh_free_evt;
   wire wbb_free_evt;
+  wire axs_misroute_evt;
   wire mnt_init_start;
   wire [PIPES-1:0] tag_init_done;
   wire [PIPES-1:0] msh_fupd_valid;
@@ -433,7 +434,6 @@ module fl_slice (
   wire [REG_W-1:0] csr_mnt_arg1;
   wire [REG_W-1:0] csr_mnt_arg2;
   wire mnt_wb_err;
-  wire axs_misroute_evt;
 
   fl_axs #(
       .BUILD(BUILD),
@@ -516,7 +516,8 @@ module fl_slice (
       .msh_wdone_wdb(msh_wdone_wdb),
       .msh_wdone_resp(msh_wdone_resp),
       .msh_free_evt(msh_free_evt),
-      .wbb_free_evt(wbb_free_evt)
+      .wbb_free_evt(wbb_free_evt),
+      .axs_misroute_evt(axs_misroute_evt)
   );
 
   genvar pipe;
@@ -1025,7 +1026,8 @@ module fl_slice (
   );
 
   fl_mnt #(
-      .BUILD(BUILD)
+      .BUILD(BUILD),
+      .SLICE(SLICE)
   ) u_mnt (
       .clk(clk),
       .rst_n(rst_n),

@@ -1,4 +1,4 @@
-module fl_apb_chk #(
+module fl_apb_port_chk #(
     parameter string NAME = "apb"
 ) (
     input logic        clk,

@@ -159,7 +159,7 @@ module fl_top_chk (
 
   import fl_chk_pkg::fail;
 
-  fl_apb_chk u_apb_chk (
+  fl_apb_port_chk u_apb_chk (
       .clk(clk),
       .rst_n(rst_n),
       .psel(psel),

@@ -4,7 +4,7 @@
 +incdir+.
 ../chk/fl_chk_pkg.sv
 ../chk/fl_axi_chk.sv
-../chk/fl_apb_chk.sv
+../chk/fl_apb_port_chk.sv
 ../chk/fl_top_chk.sv
 fl_mem_init_pkg.sv
 -F model/files.f
