@@ -153,7 +153,11 @@ model:
 	@test -x model/run.sh || { echo "model: model/run.sh is missing"; exit 1; }
 	model/run.sh
 
-coverage formal mutants synth pnr:
+# one-line rtl faults of mutants/table.tsv, each against its unit test
+mutants:
+	@mutants/run.sh
+
+coverage formal synth pnr:
 	@echo "$@: not built yet"; exit 1
 
 clean:

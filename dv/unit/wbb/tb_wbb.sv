@@ -171,6 +171,7 @@ module tb_wbb;
   int stat_fwd;
   int stat_perr;
   int stat_nak[4];
+  int stat_both;
   bit generate_on;
   int rdy_pct;
   int last_progress;
@@ -357,6 +358,24 @@ module tb_wbb;
               !ents[e].fwd && (ents[e].full || op == BCMD_DROP);
           if (ok != (nak == NAK_NONE))
             fail($sformatf("pipe %0d op %0d on entry %0d answered %0d", p, op, e, nak));
+        end
+      end
+
+      // two pushes granted together must fit both the pool and a shared partition's room
+      begin
+        automatic bit both = 1;
+        for (int p = 0; p < PIPES; p++) begin
+          automatic logic [BCMD_W-1:0] op = tag_bcmd_op[p*BCMD_W+:BCMD_W];
+          if (!tag_bcmd_valid[p] || cmd_nak[p] != NAK_NONE || !(op == BCMD_PUSH_VICTIM || op == BCMD_PUSH_PARTIAL))
+            both = 0;
+        end
+        if (both) begin
+          automatic int part0 = tag_bcmd_part[0+:PART_W];
+          automatic int part1 = tag_bcmd_part[PART_W+:PART_W];
+          stat_both++;
+          if (WBBS - occ_count() < 2) fail("two pushes granted for one free entry");
+          if (part0 == part1 && qos_wb_room[part0*2+:2] == 2'd1)
+            fail($sformatf("two pushes granted on room for one in partition %0d", part0));
         end
       end
 
@@ -568,6 +587,8 @@ module tb_wbb;
     if (stat_push < 500 || stat_partial < 200 || stat_take < 100 || stat_copy < 100 || stat_drop < 100 ||
         stat_urgent_sent < 100 || stat_perr < 20 || stat_nak[1] < 50 || stat_nak[2] < 50 || stat_nak[3] < 50)
       fail("coverage of the run too low");
+    $display("pushes granted on both pipes %0d", stat_both);
+    if (stat_both == 0) fail("no cycle granted pushes on both pipes");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
