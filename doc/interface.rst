@@ -1310,8 +1310,10 @@ takes it from the commit monitor, a simulation-only observation of the commit
 stage of every tag pipe. For each commit the monitor gives the cycle, slice,
 pipe, source (read, write, prefetch, maintenance, fill-side update), outcome,
 line address, partition, way, the victim's valid, line address, owner and dirty
-state, whether the line was adopted, and the busy ways of the set that the
-decision saw. The outcomes are:
+state, whether the line was adopted, the set, and the busy ways of the set that
+the decision saw. For a set/way maintenance step the line address is that of the
+line in the way when it is valid, and otherwise carries no meaning (the set
+field identifies the step). The outcomes are:
 
 ============  ===================================================================
 Outcome       Meaning

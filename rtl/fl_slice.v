@@ -327,6 +327,7 @@ module fl_slice (
   wire [PIPES*MSRC_W-1:0] tag_mon_src;
   wire [PIPES*MOUT_W-1:0] tag_mon_out;
   wire [PIPES*LA_W-1:0] tag_mon_addr;
+  wire [PIPES*SET_W-1:0] tag_mon_set;
   wire [PIPES*PART_W-1:0] tag_mon_part;
   wire [PIPES*WAY_W-1:0] tag_mon_way;
   wire [PIPES-1:0] tag_mon_vvalid;
@@ -676,6 +677,7 @@ module fl_slice (
           .tag_mon_src(tag_mon_src[pipe*MSRC_W+:MSRC_W]),
           .tag_mon_out(tag_mon_out[pipe*MOUT_W+:MOUT_W]),
           .tag_mon_addr(tag_mon_addr[pipe*LA_W+:LA_W]),
+          .tag_mon_set(tag_mon_set[pipe*SET_W+:SET_W]),
           .tag_mon_part(tag_mon_part[pipe*PART_W+:PART_W]),
           .tag_mon_way(tag_mon_way[pipe*WAY_W+:WAY_W]),
           .tag_mon_vvalid(tag_mon_vvalid[pipe]),

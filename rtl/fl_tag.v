@@ -147,6 +147,7 @@ module fl_tag (
     tag_mon_src,
     tag_mon_out,
     tag_mon_addr,
+    tag_mon_set,
     tag_mon_part,
     tag_mon_way,
     tag_mon_vvalid,
@@ -365,6 +366,7 @@ module fl_tag (
   output wire [MSRC_W-1:0] tag_mon_src;
   output wire [MOUT_W-1:0] tag_mon_out;
   output wire [LA_W-1:0] tag_mon_addr;
+  output wire [SET_W-1:0] tag_mon_set;
   output wire [PART_W-1:0] tag_mon_part;
   output wire [WAY_W-1:0] tag_mon_way;
   output wire tag_mon_vvalid;
@@ -1283,6 +1285,7 @@ module fl_tag (
   reg [PART_W-1:0] tag_mon_vpart_q;
   reg tag_mon_vdirty_q;
   reg [WAYS-1:0] tag_mon_busy_q;
+  reg [SET_W-1:0] tag_mon_set_q;
 
   wire tag_mon_effect = tag_effect_s5 & ~tag_dropped;
 
@@ -1337,6 +1340,7 @@ module fl_tag (
       tag_mon_vpart_q <= tag_ev_vpart_s5;
       tag_mon_vdirty_q <= tag_mon_vdirty_s5;
       tag_mon_busy_q <= tag_mon_busy_s5;
+      tag_mon_set_q <= tag_set_s5;
     end
   end
 
@@ -1391,6 +1395,7 @@ module fl_tag (
   assign tag_mon_vpart = tag_mon_vpart_q;
   assign tag_mon_vdirty = tag_mon_vdirty_q;
   assign tag_mon_busy = tag_mon_busy_q;
+  assign tag_mon_set = tag_mon_set_q;
   assign tag_mon_retained = tag_ev_retain_q;
   assign tag_mon_rob = tag_rob_q;
   assign tag_mon_wdb = tag_wdb_q;

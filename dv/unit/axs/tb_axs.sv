@@ -76,6 +76,7 @@ module tb_axs;
   logic [WDB_W-1:0] msh_wdone_wdb = 0;
   logic [1:0] msh_wdone_resp = 0;
   logic msh_free_evt = 0, wbb_free_evt = 0;
+  logic axs_misroute_evt;
 
   fl_axs #(
       .BUILD(BUILD),

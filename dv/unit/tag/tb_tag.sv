@@ -171,6 +171,7 @@ module tb_tag;
   logic [PART_W-1:0] tag_mon_vpart;
   logic tag_mon_vdirty;
   logic [WAYS-1:0] tag_mon_busy;
+  logic [SET_W-1:0] tag_mon_set;
   logic tag_mon_retained;
   logic [ROB_W-1:0] tag_mon_rob;
   logic [WDB_W-1:0] tag_mon_wdb;
@@ -825,6 +826,26 @@ module tb_tag;
     if (rst_n && ((tag_rans_valid && tag_rans_now) || (tag_wans_valid && tag_wans_now))) n_now++;
   end
 
+  // data reads: bank and row of the line's way, one per accepted read
+  bit drd_seen[ROBS];
+  int n_drd;
+
+  always @(posedge clk) begin
+    if (rst_n && axs_rd_valid && tag_rd_ready) drd_seen[axs_rd_rob] <= 1'b0;
+    if (rst_n && tag_drd_valid && dat_drd_ready) begin
+      automatic logic [SET_W-1:0] s = set_of(tag_drd_addr);
+      automatic int h = hit_way(s, tag_drd_addr[LA_W-1:SET_W]);
+      n_drd++;
+      if (tag_drd_bank != s[1]) fail($sformatf("data read of %h on bank %0d", tag_drd_addr, tag_drd_bank));
+      if ((tag_drd_row >> WAY_W) != DROW_W'(s >> 2))
+        fail($sformatf("data read of %h on row %h", tag_drd_addr, tag_drd_row));
+      if (h >= 0 && tag_drd_row[WAY_W-1:0] != WAY_W'(h))
+        fail($sformatf("data read of %h from way %0d, model %0d", tag_drd_addr, tag_drd_row[WAY_W-1:0], h));
+      if (drd_seen[tag_drd_rob]) fail($sformatf("second data read for rob %0d", tag_drd_rob));
+      drd_seen[tag_drd_rob] <= 1'b1;
+    end
+  end
+
   // tag array access for error injection
   function automatic void tag_flip(logic [SET_W-1:0] s, int w, int bit_index);
     int row = (SET_W > 2) ? int'(s >> 2) : 0;
@@ -1125,6 +1146,8 @@ module tb_tag;
         n_refused, n_out[MOUT_ERROR], n_out[MOUT_DROP], n_out[MOUT_FULLWRITE]);
     if (n_out[MOUT_HIT] == 0 || n_out[MOUT_ALLOC] == 0 || n_out[MOUT_FULLWRITE] == 0)
       fail("outcome not exercised");
+    $display("data reads %0d", n_drd);
+    if (n_drd == 0) fail("no data reads");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
