@@ -484,7 +484,7 @@ Busy ways and timing
 --------------------
 
 A way is busy from the commit of the miss that allocated it until its fill has
-been written and every merged target answered. For a fill from memory this is
+been written to the data bank. For a fill from memory this is
 never before the memory R handshake of the line. How long it lasts after that
 depends on the answer traffic of the fill, so the busy ways that a commit saw
 are reported by the commit monitor, and the model takes them from there (see
@@ -665,7 +665,7 @@ the table, and advance that stream's next line by one. It takes none for a
 stream whose partition has no token, and none at all while the slice's free
 MSHRs are at or below MSHR_RSV. Those conditions pause a stream and lose nothing.
 A line is dropped (the stream still advances) when it is already in the tags, in
-an MSHR or in the prefetcher's own queue, or when it lies in the range of a
+an MSHR, in the write-back buffer or in the prefetcher's own queue, or when it lies in the range of a
 running range maintenance operation. A probe that misses and finds a candidate
 way allocates it at the partition's prefetch insertion RRPV with the prefetched
 bit set, takes a token and issues a memory read. A probe that finds no candidate
@@ -1333,7 +1333,7 @@ MAINT         Maintenance step performed
 The model recomputes every field except the cycle and compares. It takes
 nothing from the monitor but the order and the busy ways. The model checks that
 a reported busy way was allocated by a miss whose fill it has not yet seen
-answered, and that every way with a fill not yet returned from memory is
+completed, and that every way with a fill not yet returned from memory is
 reported busy. The throttle
 monitor reports, at each computation, the partition, the new level, ``raw``,
 ``avg``, ``max`` and whether it was a phase change.

@@ -209,6 +209,7 @@ module fl_slice (
   wire [2-1:0] msh_wdone_resp;
   wire msh_free_evt;
   wire wbb_free_evt;
+  wire wake_wbb_evt;
   wire axs_misroute_evt;
   wire mnt_init_start;
   wire [PIPES-1:0] tag_init_done;
@@ -436,6 +437,9 @@ module fl_slice (
   wire [REG_W-1:0] csr_mnt_arg2;
   wire mnt_wb_err;
 
+  // a write-back slot frees when an entry leaves the buffer or its memory write completes
+  assign wake_wbb_evt = wbb_free_evt | mem_wb_done;
+
   fl_axs #(
       .BUILD(BUILD),
       .SLICE(SLICE)
@@ -517,7 +521,7 @@ module fl_slice (
       .msh_wdone_wdb(msh_wdone_wdb),
       .msh_wdone_resp(msh_wdone_resp),
       .msh_free_evt(msh_free_evt),
-      .wbb_free_evt(wbb_free_evt),
+      .wbb_free_evt(wake_wbb_evt),
       .axs_misroute_evt(axs_misroute_evt)
   );
 
@@ -621,7 +625,7 @@ module fl_slice (
           .wbb_blk_hit(wbb_blk_hit[pipe]),
           .wbb_blk_idx(wbb_blk_idx[pipe*WBB_W+:WBB_W]),
           .wbb_blk_full(wbb_blk_full[pipe]),
-          .wbb_free_evt(wbb_free_evt),
+          .wbb_free_evt(wake_wbb_evt),
           .tag_bcmd_valid(tag_bcmd_valid[pipe]),
           .tag_bcmd_op(tag_bcmd_op[pipe*BCMD_W+:BCMD_W]),
           .tag_bcmd_idx(tag_bcmd_idx[pipe*WBB_W+:WBB_W]),

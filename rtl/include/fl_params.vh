@@ -64,7 +64,7 @@ localparam integer REG_W = 32;
 localparam integer ECC_WORDS = DATA_W / 64;
 localparam integer ECC_LINE_W = ECC_WORDS * 72;
 
-// tag entry payload: valid, dirty, poison, retained, owner, tag
+// tag entry payload: valid, dirty, retained, reserved, owner, tag
 localparam integer TENT_W = 4 + PART_W + TAG_W;
 localparam integer TCHK_W = (TENT_W > 57) ? 8 : (TENT_W > 26) ? 7 : (TENT_W > 11) ? 6 : 5;
 localparam integer TCODE_W = TENT_W + TCHK_W;
