@@ -1,0 +1,724 @@
+================================
+Furlong-LLC microarchitecture
+================================
+
+This manual describes how one slice of Furlong-LLC is built. Behaviour at the
+ports and registers is specified in the Furlong-LLC interface specification and
+is not repeated here. Names of units, signals and parameters are those of the
+RTL in ``rtl/``, and widths follow ``rtl/include/fl_params.vh``.
+
+
+Slice organisation
+==================
+
+``fl_top`` holds a two-flop reset synchronizer (``fl_reset_sync``), the APB
+decode (``fl_apb``) and ``SLICES`` instances of ``fl_slice``. Per-slice buses are
+flattened vectors. Every slice keeps its own copy of the global and partition
+registers, and a maintenance command reaches every slice as a register write.
+
+Each unit is in ``rtl/fl_<unit>.v``, with its submodules in
+``rtl/fl_<unit>_*.v``. The shared units accept one command per pipe per cycle.
+
+==========  =====  ==============================================================
+Unit        Count  Function
+==========  =====  ==============================================================
+``fl_axs``  1      AXI4 slave, read splitter, reorder buffer, write splitter and
+                   write-data buffer, B tracking, retry of refused requests
+``fl_tag``  2      Five-stage tag pipe for the sets with ``set[0] == PIPE``
+``fl_dat``  1      Four data banks with (72,64) SECDED, read-modify-write,
+                   corrected-error write-back, data scrub
+``fl_msh``  1      MSHRs, merge buffer, memory read picker, fill answer engine
+``fl_wbb``  1      Write-back buffer with forwarding and send ordering
+``fl_mem``  1      AXI4 master, memory write tracker, drain policy
+``fl_qos``  1      Way masks, retention controls, MSHR, token and write-back
+                   rooms, occupancy, adoption LFSRs
+``fl_thr``  1      Interval counters and the shared sequential divider
+``fl_pfe``  1      Stream prefetcher and its probe queue
+``fl_mnt``  1      Initialization start, maintenance walks, tag scrub, done
+``fl_csr``  1      Register copy, error log, poisoned-address queue,
+                   statistics, interrupts
+==========  =====  ==============================================================
+
+A line address (LA) is PA[PA_W-1:6]. Its set comes from ``fl_set_hash``, and
+the set fixes every array position of the line:
+
+==========================  =================================================
+Item                        Derived from the set
+==========================  =================================================
+Tag pipe                    ``set[0]``
+Tag bank within the pipe    ``set[1]``
+Tag bank row                ``set[SET_W-1:2]``
+Replacement-state row       ``set[SET_W-1:1]`` (per pipe)
+Data bank                   ``set[1:0]`` (banks 0 and 2 serve pipe 0)
+Data bank row               ``{set[SET_W-1:2], way}``
+==========================  =================================================
+
+A tag entry holds ``{valid, dirty, retained, reserved, owner, tag}`` with
+``TCHK_W`` Hsiao check bits. The reserved bit is always written 0, because
+poison is kept only in the data check bits.
+
+
+Request flow
+============
+
+Every request passes the tag pipe of its set once and takes effect at stage 5,
+its commit. The table gives what each kind of request does at its commit. The
+data bank operation is the one presented with the commit, except for the read
+hit, whose bank read leaves from stage 4.
+
+===================================  =====================  ========================================
+Request                              Answer                 Commit
+===================================  =====================  ========================================
+Read hit                             ACCEPT                 RRPV 0, accessed set, prefetched
+                                                            cleared. Bank read from stage 4.
+Read or write hit, fill in flight    ACCEPT, PENDING        MERGE target into the line's MSHR. A
+                                                            write also sets dirty.
+Read miss, candidate way             ACCEPT                 Tag valid and clean, MSHR ALLOC with the
+                                                            way. A dirty victim is read and pushed
+                                                            (PUSH_VICTIM).
+Miss, full unsent buffer entry       ACCEPT, PENDING, DONE  Tag valid and dirty, MSHR ALLOC with
+                                                            ``from_wbb`` and TAKE. A full-line write
+                                                            takes DROP and writes the bank instead.
+Read miss, no candidate              ACCEPT                 No-allocate MSHR, with COPY when a full
+                                                            entry holds the line.
+Write hit, no MSHR                   DONE                   Bank write under strobe. Tag write when
+                                                            the line was clean.
+Partial write miss, candidate way    PENDING                Tag valid and dirty, MSHR ALLOC with the
+                                                            write target, victim as above.
+Full-line write miss, candidate way  DONE                   Tag valid and dirty, full bank write,
+                                                            preceded by the victim read of a dirty
+                                                            victim.
+Write miss, no candidate             DONE                   PUSH_PARTIAL with the write's data and
+                                                            strobes.
+Probe, miss with candidate           ``tag_prb_done``       Tag valid and clean, RRPV 3 or 2 (NEAR),
+                                                            prefetch MSHR ALLOC, victim as for a
+                                                            read miss. Any hit, MSHR, buffer entry
+                                                            or lost way drops it.
+Miss, buffer entry it cannot take    REFUSE                 Refused with ``WAKE_WBB``. This is a
+                                                            partial entry, or a full entry when the
+                                                            victim is dirty (see Deviations).
+Maintenance request                  ``tag_mans_valid``     One line or way (see Maintenance
+                                                            requests).
+===================================  =====================  ========================================
+
+A fill arrives from memory (``mem_mrsp``) or from the write-back buffer
+(``wbb_fwd``). ``fl_msh`` merges it under the byte mask of the merged writes,
+writes the data bank unless the MSHR is a no-allocate one, answers the targets
+in order and then releases the MSHR. A write-back leaves through ``fl_wbb`` and
+``fl_mem`` as one single-line AXI write.
+
+The slave
+---------
+
+The read splitter holds up to ``SPLIT_BURSTS`` accepted ARs in slots. A slot
+waits until every older slot of the same ARID has finished splitting, and the
+slots that may split are served round-robin, one line request per cycle.
+Misrouted and unsupported bursts are answered from one reorder-buffer entry
+covering the whole burst, without a line request. Refused reads and new line
+requests take turns on the pipe port. A refused read waits in its
+reorder-buffer entry, parked on its wake class or marked for retry, and the
+lowest-numbered entry marked for retry is issued next, its address read back
+from a small address RAM.
+
+The reorder buffer links the entries of one ARID in arrival order. Among the
+entries that are ready, unsent and at the head of their ID, R is granted
+round-robin, one whole line request at a time. A line that arrives while R is
+idle and nothing else is eligible goes straight to the R register without a
+pass through the data RAM. Returns from ``fl_dat`` and ``fl_msh`` share the data
+RAM write port and alternate when both are valid.
+
+The write side keeps two AWs in a queue and takes W beats for the head AW only.
+Beats are gathered into one line run and written, data and strobes together, to
+a write-data buffer slot. The slot is issued to its pipe once its run is
+complete and no older write of the same line waits for its commit answer. A
+slot is freed by the DONE or PENDING answer. A PENDING slot keeps a flag until
+``msh_wdone`` arrives, and a new write placed in such a slot is not issued
+before that. A burst's B is sent when all its line requests are complete and the
+previous B of the same AWID has been sent.
+
+
+Tag pipe
+========
+
+Each pipe takes one request per cycle. Stage 1 is the arbitration cycle, and
+every later stage is one register stage.
+
+=====  ========================================================================
+Stage  Work
+=====  ========================================================================
+1      Set of every source from ``fl_set_hash``. A source is blocked when its
+       set is in the skid register, in stages 2 to 5 or in the tag write
+       buffer. ``fl_tag_arb`` grants one source. The grant is registered into
+       stage 2, or into the skid register when the pipe is stalled.
+2      Read of the tag bank row and the replacement-state row. MSHR lookup
+       (``tag_mlk``), write-back buffer lookup (``tag_blk``) and, for a write,
+       the write-data buffer read. All answers are registered by their owners.
+3      SECDED decode of every way, tag compare, hit and lost vectors,
+       replacement-state parity check. The RAM outputs and lookup answers are
+       captured in a register when stage 3 is stalled, because they are valid
+       for one cycle only.
+4      ``fl_tag_dec`` decides the outcome, builds the new tag row and
+       replacement-state row and the owner commands, and ``fl_tag_victim``
+       picks the victim and the aged RRPVs. A read hit issues its data-bank
+       read from here. A merge already ruled out by the stage-3 MSHR answer
+       (filling, targets full, or a write behind a waiting read) becomes a
+       refusal here.
+5      Commit (see Commit protocol). Adoption is decided with the pipe's LFSR
+       as it stands at the commit. The row is pushed into the tag write buffer
+       and the replacement state is written. Answers, events, triggers, error
+       reports and the monitor record are registered and appear one cycle
+       later.
+=====  ========================================================================
+
+Arbitration order is demand first, then fill-side updates, maintenance and
+prefetch probes. Reads and writes alternate when both are ready. A source that
+has been valid and not granted for 32 cycles becomes urgent and is granted
+ahead of all others, the lowest source number first among urgent ones. No
+grant is made before initialization has finished, while the skid register is
+full, or in a bubble cycle of the tag write buffer.
+
+The pipe stalls in two places. A stage 5 that waits holds stages 2 to 4 and the
+skid register. A stage-4 read that the data bank does not accept holds stages
+2 to 4, while stage 5 may still drain. Ready toward a source never depends on
+owner answers, so at most one grant is taken during a stall and parked in the
+skid register.
+
+Maintenance requests
+--------------------
+
+Address operations look up the line and set/way operations name the way. An
+address operation is answered with retry when the line has a live MSHR or an
+unsent partial buffer entry, a set/way operation when the way is busy, and
+either one on any owner refusal at commit. A clean of a dirty line pushes a
+victim, reads the row and clears the dirty bit. An invalidate writes the entry
+to zero. Set/way invalidate and clean-invalidate without the partition filter
+rewrite a lost way, which is the only way out of the lost state.
+``MOP_RELEASE_WAY`` clears the retained bit of a line owned by
+``mnt_req_part``. ``MOP_SCRUB_SET`` does only what every pass does, which is
+to rewrite a row with a correctable tag error and a replacement-state row with
+a parity error.
+
+
+Commit protocol
+===============
+
+Stage 5 presents up to four commitments at once: the MSHR command
+(``tag_mcmd``), the write-back buffer command (``tag_bcmd``), the data-bank
+operation (``tag_dop``) and the tag write. ``fl_msh`` and ``fl_wbb`` re-check the
+entry named by the stage-2 lookup and answer in the same cycle with a nak code.
+The data bank answers with ``dat_dop_ready`` and the tag write buffer with its
+room. The pipe raises the fire signal of every command only when all of them
+accept, so an owner's state never changes for a request that does not commit.
+
+The outcome of a request that cannot commit depends on its source and on the
+answer:
+
+============================================  ===============  =======  ===========
+Answer                                        Demand           Probe    Maintenance
+============================================  ===============  =======  ===========
+``NAK_POOL`` from ``fl_msh`` or ``fl_wbb``    Wait in stage 5  Dropped  Retry
+``NAK_POOL``, fill-side update waiting        Refused          Dropped  Retry
+``NAK_PART`` or ``NAK_LINE``                  Refused          Dropped  Retry
+Refusal decided in stage 4                    Refused          Dropped  Retry
+Bank not ready, tag write buffer full         Wait             Wait     Wait
+============================================  ===============  =======  ===========
+
+``fl_msh`` answers ``NAK_POOL`` for an allocation with no free MSHR, for a
+prefetch allocation with ``MSHR_RSV`` or fewer free, and for a write target that
+finds no room in the merge queue. It answers ``NAK_PART`` for a partition or
+token room of zero, and ``NAK_LINE`` when the MSHR named by the lookup no longer
+holds the line, is filling, has eight targets, or has a waiting read and the
+target is a write. ``fl_wbb`` answers ``NAK_POOL`` for a push with no free entry
+(or a partial push whose per-pipe hold register is busy), ``NAK_PART`` for a
+write-back room of zero, and ``NAK_LINE`` when a TAKE, COPY or DROP names an
+entry that is no longer live for that line, is staged for memory or is already
+forwarding.
+
+Both owners judge the two pipes consistently. A priority bit alternates every
+cycle. The pipe it names is judged alone, and the other pipe is judged after
+the first pipe's claim on the free count, partition room and merge-queue room.
+A shortage caused only by the other pipe's claim in the same cycle is answered
+``NAK_POOL``, so the request waits one cycle and is then judged on the updated
+rooms. Pipe 0 takes the lowest free index and pipe 1 the highest.
+
+Wake classes and carried events
+-------------------------------
+
+A refusal carries a wake class: ``WAKE_MSHR`` for ``fl_msh`` (including the
+stage-4 merge refusal) and ``WAKE_WBB`` for ``fl_wbb`` (including the stage-4
+refusals on a buffer entry). ``msh_free_evt`` is raised when an MSHR is
+released. ``wbb_free_evt`` is raised when ``fl_mem`` takes an entry, and on a
+TAKE or DROP. Every stage register keeps the events seen since the request
+entered stage 2, and the answer carries ``now`` when an event of its class was
+seen up to and including the commit cycle. ``fl_axs`` retries at once on
+``now`` or on an event in the answer cycle, and otherwise parks the request
+until the next event of its class.
+
+
+Tag write buffer
+================
+
+``fl_tag_twb`` holds two rows, each with its set and an age count. A commit that
+writes the tag pushes the whole re-encoded row, every way included, into the
+free slot. Stage 5 waits while both slots are full. An entry drains into its
+bank in a cycle when stage 2 does not read that bank, and when both entries
+target one bank the older drains first. Two entries of different banks drain in
+the same cycle.
+
+A set held in the buffer blocks stage 1 for that set. Stage 1 inserts a bubble
+(no grant) when a valid source is blocked by the buffer or when an entry has
+waited two cycles. The bubble leaves stage 2 idle in the next cycle, so traffic
+that keeps reading one bank cannot hold a tag write back.
+
+A lost way is re-encoded with two check bits inverted (``TCHK_LOST``), so it
+stays uncorrectable through any rewrite of its row.
+
+
+Replacement-state array
+=======================
+
+Each pipe has one ``fl_ram_1r1w`` of ``SETS/2`` rows. A row holds, per way, a
+2-bit RRPV, an accessed bit and a prefetched bit, and one even-parity bit for
+the row. Stage 2 reads the row, and stage 5 writes it at every hit and
+allocation and after a parity error. A parity error replaces the row with
+RRPV 3 and both bits clear before stage 4 uses it.
+
+Victim selection in ``fl_tag_victim`` works on the candidate vector (mask of the
+partition, not retained, not busy, not lost). It takes the lowest invalid
+candidate, or else the lowest candidate of the highest RRPV class present, and
+ages every candidate by the distance of that class from 3. The adoption test
+(quota and a second non-retained way of the mask) is made in stage 4 and the
+LFSR test in stage 5, where ``tag_lfsr_step`` is raised for every adoption
+candidate that commits.
+
+
+Data banks
+==========
+
+``fl_dat`` has four ``fl_dat_bank`` instances. Bank ``b`` serves pipe ``b % 2``.
+Each bank holds one ``fl_ram_1rw`` of ``DBANK_ROWS`` rows of eight 72-bit words
+and performs one array access per cycle. A read is checked two cycles after the
+array access (one cycle to register the array output, one to decode and
+correct).
+
+Bank arbitration, highest first:
+
+=====  ===============================================================
+Rank   Operation
+=====  ===============================================================
+1      Second half of a pending write (read-modify-write, corrected
+       write-back, victim read followed by a full write)
+2      Locked read-correct-write from the bank's queue
+3      Fill write from ``fl_msh``
+4      Stage-5 operation of the pipe
+5      Stage-4 read hit of the pipe
+6      Data scrub read
+=====  ===============================================================
+
+A fill, a stage-5 operation and a stage-4 read are accepted only when the bank
+is open (no lock, no pending write, empty correction queue). The stage-5 ready
+does not depend on the stage-5 valid. A stage-4 read also yields to a stage-5
+operation that is presented to the same bank.
+
+===============================  ======  =============================================
+Operation                        Cycles  Notes
+===============================  ======  =============================================
+Read hit                         1       Result to the pipe's return queue
+Full write, fill write           1       A fill may carry poisoned words
+Victim read                      1       Data and poison mask to ``fl_wbb``
+Victim read then full write      2       Full-line write miss, dirty victim
+Partial write                    4       Read, correct, merge, write, bank locked
+Read-correct-write               3 or 4  Writes only if the error is still there
+===============================  ======  =============================================
+
+A read hit, a scrub read or a victim read that is not overwritten next cycle
+queues its row for a read-correct-write when any word was correctable. The
+queue holds three rows per bank, and the bank is locked from the re-read to the
+write, so the correction never overwrites a newer write. A word that decoded as
+uncorrectable is rewritten with the reserved check pattern of ``fl_ecc_enc``
+(all check bits inverted), which always decodes as uncorrectable. A full write
+clears it.
+
+Each pipe has a four-entry return queue and a two-entry victim queue, with
+credits that count reads in flight. The two return queues are served
+round-robin toward ``fl_axs``, with the choice held while the slave is not
+ready. Victim data has no back-pressure and is written into the buffer in the
+cycle it appears.
+
+
+MSHRs
+=====
+
+``fl_msh`` holds ``MSHRS`` entries in flops. An entry has the line address, set,
+way, partition, the no-allocate flag, the current and the allocating prefetch
+flag, a memory-read-pending flag, filled, written and answer-ready flags, the
+fill response and poison mask, and a target list of ``TARGETS`` slots, each a
+read (ROB index) or a write (write-data buffer index), kept in arrival order.
+
+Lookup is a parallel compare over every live entry, one per pipe per cycle,
+answered in the next cycle with hit, index, filling, prefetch, has-read, full
+and no-allocate. The busy vector of the set is built from the entries that own
+a way and whose bank write (or fill-side update) has not yet been accepted.
+
+Merge buffer
+------------
+
+Write data merged into an MSHR, fills from memory and forwards from the
+write-back buffer all pass one four-entry merge queue in ``fl_msh_buf``, in the
+order pipe 0, pipe 1, memory fill, forward within a cycle. The queue feeds a
+two-stage merge pipeline on one ``fl_ram_1r1w`` row per MSHR (512 data bits and
+a 64-bit byte mask). The first stage reads the old row when a write has already
+merged into that MSHR, or takes it from the previous merge. The second stage
+writes the merged row. A write overrides older bytes and a fill fills only the
+bytes no write has set. A fill raises answer-ready for its MSHR. A forward
+always finds room, a memory fill is taken while fewer than three entries are
+used, and a pipe write needs the room left after both.
+
+Answer engine
+-------------
+
+One MSHR is answered at a time, chosen round-robin among the answer-ready
+entries. The engine reads the merged line (losing the read port to merges),
+then answers the targets in order: a read target on ``msh_rret`` with
+valid/ready, a write target on ``msh_wdone`` in one cycle. In parallel it
+presents the bank write, or after a fill error the fill-side update to the pipe
+of the set. The MSHR is released (``msh_free_evt``, ``msh_rel_evt``) in the
+cycle in which the last target is answered and the bank write or update has
+been accepted. A read answer carries the fill's error response, or SLVERR when
+the forwarded line had poisoned words.
+
+Memory read picker
+------------------
+
+Entries with a read pending are offered on ``msh_mrd`` through one offer
+register. The pick prefers demand entries and rotates upward from the last
+offered index. The entry on offer is left out of the next pick, so a read that
+``fl_mem`` holds back is replaced by another one in the next cycle. A demand
+MERGE clears the current prefetch flag, which promotes an unsent prefetch read
+to demand priority. Entries allocated with ``from_wbb`` send no read.
+
+
+Write-back buffer
+=================
+
+``fl_wbb`` has ``WBBS`` entries. Flags per entry are occupied, live (unsent and
+visible to lookups), full, data present, urgent and forward pending, plus the
+line address, the charged partition, the target MSHR of a forward, the poison
+mask and an age matrix. Data and strobes sit in one ``fl_ram_1r1w`` of
+``WBBS`` x 576 bits. Lookup is a parallel compare over live entries, answered
+next cycle with hit, index and full.
+
+================  ==============================================================
+Command           Effect
+================  ==============================================================
+PUSH_VICTIM       New full entry, data and poison mask follow from the victim read
+PUSH_PARTIAL      New partial entry, data held per pipe until the RAM port is free
+TAKE              Entry leaves unsent, its data is forwarded to the named MSHR
+COPY              Data forwarded, entry stays live and is sent afterwards
+DROP              Entry leaves unsent (a full-line write replaced it)
+================  ==============================================================
+
+An entry becomes urgent when a lookup hits it while it is partial or already
+staged for memory, when a push of its partition is refused on the write-back
+room, and while ``mnt_drain`` is high. The send picker takes, among live
+entries with data present, not forwarding and not staged, the oldest urgent
+entry, or else the oldest entry. The chosen entry is read into an offer
+register that holds until ``fl_mem`` takes it. Forwards have the RAM read port
+first. A slot is reclaimed once it is not live, its data has arrived and any
+forward has been made. A poisoned entry is reported on ``wbb_perr`` when it is
+sent. ``wbb_wb_inc`` and ``wbb_wb_dec`` (TAKE and DROP) keep the partition's
+write-back count in ``fl_qos``, which also counts down at each memory B.
+
+
+Memory port
+===========
+
+``fl_mem`` issues one line per transaction. ARID is the MSHR index and AWID the
+write-tracker index. AR, AW and W each have one output register, and AW and W
+are handshaken independently.
+
+The write tracker has ``MWRS`` flop entries with the line address and partition
+of every write between its acceptance and its B. A read whose line matches a
+tracker entry is not accepted, and the MSHR picker offers another read
+meanwhile. A write whose line matches is not accepted either, so writes of one
+line reach memory in buffer order. A write is also held while the tracker is
+full. Every B frees its entry, pulses ``mem_wb_done`` with the partition and,
+for SLVERR or DECERR, reports ``ERR_MEM_WRITE`` with the line address.
+``m_bready`` is always high. Read data passes a two-entry response buffer to
+``fl_msh``.
+
+A write is sent when one of these holds:
+
+* the offered entry, or any sendable entry, is urgent,
+* ``mnt_drain`` is high,
+* the buffer holds at least DRAIN.HIGH entries, or the drain state is on (it
+  turns on at DRAIN.HIGH and off at DRAIN.LOW or fewer),
+* no read is waiting. A read held by a tracker match does not count as waiting.
+
+Demand-before-prefetch order is made by the MSHR picker, and ``fl_mem`` takes
+reads in offer order.
+
+
+Partition controls, throttle, prefetcher and maintenance
+========================================================
+
+``fl_qos`` turns the partition registers into the controls that the pipes and
+owners read. Way masks, retention quota and mode and the NEAR bit go to the
+tag pipes. MSHR, token and write-back rooms go to ``fl_msh`` and ``fl_wbb`` as
+``min(room, 2)`` per partition. The count of MSHRs held rises with
+``msh_alloc_evt`` and falls with ``msh_rel_evt``. The write-back count rises
+with ``wbb_wb_inc`` and falls with ``wbb_wb_dec`` and ``mem_wb_done``.
+Occupancy follows the commit events. The unit also holds the two adoption
+LFSRs, stepped by ``tag_lfsr_step``.
+
+``fl_thr`` counts the interval events of every partition from ``tag_ev_*`` and
+serves closed intervals in ascending partition order with one sequential
+divider (a 16-step quotient followed by average, scale and decide states). Its
+levels feed ``fl_pfe``, which keeps the stream table, a probe queue of 16
+entries (4 in the formal build) and one probe register toward the pipes, and
+pauses while ``msh_free_cnt`` is at or below ``MSHR_RSV``.
+
+``fl_mnt`` starts tag initialization, raises ``mnt_ready`` when both pipes are
+done, walks maintenance operations as one request per line or way into the
+pipe of the set, retries refused steps, issues ``MOP_SCRUB_SET`` at the scrub
+interval, and raises ``mnt_drain`` after a walk until the buffer is empty and
+the tracker idle.
+
+
+RAMs
+====
+
+Every array goes through ``fl_ram_1rw`` or ``fl_ram_1r1w``, which give read
+data one cycle after the read enable. The behavioural model returns unknown
+data for a write cycle (one-port) or a same-row read and write (two-port).
+With ``FL_SYNTH_MACROS`` defined, an array over 4,096 bits is tiled from
+macros, ``fakeram7_64x256``, ``fakeram7_128x64`` or ``fakeram7_256x256`` for
+one port and ``fakeregfile_32x46``, ``fakeregfile_64x64`` or
+``fakeregfile_128x64`` for two ports, the smallest depth that holds the array
+first. Smaller arrays stay in flops.
+
+Per slice, each entry gives count x depth x width, then the macros per slice
+under synthesis:
+
+==============================  ===========================  ===========================  ===================
+Array                           Large                        Small                        Formal
+==============================  ===========================  ===========================  ===================
+Tag banks, 1RW                  4 x 512 x 736, 24 256x256    4 x 256 x 360, 8 256x256     4 x 2 x 38, flops
+Replacement state, 1R1W         2 x 1024 x 65, 32 128x64     2 x 512 x 33, 8 128x64       2 x 2 x 9, flops
+Data banks, 1RW                 4 x 8192 x 576, 384 256x256  4 x 2048 x 576, 96 256x256   4 x 2 x 576, flops
+Reorder data, 1R1W              128 x 512, 8 128x64          128 x 512, 8 128x64          4 x 512, flops
+Reorder address, 1R1W           128 x 47, 1 128x64           128 x 45, 1 128x64           4 x 12, flops
+Write-data buffer, 1R1W         2 x 32 x 576, 26 32x46       2 x 32 x 576, 26 32x46       2 x 4 x 576, flops
+MSHR merge buffer, 1R1W         96 x 576, 9 128x64           24 x 576, 13 32x46           4 x 576, flops
+Write-back buffer, 1R1W         16 x 576, 13 32x46           16 x 576, 13 32x46           2 x 576, flops
+==============================  ===========================  ===========================  ===================
+
+The write-data buffer has one copy per pipe. Tag rows are
+``WAYS * (TENT_W + TCHK_W)`` bits (46 bits per way in the large build, 45 in
+the small, 19 in the formal). The formal tag bank has one row and
+is padded to two. A data bank row of 576 bits fills three 256-bit columns, so a
+quarter of the data macros' width is unused.
+
+Several tables stay in flops by design because they are compared in parallel:
+the MSHR addresses and flags, the write-back buffer entries, the write tracker,
+the reorder-buffer entry state and the prefetch stream table. The MSHR target
+lists are also flops (96 x 64 bits in the large build).
+
+
+Reset and initialization
+========================
+
+``rst_n`` clears every control flop of every unit asynchronously through the
+synchronizer in ``fl_top``. Data-path registers (payload fields, RAM contents)
+are not reset and are never used before they are written.
+
+After reset ``fl_mnt`` starts tag initialization. Each pipe then writes one
+replacement-state row per cycle (every way at RRPV 3 with both bits clear and
+correct parity). In the same cycle it writes an all-zero tag row, which is a
+valid code word, to tag bank ``i[0]`` at row ``i/2``, where ``i`` is the
+replacement-state row. Both pipes finish after ``SETS/2`` cycles (1024,
+512 and 2 in the large, small and formal builds) and raise ``tag_init_done``.
+The tag pipe grants nothing before that. ``fl_axs`` keeps AWREADY, WREADY and
+ARREADY low until ``mnt_ready`` has been high for a cycle. Data rows are never
+initialized. Their first read happens only after a fill or full write of the
+row, and the data scrub (see Errors) is off after reset.
+
+
+Errors
+======
+
+============================  ===========================  ========================================
+Error                         Detected in                  Action
+============================  ===========================  ========================================
+Tag correctable               ``fl_tag`` stage 3           Corrected for the decision, row
+                                                           rewritten at a commit that is not
+                                                           refused. ``ERR_TAG_CE``.
+Tag uncorrectable             ``fl_tag`` stage 3           Way lost. A demand miss in the set is
+                                                           answered SLVERR (ERROR), a probe is
+                                                           dropped. The way stays lost through
+                                                           rewrites. ``ERR_TAG_UE``.
+Replacement-state parity      ``fl_tag`` stage 3           Row reset to RRPV 3, bits clear, written
+                                                           at the commit. ``ERR_RSTATE``.
+Data correctable              ``fl_dat_bank``              Corrected data used, row queued for a
+                                                           read-correct-write. ``ERR_DATA_CE``.
+Data uncorrectable            ``fl_dat_bank``              SLVERR on a read hit. The word keeps or
+                                                           gets the poison pattern whenever its row
+                                                           is rewritten. ``ERR_DATA_UE``.
+Poisoned victim               ``fl_dat_bank``, ``fl_wbb``  Entry carries the poison mask and is
+                                                           written back as read. ``wbb_perr`` at
+                                                           the send. A forward fills the MSHR with
+                                                           its poison.
+Fill SLVERR or DECERR         ``fl_msh``                   Targets fail with the response, no bank
+                                                           write, fill-side update invalidates the
+                                                           way if its tag still matches.
+                                                           ``ERR_FILL``.
+Memory write error            ``fl_mem``                   ``ERR_MEM_WRITE`` with the line address.
+                                                           Not retried.
+Misrouted, unsupported burst  ``fl_axs``                   DECERR or SLVERR for the whole burst.
+                                                           ``axs_misroute_evt``.
+============================  ===========================  ========================================
+
+Each tag pipe reports at most one error per commit (tag UE before tag CE before
+replacement-state parity). ``fl_dat`` holds one pending event per bank and
+takes them round-robin. A bank that reports again while its event is pending
+loses the newer event. Data events carry the line address, and scrub events
+carry the bank and row instead.
+
+The data scrub is part of ``fl_dat``. When the low 16 bits of SCRUB are not zero,
+every bank reads its next row in an idle cycle once per interval and walks all
+its rows. The tag scrub is a ``MOP_SCRUB_SET`` request per interval from
+``fl_mnt``.
+
+
+Budgets
+=======
+
+Read hit latency
+----------------
+
+Counted through the RTL for a read hit with an idle R channel, a free reorder
+entry, no refused read waiting, no stall and an open bank:
+
+=====  ==============  ========================================================
+Cycle  Unit            Event
+=====  ==============  ========================================================
+0      ``fl_axs``      AR handshake, burst written into a split slot
+1      ``fl_axs``      Line request offered, reorder entry taken
+1      ``fl_tag``      Stage 1 grant
+2      ``fl_tag``      Stage 2, tag bank and replacement-state reads
+3      ``fl_tag``      Stage 3, SECDED and compare
+4      ``fl_tag``      Stage 4, bank read accepted and array accessed
+5      ``fl_dat``      Array output registered
+6      ``fl_dat``      Check and correct, pushed into the return queue
+7      ``fl_axs``      Return taken and bypassed into the R register
+8      ``fl_axs``      RVALID with the first beat
+=====  ==============  ========================================================
+
+The first R beat leaves 8 cycles after the AR handshake, within the limit of
+10. When R is busy the line goes through the reorder-buffer RAM, which adds
+one cycle after the R grant.
+
+Tag pipe passes
+---------------
+
+A slice commits at most two requests per cycle. A read hit takes one pass. A
+write hit on a clean line, a miss and an allocating probe take one pass and one
+tag-bank write. A prefetched line used by demand takes two passes, and a
+refusal costs one more pass. The tag write buffer takes a stage-2 slot only in
+a bubble cycle. Read hits are limited to one line request per cycle per slice
+by the read splitter and the R channel.
+
+Data bank operations
+--------------------
+
+The four banks perform up to four operations per cycle, at the costs of the
+operation table in Data banks. A partial write hit holds its bank for four
+cycles, three more than a read hit.
+
+MSHR occupancy
+--------------
+
+Counted for a demand miss with one target, an accepted AR, an idle answer
+engine and a ready bank, with ``L`` the cycles from the AR handshake to the R
+handshake:
+
+==========  ===========================================================
+Cycle       Event
+==========  ===========================================================
+c           Commit, MSHR allocated
+c+2         Read offered to ``fl_mem``
+c+3         AR handshake
+c+3+L       R handshake into the response buffer
+c+4+L       Taken into the merge queue
+c+6+L       Fill merged and written to the merge buffer
+c+7+L       Answer engine starts
+c+8+L       Line answered, bank write accepted, MSHR released
+c+9+L       Free count updated, a waiting stage 5 can allocate the entry
+==========  ===========================================================
+
+An MSHR is thus held ``L + 9`` cycles from commit to reuse, one cycle more than
+the planned eight. With ``L = 100`` the 96 MSHRs of the large build sustain
+96 / 109 = 0.88 lines per cycle. Each extra target adds one cycle. The
+reorder buffer holds 128 line requests.
+
+
+Deviations from the architecture plan
+=====================================
+
+The RTL differs from the architecture plan in the points below. Items marked
+*inferred* follow from reading the RTL and have not been shown by a test.
+
+* One write-back command per commit. A miss that would TAKE a full entry (or a
+  full-line write that would DROP it) and also evict a dirty victim is refused
+  with ``WAKE_WBB`` until the entry leaves. Such a lookup does not make the full
+  entry urgent, so under a constant read stream with the buffer below
+  DRAIN.HIGH the request can wait without bound (*inferred*).
+* Answers, events and monitor records appear one cycle after the commit. Free
+  events of that cycle are seen by ``fl_axs`` directly.
+* Stage 5 also waits for data-bank ready and tag write buffer room. The memory
+  write tracker is not a stage-5 resource. A full tracker holds the entry in
+  the write-back buffer instead.
+* ``NAK_POOL`` is also used for merge-queue room and for a shortage caused by the
+  other pipe's claim in the same cycle.
+* A way stops being busy when its bank write is accepted, before the remaining
+  targets are answered.
+* ``wbb_free_evt`` has no term for a memory B, so a request refused on the
+  write-back room while all of its partition's write-backs are in flight at
+  memory waits for an unrelated buffer event (*inferred*).
+* Write-backs made by maintenance are charged to the owner of the line.
+* Three rules of the Line protocol models document are not implemented: the
+  hold of buffer entries pushed or found by maintenance (Protocol faults found,
+  P3), the promotion of a prefetch read by a maintenance request, and the
+  immediate retry of a request refused for a fill-side update (Decisions). A
+  request so refused parks until the next event of its class.
+* No poison update goes to the tag pipe. Poison lives only in the data check
+  bits.
+* The write-data buffer has one RAM copy per pipe.
+* The data scrub reads every row of every bank, valid or not, one row per bank
+  per interval, and uses a 16-bit interval.
+* The correction queue holds three rows per bank. A fourth correctable read
+  before the queue drains is not written back (*inferred*).
+* Tag initialization writes one replacement-state row per cycle and alternates
+  the tag banks, so it takes ``SETS/2`` cycles.
+* The read splitter and the write splitter do not detect a WRAP whose start is
+  not aligned to the beat size or an INCR that crosses 4 KiB. Such an INCR
+  wraps within its page (*inferred*).
+* A drain watermark field of zero acts as the reset value (12 or 4) in
+  ``fl_mem``.
+
+
+Not yet described from the RTL
+==============================
+
+The units below were being written while this manual was prepared. The section
+on partition controls, throttle, prefetcher and maintenance describes them from
+their interfaces, and these points remain to be checked in their own RTL:
+
+* the token windows and the LFSR load and step timing of ``fl_qos`` (its MSHR,
+  write-back and occupancy counts were read)
+* the interval close, divider schedule and level rules of ``fl_thr``
+* the stream table, prefetch queue, issue, pause and drop rules of ``fl_pfe``
+* the initialization start, walks, retry handling, tag scrub, ``mnt_drain``
+  and done of ``fl_mnt``
+* the register copies, error log capture and counting, read combining and
+  interrupts of ``fl_csr`` and ``fl_apb``
