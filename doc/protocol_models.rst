@@ -1,0 +1,431 @@
+Line protocol models
+====================
+
+The ordering and replay rules between the tag pipe, the MSHRs, the write-back
+buffer and the memory write tracker are checked in two Murphi models before
+the RTL of those units is written. ``model/fl_line_msg.m`` describes the
+protocol at message level, one atomic step per lookup-to-commit pass.
+``model/fl_line_pipe.m`` describes one tag pipe cycle by cycle, with the stage
+registers, the tag write buffer and the stalls and bypasses of the
+architecture. ``model/run.sh`` generates each model with rumur, compiles the
+checker with ``cc -O2 -mcx16`` and runs it under a 300 s limit. It fails on
+any error, on an unproved liveness property and on a run past the limit.
+``make model`` calls it, outside CI.
+
+Both models check the same properties:
+
+* one MSHR per line
+* never two dirty copies of a line across the tags, MSHRs and write-back
+  buffer, and at most one write of a line in the memory write tracker
+* a read returns the latest committed write of its line (a version number
+  per line, see below)
+* writes to one line commit in arrival order (R1)
+* memory holds the latest version of a line whenever no dirty copy exists
+* no deadlock (rumur's stuttering check), and from every reachable state a
+  state in which every accepted request has been answered is reachable
+  (rumur ``liveness``, which is AG EF)
+
+Versions
+--------
+
+Every line carries a version number. A write takes the next version at the
+point where it commits: the hit, the full-line allocation, the buffer push,
+or the merge into an MSHR. A write merged into an MSHR is committed only
+tentatively, and a failed fill puts the line back to the MSHR's base version
+(the version when the MSHR was allocated). A partial write is only correct on
+top of the version before it, so a partial merge at the fill or in memory
+asserts that the line underneath carries the base version. Each copy of a
+line (way, MSHR data, buffer entry, tracker entry, memory) holds the version
+it contains. A read answer is compared with the line's latest version at the
+moment of the answer. Because every request to a line with a live MSHR merges
+or is refused, and a write may not merge behind a waiting read, this is the
+version the read was serialized against. Versions and write tickets are
+bounded by the number of writes per line (``MAX_WRITES``).
+
+Message model
+-------------
+
+Contents and sizes (``fl_line_msg.m``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Lines, all in one set
+     - 2
+   * - Ways
+     - 1
+   * - Partitions
+     - 2 (partition 0 may allocate the way, partition 1 has an empty way mask)
+   * - Demand request slots
+     - 2 (read, partial write or full write, any line, any partition)
+   * - Prefetch probe source
+     - 1 (partition 0)
+   * - MSHRs
+     - 2, demand reservation 1, quota 2 for partition 0 and 1 for partition 1
+   * - Write-back buffer entries
+     - 2, high watermark 2, quota 2 for partition 0 and 1 for partition 1
+   * - Write tracker entries
+     - 2
+   * - Writes per line
+     - 2
+
+The model contains demand reads, partial and full writes, hits, merges into
+an MSHR, allocation with a dirty victim, the no-allocate read (through a
+no-allocate MSHR) and the no-allocate write (a buffer entry), prefetch
+probes, fills from memory and from the buffer with ownership transfer, fill
+errors with their fill-side update, refusals with a wake event, the stage-5
+wait of a pool shortage, urgent entries, and clean-invalidate by range with
+its done condition. The memory answers reads at any time after the AR and
+performs each write with its B at any time, so writes of different IDs
+complete in any order and reads are not ordered against writes. fl_mem sends
+an urgent entry ahead of reads, a demand AR ahead of a prefetch AR, and a
+non-urgent write only when no read is waiting or the buffer holds the high
+watermark. It holds a read or write of a line that has a write in the
+tracker.
+
+A read stream of another partition can start at any time and never stops.
+While it runs a demand read is always waiting at the memory port. This is the
+saturation of R4 and S2 in the smallest form, and it is what makes an entry
+or a prefetch read that nobody promotes wait forever.
+
+The model runs in two configurations. ``line_msg`` is the file as written,
+with two request slots and no maintenance. ``line_msg_maint`` sets one
+request slot and enables clean-invalidate, because both together exceed the
+time limit (over 73 million states at 300 s).
+
+Pipeline model
+--------------
+
+Contents and sizes (``fl_line_pipe.m``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Sets
+     - set A (two lines, one way) and set B, both in tag bank 0
+   * - Request slots
+     - 2 (read or partial write), slot 0 in partition 0 and slot 1 in partition 1
+   * - Other traffic
+     - set-B hits (read bank 0, no tag write), prefetch probes of partition 1
+       to the second line
+   * - Stage registers
+     - stages 2 to 5, each with its stage-2 lookup (matching MSHR, buffer
+       entry) and the free events seen since
+   * - Tag write buffer
+     - 2 entries with age
+   * - MSHRs
+     - 2, quota 1 for partition 0 and 2 for partition 1, probe reservation 1
+   * - Write-back buffer
+     - 1 entry, sent to memory at any time
+   * - Writes per line
+     - 2
+
+One rule is one clock. Its argument is the stage-1 arbitration result (a
+slot, a set-B hit, a fill-side update, a probe, or nothing), so every
+arbitration order is explored. Within the clock, stage 5 acts first (commit,
+refusal or wait), then fills write the bank, answer their targets and release
+the MSHR, then the tag write buffer ages and drains its oldest entry if stage
+2 did not read the bank, and then the pipe advances unless stage 5 waits.
+Stage 1 blocks set A while set A is in stages 2 to 5 or in the tag write
+buffer, and issues a bubble when an entry is two cycles old or blocks the
+request at stage 1. Arrivals, memory answers (good or error) and buffer sends
+happen between clocks.
+
+Stage 5 re-reads the MSHR match and the buffer entry and refuses on any
+difference from the stage-2 lookup. A refusal wakes its slot at once when the
+matching free event was seen since stage 2, and otherwise parks it until the
+next such event. A pool shortage holds stage 5 and the pipe, and is refused
+with an immediate retry when a fill-side update is waiting. The tag write
+buffer has no room check, and the model asserts that it never overflows.
+
+With two lines and two MSHRs every miss finds the MSHR of its line to merge
+with or be refused by, so the pool is never empty when a request needs an
+MSHR. ``run.sh`` therefore also runs ``line_pipe_pool``, with three lines in
+set A and one write per line, where a miss can wait in stage 5 for the pool.
+Its liveness pass does not finish in 300 s (14.9 million states), so that run
+checks the invariants and deadlock only.
+
+Cuts
+----
+
+These are left out of both models, and are covered by other checks or stated
+as a gap:
+
+* the second tag pipe and the round-robin between pipes for a freed MSHR
+* retained lines, adoption and retained release
+* tag ECC, data ECC and poison (poison lives only in the data check bits, so
+  it changes no tag state that these models track)
+* merge-slot limits (eight targets never fill with two slots)
+* prefetch tokens, the 32-cycle aging of stage-1 arbitration (every order is
+  explored instead) and fl_pfe's stream table
+* the data-bank port, fill-versus-pipe bank priority and the victim read
+  before a fill write (a victim's data is taken at its commit)
+* the read reorder buffer and the B ordering of bursts (one line request per
+  slot)
+* maintenance by set and way, by partition, flush and the other operations,
+  and a walk over more than two lines; clean-invalidate only in the message
+  model
+* in the pipeline model the write tracker and memory ordering (a buffer entry
+  is written to memory atomically), full-line writes, no-allocate full writes
+  and partition 1's empty mask
+* liveness at the three-line size (``line_pipe_pool``)
+* the message model takes a lookup and its commit in one step, so it cannot
+  lose a free event between them (the pipeline model checks that)
+
+Results
+-------
+
+Measured on an 8-thread machine with rumur 2025.02.02 over two runs of
+``run.sh``, which takes about seven minutes in all. Times include the liveness
+pass and grow about in proportion on fewer threads, so ``line_pipe`` can pass
+the limit on a two-core machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Rules fired
+     - Time
+   * - line_msg
+     - 2,801,980
+     - 12,581,166
+     - 48 to 56 s
+   * - line_msg_maint
+     - 2,958,052
+     - 13,317,808
+     - 53 to 63 s
+   * - line_pipe
+     - 7,943,110
+     - 42,041,580
+     - 183 to 196 s
+   * - line_pipe_pool (no liveness pass)
+     - 14,957,484
+     - 82,723,680
+     - 92 to 149 s
+
+The first version of the pipeline model, with probes to both lines and a
+partition chosen per request, did not finish its liveness pass in 300 s
+(14.7 million states). It was cut to one probe line and a fixed partition
+per slot.
+
+Coverage of the review findings
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Model
+   * - R1 same-line write issue block
+     - both (order assertion at commit)
+   * - R2 ownership transfer and tracker hold
+     - message model
+   * - R3 stage-5 re-check and carried free events
+     - pipeline model
+   * - R4 urgent partial entry
+     - message model
+   * - R8 forced drain of the tag write buffer
+     - pipeline model
+   * - R9 stage-5 wait, refused for a fill-side update
+     - pipeline model (``line_pipe_pool`` for the MSHR pool, both models for
+       buffer room)
+   * - S1 ownership only on allocation, copy on no-allocate read, refusal of a
+       no-allocate write
+     - message model
+   * - S2 promotion of an unsent prefetch read
+     - message model
+   * - S3 maintenance done
+     - message model (``line_msg_maint``)
+   * - S5 write-back quota refusal
+     - message model
+
+Protocol faults found
+---------------------
+
+Three faults of the rules as planned were found. Each trace is given in
+short, with the rule change that the models now check and the directed test
+it should become.
+
+**P1. A refusal on the write-back quota can wait forever.** Partition 1
+writes line 1 with no way to allocate, so a partial entry takes its only
+buffer quota. Its next write, to line 0, is refused on the quota and waits
+for an entry of the partition to be sent. A read stream of another partition
+then keeps a read waiting at the memory port, the buffer stays below the high
+watermark, and the entry is never sent. A write of partition 0 to line 0 is
+held behind the refused write by R1, so it hangs as well.
+
+*Rule change.* A request refused on its partition's write-back quota marks
+every buffered entry of that partition urgent, as R4 does for the entry that
+a refused miss waits on.
+
+*Test.* Partition 1 with an empty way mask and a write-back quota of one
+entry writes 16 bytes to line X and then 16 bytes to line Y. Partition 0
+writes a full line to Y and keeps 32 single-line read misses outstanding to
+other lines throughout. Expected: both writes to Y complete within the
+watchdog, and a read of Y afterwards returns partition 0's data.
+
+**P2. A buffer entry cancelled by ownership transfer wakes nobody.**
+Partition 1 writes a full line 0 with no way, taking its only buffer quota.
+Its partial write to line 1 is refused on the quota. Partition 0 then writes
+a full line 0, allocates the way and takes the entry over. The entry leaves
+the buffer without being sent, so the send event that the refused write waits
+for never comes.
+
+*Rule change.* An entry that leaves by ownership transfer raises the same
+free event as an entry taken by fl_mem.
+
+*Test.* Partition 1 (empty way mask, write-back quota one) writes a full line
+X, then a partial line Y. Partition 0 writes a full line X before the memory
+port may send any write (memory AW held off). Expected: the write to Y
+completes with no further traffic, and memory receives Y once with partition
+1's bytes.
+
+**P3. Clean-invalidate can report done while memory is stale.** A full line
+0 sits unsent in the buffer. Clean-invalidate walks line 0, finds no tag and
+leaves the entry. A read of line 0 by a partition that allocates then takes
+ownership of the entry (S1), cancelling it and installing the line dirty. The
+walk ends with no write-back buffered or outstanding, so S3 declares done
+while memory holds the old data of line 0.
+
+*Rule change.* An entry pushed by a maintenance request, or found by one for
+its line, is held: a miss that finds a held full entry is refused and marks
+the entry urgent, as for a partial entry. A no-allocate read still copies the
+data. The hold ends when the entry is sent.
+
+*Test.* Write a full line X by a partition with an empty way mask. Start a
+clean-invalidate of the range that holds X and, in the same cycle window, read
+X from a partition that allocates. Expected: MAINT.DONE is set only after
+memory has acknowledged the write of X, and memory holds X's data at that
+point.
+
+Decisions
+---------
+
+These rules were needed to write the models and belong in the specification.
+
+* A write that merges into an MSHR that owns a way sets the way's dirty bit
+  by a tag write at its commit. The fill writes no tag.
+* A demand write that merges into an unsent prefetch read promotes it as a
+  demand read does (S2).
+* A maintenance request that meets an unsent prefetch read promotes it before
+  it is refused. Without this, clean-invalidate waits as long as demand reads
+  keep the memory port busy. The message model cannot show this as a failure,
+  because its liveness check accepts any path on which a demand read merges
+  into the prefetch and promotes it.
+* A full-line write that allocates and finds a full unsent entry of its line
+  takes it over and cancels it, as a miss does.
+* A prefetch probe that finds any buffer entry of its line, a busy way, too
+  few MSHRs or no buffer room for its victim is dropped. It never waits in
+  stage 5.
+* A maintenance request's buffer entry counts against no partition quota and
+  waits in stage 5 for pool room.
+* A request refused because a fill-side update needs the pipe retries at once.
+* A free event in the same clock as the refusal, after stage 5, wakes the
+  parked request.
+* The write tracker is a resource of fl_mem, not of the tag pipe. An entry
+  waits in the buffer until a tracker entry is free, and no request waits for
+  one in stage 5.
+* A write tracker entry and a newer dirty copy of its line may coexist (the
+  tracker hold keeps them in order), so the dirty-copy rule allows one copy in
+  the tracker besides one elsewhere.
+* The stage-5 re-check compares the MSHR number and the presence of a buffer
+  entry with the stage-2 lookup. The tag is not re-checked, because set
+  blocking keeps every other tag write of the set out until the commit, which
+  the pipeline model asserts.
+* With the forced-drain rule two tag write buffer entries are enough (the
+  model asserts no overflow), and a tag write leaves the buffer before it is
+  seven cycles old (the model's bound, not a measured minimum).
+
+Deliberate test faults
+----------------------
+
+Each key rule was broken on a scratch copy of a model to show that a property
+fails. The copies are not kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule broken
+     - Model
+     - Result
+     - Trace
+   * - R1: no same-line issue block
+     - message
+     - write order assertion, 225 states
+     - Two partial writes of partition 0 to line 1 arrive and the younger
+       commits first.
+   * - R1: no same-line issue block
+     - pipeline
+     - write order assertion, 879 states
+     - Slot 0's partial write to line 0 arrives after slot 1's, issues first
+       and commits first.
+   * - R2/S1: ownership fill keeps the entry
+     - message
+     - never two dirty copies, 1,027 states
+     - A full write of partition 1 leaves a full entry, and a read of
+       partition 0 allocates and fills from it without cancelling it.
+   * - R2: no tracker hold in fl_mem
+     - message
+     - never two dirty copies, 5,278 states
+     - Two no-allocate writes of line 0 are sent one after the other and are
+       in flight together with different AWIDs.
+   * - S1: no-allocate read cancels the entry
+     - message
+     - memory is current, 1,129 states
+     - A full write of partition 1 leaves an entry and a read of partition 1
+       copies it and cancels it, so the data is lost.
+   * - R4: refusal does not mark the partial entry urgent
+     - message
+     - deadlock, 15,885 states
+     - A read of a line whose partial entry sits in the buffer is refused
+       while the read stream runs, and the entry is never sent.
+   * - S2: no promotion
+     - message
+     - deadlock, 22,738 states
+     - Two writes merge into an unsent prefetch read and wait behind the read
+       stream.
+   * - S5: quota refusal does not mark urgent (fault P1)
+     - message
+     - deadlock
+     - As P1.
+   * - Cancelled entry raises no event (fault P2)
+     - message
+     - deadlock, 292,652 states
+     - As P2.
+   * - S3: no hold on walked entries (fault P3)
+     - message (maint)
+     - done assertion, 19,980 states
+     - As P3.
+   * - One MSHR per line: a filling MSHR is not matched
+     - message
+     - read of an undefined way version, 1,413 states
+     - A read finds the way of a line whose prefetch fill is in flight and
+       hits before the data is there.
+   * - R3: no stage-5 re-check
+     - pipeline
+     - read of a freed buffer entry, 96,837 states
+     - A read of line 1 sees at stage 2 the buffer entry of line 1's dirty
+       victim, memory takes the entry before the read reaches stage 5, and
+       the commit uses the stale lookup.
+   * - R3: refusal does not carry the free event
+     - pipeline
+     - liveness, 3,919,840 states
+     - A request refused in stage 5 for an MSHR released while it was in
+       stages 2 to 4 parks until the next release, and none comes.
+   * - R9: stage-5 wait not refused for a fill-side update
+     - pipeline (pool)
+     - deadlock, 583,661 states
+     - A probe and a no-allocate read hold both MSHRs, both fills fail, and a
+       third read waits in stage 5 for an MSHR while the two fill-side
+       updates that would free them cannot enter the pipe.
+   * - R8: no forced drain
+     - pipeline
+     - tag write starved, 5,087 states
+     - Slot 0's write miss leaves its tag write in the buffer, set-B hits
+       keep stage 2 on bank 0 so that it never drains, and slot 1's request
+       to set A stays blocked at stage 1.
