@@ -437,6 +437,32 @@ module fl_slice (
   wire [REG_W-1:0] csr_mnt_arg2;
   wire mnt_wb_err;
 
+  // commit and interval monitors are read only by the testbench
+  wire unused_monitors = ^{
+      tag_mon_valid,
+      tag_mon_src,
+      tag_mon_out,
+      tag_mon_addr,
+      tag_mon_set,
+      tag_mon_part,
+      tag_mon_way,
+      tag_mon_vvalid,
+      tag_mon_vaddr,
+      tag_mon_vpart,
+      tag_mon_vdirty,
+      tag_mon_busy,
+      tag_mon_retained,
+      tag_mon_rob,
+      tag_mon_wdb,
+      thr_mon_valid,
+      thr_mon_part,
+      thr_mon_level,
+      thr_mon_reuse,
+      thr_mon_avg,
+      thr_mon_max,
+      thr_mon_phase
+  };
+
   // a write-back slot frees when an entry leaves the buffer or its memory write completes
   assign wake_wbb_evt = wbb_free_evt | mem_wb_done;
 
