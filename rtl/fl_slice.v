@@ -437,8 +437,10 @@ module fl_slice (
   wire [REG_W-1:0] csr_mnt_arg2;
   wire mnt_wb_err;
 
-  // commit and interval monitors are read only by the testbench
+  // commit and interval monitors, and the adoption and release events, are read only by the testbench
   wire unused_monitors = ^{
+      tag_ev_retain,
+      tag_ev_release,
       tag_mon_valid,
       tag_mon_src,
       tag_mon_out,
