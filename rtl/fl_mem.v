@@ -130,8 +130,6 @@ module fl_mem (
 
   localparam [2:0] SIZE_LINE = 3'd6;
   localparam [1:0] BURST_INCR = 2'b01;
-  localparam [7:0] HIGH_DEFAULT = 8'd12;
-  localparam [7:0] LOW_DEFAULT = 8'd4;
   localparam integer RSP_W = MSHR_W + 2 + DATA_W;
 
   integer i;
@@ -232,11 +230,9 @@ module fl_mem (
     if (rsp_push) rsp_slot_q[rsp_wr_ptr_q] <= {m_rid[MSHR_W-1:0], m_rresp, m_rdata};
   end
 
-  // drain watermarks, zero fields take the defaults
-  wire [7:0] high_field = csr_drain_cfg[7:0];
-  wire [7:0] low_field = csr_drain_cfg[15:8];
-  wire [7:0] high_mark = (high_field == 8'd0) ? HIGH_DEFAULT : high_field;
-  wire [7:0] low_mark = (low_field == 8'd0) ? LOW_DEFAULT : low_field;
+  // drain watermarks
+  wire [7:0] high_mark = {3'b000, csr_drain_cfg[4:0]};
+  wire [7:0] low_mark = {3'b000, csr_drain_cfg[12:8]};
   wire [7:0] wbb_level = {{(8 - WBB_CNT_W) {1'b0}}, wbb_count};
   wire over_high = wbb_level >= high_mark;
   reg drain_q;
@@ -350,7 +346,8 @@ module fl_mem (
   // fields that carry nothing for single-line transfers: upper id bits, rlast, the
   // demand flag (ordered by the mshrs), bresp bit 0 and the upper drain register
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, m_bid, m_rid, m_rlast, msh_mrd_demand, m_bresp[0], csr_drain_cfg[REG_W-1:16]};
+  wire unused_ok = &{1'b0, m_bid, m_rid, m_rlast, msh_mrd_demand, m_bresp[0], csr_drain_cfg[REG_W-1:13],
+      csr_drain_cfg[7:5]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 

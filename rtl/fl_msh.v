@@ -364,7 +364,8 @@ module fl_msh (
           ~(cmd_write[p] & ent_has_read_q[cmd_ent]);
     end
 
-    // alone
+    // alone; an empty pool is reported ahead of the partition quota, so the demand miss waits in
+    // stage 5 and takes the next released entry instead of going round the refusal loop
     for (p = 0; p < PIPES; p = p + 1) begin
       cmd_part = tag_mcmd_part[p*PART_W+:PART_W];
       room_mshr = qos_mshr_room[cmd_part*2+:2];
@@ -375,7 +376,7 @@ module fl_msh (
       if (cmd_merge[p]) begin
         nak_alone[p*NAK_W+:NAK_W] = !merge_ok[p] ? NAK_LINE : !mq_ok[p] ? NAK_POOL : NAK_NONE;
       end else begin
-        nak_alone[p*NAK_W+:NAK_W] = !room_ok[p] ? NAK_PART : !pool_ok[p] ? NAK_POOL :
+        nak_alone[p*NAK_W+:NAK_W] = !pool_ok[p] ? NAK_POOL : !room_ok[p] ? NAK_PART :
             !mq_ok[p] ? NAK_POOL : NAK_NONE;
       end
       claim_alloc[p] = cmd_alloc[p] & (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE);
@@ -397,11 +398,11 @@ module fl_msh (
       if (cmd_merge[p]) begin
         nak_shared[p*NAK_W+:NAK_W] = !merge_ok[p] ? NAK_LINE :
             (cmd_write[p] & (mq_avail >= MQ_LIMIT)) ? NAK_POOL : NAK_NONE;
+      end else if (cmd_pf[p] ? (free_avail <= POOL_RSV) : (free_avail == {MSHR_CNT_W{1'b0}})) begin
+        nak_shared[p*NAK_W+:NAK_W] = NAK_POOL;
       end else if (!room_ok[p]) begin
         nak_shared[p*NAK_W+:NAK_W] = NAK_PART;
       end else if (!room_ok_shared[p]) begin
-        nak_shared[p*NAK_W+:NAK_W] = NAK_POOL;
-      end else if (cmd_pf[p] ? (free_avail <= POOL_RSV) : (free_avail == {MSHR_CNT_W{1'b0}})) begin
         nak_shared[p*NAK_W+:NAK_W] = NAK_POOL;
       end else if (cmd_write[p] & (mq_avail >= MQ_LIMIT)) begin
         nak_shared[p*NAK_W+:NAK_W] = NAK_POOL;

@@ -108,6 +108,8 @@ module fl_wbb (
 
   localparam integer ROW_W = DATA_W + STRB_W;
   localparam [WBB_CNT_W-1:0] POOL_SIZE = WBBS[WBB_CNT_W-1:0];
+  localparam integer GRACE_W = 3;
+  localparam [GRACE_W-1:0] GRACE = 3'd7;
 
   integer e;
   integer j;
@@ -125,6 +127,7 @@ module fl_wbb (
   reg [PART_W-1:0] ent_part_q[0:WBBS-1];
   reg [MSHR_W-1:0] ent_mshr_q[0:WBBS-1];
   reg [ECC_WORDS-1:0] ent_poison_q[0:WBBS-1];
+  reg [GRACE_W-1:0] ent_grace_q[0:WBBS-1];
 
   // partial-write data waits here for the ram write port
   reg [PIPES-1:0] hold_valid_q;
@@ -152,6 +155,7 @@ module fl_wbb (
   reg [PIPES*WBB_W-1:0] lk_idx;
   reg [PIPES-1:0] lk_full;
   reg [WBBS-1:0] lk_mark;
+  reg [WBBS-1:0] lk_late;
   reg [PIPES-1:0] lk_hit_q;
   reg [PIPES*WBB_W-1:0] lk_idx_q;
   reg [PIPES-1:0] lk_full_q;
@@ -161,6 +165,7 @@ module fl_wbb (
     lk_idx  = {PIPES * WBB_W{1'b0}};
     lk_full = {PIPES{1'b0}};
     lk_mark = {WBBS{1'b0}};
+    lk_late = {WBBS{1'b0}};
     for (p = 0; p < PIPES; p = p + 1) begin
       for (e = 0; e < WBBS; e = e + 1) begin
         if (tag_blk_valid[p] && ent_live_q[e] && (ent_addr_q[e] == tag_blk_addr[p*LA_W+:LA_W])) begin
@@ -168,6 +173,7 @@ module fl_wbb (
           lk_idx[p*WBB_W+:WBB_W] = lk_idx[p*WBB_W+:WBB_W] | e[WBB_W-1:0];
           lk_full[p] = lk_full[p] | ent_full_q[e];
           lk_mark[e] = ~ent_full_q[e] | ent_staged[e];
+          lk_late[e] = ent_full_q[e] & ~ent_staged[e];
         end
       end
     end
@@ -436,6 +442,16 @@ module fl_wbb (
     ent_part_q[tag_bcmd_idx[WBB_W+:WBB_W]], ent_part_q[tag_bcmd_idx[0+:WBB_W]]
   };
 
+  // a full entry met by a lookup turns urgent after a grace period, which leaves the request that
+  // found it time to take, copy or drop it; a request refused because of it waits for its send
+  reg [WBBS-1:0] grace_end;
+
+  always @(*) begin
+    for (e = 0; e < WBBS; e = e + 1) begin
+      grace_end[e] = ent_grace_q[e] == {{(GRACE_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
   // entry updates
   reg [WBB_W-1:0] push_idx[0:PIPES-1];
   reg [WBB_W-1:0] cmd_idx[0:PIPES-1];
@@ -462,12 +478,17 @@ module fl_wbb (
       ent_fwd_q  <= {WBBS{1'b0}};
       for (e = 0; e < WBBS; e = e + 1) begin
         ent_older_q[e] <= {WBBS{1'b0}};
+        ent_grace_q[e] <= {GRACE_W{1'b0}};
       end
       hold_valid_q <= {PIPES{1'b0}};
       prio_q <= 1'b0;
     end else begin
       prio_q <= ~prio_q;
-      ent_urg_q <= ent_urg_q | lk_mark | quota_mark;
+      ent_urg_q <= ent_urg_q | lk_mark | quota_mark | grace_end;
+      for (e = 0; e < WBBS; e = e + 1) begin
+        if (ent_grace_q[e] != {GRACE_W{1'b0}}) ent_grace_q[e] <= ent_grace_q[e] - 1'b1;
+        else if (lk_late[e] && !ent_urg_q[e]) ent_grace_q[e] <= GRACE;
+      end
 
       // data arrives
       if (dat_vic_valid) ent_dat_q[dat_vic_wbb] <= 1'b1;
@@ -490,12 +511,13 @@ module fl_wbb (
       // commands
       for (p = 0; p < PIPES; p = p + 1) begin
         if (go_push[p]) begin
-          ent_occ_q[push_idx[p]]  <= 1'b1;
-          ent_live_q[push_idx[p]] <= 1'b1;
-          ent_full_q[push_idx[p]] <= ~cmd_partial[p];
-          ent_dat_q[push_idx[p]]  <= 1'b0;
-          ent_urg_q[push_idx[p]]  <= 1'b0;
-          ent_fwd_q[push_idx[p]]  <= 1'b0;
+          ent_occ_q[push_idx[p]]   <= 1'b1;
+          ent_live_q[push_idx[p]]  <= 1'b1;
+          ent_full_q[push_idx[p]]  <= ~cmd_partial[p];
+          ent_dat_q[push_idx[p]]   <= 1'b0;
+          ent_urg_q[push_idx[p]]   <= 1'b0;
+          ent_grace_q[push_idx[p]] <= {GRACE_W{1'b0}};
+          ent_fwd_q[push_idx[p]]   <= 1'b0;
           for (e = 0; e < WBBS; e = e + 1) begin
             ent_older_q[e][push_idx[p]] <= ent_occ_q[e] | ((p == 1) & push_vec[0][e]);
           end

@@ -232,8 +232,8 @@ module tb_mem;
     return n;
   endfunction
 
-  wire [7:0] high_mark = (csr_drain_cfg[7:0] == 0) ? 8'd12 : csr_drain_cfg[7:0];
-  wire [7:0] low_mark = (csr_drain_cfg[15:8] == 0) ? 8'd4 : csr_drain_cfg[15:8];
+  wire [7:0] high_mark = {3'd0, csr_drain_cfg[4:0]};
+  wire [7:0] low_mark = {3'd0, csr_drain_cfg[12:8]};
 
   // checks at each edge, then model updates
   always @(posedge clk) begin
@@ -510,7 +510,7 @@ module tb_mem;
     wbb_mwr_urgent = 1'b0;
     wbb_count = '0;
     mnt_drain = 1'b0;
-    csr_drain_cfg = '0;
+    csr_drain_cfg = (4 << 8) | 12;
     m_arready = 1'b0;
     m_awready = 1'b0;
     m_wready = 1'b0;

@@ -436,6 +436,9 @@ module tb_msh;
             if (nak == NAK_PART && room != 0 && !(pf && pfroom == 0))
               fail($sformatf("pipe %0d NAK_PART with room", p));
             if (nak == NAK_LINE) fail($sformatf("pipe %0d alloc answered NAK_LINE", p));
+            // an empty pool makes a demand miss wait in stage 5 even at its quota
+            if (!pf && free_model == 0 && nak != NAK_POOL)
+              fail($sformatf("pipe %0d alloc with an empty pool answered %0d", p, nak));
             if (nak == NAK_NONE) begin
               if (room == 0 || (pf && pfroom == 0))
                 fail($sformatf("pipe %0d alloc granted over quota", p));

@@ -135,6 +135,7 @@ module tb_wbb;
     bit full;
     bit dat;
     bit urg;
+    int grace;
     bit fwd;
     int mshr;
     logic [LA_W-1:0] line;
@@ -145,6 +146,8 @@ module tb_wbb;
     logic [ECC_WORDS-1:0] poison;
   } ent_t;
   ent_t ents[WBBS];
+  bit grace_busy[WBBS];
+  bit urg_before[WBBS];
   longint age_next;
 
   // write-back quota per partition, charged from push to memory acceptance plus a delay for B
@@ -288,10 +291,19 @@ module tb_wbb;
         next_pick = expected_pick(staged, skip);
       end
 
-      // lookups mark partial and offered entries urgent
+      // lookups mark partial and offered entries urgent at once, and other full entries seven cycles later
+      for (int e = 0; e < WBBS; e++) begin
+        urg_before[e] = ents[e].urg;
+        if (ents[e].grace != 0) begin
+          if (ents[e].grace == 1) ents[e].urg = 1;
+          ents[e].grace--;
+          grace_busy[e] = 1;
+        end else grace_busy[e] = 0;
+      end
       for (int p = 0; p < PIPES; p++) begin
         automatic int e = exp_lk_entry[p];
         if (e >= 0 && (!ents[e].full || e == staged)) ents[e].urg = 1;
+        else if (e >= 0 && !grace_busy[e] && !urg_before[e]) ents[e].grace = 7;
       end
 
       // reclaim: a slot frees the cycle after its last use, and a forward is seen a cycle after its read
@@ -399,6 +411,7 @@ module tb_wbb;
             ents[n].full = op == BCMD_PUSH_VICTIM;
             ents[n].dat = 0;
             ents[n].urg = 0;
+            ents[n].grace = 0;
             ents[n].fwd = 0;
             ents[n].line = tag_bcmd_addr[p*LA_W+:LA_W];
             ents[n].part = tag_bcmd_part[p*PART_W+:PART_W];
