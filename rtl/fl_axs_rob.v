@@ -108,6 +108,7 @@ module fl_axs_rob (
   reg [ROBS-1:0] ent_last;
   reg [ROBS-1:0] ent_nodata;
   reg [ROBS-1:0] ent_ready;
+  reg [ROBS-1:0] ent_acc;
   reg [ROBS-1:0] ent_sent;
   reg [ROBS-1:0] ent_predv;
   reg [ROBS-1:0] ent_tail;
@@ -276,12 +277,14 @@ module fl_axs_rob (
   end
 
   // r grant among ready heads; a successor of the line finishing now counts as head
+  // a hit's data can come back while its commit is still held in stage 5, so a line also
+  // waits for its answer, which keeps r after the commit and the entry live until answered
   reg [ROBS-1:0] r_cand;
   reg [ROBS-1:0] ent_head;
   always @(*) begin
     for (i = 0; i < ROBS; i = i + 1) begin
       ent_head[i] = !ent_predv[i] || (r_done && (ent_pred[i] == r_idx_q));
-      r_cand[i]   = ent_valid[i] && ent_ready[i] && !ent_sent[i] && ent_head[i];
+      r_cand[i]   = ent_valid[i] && ent_ready[i] && ent_acc[i] && !ent_sent[i] && ent_head[i];
     end
   end
 
@@ -304,7 +307,7 @@ module fl_axs_rob (
 
   // a returning line goes straight to r when nothing else is waiting
   wire r_bypass = r_can_grant && !r_cand_any && ret_fire && ent_valid[ret_idx] &&
-      !ent_sent[ret_idx] && ent_head[ret_idx];
+      ent_acc[ret_idx] && !ent_sent[ret_idx] && ent_head[ret_idx];
   wire unused_grant = ^r_grant;
   wire r_load = r_grant_ram || r_bypass;
   wire [ROB_W-1:0] r_load_idx = r_grant_ram ? r_grant_idx : ret_idx;
@@ -385,6 +388,7 @@ module fl_axs_rob (
       ent_last   <= {ROBS{1'b0}};
       ent_nodata <= {ROBS{1'b0}};
       ent_ready  <= {ROBS{1'b0}};
+      ent_acc    <= {ROBS{1'b0}};
       ent_sent   <= {ROBS{1'b0}};
       ent_predv  <= {ROBS{1'b0}};
       ent_tail   <= {ROBS{1'b0}};
@@ -411,6 +415,9 @@ module fl_axs_rob (
       // answers from the pipes
       for (p = 0; p < PIPES; p = p + 1) begin
         if (tag_rans_valid[p]) begin
+          if (tag_rans_kind[p*2+:2] != RANS_REFUSE) begin
+            ent_acc[tag_rans_rob[p*ROB_W+:ROB_W]] <= 1'b1;
+          end
           if (tag_rans_kind[p*2+:2] == RANS_ERROR) begin
             ent_ready[tag_rans_rob[p*ROB_W+:ROB_W]]  <= 1'b1;
             ent_nodata[tag_rans_rob[p*ROB_W+:ROB_W]] <= 1'b1;
@@ -455,6 +462,7 @@ module fl_axs_rob (
         ent_state[pre_idx_q] <= ST_WAIT;
         ent_resp[pre_idx_q] <= alloc_resp;
         ent_ready[pre_idx_q] <= (alloc_resp != RESP_OKAY);
+        ent_acc[pre_idx_q] <= (alloc_resp != RESP_OKAY);
         ent_nodata[pre_idx_q] <= (alloc_resp != RESP_OKAY);
         if (|tail_hit) begin
           ent_tail[tail_idx] <= 1'b0;

@@ -43,6 +43,7 @@ module fl_axs_rsplit (
   localparam integer BEAT_W = 8;
   localparam integer RUN_W = BEAT_W + 1;
   localparam [1:0] BURST_FIXED = 2'd0;
+  localparam [1:0] BURST_INCR = 2'd1;
   localparam [1:0] BURST_WRAP = 2'd2;
   localparam integer LPG_W = PAGE_W - OFF_W;
 
@@ -129,11 +130,19 @@ module fl_axs_rsplit (
   );
 
   wire ar_wrap = (s_arburst == BURST_WRAP);
+  wire ar_incr = (s_arburst == BURST_INCR);
+
+  // last byte of an incr burst, relative to its page
+  wire [PAGE_W+2:0] ar_beat_mask = (({{(PAGE_W + 2) {1'b0}}, 1'b1} << s_arsize) - 1'b1);
+  wire [PAGE_W+2:0] ar_last = (({3'd0, s_araddr[PAGE_W-1:0]} & ~ar_beat_mask) +
+      ({{(PAGE_W - 5) {1'b0}}, s_arlen} << s_arsize)) | ar_beat_mask;
+  wire ar_cross = ar_incr && (|ar_last[PAGE_W+2:PAGE_W]);
+  wire ar_wrap_unaligned = ar_wrap && (|(s_araddr[OFF_W-1:0] & ar_beat_mask[OFF_W-1:0]));
   wire ar_wrap_len_ok = (s_arlen == 8'd1) || (s_arlen == 8'd3) || (s_arlen == 8'd7) ||
       (s_arlen == 8'd15);
   wire ar_misrouted = (ar_slice != SLICE[SLICE_W-1:0]);
   wire ar_bad = (s_arburst == BURST_FIXED) || (s_arburst == 2'd3) || (s_arsize > 3'd6) ||
-      (ar_wrap && !ar_wrap_len_ok);
+      (ar_wrap && !ar_wrap_len_ok) || ar_wrap_unaligned || ar_cross;
   wire [1:0] ar_resp = ar_misrouted ? RESP_DECERR : ar_bad ? RESP_SLVERR : RESP_OKAY;
 
   // wrap container, in bytes minus one
@@ -149,24 +158,28 @@ module fl_axs_rsplit (
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_cand
       assign slot_head[g] = slot_valid[g] && !(|(slot_wait[g] & slot_valid));
-      assign slot_err[g] = (slot_resp[g] != RESP_OKAY);
+      assign slot_err[g]  = (slot_resp[g] != RESP_OKAY);
       assign port_cand[g] = slot_head[g] && !slot_err[g] && rob_free_valid;
     end
   endgenerate
 
-  // refused requests and new lines take turns on the port
-  reg  retry_turn_q;
+  // new lines go ahead of a refused request up to RETRY_EVERY times in a row
+  // after a free event every parked line of a partition at its quota retries, and most are
+  // refused again, so an even share would hand the port to those retries ahead of other partitions
+  localparam [1:0] RETRY_EVERY = 2'd3;
+  reg [1:0] retry_skip_q;
+  wire retry_turn = (retry_skip_q == RETRY_EVERY);
   // the valid never looks at the pipe's ready, which depends on it
   wire rd_accept = |(axs_rd_valid & tag_rd_ready);
   wire retry_can = retry_valid;
-  wire retry_go = retry_can && (retry_turn_q || !(|port_cand));
+  wire retry_go = retry_can && (retry_turn || !(|port_cand));
   assign retry_fire = retry_go && rd_accept;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retry_turn_q <= 1'b1;
+      retry_skip_q <= 2'd0;
     end else if (retry_can && (|port_cand) && rd_accept) begin
-      retry_turn_q <= !retry_go;
+      retry_skip_q <= retry_go ? 2'd0 : retry_skip_q + 2'd1;
     end
   end
 
@@ -213,8 +226,8 @@ module fl_axs_rsplit (
       .set(next_set)
   );
 
-  wire unused_split = ^{ar_set[SET_W-1:1], next_set[SET_W-1:1], ar_cont[OFF_W-1:0],
-      sel_run[BEAT_W], s_aruser};
+  wire unused_split = ^{ar_last[PAGE_W-1:0], ar_set[SET_W-1:1], next_set[SET_W-1:1],
+      ar_cont[OFF_W-1:0], sel_run[BEAT_W], s_aruser};
 
   assign split_take = split_fire && (slot_err[split_idx] || (!retry_go && rd_accept));
   wire [SLOTS-1:0] slot_done = split_grant & {SLOTS{split_take && sel_fits}};

@@ -54,6 +54,7 @@ module fl_axs_wr (
   localparam integer AWQS = 2;
   localparam integer WORD_W = DATA_W + STRB_W;
   localparam [1:0] BURST_FIXED = 2'd0;
+  localparam [1:0] BURST_INCR = 2'd1;
   localparam [1:0] BURST_WRAP = 2'd2;
   localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
 
@@ -189,11 +190,19 @@ module fl_axs_wr (
   );
 
   wire aw_wrap = (s_awburst == BURST_WRAP);
+  wire aw_incr = (s_awburst == BURST_INCR);
+
+  // last byte of an incr burst, relative to its page
+  wire [PAGE_W+2:0] aw_beat_mask = (({{(PAGE_W + 2) {1'b0}}, 1'b1} << s_awsize) - 1'b1);
+  wire [PAGE_W+2:0] aw_last = (({3'd0, s_awaddr[PAGE_W-1:0]} & ~aw_beat_mask) +
+      ({{(PAGE_W - 5) {1'b0}}, s_awlen} << s_awsize)) | aw_beat_mask;
+  wire aw_cross = aw_incr && (|aw_last[PAGE_W+2:PAGE_W]);
+  wire aw_wrap_unaligned = aw_wrap && (|(s_awaddr[OFF_W-1:0] & aw_beat_mask[OFF_W-1:0]));
   wire aw_wrap_len_ok = (s_awlen == 8'd1) || (s_awlen == 8'd3) || (s_awlen == 8'd7) ||
       (s_awlen == 8'd15);
   wire aw_misrouted = (aw_slice != SLICE[SLICE_W-1:0]);
   wire aw_bad = (s_awburst == BURST_FIXED) || (s_awburst == 2'd3) || (s_awsize > 3'd6) ||
-      (aw_wrap && !aw_wrap_len_ok);
+      (aw_wrap && !aw_wrap_len_ok) || aw_wrap_unaligned || aw_cross;
   wire [1:0] aw_resp = aw_misrouted ? RESP_DECERR : aw_bad ? RESP_SLVERR : RESP_OKAY;
   wire [10:0] aw_cont = ({7'd0, s_awlen[3:0]} << s_awsize) | ((11'd1 << s_awsize) - 11'd1);
   wire [PAGE_W-1:0] aw_cmask = aw_wrap ? {1'b0, aw_cont} : {PAGE_W{1'b1}};
@@ -267,12 +276,23 @@ module fl_axs_wr (
   wire mk_fire = w_fire && w_run_end && !head_err;
   wire [WDB_W-1:0] mk_slot = sl_pre_idx_q;
 
-  // narrow beats merge into the line under their strobes
-  reg [DATA_W-1:0] mk_data;
-  wire [STRB_W-1:0] mk_strb = asm_strb_q | s_wstrb;
+  // active byte lanes of the beat: from its address up to the end of its aligned beat
+  wire [OFF_W-1:0] w_lane_sel = ~(w_bytes[OFF_W-1:0] - 1'b1);
+  reg [STRB_W-1:0] w_lanes;
   always @(*) begin
     for (i = 0; i < STRB_W; i = i + 1) begin
-      mk_data[i*8+:8] = s_wstrb[i] ? s_wdata[i*8+:8] : asm_data_q[i*8+:8];
+      w_lanes[i] = (i[OFF_W-1:0] >= w_off[OFF_W-1:0]) &&
+          ((i[OFF_W-1:0] & w_lane_sel) == (w_off[OFF_W-1:0] & w_lane_sel));
+    end
+  end
+
+  // narrow beats merge into the line under their strobes
+  wire [STRB_W-1:0] w_strb = s_wstrb & w_lanes;
+  reg  [DATA_W-1:0] mk_data;
+  wire [STRB_W-1:0] mk_strb = asm_strb_q | w_strb;
+  always @(*) begin
+    for (i = 0; i < STRB_W; i = i + 1) begin
+      mk_data[i*8+:8] = w_strb[i] ? s_wdata[i*8+:8] : asm_data_q[i*8+:8];
     end
   end
 
@@ -353,7 +373,7 @@ module fl_axs_wr (
   );
 
   // the beat count of the aw marks the last beat, so wlast is not needed
-  wire unused_wr = ^{iss_grant, mk_set[SET_W-1:1], s_wlast, s_awuser};
+  wire unused_wr = ^{aw_last[PAGE_W-1:0], iss_grant, mk_set[SET_W-1:1], s_wlast, s_awuser};
 
   // the valid never looks at the pipe's ready, which depends on it
   assign axs_wr_valid[0] = iss_valid && !sl_pipe[iss_idx];

@@ -495,13 +495,15 @@ module fl_tag (
   reg tag_skid_valid_q;
   reg [REQ_W-1:0] tag_skid_req_q;
   reg tag_valid_s2;
+  reg tag_fresh_s2;
+  reg tag_held_s3;
   reg tag_valid_s3;
   reg tag_valid_s4;
   reg tag_valid_s5;
   reg [REQ_W-1:0] tag_req_s2;
   reg [REQ_W-1:0] tag_req_s3;
   reg [REQ_W-1:0] tag_req_s4;
-  // stage 5 no longer needs the maintenance fields
+  // stage 5 reads only the op of the maintenance fields
   /* verilator lint_off UNUSEDSIGNAL */
   reg [REQ_W-1:0] tag_req_s5;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -614,6 +616,8 @@ module fl_tag (
       tag_skid_valid_q <= 1'b0;
       tag_skid_req_q <= {REQ_W{1'b0}};
       tag_valid_s2 <= 1'b0;
+      tag_fresh_s2 <= 1'b0;
+      tag_held_s3 <= 1'b0;
       tag_req_s2 <= {REQ_W{1'b0}};
       tag_saw_s2 <= {WAKE_W{1'b0}};
       tag_valid_s3 <= 1'b0;
@@ -621,6 +625,8 @@ module fl_tag (
       tag_saw_s3 <= {WAKE_W{1'b0}};
     end else begin
       if (tag_adv) begin
+        tag_fresh_s2 <= 1'b1;
+        tag_held_s3 <= ~tag_fresh_s2;
         tag_valid_s2 <= tag_skid_valid_q | tag_grant_any_s1;
         tag_req_s2 <= tag_skid_valid_q ? tag_skid_req_q : tag_req_s1;
         tag_saw_s2 <= {WAKE_W{1'b0}};
@@ -629,6 +635,7 @@ module fl_tag (
         tag_req_s3 <= tag_req_s2;
         tag_saw_s3 <= tag_saw_s2 | tag_evt;
       end else begin
+        tag_fresh_s2 <= 1'b0;
         if (tag_grant_any_s1) begin
           tag_skid_valid_q <= 1'b1;
           tag_skid_req_q   <= tag_req_s1;
@@ -680,7 +687,7 @@ module fl_tag (
     end
 
     for (k = 0; k < 2; k = k + 1) begin : g_bank
-      wire tag_rd = tag_valid_s2 & (tag_bank_s2 == k);
+      wire tag_rd = tag_valid_s2 & tag_fresh_s2 & (tag_bank_s2 == k);
       wire tag_init_wr = tag_init_busy_q & (tag_init_row[0] == k);
       wire [TADDR_W-1:0] tag_drain_row = {
         {(TADDR_W - TROW_W) {1'b0}}, tag_twb_wr_row[k*TROW_W+:TROW_W]
@@ -726,12 +733,36 @@ module fl_tag (
       .rdata(tag_rs_rdata)
   );
 
+  // tag row of a held stage 2
+  // stage 2 reads its bank row only on its first cycle and keeps it here, so a held stage 2
+  // leaves the bank free for the tag write buffer, which the commit that holds it may wait on
+  reg tag_hold_valid_q;
+  reg [TROW_BITS-1:0] tag_hold_row_q;
+  wire tag_hold_take_s2 = tag_valid_s2 & ~tag_fresh_s2 & ~tag_hold_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_hold_valid_q <= 1'b0;
+    end else if (tag_adv) begin
+      tag_hold_valid_q <= 1'b0;
+    end else if (tag_hold_take_s2) begin
+      tag_hold_valid_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tag_hold_take_s2) begin
+      tag_hold_row_q <= tag_bank_s2 ? tag_bank_rdata[TROW_BITS+:TROW_BITS] : tag_bank_rdata[0+:TROW_BITS];
+    end
+  end
+
   // stage 3: capture on stall, secded, compare, parity
 
   reg tag_cap_valid_q;
   reg [CAP_W-1:0] tag_cap_q;
   wire [CAP_W-1:0] tag_live_s3 = {
-    tag_req_s3[R_SET+1] ? tag_bank_rdata[TROW_BITS+:TROW_BITS] : tag_bank_rdata[0+:TROW_BITS],
+    tag_held_s3 ? tag_hold_row_q :
+        tag_req_s3[R_SET+1] ? tag_bank_rdata[TROW_BITS+:TROW_BITS] : tag_bank_rdata[0+:TROW_BITS],
     tag_rs_rdata,
     msh_mlk_hit,
     msh_mlk_idx,
@@ -1185,7 +1216,7 @@ module fl_tag (
       .twb_push(tag_effect_s5 & tag_tag_we_s5),
       .twb_push_set(tag_set_s5),
       .twb_push_data(tag_row_new_s5),
-      .twb_read_valid(tag_valid_s2),
+      .twb_read_valid(tag_valid_s2 & tag_fresh_s2),
       .twb_read_bank(tag_bank_s2),
       .twb_room(tag_twb_room),
       .twb_force(tag_twb_force),
@@ -1286,6 +1317,12 @@ module fl_tag (
   reg tag_mon_vdirty_q;
   reg [WAYS-1:0] tag_mon_busy_q;
   reg [SET_W-1:0] tag_mon_set_q;
+  reg [LA_W-1:0] tag_mon_addr_q;
+
+  // a set/way maintenance step reports the line in its way
+  wire [MOP_W-1:0] tag_mop_s5 = tag_req_s5[R_MOP+:MOP_W];
+  wire tag_mnt_way_s5 = tag_is_mnt_s5 & (tag_mop_s5 != MOP_CLEAN_ADDR) &
+      (tag_mop_s5 != MOP_INV_ADDR) & (tag_mop_s5 != MOP_CINV_ADDR);
 
   wire tag_mon_effect = tag_effect_s5 & ~tag_dropped;
 
@@ -1341,6 +1378,7 @@ module fl_tag (
       tag_mon_vdirty_q <= tag_mon_vdirty_s5;
       tag_mon_busy_q <= tag_mon_busy_s5;
       tag_mon_set_q <= tag_set_s5;
+      tag_mon_addr_q <= tag_mnt_way_s5 ? tag_mon_vaddr_s5 : tag_req_s5[R_ADDR+:LA_W];
     end
   end
 
@@ -1357,9 +1395,9 @@ module fl_tag (
   assign tag_wans_wake = tag_wake_q;
   assign tag_wans_now = tag_now_q;
   assign tag_mans_valid = tag_mans_valid_q;
-  assign tag_mans_retry = tag_mans_retry_q;
+  assign tag_mans_retry = tag_mans_valid_q & tag_mans_retry_q;
   assign tag_prb_done = tag_prb_done_q;
-  assign tag_prb_alloc = tag_prb_alloc_q;
+  assign tag_prb_alloc = tag_prb_done_q & tag_prb_alloc_q;
   assign tag_prb_addr = tag_addr_q;
   assign tag_trig_valid = tag_trig_q;
   assign tag_trig_addr = tag_addr_q;
@@ -1387,7 +1425,7 @@ module fl_tag (
   assign tag_mon_valid = tag_mon_valid_q;
   assign tag_mon_src = tag_mon_src_q;
   assign tag_mon_out = tag_mon_out_q;
-  assign tag_mon_addr = tag_addr_q;
+  assign tag_mon_addr = tag_mon_addr_q;
   assign tag_mon_part = tag_part_q;
   assign tag_mon_way = tag_mon_way_q;
   assign tag_mon_vvalid = tag_mon_vvalid_q;

@@ -312,6 +312,7 @@ module fl_tag_dec (
         dec_out = MOUT_ERROR;
         dec_slverr = 1'b1;
         dec_ev_miss = 1'b1;
+        dec_trig = dec_is_rd;
       end else if (dec_thit) begin
         // hit, or a hit on a line whose fill is in flight
         dec_out = dec_mhit ? MOUT_MERGE : MOUT_HIT;
@@ -446,6 +447,8 @@ module fl_tag_dec (
       dec_bcmd_addr = dec_line[dec_mtgt*LA_W+:LA_W];
       dec_bcmd_part = dec_mowner;
       dec_mon_vaddr = dec_line[dec_mtgt*LA_W+:LA_W];
+      dec_mon_vvalid = dec_mvalid;
+      dec_mon_vdirty = dec_mvalid & dec_dirty[dec_mtgt];
       dec_ev_vpart = dec_mowner;
       if (dec_op_addr && (dec_mhit || (dec_whit && !dec_wfull_entry))) begin
         dec_out = MOUT_REFUSE;
@@ -465,8 +468,6 @@ module fl_tag_dec (
           dec_ev_release = 1'b1;
         end
       end else if ((dec_op_addr || dec_op_way) && dec_mvalid && !dec_mlost && dec_mowner_ok) begin
-        dec_mon_vvalid = 1'b1;
-        dec_mon_vdirty = dec_dirty[dec_mtgt];
         if (dec_op_clean && dec_dirty[dec_mtgt]) begin
           dec_bcmd_valid = 1'b1;
           dec_bcmd_op = BCMD_PUSH_VICTIM;

@@ -93,10 +93,11 @@ module fl_tag_chk #(
   // tag write buffer
   a_twb_distinct :
   assert property (!(twb_valid == 2'b11 && twb_set[0+:16] == twb_set[16+:16]));
+  // a held stage 2 keeps its row, so the buffer drains while the pipe waits too
   a_twb_drains0 :
-  assert property (twb_valid[0] && twb_age0 == 2'd3 && !hold |=> ##[0:4] !twb_valid[0]);
+  assert property (twb_valid[0] && twb_age0 == 2'd3 |=> ##[0:4] !twb_valid[0]);
   a_twb_drains1 :
-  assert property (twb_valid[1] && twb_age1 == 2'd3 && !hold |=> ##[0:4] !twb_valid[1]);
+  assert property (twb_valid[1] && twb_age1 == 2'd3 |=> ##[0:4] !twb_valid[1]);
 
   // victim inside the mask, never retained or lost
   a_victim_mask :

@@ -783,6 +783,7 @@ module tb_tag;
   // maintenance in the model, applied at its monitor record
   function automatic void check_maint();
     logic [SET_W-1:0] s;
+    logic [LA_W-1:0] la;
     int w;
     int op;
     op = mnt_cur.op;
@@ -794,7 +795,33 @@ module tb_tag;
       s = mnt_cur.set;
       w = mnt_cur.way;
     end
+    if (tag_mon_set != s)
+      fail($sformatf("maintenance op %0d reported set %h, model %h", op, tag_mon_set, s));
     if (w < 0) return;
+    // the record names the line in the way, whether or not the step acts on it
+    if (ref_way[s][w].valid && !ref_way[s][w].lost) begin
+      la = line_of(ref_way[s][w].tag, s);
+      if (!tag_mon_vvalid || tag_mon_vaddr != la || tag_mon_addr != la)
+        fail($sformatf(
+             "maintenance op %0d way %0d reported line %h (victim %0b %h), model %h",
+             op,
+             w,
+             tag_mon_addr,
+             tag_mon_vvalid,
+             tag_mon_vaddr,
+             la
+             ));
+      if (tag_mon_vpart != PART_W'(ref_way[s][w].owner) || tag_mon_vdirty != ref_way[s][w].dirty)
+        fail($sformatf(
+             "maintenance op %0d way %0d reported owner %0d dirty %0b",
+             op,
+             w,
+             tag_mon_vpart,
+             tag_mon_vdirty
+             ));
+    end else if (tag_mon_vvalid) begin
+      fail($sformatf("maintenance op %0d way %0d reported a line in an empty way", op, w));
+    end
     if (op == MOP_RELEASE_WAY) begin
       if (ref_way[s][w].valid && ref_way[s][w].owner == mnt_cur.part) ref_way[s][w].retained = 0;
       return;
@@ -836,11 +863,13 @@ module tb_tag;
       automatic logic [SET_W-1:0] s = set_of(tag_drd_addr);
       automatic int h = hit_way(s, tag_drd_addr[LA_W-1:SET_W]);
       n_drd++;
-      if (tag_drd_bank != s[1]) fail($sformatf("data read of %h on bank %0d", tag_drd_addr, tag_drd_bank));
+      if (tag_drd_bank != s[1])
+        fail($sformatf("data read of %h on bank %0d", tag_drd_addr, tag_drd_bank));
       if ((tag_drd_row >> WAY_W) != DROW_W'(s >> 2))
         fail($sformatf("data read of %h on row %h", tag_drd_addr, tag_drd_row));
       if (h >= 0 && tag_drd_row[WAY_W-1:0] != WAY_W'(h))
-        fail($sformatf("data read of %h from way %0d, model %0d", tag_drd_addr, tag_drd_row[WAY_W-1:0], h));
+        fail($sformatf(
+             "data read of %h from way %0d, model %0d", tag_drd_addr, tag_drd_row[WAY_W-1:0], h));
       if (drd_seen[tag_drd_rob]) fail($sformatf("second data read for rob %0d", tag_drd_rob));
       drd_seen[tag_drd_rob] <= 1'b1;
     end
@@ -1004,6 +1033,11 @@ module tb_tag;
       quiesce();
     end
     cfg_quota[2%PARTS] = 0;
+
+    // set/way steps over lines of other partitions, and a scrub
+    for (int w = 0; w < WAYS; w++) mnt(MOP_CLEAN_WAY, '0, s1, w, 1, 1);
+    for (int w = 0; w < WAYS; w++) mnt(MOP_SCRUB_SET, '0, s0, w, 0, 0);
+    quiesce();
     if (lfsr_q != ref_lfsr) fail($sformatf("lfsr %h after adoption, model %h", lfsr_q, ref_lfsr));
 
     // prefetch probes, near and distant
