@@ -7,6 +7,9 @@ SIM_TIMEOUT ?= 900
 # $(call sim_cmd,FILELIST,TOP,SEED,BUILD_NUMBER,EXTRA_ARGS)
 sim_cmd = $(SIM) sim -F $(1) --top $(2) --seed $(3) +define+FL_BUILD=$(4) +seed=$(3) $(5)
 
+# random two-state start of the design for the random initial state tests
+SIM_RANDOM_INIT = --two-state=random:$(SEED) --two-state-module $(TOP)
+
 # log lines that fail a run: errors, fatals and failed assertions
 SIM_FAIL_PATTERN := ^(ERROR|FATAL)|Error|TEST FAILED|AssertFail
 
