@@ -37,7 +37,9 @@ UNITS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 TEST_LIST := dv/tests.list
 TB_LIST := dv/tb/files.f
 TB_TOP := tb_top
-TESTS := $(shell test -f $(TEST_LIST) && sed -e 's/\#.*//' $(TEST_LIST))
+# a name may be followed by the builds it runs in; without them it runs in every build
+TESTS := $(shell test -f $(TEST_LIST) && sed -e 's/\#.*//' $(TEST_LIST) | \
+  awk 'NF == 1 {print $$1} NF > 1 {for (i = 2; i <= NF; i++) if ($$i == "$(BUILD)") print $$1}')
 
 UNIT_RESULTS := $(UNITS:%=$(OUT_BUILD)/unit/%.result)
 TEST_RESULTS := $(TESTS:%=$(OUT_BUILD)/test/%.result)
@@ -125,8 +127,11 @@ endef
 $(OUT_BUILD)/unit/%.result: FORCE
 	$(call run_sim,dv/unit/$*/files.f,tb_$*,,unit $*)
 
+# tests named random_init* start from a random two-state state of the design
+test_args = +TEST=$(1) $(if $(filter random_init%,$(1)),$(SIM_RANDOM_INIT))
+
 $(OUT_BUILD)/test/%.result: FORCE
-	$(call run_sim,$(TB_LIST),$(TB_TOP),+TEST=$*,test $*)
+	$(call run_sim,$(TB_LIST),$(TB_TOP),$(call test_args,$*),test $*)
 
 test: $(UNIT_RESULTS) $(TEST_RESULTS)
 	@test -f $(TEST_LIST) || echo "no $(TEST_LIST): no top-level tests"
