@@ -36,12 +36,17 @@ module fl_dat (
     csr_scrub_cfg,
     dat_err_valid,
     dat_err_code,
-    dat_err_info
+    dat_err_info,
+    dat_err_way,
+    dat_err_ce_cnt,
+    dat_err_ue_cnt
 );
   parameter integer BUILD = 0;
 
   `include "fl_params.vh"
   `include "fl_defs.vh"
+
+  localparam integer ERRN_W = 3;
 
   input wire clk;
   input wire rst_n;
@@ -88,13 +93,18 @@ module fl_dat (
   output wire [DATA_W-1:0] dat_vic_data;
   output wire [ECC_WORDS-1:0] dat_vic_poison;
 
-  // scrub
+  // the data scrub runs as a scrub step of the tag pipe, so the interval is not used here
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [REG_W-1:0] csr_scrub_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // errors
   output wire dat_err_valid;
   output wire [ERR_W-1:0] dat_err_code;
   output wire [LA_W-1:0] dat_err_info;
+  output wire [WAY_W-1:0] dat_err_way;
+  output wire [ERRN_W-1:0] dat_err_ce_cnt;
+  output wire [ERRN_W-1:0] dat_err_ue_cnt;
 
   localparam integer RET_DEPTH = 4;
   localparam integer RET_CNT_W = 3;
@@ -102,7 +112,6 @@ module fl_dat (
   localparam integer VIC_CNT_W = 2;
   localparam integer RET_W = ROB_W + DATA_W + 2;
   localparam integer VIC_W = WBB_W + DATA_W + ECC_WORDS;
-  localparam integer SCRUB_W = 16;
   localparam [RET_CNT_W-1:0] RET_FULL = RET_DEPTH[RET_CNT_W-1:0];
   localparam [VIC_CNT_W-1:0] VIC_FULL = VIC_DEPTH[VIC_CNT_W-1:0];
 
@@ -130,7 +139,7 @@ module fl_dat (
   wire [BANKS-1:0] bank_err_valid;
   wire [BANKS*ERR_W-1:0] bank_err_code;
   wire [BANKS*LA_W-1:0] bank_err_info;
-  wire scrub_tick;
+  wire [BANKS*WAY_W-1:0] bank_err_way;
 
   // credits for the return and victim queues count reads in flight as well as entries held
   reg [RET_CNT_W-1:0] ret_credit_q[0:PIPES-1];
@@ -181,8 +190,7 @@ module fl_dat (
       assign bank_drd_go[b] = drd_go[PIPE] & (tag_drd_bank[PIPE] == (SELECT != 0));
 
       fl_dat_bank #(
-          .BUILD(BUILD),
-          .BANK (b)
+          .BUILD(BUILD)
       ) u_bank (
           .clk(clk),
           .rst_n(rst_n),
@@ -207,7 +215,6 @@ module fl_dat (
           .drd_row(tag_drd_row[PIPE*DROW_W+:DROW_W]),
           .drd_rob(tag_drd_rob[PIPE*ROB_W+:ROB_W]),
           .drd_addr(tag_drd_addr[PIPE*LA_W+:LA_W]),
-          .scrub_tick(scrub_tick),
           .ret_valid(bank_ret_valid[b]),
           .ret_rob(bank_ret_rob[b*ROB_W+:ROB_W]),
           .ret_data(bank_ret_data[b*DATA_W+:DATA_W]),
@@ -218,7 +225,8 @@ module fl_dat (
           .vic_poison(bank_vic_poison[b*ECC_WORDS+:ECC_WORDS]),
           .err_valid(bank_err_valid[b]),
           .err_code(bank_err_code[b*ERR_W+:ERR_W]),
-          .err_info(bank_err_info[b*LA_W+:LA_W])
+          .err_info(bank_err_info[b*LA_W+:LA_W]),
+          .err_way(bank_err_way[b*WAY_W+:WAY_W])
       );
     end
   endgenerate
@@ -321,34 +329,30 @@ module fl_dat (
     else if (dat_vic_valid) vic_turn_q <= ~vic_sel;
   end
 
-  // scrub interval
-  reg [SCRUB_W-1:0] scrub_count_q;
-  // the upper half of the scrub register is not used by the data banks
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [REG_W-1:0] scrub_cfg = csr_scrub_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [SCRUB_W-1:0] scrub_interval = scrub_cfg[SCRUB_W-1:0];
-  wire scrub_on = scrub_interval != {SCRUB_W{1'b0}};
-  assign scrub_tick = scrub_on & (scrub_count_q >= scrub_interval - 1'b1);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) scrub_count_q <= {SCRUB_W{1'b0}};
-    else if (~scrub_on | scrub_tick) scrub_count_q <= {SCRUB_W{1'b0}};
-    else scrub_count_q <= scrub_count_q + 1'b1;
-  end
-
-  // error log: one pending event per bank, taken round robin; a bank that reports
-  // again before its pending event leaves drops the newer event
+  // error log: one pending event per bank, taken round robin. A bank that reports again while its
+  // event waits adds to that event's counts, so every event is counted and the first one is kept.
+  // An event waits at most BANKS cycles, so a count never passes BANKS.
   reg [BANKS-1:0] err_pend_q;
   reg [ERR_W-1:0] err_pend_code_q[0:BANKS-1];
   reg [LA_W-1:0] err_pend_info_q[0:BANKS-1];
+  reg [WAY_W-1:0] err_pend_way_q[0:BANKS-1];
+  reg [ERRN_W-1:0] err_pend_ce_q[0:BANKS-1];
+  reg [ERRN_W-1:0] err_pend_ue_q[0:BANKS-1];
   reg [1:0] err_turn_q;
   reg err_valid_q;
   reg [ERR_W-1:0] err_code_q;
   reg [LA_W-1:0] err_info_q;
+  reg [WAY_W-1:0] err_way_q;
+  reg [ERRN_W-1:0] err_ce_q;
+  reg [ERRN_W-1:0] err_ue_q;
   reg err_take;
   reg [1:0] err_pick;
   reg [1:0] err_probe;
+  reg [BANKS-1:0] err_taken;
+  reg [BANKS-1:0] err_load;
+  reg [BANKS-1:0] err_add;
+  reg [BANKS-1:0] err_new_ce;
+  reg [BANKS-1:0] err_new_ue;
 
   always @(*) begin
     err_take = 1'b0;
@@ -360,6 +364,13 @@ module fl_dat (
         err_pick = err_probe;
       end
     end
+    for (i = 0; i < BANKS; i = i + 1) begin
+      err_taken[i] = err_take & (err_pick == i[1:0]);
+      err_load[i] = bank_err_valid[i] & (~err_pend_q[i] | err_taken[i]);
+      err_add[i] = bank_err_valid[i] & err_pend_q[i] & ~err_taken[i];
+      err_new_ce[i] = bank_err_code[i*ERR_W+:ERR_W] == ERR_DATA_CE;
+      err_new_ue[i] = bank_err_code[i*ERR_W+:ERR_W] == ERR_DATA_UE;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -367,11 +378,22 @@ module fl_dat (
       err_pend_q  <= {BANKS{1'b0}};
       err_turn_q  <= 2'd0;
       err_valid_q <= 1'b0;
+      for (i = 0; i < BANKS; i = i + 1) begin
+        err_pend_ce_q[i] <= {ERRN_W{1'b0}};
+        err_pend_ue_q[i] <= {ERRN_W{1'b0}};
+      end
     end else begin
       for (i = 0; i < BANKS; i = i + 1) begin
-        if (bank_err_valid[i] & (~err_pend_q[i] | (err_take & (err_pick == i[1:0]))))
+        if (err_load[i]) begin
           err_pend_q[i] <= 1'b1;
-        else if (err_take & (err_pick == i[1:0])) err_pend_q[i] <= 1'b0;
+          err_pend_ce_q[i] <= {{(ERRN_W - 1) {1'b0}}, err_new_ce[i]};
+          err_pend_ue_q[i] <= {{(ERRN_W - 1) {1'b0}}, err_new_ue[i]};
+        end else if (err_add[i]) begin
+          err_pend_ce_q[i] <= err_pend_ce_q[i] + {{(ERRN_W - 1) {1'b0}}, err_new_ce[i]};
+          err_pend_ue_q[i] <= err_pend_ue_q[i] + {{(ERRN_W - 1) {1'b0}}, err_new_ue[i]};
+        end else if (err_taken[i]) begin
+          err_pend_q[i] <= 1'b0;
+        end
       end
       err_valid_q <= err_take;
       if (err_take) err_turn_q <= err_pick + 1'b1;
@@ -380,20 +402,26 @@ module fl_dat (
 
   always @(posedge clk) begin
     for (i = 0; i < BANKS; i = i + 1) begin
-      if (bank_err_valid[i] & (~err_pend_q[i] | (err_take & (err_pick == i[1:0])))) begin
+      if (err_load[i]) begin
         err_pend_code_q[i] <= bank_err_code[i*ERR_W+:ERR_W];
         err_pend_info_q[i] <= bank_err_info[i*LA_W+:LA_W];
+        err_pend_way_q[i]  <= bank_err_way[i*WAY_W+:WAY_W];
       end
     end
     if (err_take) begin
       err_code_q <= err_pend_code_q[err_pick];
       err_info_q <= err_pend_info_q[err_pick];
+      err_way_q  <= err_pend_way_q[err_pick];
+      err_ce_q   <= err_pend_ce_q[err_pick];
+      err_ue_q   <= err_pend_ue_q[err_pick];
     end
   end
 
-  assign dat_err_valid = err_valid_q;
-  assign dat_err_code  = err_code_q;
-  assign dat_err_info  = err_info_q;
-
+  assign dat_err_valid  = err_valid_q;
+  assign dat_err_code   = err_code_q;
+  assign dat_err_info   = err_info_q;
+  assign dat_err_way    = err_way_q;
+  assign dat_err_ce_cnt = err_valid_q ? err_ce_q : {ERRN_W{1'b0}};
+  assign dat_err_ue_cnt = err_valid_q ? err_ue_q : {ERRN_W{1'b0}};
 
 endmodule

@@ -22,7 +22,6 @@ module fl_dat_bank (
     drd_row,
     drd_rob,
     drd_addr,
-    scrub_tick,
     ret_valid,
     ret_rob,
     ret_data,
@@ -33,10 +32,10 @@ module fl_dat_bank (
     vic_poison,
     err_valid,
     err_code,
-    err_info
+    err_info,
+    err_way
 );
   parameter integer BUILD = 0;
-  parameter integer BANK = 0;
 
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -46,10 +45,7 @@ module fl_dat_bank (
   localparam integer CODE_W = WORD_W + CHECK_W;
   localparam integer RCW_DEPTH = 3;
   localparam integer RCW_CNT_W = 2;
-  localparam [1:0] BANK_ID = BANK[1:0];
   localparam [RCW_CNT_W-1:0] RCW_FULL = RCW_DEPTH[RCW_CNT_W-1:0];
-  localparam integer LAST_ROW_INDEX = DBANK_ROWS - 1;
-  localparam [DROW_W-1:0] LAST_ROW = LAST_ROW_INDEX[DROW_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -81,8 +77,6 @@ module fl_dat_bank (
   input wire [ROB_W-1:0] drd_rob;
   input wire [LA_W-1:0] drd_addr;
 
-  input wire scrub_tick;
-
   // results, two cycles after the array read
   output wire ret_valid;
   output wire [ROB_W-1:0] ret_rob;
@@ -95,6 +89,7 @@ module fl_dat_bank (
   output wire err_valid;
   output wire [ERR_W-1:0] err_code;
   output wire [LA_W-1:0] err_info;
+  output wire [WAY_W-1:0] err_way;
 
   integer i;
 
@@ -107,8 +102,6 @@ module fl_dat_bank (
   reg [ECC_WORDS-1:0] wb_poison_q;
   reg [DROW_W-1:0] rcw_row_q[0:RCW_DEPTH-1];
   reg [RCW_CNT_W-1:0] rcw_cnt_q;
-  reg scrub_pend_q;
-  reg [DROW_W-1:0] scrub_row_q;
 
   // read pipeline: s1 is the array cycle, s2 the check cycle
   reg s1_valid_q;
@@ -116,7 +109,6 @@ module fl_dat_bank (
   reg s1_vic_q;
   reg s1_rmw_q;
   reg s1_rcw_q;
-  reg s1_scrub_q;
   reg s1_over_q;
   reg [DROW_W-1:0] s1_row_q;
   reg [ROB_W-1:0] s1_rob_q;
@@ -127,7 +119,6 @@ module fl_dat_bank (
   reg s2_vic_q;
   reg s2_rmw_q;
   reg s2_rcw_q;
-  reg s2_scrub_q;
   reg s2_over_q;
   reg [DROW_W-1:0] s2_row_q;
   reg [ROB_W-1:0] s2_rob_q;
@@ -135,21 +126,20 @@ module fl_dat_bank (
   reg [LA_W-1:0] s2_addr_q;
   reg [ECC_LINE_W-1:0] s2_raw_q;
 
-  // arbitration: write-back, locked read-correct-write, fill, stage 5, stage 4, scrub
+  // arbitration: write-back, locked read-correct-write, fill, stage 5, stage 4
   wire bank_open = ~lock_q & ~wb_valid_q & (rcw_cnt_q == {RCW_CNT_W{1'b0}});
   wire rcw_issue = ~lock_q & ~wb_valid_q & (rcw_cnt_q != {RCW_CNT_W{1'b0}});
   wire dop_full = &dop_strb;
   wire dop_partial = dop_wr & ~dop_full;
   wire dop_read = dop_rd | dop_partial;
   wire dop_write = dop_wr & dop_full & ~dop_rd;
-  wire scrub_issue = bank_open & scrub_pend_q & ~fill_go & ~dop_go & ~drd_go;
 
   assign fill_ready = bank_open;
   assign dop_ready  = bank_open & ~fill_valid;
   assign drd_ready  = bank_open & ~fill_valid & ~dop_valid;
 
   wire ram_we = wb_valid_q | fill_go | (dop_go & dop_write);
-  wire ram_rd = rcw_issue | (dop_go & dop_read) | drd_go | scrub_issue;
+  wire ram_rd = rcw_issue | (dop_go & dop_read) | drd_go;
   wire ram_en = ram_we | ram_rd;
 
   reg [DROW_W-1:0] ram_addr;
@@ -158,8 +148,7 @@ module fl_dat_bank (
     else if (rcw_issue) ram_addr = rcw_row_q[0];
     else if (fill_go) ram_addr = fill_row;
     else if (dop_go) ram_addr = dop_row;
-    else if (drd_go) ram_addr = drd_row;
-    else ram_addr = scrub_row_q;
+    else ram_addr = drd_row;
   end
 
   // encode
@@ -227,13 +216,15 @@ module fl_dat_bank (
     end
   end
 
+  // a write with no strobes is the data scrub, which rewrites the row only when it found an error
   wire s2_rmw_done = s2_valid_q & s2_rmw_q;
+  wire s2_rmw_write = s2_rmw_done & ((|wb_strb_q) | s2_any_ce | s2_any_ue);
   wire s2_rcw_write = s2_valid_q & s2_rcw_q & s2_any_ce;
   wire s2_rcw_done = s2_valid_q & s2_rcw_q;
 
   // a plain read that saw a correctable error queues a locked read-correct-write of its row;
   // a victim read followed by a full write needs none because the row is overwritten next cycle
-  wire rcw_push = s2_valid_q & s2_any_ce & (s2_drd_q | s2_scrub_q | (s2_vic_q & ~s2_rmw_q & ~s2_over_q));
+  wire rcw_push = s2_valid_q & s2_any_ce & (s2_drd_q | (s2_vic_q & ~s2_rmw_q & ~s2_over_q));
 
   // results
   assign ret_valid = s2_valid_q & s2_drd_q;
@@ -245,11 +236,12 @@ module fl_dat_bank (
   assign vic_data = s2_data;
   assign vic_poison = s2_ue;
 
-  // the read-correct-write logs nothing: its first read already did
-  wire [LA_W-1:0] scrub_info = {{(LA_W - DROW_W - 2) {1'b0}}, BANK_ID, s2_row_q};
-  assign err_valid = s2_valid_q & ~s2_rcw_q & (s2_any_ce | s2_any_ue);
-  assign err_code  = s2_any_ue ? ERR_DATA_UE : ERR_DATA_CE;
-  assign err_info  = s2_scrub_q ? scrub_info : s2_addr_q;
+  // the read-correct-write logs nothing because its first read already did, and a victim read
+  // that finds poison leaves the event to the write-back buffer (POISON_WB)
+  assign err_valid = s2_valid_q & ~s2_rcw_q & (s2_vic_q ? (s2_any_ce & ~s2_any_ue) : (s2_any_ce | s2_any_ue));
+  assign err_code = s2_any_ue ? ERR_DATA_UE : ERR_DATA_CE;
+  assign err_info = s2_addr_q;
+  assign err_way = s2_row_q[WAY_W-1:0];
 
   // lock and write-back
   always @(posedge clk or negedge rst_n) begin
@@ -261,7 +253,7 @@ module fl_dat_bank (
       else if (s2_rmw_done | s2_rcw_done) lock_q <= 1'b0;
 
       if (wb_valid_q) wb_valid_q <= 1'b0;
-      else if ((dop_go & dop_rd & dop_wr & dop_full) | s2_rmw_done | s2_rcw_write)
+      else if ((dop_go & dop_rd & dop_wr & dop_full) | s2_rmw_write | s2_rcw_write)
         wb_valid_q <= 1'b1;
     end
   end
@@ -304,19 +296,6 @@ module fl_dat_bank (
     end
   end
 
-  // scrub walk
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_pend_q <= 1'b0;
-      scrub_row_q  <= {DROW_W{1'b0}};
-    end else begin
-      scrub_pend_q <= scrub_tick | (scrub_pend_q & ~scrub_issue);
-      if (scrub_issue) begin
-        scrub_row_q <= (scrub_row_q == LAST_ROW) ? {DROW_W{1'b0}} : scrub_row_q + 1'b1;
-      end
-    end
-  end
-
   // pipeline control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -325,14 +304,12 @@ module fl_dat_bank (
       s1_vic_q   <= 1'b0;
       s1_rmw_q   <= 1'b0;
       s1_rcw_q   <= 1'b0;
-      s1_scrub_q <= 1'b0;
       s1_over_q  <= 1'b0;
       s2_valid_q <= 1'b0;
       s2_drd_q   <= 1'b0;
       s2_vic_q   <= 1'b0;
       s2_rmw_q   <= 1'b0;
       s2_rcw_q   <= 1'b0;
-      s2_scrub_q <= 1'b0;
       s2_over_q  <= 1'b0;
     end else begin
       s1_valid_q <= ram_rd;
@@ -340,14 +317,12 @@ module fl_dat_bank (
       s1_vic_q   <= dop_go & dop_rd & ~rcw_issue;
       s1_rmw_q   <= dop_go & dop_partial & ~rcw_issue;
       s1_rcw_q   <= rcw_issue;
-      s1_scrub_q <= scrub_issue;
       s1_over_q  <= dop_go & dop_rd & dop_wr & dop_full;
       s2_valid_q <= s1_valid_q;
       s2_drd_q   <= s1_drd_q;
       s2_vic_q   <= s1_vic_q;
       s2_rmw_q   <= s1_rmw_q;
       s2_rcw_q   <= s1_rcw_q;
-      s2_scrub_q <= s1_scrub_q;
       s2_over_q  <= s1_over_q;
     end
   end

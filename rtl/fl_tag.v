@@ -84,10 +84,12 @@ module fl_tag (
     tag_mcmd_strb,
     tag_mcmd_from_wbb,
     tag_mcmd_fire,
+    tag_mcmd_promote,
     msh_mcmd_nak,
     msh_mcmd_alloc_idx,
     tag_blk_valid,
     tag_blk_addr,
+    tag_blk_mnt,
     wbb_blk_hit,
     wbb_blk_idx,
     wbb_blk_full,
@@ -100,6 +102,7 @@ module fl_tag (
     tag_bcmd_mshr,
     tag_bcmd_data,
     tag_bcmd_strb,
+    tag_bcmd_mnt,
     tag_bcmd_fire,
     wbb_bcmd_nak,
     wbb_bcmd_alloc_idx,
@@ -143,6 +146,8 @@ module fl_tag (
     tag_err_valid,
     tag_err_code,
     tag_err_info,
+    tag_err_ce_cnt,
+    tag_err_ue_cnt,
     tag_mon_valid,
     tag_mon_src,
     tag_mon_out,
@@ -284,12 +289,14 @@ module fl_tag (
   output wire [STRB_W-1:0] tag_mcmd_strb;
   output wire tag_mcmd_from_wbb;
   output wire tag_mcmd_fire;
+  output wire tag_mcmd_promote;
   input wire [NAK_W-1:0] msh_mcmd_nak;
   input wire [MSHR_W-1:0] msh_mcmd_alloc_idx;
 
   // write-back buffer lookup, answered one cycle later
   output wire tag_blk_valid;
   output wire [LA_W-1:0] tag_blk_addr;
+  output wire tag_blk_mnt;
   input wire wbb_blk_hit;
   input wire [WBB_W-1:0] wbb_blk_idx;
   input wire wbb_blk_full;
@@ -304,6 +311,7 @@ module fl_tag (
   output wire [MSHR_W-1:0] tag_bcmd_mshr;
   output wire [DATA_W-1:0] tag_bcmd_data;
   output wire [STRB_W-1:0] tag_bcmd_strb;
+  output wire tag_bcmd_mnt;
   output wire tag_bcmd_fire;
   input wire [NAK_W-1:0] wbb_bcmd_nak;
   input wire [WBB_W-1:0] wbb_bcmd_alloc_idx;
@@ -360,6 +368,8 @@ module fl_tag (
   output wire tag_err_valid;
   output wire [ERR_W-1:0] tag_err_code;
   output wire [LA_W-1:0] tag_err_info;
+  output wire [WAY_W:0] tag_err_ce_cnt;
+  output wire [WAY_W:0] tag_err_ue_cnt;
 
   // commit monitor
   output wire tag_mon_valid;
@@ -491,6 +501,10 @@ module fl_tag (
       (mnt_req_op == MOP_CINV_ADDR);
   assign tag_mnt_set_s1 = tag_mnt_by_addr_s1 ? tag_mnt_hash_s1 : mnt_req_set;
 
+  // data scrub way, one per scrub step, moved on after the last set of this pipe
+  reg [WAY_W-1:0] tag_scrub_way_q;
+  wire tag_mnt_scrub_s1 = (mnt_req_op == MOP_SCRUB_SET);
+
   // pipeline state referenced by the blocking test
   reg tag_skid_valid_q;
   reg [REQ_W-1:0] tag_skid_req_q;
@@ -552,6 +566,14 @@ module fl_tag (
       .arb_grant(tag_grant_s1)
   );
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_scrub_way_q <= {WAY_W{1'b0}};
+    end else if (tag_grant_s1[SRC_MNT] && tag_mnt_scrub_s1 && (&mnt_req_set[SET_W-1:1])) begin
+      tag_scrub_way_q <= tag_scrub_way_q + 1'b1;
+    end
+  end
+
   assign tag_rd_ready   = tag_grant_s1[SRC_RD];
   assign tag_wr_ready   = tag_grant_s1[SRC_WR];
   assign tag_fupd_ready = tag_grant_s1[SRC_FUPD];
@@ -586,7 +608,7 @@ module fl_tag (
       tag_req_s1[R_SET+:SET_W] = tag_mnt_set_s1;
       tag_req_s1[R_PART+:PART_W] = mnt_req_part;
       tag_req_s1[R_MOP+:MOP_W] = mnt_req_op;
-      tag_req_s1[R_MWAY+:WAY_W] = mnt_req_way;
+      tag_req_s1[R_MWAY+:WAY_W] = tag_mnt_scrub_s1 ? tag_scrub_way_q : mnt_req_way;
       tag_req_s1[R_MPART+:PART_W] = mnt_req_part;
       tag_req_s1[R_MONLY] = mnt_req_part_only;
     end else if (tag_grant_s1[SRC_PRB]) begin
@@ -668,6 +690,8 @@ module fl_tag (
   assign tag_mlk_set = tag_set_s2;
   assign tag_blk_valid = tag_valid_s2 & tag_lookup_s2;
   assign tag_blk_addr = tag_req_s2[R_ADDR+:LA_W];
+  assign tag_blk_mnt = (tag_src_s2 == MSRC_MAINT) & ((tag_req_s2[R_MOP+:MOP_W] == MOP_CLEAN_ADDR) |
+      (tag_req_s2[R_MOP+:MOP_W] == MOP_INV_ADDR) | (tag_req_s2[R_MOP+:MOP_W] == MOP_CINV_ADDR));
   assign tag_wdb_rd_en = tag_valid_s2 & (tag_src_s2 == MSRC_WRITE);
   assign tag_wdb_rd_idx = tag_req_s2[R_WDB+:WDB_W];
 
@@ -937,6 +961,9 @@ module fl_tag (
   wire tag_err_valid_s4;
   wire [ERR_W-1:0] tag_err_code_s4;
   wire [WAY_W-1:0] tag_err_way_s4;
+  wire [WAY_W:0] tag_err_ce_cnt_s4;
+  wire [WAY_W:0] tag_err_ue_cnt_s4;
+  wire tag_promote_s4;
   wire tag_trig_s4;
   wire tag_prb_alloc_s4;
   wire tag_mans_retry_s4;
@@ -1007,9 +1034,12 @@ module fl_tag (
       .dec_err_valid(tag_err_valid_s4),
       .dec_err_code(tag_err_code_s4),
       .dec_err_way(tag_err_way_s4),
+      .dec_err_ce_cnt(tag_err_ce_cnt_s4),
+      .dec_err_ue_cnt(tag_err_ue_cnt_s4),
       .dec_trig(tag_trig_s4),
       .dec_prb_alloc(tag_prb_alloc_s4),
-      .dec_mans_retry(tag_mans_retry_s4)
+      .dec_mans_retry(tag_mans_retry_s4),
+      .dec_promote(tag_promote_s4)
   );
 
   // a merge the mshr lookup already rules out is refused here
@@ -1068,6 +1098,9 @@ module fl_tag (
   reg tag_err_valid_s5;
   reg [ERR_W-1:0] tag_err_code_s5;
   reg [WAY_W-1:0] tag_err_way_s5;
+  reg [WAY_W:0] tag_err_ce_cnt_s5;
+  reg [WAY_W:0] tag_err_ue_cnt_s5;
+  reg tag_promote_s5;
   reg tag_trig_s5;
   reg tag_prb_alloc_s5;
   reg tag_mans_retry_s5;
@@ -1126,6 +1159,9 @@ module fl_tag (
       tag_err_valid_s5 <= tag_err_valid_s4 & tag_keep_s4;
       tag_err_code_s5 <= tag_err_code_s4;
       tag_err_way_s5 <= tag_err_way_s4;
+      tag_err_ce_cnt_s5 <= tag_err_ce_cnt_s4;
+      tag_err_ue_cnt_s5 <= tag_err_ue_cnt_s4;
+      tag_promote_s5 <= tag_promote_s4;
       tag_trig_s5 <= tag_trig_s4;
       tag_prb_alloc_s5 <= tag_prb_alloc_s4;
       tag_mans_retry_s5 <= tag_mans_retry_s4;
@@ -1140,6 +1176,7 @@ module fl_tag (
   wire tag_demand_s5 = (tag_src_s5 == MSRC_READ) | (tag_src_s5 == MSRC_WRITE);
   wire tag_is_prb_s5 = (tag_src_s5 == MSRC_PREFETCH);
   wire tag_is_mnt_s5 = (tag_src_s5 == MSRC_MAINT);
+  wire tag_scrub_s5 = tag_is_mnt_s5 & (tag_req_s5[R_MOP+:MOP_W] == MOP_SCRUB_SET);
   wire [PART_W-1:0] tag_part_s5 = tag_req_s5[R_PART+:PART_W];
   wire [SET_W-1:0] tag_set_s5 = tag_req_s5[R_SET+:SET_W];
 
@@ -1157,10 +1194,12 @@ module fl_tag (
   wire tag_all_ok = tag_m_ok & tag_b_ok & tag_d_ok & tag_t_ok;
   wire tag_fail = tag_m_soft | tag_b_soft | tag_m_pool | tag_b_pool;
 
-  // a waiting demand request gives way to a fill-side update
+  // a demand or maintenance request waiting for a pool gives way to a fill-side update, and
+  // retries at once; a probe never waits
+  wire tag_soft = tag_m_soft | tag_b_soft;
   wire tag_pool_refuse = (tag_m_pool | tag_b_pool) & msh_fupd_valid;
-  wire tag_refuse_now = tag_demand_s5 & ~tag_all_ok & (tag_m_soft | tag_b_soft | tag_pool_refuse);
-  wire tag_drop_now = (tag_is_prb_s5 | tag_is_mnt_s5) & ~tag_all_ok & tag_fail;
+  wire tag_refuse_now = tag_demand_s5 & ~tag_all_ok & (tag_soft | tag_pool_refuse);
+  wire tag_drop_now = ~tag_all_ok & ((tag_is_prb_s5 & tag_fail) | (tag_is_mnt_s5 & (tag_soft | tag_pool_refuse)));
   wire tag_commit_s5 = tag_valid_s5 & tag_all_ok;
   wire tag_effect_s5 = tag_commit_s5 & ~tag_refuse_s5 & ~tag_mans_retry_s5;
   wire [WAKE_W-1:0] tag_wake_now = tag_refuse_s5 ? tag_wake_s5 :
@@ -1256,6 +1295,7 @@ module fl_tag (
   assign tag_bcmd_mshr = msh_mcmd_alloc_idx;
   assign tag_bcmd_data = tag_wdata_s5;
   assign tag_bcmd_strb = tag_wstrb_s5;
+  assign tag_bcmd_mnt = tag_is_mnt_s5;
   assign tag_bcmd_fire = tag_bv_s5 & tag_commit_s5;
 
   assign tag_dop_valid = tag_dv_s5;
@@ -1264,8 +1304,8 @@ module fl_tag (
   assign tag_dop_wbb = wbb_bcmd_alloc_idx;
   assign tag_dop_wr = tag_dop_wr_s5;
   assign tag_dop_data = tag_wdata_s5;
-  assign tag_dop_strb = tag_wstrb_s5;
-  assign tag_dop_addr = tag_dop_rd_s5 ? tag_bcmd_addr_s5 : tag_req_s5[R_ADDR+:LA_W];
+  assign tag_dop_strb = tag_scrub_s5 ? {STRB_W{1'b0}} : tag_wstrb_s5;
+  assign tag_dop_addr = (tag_dop_rd_s5 | tag_scrub_s5) ? tag_bcmd_addr_s5 : tag_req_s5[R_ADDR+:LA_W];
   assign tag_dop_fire = tag_dv_s5 & tag_commit_s5;
 
   generate
@@ -1279,9 +1319,12 @@ module fl_tag (
   // answers, events and the monitor, registered after commit
 
   wire tag_done_s5 = tag_valid_s5 & tag_leave_s5;
-  wire tag_now_s5 = |(tag_wake_now & (tag_saw_s5 | tag_evt));
+  wire tag_now_s5 = (|(tag_wake_now & (tag_saw_s5 | tag_evt))) | (tag_pool_refuse & ~tag_soft);
   wire tag_dropped = tag_is_prb_s5 & (tag_drop_now | (tag_out_s5 == MOUT_DROP));
   wire tag_retry = tag_is_mnt_s5 & (tag_drop_now | tag_mans_retry_s5);
+
+  // a refused maintenance step promotes the prefetch read of its way
+  assign tag_mcmd_promote = tag_done_s5 & tag_is_mnt_s5 & tag_promote_s5;
 
   reg tag_rans_valid_q;
   reg [1:0] tag_rans_kind_q;
@@ -1307,6 +1350,8 @@ module fl_tag (
   reg tag_err_valid_q;
   reg [ERR_W-1:0] tag_err_code_q;
   reg [LA_W-1:0] tag_err_info_q;
+  reg [WAY_W:0] tag_err_ce_cnt_q;
+  reg [WAY_W:0] tag_err_ue_cnt_q;
   reg tag_mon_valid_q;
   reg [MSRC_W-1:0] tag_mon_src_q;
   reg [MOUT_W-1:0] tag_mon_out_q;
@@ -1368,6 +1413,8 @@ module fl_tag (
       tag_ev_retain_q <= tag_adopt;
       tag_err_code_q <= tag_err_code_s5;
       tag_err_info_q <= {{(LA_W - SET_W - WAY_W) {1'b0}}, tag_set_s5, tag_err_way_s5};
+      tag_err_ce_cnt_q <= tag_err_ce_cnt_s5;
+      tag_err_ue_cnt_q <= tag_err_ue_cnt_s5;
       tag_mon_src_q <= tag_src_s5;
       tag_mon_out_q <= tag_refused_out ? MOUT_REFUSE : tag_dropped ? MOUT_DROP :
           tag_retry ? MOUT_REFUSE : tag_out_s5;
@@ -1421,6 +1468,8 @@ module fl_tag (
   assign tag_err_valid = tag_err_valid_q;
   assign tag_err_code = tag_err_code_q;
   assign tag_err_info = tag_err_info_q;
+  assign tag_err_ce_cnt = tag_err_valid_q ? tag_err_ce_cnt_q : {(WAY_W + 1) {1'b0}};
+  assign tag_err_ue_cnt = tag_err_valid_q ? tag_err_ue_cnt_q : {(WAY_W + 1) {1'b0}};
 
   assign tag_mon_valid = tag_mon_valid_q;
   assign tag_mon_src = tag_mon_src_q;

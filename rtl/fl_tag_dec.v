@@ -62,9 +62,12 @@ module fl_tag_dec (
     dec_err_valid,
     dec_err_code,
     dec_err_way,
+    dec_err_ce_cnt,
+    dec_err_ue_cnt,
     dec_trig,
     dec_prb_alloc,
-    dec_mans_retry
+    dec_mans_retry,
+    dec_promote
 );
   parameter integer BUILD = 0;
 
@@ -148,9 +151,12 @@ module fl_tag_dec (
   output reg dec_err_valid;
   output reg [ERR_W-1:0] dec_err_code;
   output reg [WAY_W-1:0] dec_err_way;
+  output reg [WAY_W:0] dec_err_ce_cnt;
+  output reg [WAY_W:0] dec_err_ue_cnt;
   output reg dec_trig;
   output reg dec_prb_alloc;
   output reg dec_mans_retry;
+  output reg dec_promote;
 
   // per-way fields
   wire [WAYS-1:0] dec_valid;
@@ -262,6 +268,7 @@ module fl_tag_dec (
   wire dec_mowner_ok = ~dec_mpart_only | (dec_mowner == dec_mpart);
   wire dec_mvalid = dec_op_addr ? dec_thit : dec_valid[dec_mtgt];
   wire dec_mlost = dec_op_way & dec_ue[dec_mtgt];
+  wire dec_op_scrub = (dec_mop == MOP_SCRUB_SET);
 
   // decision
   always @(*) begin
@@ -305,6 +312,7 @@ module fl_tag_dec (
     dec_trig = 1'b0;
     dec_prb_alloc = 1'b0;
     dec_mans_retry = 1'b0;
+    dec_promote = 1'b0;
 
     if (dec_is_rd || dec_is_wr) begin
       if (!dec_thit && dec_lost) begin
@@ -450,12 +458,21 @@ module fl_tag_dec (
       dec_mon_vvalid = dec_mvalid;
       dec_mon_vdirty = dec_mvalid & dec_dirty[dec_mtgt];
       dec_ev_vpart = dec_mowner;
+      // a step held up by a prefetch read raises that read to demand priority
       if (dec_op_addr && (dec_mhit || (dec_whit && !dec_wfull_entry))) begin
         dec_out = MOUT_REFUSE;
         dec_mans_retry = 1'b1;
+        dec_promote = dec_mhit & dec_thit;
       end else if (dec_op_way && dec_busy[dec_mtgt]) begin
         dec_out = MOUT_REFUSE;
         dec_mans_retry = 1'b1;
+        dec_promote = 1'b1;
+      end else if (dec_op_scrub) begin
+        // data scrub of one way: a write with no strobes reads, corrects and rewrites the row
+        if (dec_valid[dec_mtgt] && !dec_busy[dec_mtgt]) begin
+          dec_dop_valid = 1'b1;
+          dec_dop_wr = 1'b1;
+        end
       end else if (dec_mlost && dec_op_inv && !dec_mpart_only) begin
         // rewriting the way is the only way out of the lost state
         dec_tag_we = 1'b1;
@@ -497,18 +514,23 @@ module fl_tag_dec (
       end
     end
 
-    // errors, one per commit, the highest code first
-    dec_err_valid = 1'b1;
+    // every way in error and the parity error count, the highest code is reported
+    dec_err_ce_cnt = {{WAY_W{1'b0}}, dec_perr};
+    dec_err_ue_cnt = {(WAY_W + 1) {1'b0}};
+    for (way = 0; way < WAYS; way = way + 1) begin
+      dec_err_ce_cnt = dec_err_ce_cnt + {{WAY_W{1'b0}}, dec_ce[way]};
+      dec_err_ue_cnt = dec_err_ue_cnt + {{WAY_W{1'b0}}, dec_ue[way]};
+    end
+    dec_err_valid = dec_perr | dec_lost | (|dec_ce);
     dec_err_way   = {WAY_W{1'b0}};
-    if (|dec_ue) begin
+    if (dec_perr) begin
+      dec_err_code = ERR_RSTATE;
+    end else if (dec_lost) begin
       dec_err_code = ERR_TAG_UE;
       dec_err_way  = dec_ue_way;
-    end else if (|dec_ce) begin
+    end else begin
       dec_err_code = ERR_TAG_CE;
       dec_err_way  = dec_ce_way;
-    end else begin
-      dec_err_code  = ERR_RSTATE;
-      dec_err_valid = dec_perr;
     end
   end
 

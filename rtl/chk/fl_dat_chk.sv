@@ -26,7 +26,11 @@ module fl_dat_chk #(
     input logic [3:0] vic_count0,
     input logic [3:0] vic_count1,
     input logic [3:0] bank_ret_valid,
-    input logic [3:0] bank_vic_valid
+    input logic [3:0] bank_vic_valid,
+    input logic dat_err_valid,
+    input logic [2:0] dat_err_code,
+    input logic [2:0] dat_err_ce_cnt,
+    input logic [2:0] dat_err_ue_cnt
 );
   localparam int RET_DEPTH = 4;
   localparam int VIC_DEPTH = 2;
@@ -82,6 +86,15 @@ module fl_dat_chk #(
   // returns leave only from a non-empty queue
   a_rret_has_entry :
   assert property (dat_rret_valid |-> (ret_count0 != 0 || ret_count1 != 0));
+
+  // every logged record stands for at least its own event and at most one per bank and cycle waited
+  a_err_counts :
+  assert property (dat_err_valid |-> (dat_err_ce_cnt + dat_err_ue_cnt) >= 1 &&
+                   (dat_err_ce_cnt + dat_err_ue_cnt) <= 4);
+  a_err_counts_idle :
+  assert property (!dat_err_valid |-> dat_err_ce_cnt == 0 && dat_err_ue_cnt == 0);
+  a_err_own_class :
+  assert property (dat_err_valid |-> (dat_err_code == 3'd2 ? dat_err_ce_cnt : dat_err_ue_cnt) != 0);
 endmodule
 
 module fl_dat_bank_chk (
@@ -92,7 +105,6 @@ module fl_dat_bank_chk (
     input logic drd_go,
     input logic rcw_issue,
     input logic wb_valid_q,
-    input logic scrub_issue,
     input logic lock_q,
     input logic rcw_push,
     input logic [1:0] rcw_cnt_q,
@@ -100,7 +112,12 @@ module fl_dat_bank_chk (
     input logic s2_rmw_q,
     input logic s2_rcw_q,
     input logic ram_we,
-    input logic ram_rd
+    input logic ram_rd,
+    input logic s2_vic_q,
+    input logic s2_any_ce,
+    input logic s2_any_ue,
+    input logic [63:0] wb_strb_q,
+    input logic err_valid
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -108,13 +125,13 @@ module fl_dat_bank_chk (
 
   // one array operation per cycle
   a_one_op :
-  assert property ($onehot0({fill_go, dop_go, drd_go, rcw_issue, wb_valid_q, scrub_issue}));
+  assert property ($onehot0({fill_go, dop_go, drd_go, rcw_issue, wb_valid_q}));
   a_one_access :
   assert property (!(ram_we && ram_rd));
 
   // nothing enters a locked bank
   a_locked :
-  assert property (lock_q |-> !(fill_go || dop_go || drd_go || scrub_issue || rcw_issue));
+  assert property (lock_q |-> !(fill_go || dop_go || drd_go || rcw_issue));
 
   // read-correct-write queue never overflows
   a_rcw_bound :
@@ -125,6 +142,14 @@ module fl_dat_bank_chk (
   // a locked read ends by its check stage
   a_lock_ends :
   assert property (s2_valid_q && (s2_rmw_q || s2_rcw_q) |=> !lock_q);
+
+  // a poisoned victim is logged by the write-back buffer only
+  a_vic_no_ue :
+  assert property (err_valid && s2_vic_q |-> !s2_any_ue);
+
+  // a scrub that found the row clean writes nothing
+  a_scrub_clean :
+  assert property (s2_valid_q && s2_rmw_q && wb_strb_q == '0 && !s2_any_ce && !s2_any_ue |=> !wb_valid_q);
 endmodule
 
 bind fl_dat fl_dat_chk #(
@@ -155,7 +180,11 @@ bind fl_dat fl_dat_chk #(
     .vic_count0(4'(vic_count[1:0])),
     .vic_count1(4'(vic_count[3:2])),
     .bank_ret_valid(bank_ret_valid),
-    .bank_vic_valid(bank_vic_valid)
+    .bank_vic_valid(bank_vic_valid),
+    .dat_err_valid(dat_err_valid),
+    .dat_err_code(dat_err_code),
+    .dat_err_ce_cnt(dat_err_ce_cnt),
+    .dat_err_ue_cnt(dat_err_ue_cnt)
 );
 
 bind fl_dat_bank fl_dat_bank_chk u_fl_dat_bank_chk (
@@ -166,7 +195,6 @@ bind fl_dat_bank fl_dat_bank_chk u_fl_dat_bank_chk (
     .drd_go(drd_go),
     .rcw_issue(rcw_issue),
     .wb_valid_q(wb_valid_q),
-    .scrub_issue(scrub_issue),
     .lock_q(lock_q),
     .rcw_push(rcw_push),
     .rcw_cnt_q(rcw_cnt_q),
@@ -174,5 +202,10 @@ bind fl_dat_bank fl_dat_bank_chk u_fl_dat_bank_chk (
     .s2_rmw_q(s2_rmw_q),
     .s2_rcw_q(s2_rcw_q),
     .ram_we(ram_we),
-    .ram_rd(ram_rd)
+    .ram_rd(ram_rd),
+    .s2_vic_q(s2_vic_q),
+    .s2_any_ce(s2_any_ce),
+    .s2_any_ue(s2_any_ue),
+    .wb_strb_q(64'(wb_strb_q)),
+    .err_valid(err_valid)
 );

@@ -54,6 +54,9 @@ module tb_dat;
   logic dat_err_valid;
   logic [ERR_W-1:0] dat_err_code;
   logic [LA_W-1:0] dat_err_info;
+  logic [WAY_W-1:0] dat_err_way;
+  logic [2:0] dat_err_ce_cnt;
+  logic [2:0] dat_err_ue_cnt;
   logic [PIPES-1:0] fire_en;
 
   assign tag_dop_fire = tag_dop_valid & dat_dop_ready & fire_en;
@@ -98,7 +101,10 @@ module tb_dat;
       .csr_scrub_cfg(csr_scrub_cfg),
       .dat_err_valid(dat_err_valid),
       .dat_err_code(dat_err_code),
-      .dat_err_info(dat_err_info)
+      .dat_err_info(dat_err_info),
+      .dat_err_way(dat_err_way),
+      .dat_err_ce_cnt(dat_err_ce_cnt),
+      .dat_err_ue_cnt(dat_err_ue_cnt)
   );
 
   // reference array: data and per-word state (clean, one flip, uncorrectable)
@@ -121,6 +127,9 @@ module tb_dat;
   int n_inject;
   int n_ce_log;
   int n_ue_log;
+  int n_ce_cnt;
+  int n_ue_cnt;
+  int n_merged;
   int max_latency;
   logic check_latency;
   logic [ERR_W-1:0] log_code[$];
@@ -290,7 +299,13 @@ module tb_dat;
         if (dat_err_code == ERR_DATA_CE) n_ce_log++;
         else if (dat_err_code == ERR_DATA_UE) n_ue_log++;
         else fail($sformatf("unexpected error code %0d", dat_err_code));
+        // the test addresses carry the row, whose low bits are the way
+        if (dat_err_way != dat_err_info[WAY_W-1:0])
+          fail($sformatf("error way %0d for line %h", dat_err_way, dat_err_info));
+        if (dat_err_ce_cnt + dat_err_ue_cnt > 1) n_merged++;
       end
+      n_ce_cnt += dat_err_ce_cnt;
+      n_ue_cnt += dat_err_ue_cnt;
     end
   end
 
@@ -502,8 +517,13 @@ module tb_dat;
     strb[7:0] = 8'hff;
     strb[31:28] = 4'hf;
     dop_send(1, 1, r, 1'b0, 1'b1, rand_line(), strb, tag);
+    drain();
+    if (count_log(ERR_DATA_UE, addr_of(b, r)) != 1)
+      fail("partial write over poison not logged once");
     dop_send(1, 1, r, 1'b1, 1'b0, '0, '0, tag);
     drain();
+    if (count_log(ERR_DATA_UE, addr_of(b, r)) != 1 || count_log(ERR_DATA_CE, addr_of(b, r)) != 0)
+      fail("poisoned victim read logged a data error");
     if (ref_state[b][r][3] != UE) fail("reference lost the poison");
     drd_send(1, 1, r, tag);
     drain();
@@ -534,6 +554,7 @@ module tb_dat;
     dop_send(0, 0, r, 1'b1, 1'b0, '0, '0, tag);
     drain();
     if (ram_row(b, r) !== snapshot) fail("victim read did not write back a correctable error");
+    if (count_log(ERR_DATA_CE, addr_of(b, r)) != 1) fail("correctable victim read not logged once");
     inject(b, r, 6, 1);
     dop_send(0, 0, r, 1'b0, 1'b1, rand_line(), rand_partial(), tag);
     dop_send(0, 0, r, 1'b1, 1'b0, '0, '0, tag);
@@ -549,40 +570,75 @@ module tb_dat;
     join
     drain();
 
-    // scrub: single flips get written back, a double flip stays and is logged
+    // scrub, a write with no strobes: a clean row is left alone, a correctable row is corrected, an
+    // uncorrectable row stays poisoned, each logged with its line and way
     begin
-      int scrub_bank[4];
-      int scrub_row[4];
-      logic [ECC_LINE_W-1:0] scrub_snap[4];
-      for (int i = 0; i < 4; i++) begin
-        scrub_bank[i] = i;
-        scrub_row[i]  = (8 * DBANK_ROWS - 1 - i * 3) % DBANK_ROWS;
-        if (ref_state[i][scrub_row[i]][2] != CLEAN || ref_state[i][scrub_row[i]][4] != CLEAN) begin
-          fill_send(i, scrub_row[i], rand_line(), '0);
-        end
-        scrub_snap[i] = ram_row(i, scrub_row[i]);
-        inject(i, scrub_row[i], (i == 3) ? 4 : 2, (i == 3) ? 2 : 1);
-      end
+      int srow[3];
+      int ce_before;
+      int ue_before;
+      logic [ECC_LINE_W-1:0] ssnap[3];
       log_code.delete();
       log_info.delete();
-      csr_scrub_cfg = 32'd2;
-      repeat (2 * 2 * DBANK_ROWS + 50) @(negedge clk);
-      csr_scrub_cfg = 32'd0;
-      repeat (20) @(negedge clk);
-      for (int i = 0; i < 4; i++) begin
-        logic [LA_W-1:0] info;
-        info = LA_W'((i << DROW_W) | scrub_row[i]);
-        if (i < 3) begin
-          if (ram_row(i, scrub_row[i]) !== scrub_snap[i])
-            fail($sformatf("scrub did not correct bank %0d", i));
-          if (count_log(ERR_DATA_CE, info) < 1)
-            fail($sformatf("scrub correction not logged bank %0d", i));
-          ref_state[i][scrub_row[i]][2] = CLEAN;
-        end else begin
-          if (ram_row(i, scrub_row[i]) === scrub_snap[i]) fail("uncorrectable row changed nothing");
-          if (count_log(ERR_DATA_UE, info) < 1) fail("scrub uncorrectable not logged");
-        end
+      for (int i = 0; i < 3; i++) begin
+        srow[i] = (7 + 5 * i) % ROWS_USED;
+        fill_send(2, srow[i], rand_line(), '0);
+        ssnap[i] = ram_row(2, srow[i]);
       end
+      inject(2, srow[1], 2, 1);
+      inject(2, srow[2], 4, 2);
+      ce_before = n_ce_cnt;
+      ue_before = n_ue_cnt;
+      for (int i = 0; i < 3; i++) dop_send(0, 1, srow[i], 1'b0, 1'b1, rand_line(), '0, tag);
+      drain();
+      repeat (5) @(negedge clk);
+      if (dut.g_bank[2].u_bank.u_ram.g_model.ram_mem[srow[0]] !== ssnap[0])
+        fail("scrub rewrote a clean row");
+      if (count_log(
+              ERR_DATA_CE, addr_of(2, srow[0])
+          ) + count_log(
+              ERR_DATA_UE, addr_of(2, srow[0])
+          ) != 0)
+        fail("scrub of a clean row logged an error");
+      if (ram_row(2, srow[1]) !== ssnap[1]) fail("scrub did not correct its row");
+      if (count_log(ERR_DATA_CE, addr_of(2, srow[1])) != 1)
+        fail("scrub correction not logged once");
+      if (count_log(ERR_DATA_UE, addr_of(2, srow[2])) != 1)
+        fail("scrub uncorrectable not logged once");
+      if (n_ce_cnt != ce_before + 1 || n_ue_cnt != ue_before + 1)
+        fail($sformatf("scrub counted %0d/%0d events", n_ce_cnt - ce_before, n_ue_cnt - ue_before));
+      drd_send(0, 1, srow[2], tag);
+      drain();
+      if (count_log(ERR_DATA_UE, addr_of(2, srow[2])) != 2) fail("scrubbed poison did not stay");
+    end
+
+    // error burst: back-to-back uncorrectable reads on two banks give more events than the log
+    // takes per cycle, and every one of them is counted
+    begin
+      int ue_before;
+      int merged_before;
+      int reads;
+      ue_before = n_ue_cnt;
+      merged_before = n_merged;
+      reads = 0;
+      for (int i = 0; i < ROWS_USED; i++) begin
+        if (ref_state[0][i][1] != UE) inject(0, i, 1, 2);
+        if (ref_state[1][i][1] != UE) inject(1, i, 1, 2);
+      end
+      fork
+        for (int i = 0; i < ROWS_USED; i++) begin
+          drd_send(0, 0, i, tag);
+          reads++;
+        end
+        for (int i = 0; i < ROWS_USED; i++) begin
+          drd_send(1, 0, i, tag);
+          reads++;
+        end
+      join
+      drain();
+      repeat (10) @(negedge clk);
+      if (n_ue_cnt != ue_before + reads)
+        fail($sformatf("%0d uncorrectable reads counted %0d", reads, n_ue_cnt - ue_before));
+      if (n_merged == merged_before) fail("burst never merged two events into one log record");
     end
 
     // every used row read back
@@ -590,8 +646,10 @@ module tb_dat;
     drain();
 
     if (n_ce_log == 0 || n_ue_log == 0) fail("no error logs seen");
-    $display("returns %0d victims %0d injections %0d ce logs %0d ue logs %0d max latency %0d",
-             n_ret, n_vic, n_inject, n_ce_log, n_ue_log, max_latency);
+    if (n_ce_cnt < n_ce_log || n_ue_cnt < n_ue_log) fail("fewer events counted than logged");
+    $display(
+        "returns %0d victims %0d injections %0d ce logs %0d ue logs %0d counted %0d/%0d merged %0d max latency %0d",
+        n_ret, n_vic, n_inject, n_ce_log, n_ue_log, n_ce_cnt, n_ue_cnt, n_merged, max_latency);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -101,10 +101,12 @@ module tb_tag;
   logic [STRB_W-1:0] tag_mcmd_strb;
   logic tag_mcmd_from_wbb;
   logic tag_mcmd_fire;
+  logic tag_mcmd_promote;
   logic [NAK_W-1:0] msh_mcmd_nak;
   logic [MSHR_W-1:0] msh_mcmd_alloc_idx;
   logic tag_blk_valid;
   logic [LA_W-1:0] tag_blk_addr;
+  logic tag_blk_mnt;
   logic wbb_blk_hit;
   logic [WBB_W-1:0] wbb_blk_idx;
   logic wbb_blk_full;
@@ -118,6 +120,7 @@ module tb_tag;
   logic [DATA_W-1:0] tag_bcmd_data;
   logic [STRB_W-1:0] tag_bcmd_strb;
   logic tag_bcmd_fire;
+  logic tag_bcmd_mnt;
   logic [NAK_W-1:0] wbb_bcmd_nak;
   logic [WBB_W-1:0] wbb_bcmd_alloc_idx;
   logic tag_drd_valid;
@@ -160,6 +163,8 @@ module tb_tag;
   logic tag_err_valid;
   logic [ERR_W-1:0] tag_err_code;
   logic [LA_W-1:0] tag_err_info;
+  logic [WAY_W:0] tag_err_ce_cnt;
+  logic [WAY_W:0] tag_err_ue_cnt;
   logic tag_mon_valid;
   logic [MSRC_W-1:0] tag_mon_src;
   logic [MOUT_W-1:0] tag_mon_out;
@@ -311,6 +316,7 @@ module tb_tag;
   } wbe_t;
   wbe_t wbe[WBBS];
   int wb_lat = 30;
+  bit wbe_held[WBBS];
 
   function automatic int wbe_find(logic [LA_W-1:0] la);
     for (int i = 0; i < WBBS; i++) if (wbe[i].valid && wbe[i].line == la) return i;
@@ -380,6 +386,8 @@ module tb_tag;
     else if ((tag_bcmd_op == BCMD_TAKE || tag_bcmd_op == BCMD_DROP || tag_bcmd_op == BCMD_COPY) &&
              (!wbe[tag_bcmd_idx].valid || wbe[tag_bcmd_idx].line != tag_bcmd_addr))
       wbb_bcmd_nak = NAK_LINE;
+    else if ((tag_bcmd_op == BCMD_TAKE || tag_bcmd_op == BCMD_DROP) && wbe_held[tag_bcmd_idx])
+      wbb_bcmd_nak = NAK_LINE;
   end
 
   // owners' state changes, fills, drains
@@ -438,6 +446,7 @@ module tb_tag;
           wbe[wbb_bcmd_alloc_idx].line  <= tag_bcmd_addr;
           wbe[wbb_bcmd_alloc_idx].full  <= (tag_bcmd_op == BCMD_PUSH_VICTIM) || (&tag_bcmd_strb);
           wbe[wbb_bcmd_alloc_idx].timer <= wb_lat;
+          wbe_held[wbb_bcmd_alloc_idx]  <= tag_bcmd_mnt;
         end else if (tag_bcmd_op == BCMD_TAKE || tag_bcmd_op == BCMD_DROP) begin
           wbe[tag_bcmd_idx].valid <= 1'b0;
           wbb_free_evt <= 1'b1;
@@ -793,7 +802,7 @@ module tb_tag;
       w = hit_way(s, mnt_cur.addr[LA_W-1:SET_W]);
     end else begin
       s = mnt_cur.set;
-      w = mnt_cur.way;
+      w = (op == MOP_SCRUB_SET) ? scrub_way_ref : mnt_cur.way;
     end
     if (tag_mon_set != s)
       fail($sformatf("maintenance op %0d reported set %h, model %h", op, tag_mon_set, s));
@@ -851,6 +860,72 @@ module tb_tag;
       if (tag_err_code == ERR_RSTATE) n_rs_log++;
     end
     if (rst_n && ((tag_rans_valid && tag_rans_now) || (tag_wans_valid && tag_wans_now))) n_now++;
+  end
+
+  // maintenance flags, promotion, data scrub and error counts
+  int n_bcmd_mnt;
+  int n_blk_mnt;
+  int n_promote;
+  int n_scrub;
+  int n_mnt_retry;
+  int n_err_ce;
+  int n_err_ue;
+  int last_refuse_now;
+  int last_refuse_wake;
+
+  always @(posedge clk) begin
+    if (rst_n && tag_bcmd_fire) begin
+      if (tag_bcmd_mnt) begin
+        n_bcmd_mnt++;
+        if (!mnt_busy || tag_bcmd_op != BCMD_PUSH_VICTIM)
+          fail($sformatf("maintenance flag on buffer command %0d", tag_bcmd_op));
+      end
+    end
+    if (rst_n && tag_blk_valid && tag_blk_mnt) begin
+      n_blk_mnt++;
+      if (!mnt_busy || tag_blk_addr != mnt_cur.addr || mnt_cur.op > MOP_CINV_ADDR)
+        fail($sformatf("maintenance lookup flag on line %h", tag_blk_addr));
+    end
+    // the mshr seen at the lookup may have been released by the commit
+    if (rst_n && tag_mcmd_promote) begin
+      n_promote++;
+      if (!mnt_busy || !seen_busy[tag_mcmd_set][tag_mcmd_way])
+        fail($sformatf("promotion of set %h way %0d holds no mshr", tag_mcmd_set, tag_mcmd_way));
+    end
+    if (rst_n && tag_mans_valid && tag_mans_retry) n_mnt_retry++;
+    if (rst_n && tag_dop_fire && tag_dop_wr && !tag_dop_rd && tag_dop_strb == '0) begin
+      automatic logic [SET_W-1:0] s = set_of(tag_dop_addr);
+      automatic int w = int'(tag_dop_row[WAY_W-1:0]);
+      n_scrub++;
+      if (!mnt_busy || mnt_cur.op != MOP_SCRUB_SET || s != mnt_cur.set)
+        fail($sformatf("scrub write of %h outside a scrub step", tag_dop_addr));
+      if (w != scrub_way_ref) fail($sformatf("scrub of way %0d, model way %0d", w, scrub_way_ref));
+      if (!ref_way[s][w].valid || ref_way[s][w].lost || line_of(
+              ref_way[s][w].tag, s
+          ) != tag_dop_addr)
+        fail($sformatf("scrub of way %0d reads line %h", w, tag_dop_addr));
+      if (tag_dop_bank != s[1] || (tag_dop_row >> WAY_W) != DROW_W'(s >> 2))
+        fail($sformatf("scrub of %h on bank %0d row %h", tag_dop_addr, tag_dop_bank, tag_dop_row));
+    end
+    if (rst_n && tag_err_valid) begin
+      n_err_ce += int'(tag_err_ce_cnt);
+      n_err_ue += int'(tag_err_ue_cnt);
+    end else if (rst_n && (tag_err_ce_cnt != 0 || tag_err_ue_cnt != 0)) begin
+      fail("error counts without an error record");
+    end
+    if (rst_n && ((tag_rans_valid && tag_rans_kind == RANS_REFUSE) ||
+                  (tag_wans_valid && tag_wans_kind == WANS_REFUSE))) begin
+      last_refuse_now  = tag_rans_valid ? tag_rans_now : tag_wans_now;
+      last_refuse_wake = tag_rans_valid ? tag_rans_wake : tag_wans_wake;
+    end
+  end
+
+  // the scrub way as the interface document walks it: one way per pass over the pipe's sets
+  int scrub_way_ref;
+  always @(posedge clk) begin
+    if (!rst_n) scrub_way_ref <= 0;
+    else if (tag_mans_valid && mnt_cur.op == MOP_SCRUB_SET && (&mnt_cur.set[SET_W-1:1]))
+      scrub_way_ref <= (scrub_way_ref + 1) % WAYS;
   end
 
   // data reads: bank and row of the line's way, one per accepted read
@@ -1111,6 +1186,159 @@ module tb_tag;
     wait_fills();
     if (n_rs_log != rs0 + 1) fail("replacement-state parity error not logged");
 
+    // two correctable ways and a parity error in one commit: the parity record, all three counted
+    begin
+      automatic int fw[2] = '{-1, -1};
+      automatic int ce_before = n_err_ce;
+      automatic int ue_before = n_err_ue;
+      automatic int tce_before = n_ce_log;
+      rs0 = n_rs_log;
+      for (int w = 0; w < WAYS; w++) begin
+        if (ref_way[s1][w].valid && !ref_way[s1][w].lost) begin
+          if (fw[0] < 0) fw[0] = w;
+          else if (fw[1] < 0) fw[1] = w;
+        end
+      end
+      tag_flip(s1, fw[0], 3);
+      tag_flip(s1, fw[1], 5);
+      rs_flip(s1);
+      for (int w = 0; w < WAYS; w++) begin
+        ref_way[s1][w].rrpv = 3;
+        ref_way[s1][w].accessed = 0;
+        ref_way[s1][w].prefetched = 0;
+      end
+      rd(line_of(ref_way[s1][fw[0]].tag, s1), 0);
+      quiesce();
+      wait_fills();
+      if (n_rs_log != rs0 + 1 || n_ce_log != tce_before)
+        fail("parity error not the reported record of a commit with tag errors");
+      if (n_err_ce != ce_before + 3 || n_err_ue != ue_before)
+        fail($sformatf(
+             "commit with three errors counted %0d/%0d", n_err_ce - ce_before, n_err_ue - ue_before
+             ));
+    end
+
+    // clean by address of a dirty line: the lookup and the push carry the maintenance flag
+    begin
+      automatic logic [LA_W-1:0] la = addr_in(test_set(2), 7777);
+      automatic int b0 = n_bcmd_mnt;
+      automatic int l0 = n_blk_mnt;
+      wr(la, 0, 1);
+      quiesce();
+      wait_fills();
+      if (n_bcmd_mnt != b0) fail("demand push carried the maintenance flag");
+      mnt(MOP_CLEAN_ADDR, la, '0, 0, 0, 0);
+      quiesce();
+      wait_fills();
+      if (n_bcmd_mnt != b0 + 1) fail("maintenance push without the maintenance flag");
+      if (n_blk_mnt != l0 + 1) fail("maintenance lookup without the maintenance flag");
+    end
+
+    // an entry held for maintenance refuses the miss that would take it over, with the buffer
+    // wake class, until it has left
+    begin
+      automatic logic [LA_W-1:0] la = addr_in(test_set(2), 7778);
+      wr(la, 0, 1);
+      quiesce();
+      wait_fills();
+      wb_lat = 200;
+      mnt(MOP_CINV_ADDR, la, '0, 0, 0, 0);
+      quiesce();
+      wb_lat = 30;
+      if (wbe_find(la) < 0 || !wbe_held[wbe_find(la)]) fail("maintenance entry not held");
+      n_before = n_refused;
+      last_refuse_wake = 0;
+      rd(la, 0);
+      while (n_refused == n_before && cycle < WATCHDOG) @(posedge clk);
+      if (last_refuse_wake != (1 << WAKE_WBB)) fail("held entry refusal without the buffer wake");
+      quiesce();
+      wait_fills();
+      if (hit_way(test_set(2), la[LA_W-1:SET_W]) < 0) fail("read of a held line never allocated");
+    end
+
+    // a miss that would take over a full entry and also push a dirty victim is refused with the
+    // buffer wake class, and allocates once the entry has left
+    begin
+      automatic logic [SET_W-1:0] sx = test_set(1);
+      automatic logic [ LA_W-1:0] la = addr_in(sx, 7800);
+      for (int i = 0; i < WAYS; i++) wr(addr_in(sx, 7810 + i), 0, 1);
+      quiesce();
+      wait_fills();
+      cfg_mask[1] = '0;
+      wb_lat = 200;
+      wr(la, 1, 1);
+      quiesce();
+      cfg_mask[1] = '1;
+      wb_lat = 30;
+      if (wbe_find(la) < 0 || !wbe[wbe_find(la)].full) fail("no full entry for the take-over test");
+      n_before = n_refused;
+      last_refuse_wake = 0;
+      rd(la, 0);
+      while (n_refused == n_before && cycle < WATCHDOG) @(posedge clk);
+      if (last_refuse_wake != (1 << WAKE_WBB))
+        fail("take-over with a dirty victim not refused for the buffer");
+      quiesce();
+      wait_fills();
+      if (hit_way(sx, la[LA_W-1:SET_W]) < 0) fail("refused take-over never allocated");
+    end
+
+    // maintenance waits in stage 5 for buffer room instead of retrying
+    begin
+      automatic logic [LA_W-1:0] la = addr_in(test_set(1), 7780);
+      automatic int r0;
+      wr(la, 0, 1);
+      quiesce();
+      wait_fills();
+      r0 = n_mnt_retry;
+      force_bnak = NAK_POOL;
+      force_bnak_cycles = 50;
+      mnt(MOP_CLEAN_ADDR, la, '0, 0, 0, 0);
+      quiesce();
+      wait_fills();
+      if (n_mnt_retry != r0) fail("maintenance retried on a full buffer");
+    end
+
+    // maintenance that meets a waiting prefetch read promotes it, by address and by set and way
+    fill_lat_min = 300;
+    fill_lat_max = 300;
+    for (int k = 0; k < 2; k++) begin
+      automatic logic [LA_W-1:0] la = addr_in(test_set(3), 7790 + k);
+      automatic int p0 = n_promote;
+      automatic int r0 = n_mnt_retry;
+      automatic int hw;
+      prb(la, 0);
+      quiesce();
+      hw = hit_way(test_set(3), la[LA_W-1:SET_W]);
+      if (mshr_find(la) < 0 || hw < 0) fail("probe did not allocate");
+      if (k == 0) mnt(MOP_CLEAN_ADDR, la, '0, 0, 0, 0);
+      else mnt(MOP_CLEAN_WAY, '0, test_set(3), hw, 0, 0);
+      repeat (30) @(posedge clk);
+      if (n_promote == p0 || n_mnt_retry == r0)
+        fail("refused maintenance did not promote the prefetch");
+      quiesce();
+      wait_fills();
+    end
+    fill_lat_min = 4;
+    fill_lat_max = 20;
+
+    // data scrub: one valid way per step, moved on after the last set of the pipe
+    begin
+      automatic int exp_scrub = 0;
+      automatic int n0 = n_scrub;
+      automatic int wp = scrub_way_ref;
+      automatic logic [SET_W-1:0] last = SET_W'(SETS - 2);
+      for (int pass = 0; pass < WAYS + 1; pass++) begin
+        if (ref_way[s0][wp].valid && !ref_way[s0][wp].lost) exp_scrub++;
+        if (ref_way[last][wp].valid && !ref_way[last][wp].lost) exp_scrub++;
+        mnt(MOP_SCRUB_SET, '0, s0, 0, 0, 0);
+        mnt(MOP_SCRUB_SET, '0, last, 0, 0, 0);
+        wp = (wp + 1) % WAYS;
+      end
+      quiesce();
+      if (n_scrub != n0 + exp_scrub)
+        fail($sformatf("%0d data scrubs, model %0d", n_scrub - n0, exp_scrub));
+    end
+
     // stage-5 wait on a pool nak, then a partition nak refused with wake and now
     force_mnak = NAK_POOL;
     force_mnak_cycles = 400;
@@ -1139,9 +1367,10 @@ module tb_tag;
     fupd(test_set(0), 0, addr_in(test_set(0), 9999));
     while (n_refused == n_before && cycle < WATCHDOG) @(posedge clk);
     force_mnak_cycles = 0;
+    if (n_refused == n_before) fail("pool wait not refused for a fill-side update");
+    if (last_refuse_now != 1) fail("refusal for a fill-side update does not retry at once");
     quiesce();
     wait_fills();
-    if (n_refused == n_before) fail("pool wait not refused for a fill-side update");
     // fill-side update that matches invalidates the way
     begin
       automatic int fw = -1;
