@@ -106,14 +106,19 @@ module fl_axi_chk #(
                    rvalid && !rready |=> rvalid && $stable({rid, rdata, rresp, rlast}))
   else fail($sformatf("%s %0d: R dropped or changed before RREADY", NAME, INDEX));
 
-  // the design drives nothing while in reset
+  // The design drives nothing while in reset. From a random two-state start a
+  // reset synchronizer that begins low gives its flops no edge, so they only
+  // clear at the first clock, and the check starts at the second.
+  bit clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   if (DUT_SLAVE) begin : g_slave_reset
     a_reset_quiet :
-    assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid)
+    assert property (@(posedge clk) !rst_n && clocked |-> !awready && !wready && !arready && !bvalid && !rvalid)
     else fail($sformatf("%s %0d: slave output high during reset", NAME, INDEX));
   end else begin : g_master_reset
     a_reset_quiet :
-    assert property (@(posedge clk) !rst_n |-> !awvalid && !wvalid && !arvalid && !bready && !rready)
+    assert property (@(posedge clk) !rst_n && clocked |-> !awvalid && !wvalid && !arvalid && !bready && !rready)
     else fail($sformatf("%s %0d: master output high during reset", NAME, INDEX));
   end
 

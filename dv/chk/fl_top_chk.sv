@@ -174,8 +174,12 @@ module fl_top_chk (
       .pslverr(pslverr)
   );
 
+  // as in fl_axi_chk, the first clock edge clears flops a random start left set
+  bit clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   a_irq_reset :
-  assert property (@(posedge clk) !rst_n |-> !irq_error && !irq_maint)
+  assert property (@(posedge clk) !rst_n && clocked |-> !irq_error && !irq_maint)
   else fail("interrupt high during reset");
 
   a_irq_known :

@@ -213,6 +213,10 @@ module fl_err_inject (
       return 1;
     endfunction
 
+    function bit idle();
+      return pending.size() == 0;
+    endfunction
+
     function bit data_error(int slice, bit [47:0] line_addr, int word, int bits);
       flip f;
       bit chosen[];

@@ -3,6 +3,10 @@ interface fl_rst_if (
 );
   logic rst_n;
 
-  // an edge at time 0 so that asynchronous resets act before the first clock
-  initial #1 rst_n = 1'b0;
+  // A falling edge at time 1 lets the asynchronous resets act before the first
+  // clock, also when the design starts from random two-state values.
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+  end
 endinterface

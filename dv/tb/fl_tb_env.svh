@@ -193,12 +193,21 @@ class fl_env;
     if (status[0] !== 1'b1) error($sformatf("maintenance op 0x%0h not done after %0d cycles", op, timeout));
   endtask
 
+  // a fresh model after a reset; the errors of the old one still count
+  int retired_model_errors;
+
+  function void replace_model();
+    model.report();
+    retired_model_errors += model.errors();
+    model = new(cfg.build);
+  endfunction
+
   // result line; the last line printed by every test
   task finish();
     int model_errors;
     int chk_errors;
     model.report();
-    model_errors = model.errors();
+    model_errors = model.errors() + retired_model_errors;
     chk_errors = fl_chk_pkg::chk_errors;
     if (model_errors > 0) $display("reference model: %0d errors", model_errors);
     if (chk_errors > 0) $display("protocol checkers: %0d failures", chk_errors);

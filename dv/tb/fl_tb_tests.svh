@@ -3,6 +3,7 @@
 virtual class fl_err_injector;
   pure virtual function bit tag_error(int slice, int set, int way, int bits);
   pure virtual function bit data_error(int slice, bit [47:0] line_addr, int word, int bits);
+  pure virtual function bit idle();
 endclass
 
 fl_err_injector err_injector;
@@ -223,13 +224,17 @@ class fl_tests;
   // misrouted bursts answer DECERR and leave the cache alone
   task t_misroute();
     bit [31:0] miss_before[int];
+    int home_reads[int];
     bit [31:0] after;
     bit [31:0] status;
     if (cfg.slices < 2) begin
       env.error("misroute needs a build with two or more slices");
       return;
     end
-    for (int s = 0; s < cfg.slices; s++) cnt(s, 0, CNT_MISS, miss_before[s]);
+    for (int s = 0; s < cfg.slices; s++) begin
+      cnt(s, 0, CNT_MISS, miss_before[s]);
+      home_reads[s] = 0;
+    end
     for (int s = 0; s < cfg.slices; s++) begin
       int other = (s + 1 + $urandom_range(cfg.slices - 2)) % cfg.slices;
       addr_t a = cfg.rand_line(other);
@@ -244,12 +249,15 @@ class fl_tests;
       r = env.read(a, 0, 6, INCR, rand_id(), 0);
       r.expect_resp = OKAY;
       env.wait_done(r);
+      home_reads[other]++;
     end
     env.drain();
+    // only the reads at home count, one miss each
     for (int s = 0; s < cfg.slices; s++) begin
       cnt(s, 0, CNT_MISS, after);
-      if (after != miss_before[s] + 1)
-        env.error($sformatf("slice %0d: MISS counter moved by %0d, expected 1", s, after - miss_before[s]));
+      if (after != miss_before[s] + home_reads[s])
+        env.error($sformatf("slice %0d: MISS counter moved by %0d, expected %0d", s, after - miss_before[s],
+                            home_reads[s]));
     end
     env.apb.rd(REG_INT_STATUS, status);
     if (!status[6]) env.error("INT_STATUS.MISROUTE not set after misrouted bursts");
@@ -349,7 +357,7 @@ class fl_tests;
     longint first_arready[int];
     fl_burst early_r[$];
     fl_burst early_w[$];
-    env.model = new(build);
+    env.replace_model();
     for (int s = 0; s < cfg.slices; s++) begin
       early_r.push_back(env.read(cfg.rand_line(s, region), 0, 6, INCR, rand_id(), 0));
       early_w.push_back(env.write(cfg.rand_line(s, region), 0, 6, INCR, rand_id(), 0));
@@ -660,6 +668,32 @@ class fl_tests;
     if (!ok) env.error("no error injector is registered, so the injected-error case cannot run");
   endtask
 
+  // The model hears of a flip only once it has landed in the array, because
+  // commits before that still read the good row.
+  task wait_landed();
+    longint t0 = cycle;
+    while (!err_injector.idle() && cycle - t0 < 200) env.tick();
+    if (!err_injector.idle()) env.error("injected error did not land within 200 cycles");
+  endtask
+
+  task inject_tag(int s, int st, int way, int bits);
+    if (!err_injector.tag_error(s, st, way, bits)) begin
+      env.error($sformatf("tag error injection into slice %0d set %0d way %0d failed", s, st, way));
+      return;
+    end
+    wait_landed();
+    env.model.tag_error(s, st, way, bits);
+  endtask
+
+  task inject_data(int s, addr_t la, int word, int bits);
+    if (!err_injector.data_error(s, la, word, bits)) begin
+      env.error($sformatf("data error injection into slice %0d line 0x%0h failed", s, la << 6));
+      return;
+    end
+    wait_landed();
+    env.model.data_error(s, la, word, bits);
+  endtask
+
   // R6: double-bit tag error on a dirty line, then read, write and maintenance
   task t_r6();
     bit ok;
@@ -673,7 +707,7 @@ class fl_tests;
     l = cfg.line_in_set(s, st);
     b = env.write(l, 0, 6, INCR, 1, 0);
     env.wait_done(b);
-    if (!err_injector.tag_error(s, st, 0, 2)) env.error("tag error injection failed");
+    inject_tag(s, st, 0, 2);
     b = env.read(l, 0, 6, INCR, 2, 0);
     b.to_model = 0;
     b.expect_resp = SLVERR;
@@ -702,7 +736,7 @@ class fl_tests;
     l = cfg.line_in_set(s, st);
     b = env.write(l, 0, 6, INCR, 1, 1);
     env.wait_done(b);
-    if (!err_injector.data_error(s, l >> 6, 3, 2)) env.error("data error injection failed");
+    inject_data(s, l >> 6, 3, 2);
     b = env.write(l, 0, 6, INCR, 2, 1);
     b.wstrb[0] = 64'hFF;
     b.compute();
@@ -851,7 +885,7 @@ class fl_tests;
     foreach (env.mem[s])
       if (env.mem[s].wr_id.num() != 0) env.error($sformatf("memory %0d: writes outstanding at MAINT DONE", s));
     env.reset_dut(4);
-    env.model = new(build);
+    env.replace_model();
     env.wait_init();
     env.set_memory(20, 40, 100);
     foreach (expect_data[la]) begin
@@ -873,7 +907,7 @@ class fl_tests;
     l = cfg.rand_line(0);
     b = env.write(l, 0, 6, INCR, 1, 0);
     env.wait_done(b);
-    if (!err_injector.data_error(0, l >> 6, 1, 2)) env.error("data error injection failed");
+    inject_data(0, l >> 6, 1, 2);
     b = env.read(l, 0, 6, INCR, 2, 0);
     b.to_model = 0;
     b.expect_resp = SLVERR;
@@ -950,7 +984,7 @@ class fl_tests;
     l = cfg.line_in_set(0, st);
     b = env.read(l, 0, 6, INCR, 1, 1);
     env.wait_done(b);
-    if (!err_injector.data_error(0, l >> 6, 0, 2)) env.error("data error injection failed");
+    inject_data(0, l >> 6, 0, 2);
     b = env.read(cfg.line_in_set(0, st), 0, 6, INCR, 2, 1);
     b.expect_resp = OKAY;
     env.drain();
@@ -1042,13 +1076,16 @@ class fl_tests;
     return worst;
   endfunction
 
+  // Next stream line per slice. It is a member because Verilator cannot write
+  // an automatic associative array from inside a fork.
+  addr_t next[int];
+
   task automatic miss_bandwidth_run(int pattern, int window, output real worst);
     bit stop = 0;
     longint l0[int];
     longint l1[int];
     longint t0;
     longint t1;
-    addr_t next[int];
     env.set_memory(100, 100, 100, 1);
     foreach (env.mem[s]) env.mem[s].out_of_order = 0;
     env.set_backpressure(100, 100);

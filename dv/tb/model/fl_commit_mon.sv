@@ -5,12 +5,14 @@ module fl_commit_mon (
     tag_mon_src,
     tag_mon_out,
     tag_mon_addr,
+    tag_mon_set,
     tag_mon_part,
     tag_mon_way,
     tag_mon_vvalid,
     tag_mon_vaddr,
     tag_mon_vpart,
     tag_mon_vdirty,
+    tag_mon_busy,
     tag_mon_retained,
     tag_ev_valid,
     tag_ev_part,
@@ -37,12 +39,14 @@ module fl_commit_mon (
   input wire [MSRC_W-1:0] tag_mon_src;
   input wire [MOUT_W-1:0] tag_mon_out;
   input wire [LA_W-1:0] tag_mon_addr;
+  input wire [SET_W-1:0] tag_mon_set;
   input wire [PART_W-1:0] tag_mon_part;
   input wire [WAY_W-1:0] tag_mon_way;
   input wire tag_mon_vvalid;
   input wire [LA_W-1:0] tag_mon_vaddr;
   input wire [PART_W-1:0] tag_mon_vpart;
   input wire tag_mon_vdirty;
+  input wire [WAYS-1:0] tag_mon_busy;
   input wire tag_mon_retained;
   input wire tag_ev_valid;
   input wire [PART_W-1:0] tag_ev_part;
@@ -81,12 +85,14 @@ module fl_commit_mon (
       e.src = int'(tag_mon_src);
       e.out = int'(tag_mon_out);
       e.addr = 48'(tag_mon_addr);
+      e.set = int'(tag_mon_set);
       e.part = int'(tag_mon_part);
       e.way = int'(tag_mon_way);
       e.vvalid = tag_mon_vvalid;
       e.vaddr = 48'(tag_mon_vaddr);
       e.vpart = int'(tag_mon_vpart);
       e.vdirty = tag_mon_vdirty;
+      e.busy = 16'(tag_mon_busy);
       e.retained = tag_mon_retained;
       fl_ref_pkg::post(e);
     end

@@ -12,14 +12,11 @@ package fl_ref_pkg;
   localparam bit [1:0] R_SLVERR = 2'd2;
   localparam bit [1:0] R_DECERR = 2'd3;
 
-  // cycles after the memory R handshake within which a fill may still be busy
-  localparam int BUSY_WINDOW = 12;
   // a register write reaches every commit this many cycles after the transfer
   localparam int REG_WINDOW = 4;
   // monitor skew allowed on top of the specified windows
   localparam int SLACK = 2;
   localparam int MAX_HYPS = 16;
-  localparam int MAX_AMBIGUOUS = 6;
 
   // monitor event kinds, processed in this order within one cycle
   localparam int EV_RESET = 0;
@@ -53,12 +50,14 @@ package fl_ref_pkg;
     int src;
     int out;
     la_t addr;
+    int set;
     int part;
     int way;
     bit vvalid;
     la_t vaddr;
     int vpart;
     bit vdirty;
+    bit [15:0] busy;
     bit retained;
     bit [1:0] resp;
     bit rst;
@@ -1035,20 +1034,37 @@ package fl_ref_pkg;
       foreach (m.vers[i]) m.vers[i].pinned = 0;
     endfunction
 
-    // busy state of a way for a commit: 0 free, 1 busy, 2 either
-    function int busy_of(fl_set st, int w, longint cycle);
-      fl_miss f = st.fill[w];
-      if (f == null || f.complete) return 0;
-      if (f.status == 2) return 1;
-      if (f.r_seen) begin
-        if (cycle < f.r_cycle) return 1;
-        if (cycle <= f.r_cycle + BUSY_WINDOW + SLACK) return 2;
+    // A fill is still owed by memory until its R, unless it may come from the
+    // write-back buffer and no AR has been seen for it.
+    function bit fill_owed(fl_miss f);
+      return f.status != 2 && !f.r_seen && !(f.maybe_wbb && !f.ar_seen);
+    endfunction
+
+    // busy ways as reported by the record
+    function void take_busy(fl_mon_ev e, fl_set st);
+      for (int w = 0; w < st.ways; w++) begin
+        fl_miss f = st.fill[w];
+        if (st.lost[w]) continue;
+        if (f != null && f.complete) begin
+          st.fill[w] = null;
+          f = null;
+        end
+        if (e.busy[w]) begin
+          if (f == null) error($sformatf("%s: way %0d reported busy, but no fill is outstanding in it", where(e), w));
+          continue;
+        end
+        if (f == null) continue;
+        if (fill_owed(f)) begin
+          error($sformatf(
+                "%s: way %0d reported free, but the fill of line 0x%0h has not returned from memory", where(e), w, f.la
+                ));
+          continue;
+        end
+        // a failed fill stays until its fill-side update has invalidated the way
+        if (f.status == 2 && st.valid[w] && st.la[w] == f.la) continue;
         finish_miss(f);
         st.fill[w] = null;
-        return 0;
       end
-      if (f.maybe_wbb && !f.ar_seen) return 2;
-      return 1;
     endfunction
 
     // replacement
@@ -1066,27 +1082,18 @@ package fl_ref_pkg;
 
     pred_t preds[$];
 
-    function void predict_victims(fl_set st, int part, longint cycle);
+    function void predict_victims(fl_set st, fl_mon_ev e);
       preds.delete();
-      part_variants(part, cycle);
+      part_variants(e.part, e.cycle);
       foreach (variants[vi]) begin
-        bit [15:0] sure = 0;
-        int amb[$];
+        bit [15:0] cand = 0;
         for (int w = 0; w < st.ways; w++)
-        if (variants[vi].ways[w] && !st.retained[w] && !st.lost[w]) begin
-          int b = busy_of(st, w, cycle);
-          if (b == 0) sure[w] = 1'b1;
-          else if (b == 2 && amb.size() < MAX_AMBIGUOUS) amb.push_back(w);
-        end
-        for (int sub = 0; sub < (1 << amb.size()); sub++) begin
-          bit [15:0] cand = sure;
-          foreach (amb[i]) if (sub[i]) cand[amb[i]] = 1'b1;
-          foreach (st.rrpv[hi]) begin
-            pred_t p;
-            p.victim  = rrip(st, cand, st.rrpv[hi], p.h);
-            p.variant = vi;
-            preds.push_back(p);
-          end
+        if (variants[vi].ways[w] && !st.retained[w] && !st.lost[w] && !e.busy[w]) cand[w] = 1'b1;
+        foreach (st.rrpv[hi]) begin
+          pred_t p;
+          p.victim  = rrip(st, cand, st.rrpv[hi], p.h);
+          p.variant = vi;
+          preds.push_back(p);
         end
       end
     endfunction
@@ -1128,11 +1135,22 @@ package fl_ref_pkg;
         return;
       end
       e.addr &= cfg.la_mask();
-      set = cfg.set_of(e.addr);
+      if (e.set < 0 || e.set >= cfg.sets) begin
+        error($sformatf("%s: set %0d", where(e), e.set));
+        return;
+      end
+      // set/way, partition and whole-cache walks name their set; the address
+      // of an invalid way carries no meaning
+      if (e.src == MSRC_MAINT && !(maint_active && maint_op[3:2] == 2'd0)) set = e.set;
+      else begin
+        set = cfg.set_of(e.addr);
+        if (set != e.set) error($sformatf("%s: record names set %0d, line hashes to set %0d", where(e), e.set, set));
+        if (cfg.slice_of(e.addr) != e.slice)
+          error($sformatf("%s: line hashes to slice %0d", where(e), cfg.slice_of(e.addr)));
+      end
       if ((set & 1) != e.pipe) error($sformatf("%s: set %0d committed in pipe %0d", where(e), set, e.pipe));
-      if (cfg.slice_of(e.addr) != e.slice)
-        error($sformatf("%s: line hashes to slice %0d", where(e), cfg.slice_of(e.addr)));
       st = get_set(e.slice, set);
+      take_busy(e, st);
       case (e.src)
         MSRC_READ, MSRC_WRITE: demand(e, st);
         MSRC_PREFETCH: prefetch(e, st);
@@ -1166,27 +1184,23 @@ package fl_ref_pkg;
       end
 
       if (w >= 0) begin
-        int b = busy_of(st, w, e.cycle);
-        if (!(e.out == MOUT_HIT && b != 1) && !(e.out == MOUT_MERGE && b != 0)) begin
+        bit b = e.busy[w];
+        if (e.out != (b ? MOUT_MERGE : MOUT_HIT)) begin
           error($sformatf(
-                "%s: observed %s, expected %s (line in way %0d%s)",
+                "%s: observed %s, expected %s (line in way %0d, %s)",
                 where(
                     e
                 ),
                 outcome_name(
                     e.out
                 ),
-                (b == 1) ? "MERGE" : (b == 0) ? "HIT" : "HIT or MERGE",
+                b ? "MERGE" : "HIT",
                 w,
-                (b == 0) ? ", fill done" : ", fill in flight"
+                b ? "reported busy" : "reported free"
                 ));
           return;
         end
         if (e.way != w) error($sformatf("%s: hit in way %0d, expected way %0d", where(e), e.way, w));
-        if (e.out == MOUT_HIT && st.fill[w] != null) begin
-          finish_miss(st.fill[w]);
-          st.fill[w] = null;
-        end
         do_hit(e, st, w);
         if (wr) apply_write(e, l, wq, (st.fill[w] != null) ? st.fill[w] : null, 0);
         if (wr && full) st.poison[w] = 0;
@@ -1232,7 +1246,7 @@ package fl_ref_pkg;
         return;
       end
 
-      predict_victims(st, e.part, e.cycle);
+      predict_victims(st, e);
       if (e.out == MOUT_NOALLOC) begin
         if (!can_noalloc()) begin
           error($sformatf("%s: observed NOALLOC, model expects victim way %s", where(e), pred_list()));
@@ -1494,7 +1508,7 @@ package fl_ref_pkg;
         if (e.out != MOUT_DROP) error($sformatf("%s: observed %s, expected DROP", where(e), outcome_name(e.out)));
         return;
       end
-      predict_victims(st, e.part, e.cycle);
+      predict_victims(st, e);
       if (e.out == MOUT_DROP) return;
       if (e.out != MOUT_ALLOC || !can_alloc()) begin
         error($sformatf(
@@ -1608,7 +1622,7 @@ package fl_ref_pkg;
               st.dirty[w]
               ));
       if (scope == 2 && st.owner[w] != maint_part) return;
-      if (busy_of(st, w, e.cycle) == 1) begin
+      if (e.busy[w]) begin
         error($sformatf("%s: maintenance step on way %0d whose fill is in flight", where(e), w));
         return;
       end
@@ -1639,7 +1653,8 @@ package fl_ref_pkg;
       if (f == null || f.complete || f.status == 1 || !st.valid[w] || st.la[w] != e.addr) return;
       fail_miss(f, R_SLVERR, 0);
       invalidate(e.slice, st, w);
-      f = null;
+      // the way may stay busy while the failed targets are answered
+      st.fill[w] = f;
       lines[e.addr].miss = null;
     endfunction
 
