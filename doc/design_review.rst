@@ -7,7 +7,11 @@ part in it and worked only from the requirements and the plan. Each finding
 below is a fault shown with a concrete failing case. Every one held for the
 plan, and the plan was changed as given in the fix column. The rules that
 result are stated in the interface specification. A finding stays open until
-the test or run in the last column exists and passes.
+the test or run in the last column exists and passes. The tests are top-level
+tests of ``dv/tests.list`` unless the column says otherwise, and the models are
+those of the line protocol models document. Rows R1 to R10 come from the first
+review and rows S1 to S6 from a second one. Rows P1 to P3 were found later by
+the line protocol models, which checked the rules of the reviewed plan.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +31,7 @@ the test or run in the last column exists and passes.
      - A write line request is issued only when no older write to the same
        line is between issue and commit, so writes to one line commit in AW
        order even across refusal and retry.
-     - test pending
+     - Test review_r1, the axs unit test, and both line-protocol models
    * - R2
      - Dirty line X in write-back entry E1 fills a new miss, is written again
        and is evicted to entry E2. E1 and E2 go out with different AWIDs and
@@ -38,7 +42,7 @@ the test or run in the last column exists and passes.
      - A fill from a full unsent entry cancels the entry and installs the line
        dirty. The memory port holds any read or write of a line while a write
        of that line is outstanding, until its B.
-     - test pending
+     - Test review_r2 (memory completing writes out of order), the mem unit test, and the message-level model
    * - R3
      - A read sees MSHR M waiting at its lookup. M fills, is freed and is
        reused for another line before the read commits its merge, so the read
@@ -49,7 +53,7 @@ the test or run in the last column exists and passes.
      - The commit decides. Each owner re-checks its entry at commit and a
        mismatch becomes a refusal. Free events seen since the lookup travel
        with the refusal, so the retry is immediate.
-     - test pending
+     - Test review_r3 (same-line read swept across the fill), and the pipeline-level model
    * - R4
      - A partial line sits in the write-back buffer because its partition has
        no candidate way. Another partition streams and reads are always
@@ -58,7 +62,7 @@ the test or run in the last column exists and passes.
      - Hang
      - An entry that a refused request or a maintenance step waits on is
        marked urgent and sent ahead of reads.
-     - test pending
+     - Test review_r4, and the message-level model
    * - R5
      - A narrow WRAP burst of four 32-byte beats at 0x20 visits line 0, line 1
        and line 0 again. One request per line sends the beats as 0x20, 0x00,
@@ -66,7 +70,7 @@ the test or run in the last column exists and passes.
      - Protocol violation
      - A line request is one unbroken run of beats in beat order. A WRAP burst
        that returns to its first line makes a second request for it.
-     - test pending
+     - Test review_r5 and test bursts, and the axs unit test
    * - R6
      - Dirty line L takes a double-bit tag error. The way matches nothing, so
        a read of L misses and returns stale memory data with OKAY, and a later
@@ -74,7 +78,7 @@ the test or run in the last column exists and passes.
      - Data corruption
      - The way is marked lost, and every miss in its set is answered SLVERR
        until set/way maintenance clears it.
-     - test pending
+     - Test review_r6 (injected tag double-bit error)
    * - R7
      - A partial write hits a line with a latent double-bit data error. The
        read-modify-write re-encodes the corrupt word with valid check bits,
@@ -83,7 +87,7 @@ the test or run in the last column exists and passes.
      - Data corruption
      - A word that decoded as uncorrectable is always written back with a
        reserved check pattern that decodes as uncorrectable.
-     - test pending
+     - Test review_r7 (injected data double-bit error, partial write, eviction)
    * - R8
      - A miss's tag write waits in the tag write buffer while another master's
        write hits keep reading the same tag bank. The buffer never drains, and
@@ -92,7 +96,7 @@ the test or run in the last column exists and passes.
      - Hang (starvation)
      - An entry that has waited two cycles, or that blocks stage 1, forces a
        stage-1 bubble. The demand-grant property is also proved at 8 sets.
-     - test pending
+     - Test review_r8, the tag unit test, assertion a_twb_drains in the tag checker, and the pipeline-level model
    * - R9
      - With the MSHR pool saturated, as in the stream test, every refused miss
        costs another pass and a retry through one read-issue port while freed
@@ -102,7 +106,7 @@ the test or run in the last column exists and passes.
      - Pool-wide shortages wait at the commit stage and a freed MSHR goes to
        the waiting request at once. Only partition and line shortages are
        refused. The prefetcher stops probing at the demand reservation.
-     - test pending
+     - Test review_r9, tests perf_miss_random and perf_stream (large build), and the pipeline-level model
    * - R10
      - Partition A's 16-line bursts occupy the single read splitter 85% of
        the time. B's single-line hit waits about 7 cycles behind them, a 90%
@@ -111,7 +115,7 @@ the test or run in the last column exists and passes.
      - The read splitter takes lines round-robin from up to eight bursts of
        different IDs. The isolation test states each tenant's
        outstanding-read bound.
-     - test pending
+     - Tests review_r10 and perf_isolation (see the known-issues list for the large build)
    * - S1
      - A no-allocate read finds its line as a full unsent entry of the
        write-back buffer and takes ownership as an allocating miss would. The
@@ -121,7 +125,7 @@ the test or run in the last column exists and passes.
      - Only an allocating miss takes ownership. A no-allocate read copies the
        line and leaves the entry. A no-allocate write that finds a full entry
        is refused until the entry has been sent.
-     - test pending
+     - Test review_s1, and the message-level model
    * - S2
      - A demand read merges into a prefetch MSHR whose memory read has not
        been sent. Demand reads always go first, so that prefetch read, and the
@@ -129,7 +133,7 @@ the test or run in the last column exists and passes.
      - Hang (starvation)
      - A demand merge into a prefetch MSHR, or a refusal caused by one,
        raises that memory read to demand priority.
-     - test pending
+     - Test review_s2, the msh unit test, and the message-level model
    * - S3
      - MAINT.DONE rises when the walk ends, while cleaned lines still sit in
        the write-back buffer. Firmware resets the block after DONE and the
@@ -138,7 +142,7 @@ the test or run in the last column exists and passes.
      - DONE waits for the memory B of every write-back that was buffered or
        outstanding when the walk ended, and those write-backs are sent ahead
        of reads.
-     - test pending
+     - Test review_s3, the mnt unit test, and the message-level model
    * - S4
      - A data error on a read sends a poison update to the tag. Before it
        lands, a full-line write replaces the line with good data under the
@@ -146,7 +150,7 @@ the test or run in the last column exists and passes.
      - False error
      - Poison is held only in the data array check bits. There is no tag
        poison update.
-     - test pending
+     - Test review_s4
    * - S5
      - One tenant's dirty evictions fill the write-back buffer. Every other
        tenant's miss with a dirty victim then waits for room, so one tenant
@@ -155,7 +159,7 @@ the test or run in the last column exists and passes.
      - Each partition has a WB_MAX quota on write-backs in flight, and a
        request over the quota is refused and retried. The quotas of isolated
        partitions sum to at most the buffer size.
-     - test pending
+     - Test review_s5, and the message-level model
    * - S6
      - Poisoned lines are excluded from the candidates. A set whose mask ways
        all become poisoned has no candidate, so the partition can never
@@ -163,4 +167,30 @@ the test or run in the last column exists and passes.
      - Loss of capacity
      - Poisoned lines are ordinary candidates. Poison is dropped with a clean
        victim and written back, logged and queued with a dirty one.
-     - test pending
+     - Test review_s6
+   * - P1
+     - Found by the message-level model. A request refused on its partition's
+       write-back quota waits for a write-back of that partition to finish,
+       but reads are always waiting and the buffer is below its high
+       watermark, so that write-back is never sent.
+     - Hang
+     - A refusal on the write-back quota marks the partition's buffered
+       entries urgent.
+     - Message-level model, test review_s5
+   * - P2
+     - Found by the message-level model. An entry cancelled by an ownership
+       transfer raises no free event, so a write refused on the quota is
+       never woken.
+     - Hang
+     - A cancellation counts as a free event, as a send does.
+     - Message-level model, the wbb unit test
+   * - P3
+     - Found by the message-level model. A clean-invalidate walk passes a
+       full unsent entry, an allocating read then takes it over, and at the
+       end of the walk nothing is left to wait for, so DONE rises while memory
+       is stale.
+     - Data loss
+     - Entries pushed or found by maintenance are held. A miss that finds a
+       held entry is refused and marks it urgent, and a no-allocate read may
+       still copy it.
+     - Message-level model, the wbb unit test
