@@ -150,7 +150,9 @@ test: $(UNIT_RESULTS) $(TEST_RESULTS)
 $(UNITS:%=unit-%): unit-%: $(OUT_BUILD)/unit/%.result
 	@[ "$$(cat $<)" = PASS ]
 
+# measurement tests print each figure beside its target
 $(TESTS:%=test-%): test-%: $(OUT_BUILD)/test/%.result
+	@grep -h ', target' $(basename $<).log || true
 	@[ "$$(cat $<)" = PASS ]
 
 # protocol models, outside ci
