@@ -1,3 +1,7 @@
+`ifndef FL_BUILD
+`define FL_BUILD 1
+`endif
+
 module tb_model;
   import fl_mem_init_pkg::*;
   import fl_ref_pkg::*;
@@ -8,6 +12,8 @@ module tb_model;
   int checks;
   longint cyc;
   la_t next_tag;
+  // ways the design would report busy, per slice and set
+  bit [15:0] busy_ways[int];
 
   // helpers
 
@@ -27,6 +33,7 @@ module tb_model;
     cyc = 100;
     m.now = cyc;
     next_tag = 48'h40;
+    busy_ways.delete();
   endfunction
 
   // commits after a register write see the new value
@@ -49,25 +56,40 @@ module tb_model;
     m.apb_write(16'h1000 + 16'(p * 'h100) + 16'(offset), v);
   endfunction
 
+  // set defaults to the line's own set, busy to the tracked busy ways; an
+  // allocation with a fill leaves its way busy until fill_written
   function automatic void post_commit(int src, int out, la_t la, int part, int way, bit vvalid = 0, la_t vaddr = 0,
-                                      int vpart = 0, bit vdirty = 0, bit retained = 0, int slice = 0);
+                                      int vpart = 0, bit vdirty = 0, bit retained = 0, int slice = 0, int set = -1,
+                                      int busy = -1);
     fl_mon_ev e;
+    int key;
+    if (set < 0) set = cfg.set_of(la);
+    key = slice * cfg.sets + set;
+    if (!busy_ways.exists(key)) busy_ways[key] = 0;
     e.kind = EV_COMMIT;
     e.cycle = cyc;
     e.slice = slice;
-    e.pipe = cfg.set_of(la) & 1;
+    e.pipe = set & 1;
     e.src = src;
     e.out = out;
     e.addr = la;
+    e.set = set;
     e.part = part;
     e.way = way;
     e.vvalid = vvalid;
     e.vaddr = vaddr;
     e.vpart = vpart;
     e.vdirty = vdirty;
+    e.busy = (busy < 0) ? busy_ways[key] : 16'(busy);
     e.retained = retained;
     m.process(e);
+    if (out == MOUT_ALLOC && src != MSRC_MAINT && src != MSRC_FILLUPD) busy_ways[key][way] = 1'b1;
     cyc++;
+  endfunction
+
+  // the fill of the way has reached the data bank
+  function automatic void fill_written(la_t la, int way, int slice = 0);
+    busy_ways[slice*cfg.sets+cfg.set_of(la)][way] = 1'b0;
   endfunction
 
   function automatic void post_mem(int kind, la_t la, bit [1:0] resp = 0, int slice = 0);
@@ -314,9 +336,118 @@ module tb_model;
     check(m.errors() == 0, $sformatf("accuracy: %0d model errors", m.errors()));
   endtask
 
-  // busy ways and data
+  // a demand read commit that reports the given busy ways
+  function automatic void read_busy(la_t la, int out, int way, bit [15:0] busy);
+    post_commit(MSRC_READ, out, la, 0, way, 0, 0, 0, 0, 0, 0, -1, int'(busy));
+  endfunction
 
-  task automatic t_busy_and_data();
+  // busy ways
+
+  // Each planted record below breaks one busy rule and is otherwise correct,
+  // so exactly one model error is expected from it.
+  task automatic t_busy(int build);
+    int  s1 = 1;
+    int  s2 = 2;
+    la_t x;
+    la_t y;
+    la_t z;
+    la_t a;
+    int  e0;
+    fresh(build);
+    part_reg(0, 'h00, 32'h03);
+    settle();
+    x = line_in(0, s1);
+    y = line_in(0, s1);
+    z = line_in(0, s1);
+
+    // x is owed by memory until its R, whether or not its AR was seen
+    post_commit(MSRC_READ, MOUT_ALLOC, x, 0, 0);
+    e0 = m.errors();
+    read_busy(x, MOUT_HIT, 0, 'b00);
+    check(m.errors() == e0 + 1, "busy: way reported free before its AR not flagged");
+    post_mem(EV_MEM_AR, x);
+    e0 = m.errors();
+    read_busy(x, MOUT_HIT, 0, 'b00);
+    check(m.errors() == e0 + 1, "busy: way reported free between AR and R not flagged");
+
+    // y must pass over the busy way 0
+    e0 = m.errors();
+    post_commit(MSRC_READ, MOUT_ALLOC, y, 0, 1);
+    post_mem(EV_MEM_AR, y);
+    post_mem(EV_MEM_R, x, R_OKAY);
+    check(m.errors() == e0, $sformatf("busy: %0d model errors allocating past a busy way", m.errors() - e0));
+
+    // after its R, x may stay busy for as long as the design reports it
+    e0 = m.errors();
+    cyc += 50;
+    read_busy(x, MOUT_MERGE, 0, 'b11);
+    post_commit(MSRC_READ, MOUT_NOALLOC, z, 0, 0);
+    check(m.errors() == e0, $sformatf("busy: %0d model errors while a returned fill is still busy", m.errors() - e0));
+    e0 = m.errors();
+    read_busy(x, MOUT_MERGE, 0, 'b01);
+    check(m.errors() == e0 + 1, "busy: way with an outstanding fill reported free not flagged");
+
+    // x is retired by the first record that reports way 0 free, and cannot
+    // be busy again
+    fill_written(x, 0);
+    e0 = m.errors();
+    read_busy(x, MOUT_HIT, 0, 'b10);
+    check(m.errors() == e0, $sformatf("busy: %0d model errors on a hit after the fill", m.errors() - e0));
+    e0 = m.errors();
+    read_busy(x, MOUT_MERGE, 0, 'b11);
+    check(m.errors() == e0 + 1, "busy: way reported busy after its fill was retired not flagged");
+
+    // a full-line write starts no fill, and an invalid way has none
+    a = line_in(0, s2);
+    full_write(a, 0, 0);
+    e0 = m.errors();
+    read_busy(a, MOUT_HIT, 0, 'b00);
+    check(m.errors() == e0, $sformatf("busy: %0d model errors on a full-line write hit", m.errors() - e0));
+    e0 = m.errors();
+    read_busy(a, MOUT_MERGE, 0, 'b01);
+    check(m.errors() == e0 + 1, "busy: full-line write way reported busy not flagged");
+    e0 = m.errors();
+    read_busy(a, MOUT_HIT, 0, 'b10);
+    check(m.errors() == e0 + 1, "busy: invalid way reported busy not flagged");
+
+    // the record names the set of its line
+    e0 = m.errors();
+    post_commit(MSRC_READ, MOUT_HIT, a, 0, 0, 0, 0, 0, 0, 0, 0, s1, 0);
+    check(m.errors() > e0, "set: record naming another set not flagged");
+  endtask
+
+  // A miss to a line evicted dirty may be served from the write-back buffer,
+  // so its way may be reported free before any AR. After its AR the fill is
+  // owed by memory.
+  task automatic t_busy_wbb(int build, bit ar);
+    int  s = 3;
+    la_t a;
+    la_t b;
+    la_t c;
+    int  e0;
+    fresh(build);
+    part_reg(0, 'h00, 32'h03);
+    settle();
+    a = line_in(0, s);
+    b = line_in(0, s);
+    c = line_in(0, s);
+
+    full_write(a, 0, 0);
+    full_write(b, 0, 1);
+    full_write(c, 0, 0, 1, a, 0, 1);
+    post_commit(MSRC_READ, MOUT_ALLOC, a, 0, 1, 1, b, 0, 1);
+    check(m.errors() == 0, $sformatf("busy: %0d model errors refetching an evicted dirty line", m.errors()));
+    if (ar) post_mem(EV_MEM_AR, a);
+
+    e0 = m.errors();
+    read_busy(c, MOUT_HIT, 0, 'b00);
+    if (ar) check(m.errors() == e0 + 1, "busy: fill reported free after its AR not flagged");
+    else check(m.errors() == e0, "busy: fill from the write-back buffer reported free rejected");
+  endtask
+
+  // merged writes and data
+
+  task automatic t_data();
     int s = 30;
     la_t x;
     la_t y;
@@ -351,20 +482,15 @@ module tb_model;
     post_commit(MSRC_READ, MOUT_HIT, x, 0, 0);
     check(m.errors() > e0, "busy: HIT before the fill returned not flagged");
 
-    // the fill of x returns; inside the window way 0 may or may not be busy
+    // the fill of x returns, both ways are still busy and z cannot allocate
     post_mem(EV_MEM_R, x, R_OKAY);
     cyc += 3;
     e0 = m.errors();
     post_commit(MSRC_READ, MOUT_NOALLOC, z, 0, 0);
-    check(m.errors() == e0, "busy: NOALLOC inside the fill window rejected");
-
-    // long after, way 0 is free and way 1 still busy: z must take way 0
-    cyc += 40;
-    e0 = m.errors();
-    post_commit(MSRC_READ, MOUT_ALLOC, z, 0, 1, 1, y, 0, 0);
-    check(m.errors() > e0, "busy: victim in a busy way not flagged");
+    check(m.errors() == e0, "busy: NOALLOC with both ways busy rejected");
 
     // reads of x: the first saw the fill only, the second the merged write
+    fill_written(x, 0);
     v = fl_mem_init_line(x);
     check(m.check_read(0, x, v, R_OKAY, msg), {"data: the first read must see the fill only: ", msg});
     m.read_issued(0, x, 0);
@@ -374,6 +500,12 @@ module tb_model;
     check(m.check_read(0, x, v, R_OKAY, msg), {"data: merged value rejected: ", msg});
     v[127:120] = ~d[127:120];
     check(!m.check_read(0, x, v, R_OKAY, msg), "data: wrong byte accepted");
+    check(m.errors() == e0 + 1, $sformatf("data: %0d model errors", m.errors() - e0));
+
+    // way 0 is free and way 1 still busy, so z must take way 0
+    e0 = m.errors();
+    post_commit(MSRC_READ, MOUT_ALLOC, z, 0, 1, 1, y, 0, 0);
+    check(m.errors() > e0, "busy: victim in a busy way not flagged");
 
     // a failed fill fails its merged targets and drops the merged write
     fresh(1);
@@ -393,6 +525,7 @@ module tb_model;
       q.push_back(x);
       check(m.check_bresp(0, q, R_DECERR, msg), {"fill error: write not failed: ", msg});
     end
+    fill_written(x, 0);
     m.read_issued(0, x, 0);
     post_commit(MSRC_READ, MOUT_ALLOC, x, 0, 0);
     post_mem(EV_MEM_R, x, R_OKAY);
@@ -451,7 +584,10 @@ module tb_model;
     t_retain();
     t_throttle();
     t_accuracy();
-    t_busy_and_data();
+    t_busy(`FL_BUILD);
+    t_busy_wbb(`FL_BUILD, 0);
+    t_busy_wbb(`FL_BUILD, 1);
+    t_data();
     t_lost_and_maint();
     $display("%0d checks, %0d failed", checks, fails);
     if (fails == 0) $display("TEST PASSED");
