@@ -47,12 +47,15 @@ module fl_mem (
     wbb_mwr_strb,
     wbb_mwr_part,
     wbb_mwr_urgent,
+    wbb_mwr_charged,
+    wbb_mwr_snap,
     wbb_count,
     mnt_drain,
+    mnt_snap,
     csr_drain_cfg,
     mem_wb_done,
     mem_wb_done_part,
-    mem_wr_idle,
+    mem_snap_busy,
     mem_err_valid,
     mem_err_code,
     mem_err_info
@@ -116,14 +119,17 @@ module fl_mem (
   input wire [STRB_W-1:0] wbb_mwr_strb;
   input wire [PART_W-1:0] wbb_mwr_part;
   input wire wbb_mwr_urgent;
+  input wire wbb_mwr_charged;
+  input wire wbb_mwr_snap;
   input wire [WBB_CNT_W-1:0] wbb_count;
   input wire mnt_drain;
+  input wire mnt_snap;
   input wire [REG_W-1:0] csr_drain_cfg;
 
   // completion and errors
   output wire mem_wb_done;
   output wire [PART_W-1:0] mem_wb_done_part;
-  output wire mem_wr_idle;
+  output wire mem_snap_busy;
   output wire mem_err_valid;
   output wire [ERR_W-1:0] mem_err_code;
   output wire [LA_W-1:0] mem_err_info;
@@ -138,6 +144,8 @@ module fl_mem (
   reg [MWRS-1:0] trk_valid_q;
   reg [MWRS*LA_W-1:0] trk_addr_q;
   reg [MWRS*PART_W-1:0] trk_part_q;
+  reg [MWRS-1:0] trk_chg_q;
+  reg [MWRS-1:0] trk_snap_q;
   reg [MWRS-1:0] trk_rd_match;
   reg [MWRS-1:0] trk_wr_match;
   reg [MWR_W-1:0] trk_free_idx;
@@ -296,13 +304,22 @@ module fl_mem (
 
   assign m_bready = mem_run_q;
 
+  // a write taken in the cycle of a maintenance snapshot is flagged with the ones already out
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_valid_q <= {MWRS{1'b0}};
+      trk_chg_q   <= {MWRS{1'b0}};
+      trk_snap_q  <= {MWRS{1'b0}};
     end else begin
       for (i = 0; i < MWRS; i = i + 1) begin
         if (wr_go && (trk_free_idx == i[MWR_W-1:0])) trk_valid_q[i] <= 1'b1;
         else if (m_bvalid && (b_idx == i[MWR_W-1:0])) trk_valid_q[i] <= 1'b0;
+        if (wr_go && (trk_free_idx == i[MWR_W-1:0])) begin
+          trk_chg_q[i]  <= wbb_mwr_charged;
+          trk_snap_q[i] <= wbb_mwr_snap | mnt_snap;
+        end else if (mnt_snap) begin
+          trk_snap_q[i] <= 1'b1;
+        end
       end
     end
   end
@@ -324,7 +341,7 @@ module fl_mem (
       done_q <= 1'b0;
       err_q  <= 1'b0;
     end else begin
-      done_q <= m_bvalid;
+      done_q <= m_bvalid & trk_chg_q[b_idx];  // maintenance write-backs return no quota
       err_q  <= m_bvalid & b_error;
     end
   end
@@ -338,7 +355,7 @@ module fl_mem (
 
   assign mem_wb_done = done_q;
   assign mem_wb_done_part = done_part_q;
-  assign mem_wr_idle = ~|trk_valid_q;
+  assign mem_snap_busy = |(trk_valid_q & trk_snap_q);
   assign mem_err_valid = err_q;
   assign mem_err_code = ERR_MEM_WRITE;
   assign mem_err_info = err_info_q;

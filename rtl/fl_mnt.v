@@ -25,8 +25,10 @@ module fl_mnt (
     tag_mans_valid,
     tag_mans_retry,
     mnt_drain,
-    wbb_count,
-    mem_wr_idle,
+    mnt_snap,
+    mnt_hold,
+    wbb_snap_busy,
+    mem_snap_busy,
     mnt_rng_active,
     mnt_rng_base,
     mnt_rng_limit
@@ -69,10 +71,12 @@ module fl_mnt (
   input wire [PIPES-1:0] tag_mans_valid;
   input wire [PIPES-1:0] tag_mans_retry;
 
-  // write-back drain
+  // write-back drain: the write-backs buffered or outstanding when the walk ends are flagged
   output wire mnt_drain;
-  input wire [WBB_CNT_W-1:0] wbb_count;
-  input wire mem_wr_idle;
+  output wire mnt_snap;
+  output wire mnt_hold;
+  input wire wbb_snap_busy;
+  input wire mem_snap_busy;
 
   // range seen by the prefetcher
   output wire mnt_rng_active;
@@ -164,6 +168,7 @@ module fl_mnt (
   reg mnt_range_q;
   reg mnt_range_live_q;
   reg mnt_wb_err_q;
+  reg mnt_snap_q;
   reg [LEFT_W-1:0] mnt_left_q;
 
   wire mnt_start = csr_mnt_start & (mnt_phase_q == PH_IDLE);
@@ -172,9 +177,12 @@ module fl_mnt (
   reg [MOP_W-1:0] mnt_cmd_mop;
   always @(*) begin
     case (mnt_cmd_act)
-      FL_MAINT_ACT_CLEAN: mnt_cmd_mop = (mnt_cmd_scope == FL_MAINT_SCOPE_RANGE) ? MOP_CLEAN_ADDR : MOP_CLEAN_WAY;
-      FL_MAINT_ACT_INV: mnt_cmd_mop = (mnt_cmd_scope == FL_MAINT_SCOPE_RANGE) ? MOP_INV_ADDR : MOP_INV_WAY;
-      FL_MAINT_ACT_CINV: mnt_cmd_mop = (mnt_cmd_scope == FL_MAINT_SCOPE_RANGE) ? MOP_CINV_ADDR : MOP_CINV_WAY;
+      FL_MAINT_ACT_CLEAN:
+      mnt_cmd_mop = (mnt_cmd_scope == FL_MAINT_SCOPE_RANGE) ? MOP_CLEAN_ADDR : MOP_CLEAN_WAY;
+      FL_MAINT_ACT_INV:
+      mnt_cmd_mop = (mnt_cmd_scope == FL_MAINT_SCOPE_RANGE) ? MOP_INV_ADDR : MOP_INV_WAY;
+      FL_MAINT_ACT_CINV:
+      mnt_cmd_mop = (mnt_cmd_scope == FL_MAINT_SCOPE_RANGE) ? MOP_CINV_ADDR : MOP_CINV_WAY;
       default: mnt_cmd_mop = MOP_RELEASE_WAY;
     endcase
   end
@@ -210,7 +218,10 @@ module fl_mnt (
   wire mnt_gen_last = mnt_range_q ? (mnt_cur_addr_q == mnt_last_addr_q) :
       (mnt_scope_q == FL_MAINT_SCOPE_SETWAY) | ((mnt_cur_set_q == SET_LAST) & (mnt_cur_way_q == WAY_LAST));
   wire [ITEM_W-1:0] mnt_gen_item = {
-    mnt_mop_q, mnt_range_q ? mnt_cur_addr_q : {LA_W{1'b0}}, mnt_gen_set, mnt_range_q ? {WAY_W{1'b0}} : mnt_cur_way_q
+    mnt_mop_q,
+    mnt_range_q ? mnt_cur_addr_q : {LA_W{1'b0}},
+    mnt_gen_set,
+    mnt_range_q ? {WAY_W{1'b0}} : mnt_cur_way_q
   };
 
   // scrub timer
@@ -360,9 +371,10 @@ module fl_mnt (
     end
   end
 
-  // operation: wait for initialization, walk, then drain the write-backs
+  // operation: wait for initialization, walk, then drain the write-backs flagged at the walk end;
+  // the flags are set at the end of the snapshot cycle, so that cycle cannot finish the drain
   wire mnt_walk_end = (mnt_phase_q == PH_WALK) & ~mnt_walk_q & (mnt_left_q == {LEFT_W{1'b0}});
-  wire mnt_drained = (wbb_count == {WBB_CNT_W{1'b0}}) & mem_wr_idle;
+  wire mnt_drained = ~mnt_snap_q & ~wbb_snap_busy & ~mem_snap_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,19 +391,21 @@ module fl_mnt (
       mnt_cur_set_q    <= {SET_W{1'b0}};
       mnt_cur_way_q    <= {WAY_W{1'b0}};
       mnt_wb_err_q     <= 1'b0;
+      mnt_snap_q       <= 1'b0;
     end else begin
+      mnt_snap_q <= mnt_walk_end;
       if (mnt_start) begin
-        mnt_phase_q      <= mnt_ready_q ? PH_WALK : PH_INIT;
-        mnt_scope_q      <= mnt_cmd_scope;
-        mnt_mop_q        <= mnt_cmd_mop;
-        mnt_part_q       <= csr_mnt_cmd[FL_MAINT_CMD_PART_SHIFT+:PART_W];
-        mnt_range_q      <= (mnt_cmd_scope == FL_MAINT_SCOPE_RANGE);
+        mnt_phase_q <= mnt_ready_q ? PH_WALK : PH_INIT;
+        mnt_scope_q <= mnt_cmd_scope;
+        mnt_mop_q <= mnt_cmd_mop;
+        mnt_part_q <= csr_mnt_cmd[FL_MAINT_CMD_PART_SHIFT+:PART_W];
+        mnt_range_q <= (mnt_cmd_scope == FL_MAINT_SCOPE_RANGE);
         mnt_range_live_q <= (mnt_cmd_scope == FL_MAINT_SCOPE_RANGE) & ~mnt_cmd_reserved & ~mnt_cmd_empty;
         mnt_walk_q       <= ~mnt_cmd_reserved & ~((mnt_cmd_scope == FL_MAINT_SCOPE_RANGE) & mnt_cmd_empty);
-        mnt_cur_addr_q   <= mnt_cmd_first;
+        mnt_cur_addr_q <= mnt_cmd_first;
         mnt_first_addr_q <= mnt_cmd_first;
-        mnt_last_addr_q  <= mnt_cmd_last;
-        mnt_wb_err_q     <= 1'b0;
+        mnt_last_addr_q <= mnt_cmd_last;
+        mnt_wb_err_q <= 1'b0;
         if (mnt_cmd_scope == FL_MAINT_SCOPE_SETWAY) begin
           mnt_cur_set_q <= csr_mnt_cmd[FL_MAINT_CMD_SET_SHIFT+:SET_W];
           mnt_cur_way_q <= csr_mnt_cmd[FL_MAINT_CMD_WAY_SHIFT+:WAY_W];
@@ -446,6 +460,11 @@ module fl_mnt (
   assign mnt_done = (mnt_phase_q == PH_IDLE);
   assign mnt_wb_err = mnt_wb_err_q;
   assign mnt_drain = (mnt_phase_q == PH_DRAIN);
+  assign mnt_snap = mnt_snap_q;
+
+  // a clean by set and way, partition or whole cache finds buffered lines by no lookup, so the
+  // buffer keeps every entry from being taken back until the operation is done
+  assign mnt_hold = (mnt_phase_q != PH_IDLE) & ((mnt_mop_q == MOP_CLEAN_WAY) | (mnt_mop_q == MOP_CINV_WAY));
 
   assign mnt_req_valid[0] = mnt_req_valid_q & ~mnt_req_q[I_SET];
   assign mnt_req_valid[1] = mnt_req_valid_q & mnt_req_q[I_SET];

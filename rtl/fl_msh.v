@@ -28,6 +28,7 @@ module fl_msh (
     tag_mcmd_strb,
     tag_mcmd_from_wbb,
     tag_mcmd_fire,
+    tag_mcmd_promote,
     msh_mcmd_nak,
     msh_mcmd_alloc_idx,
     qos_mshr_room,
@@ -115,6 +116,7 @@ module fl_msh (
   input wire [PIPES*STRB_W-1:0] tag_mcmd_strb;
   input wire [PIPES-1:0] tag_mcmd_from_wbb;
   input wire [PIPES-1:0] tag_mcmd_fire;
+  input wire [PIPES-1:0] tag_mcmd_promote;
   output wire [PIPES*NAK_W-1:0] msh_mcmd_nak;
   output wire [PIPES*MSHR_W-1:0] msh_mcmd_alloc_idx;
 
@@ -203,6 +205,7 @@ module fl_msh (
   reg [MSHRS-1:0] ent_live_q;
   reg [MSHRS-1:0] ent_noalloc_q;
   reg [MSHRS-1:0] ent_pf_q;
+  reg [MSHRS-1:0] ent_boost_q;
   reg [MSHRS-1:0] ent_pf_alloc_q;
   reg [MSHRS-1:0] ent_rd_pend_q;
   reg [MSHRS-1:0] ent_filled_q;
@@ -219,6 +222,63 @@ module fl_msh (
   reg [ECC_WORDS-1:0] ent_poison_q[0:MSHRS-1];
   reg [MSHR_CNT_W-1:0] free_cnt_q;
   reg prio_q;
+
+  // read views padded to the whole index range; entries past the pool read as zero and are
+  // never selected, so no read can pass the end of an array
+  localparam integer SLOTS = 1 << MSHR_W;
+
+  wire [SLOTS-1:0] view_live;
+  wire [SLOTS-1:0] view_noalloc;
+  wire [SLOTS-1:0] view_demand;
+  wire [SLOTS-1:0] view_pf_alloc;
+  wire [SLOTS-1:0] view_filled;
+  wire [SLOTS-1:0] view_has_read;
+  wire [LA_W-1:0] view_addr[0:SLOTS-1];
+  wire [SET_W-1:0] view_set[0:SLOTS-1];
+  wire [WAY_W-1:0] view_way[0:SLOTS-1];
+  wire [PART_W-1:0] view_part[0:SLOTS-1];
+  wire [TCNT_W-1:0] view_cnt[0:SLOTS-1];
+  wire [TLIST_W-1:0] view_tgt[0:SLOTS-1];
+  wire [1:0] view_resp[0:SLOTS-1];
+  wire [ECC_WORDS-1:0] view_poison[0:SLOTS-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_view
+      if (g < MSHRS) begin : g_ent
+        assign view_live[g] = ent_live_q[g];
+        assign view_noalloc[g] = ent_noalloc_q[g];
+        assign view_demand[g] = ~ent_pf_q[g] | ent_boost_q[g];
+        assign view_pf_alloc[g] = ent_pf_alloc_q[g];
+        assign view_filled[g] = ent_filled_q[g];
+        assign view_has_read[g] = ent_has_read_q[g];
+        assign view_addr[g] = ent_addr_q[g];
+        assign view_set[g] = ent_set_q[g];
+        assign view_way[g] = ent_way_q[g];
+        assign view_part[g] = ent_part_q[g];
+        assign view_cnt[g] = ent_cnt_q[g];
+        assign view_tgt[g] = ent_tgt_q[g];
+        assign view_resp[g] = ent_resp_q[g];
+        assign view_poison[g] = ent_poison_q[g];
+      end else begin : g_pad
+        assign view_live[g] = 1'b0;
+        assign view_noalloc[g] = 1'b0;
+        assign view_demand[g] = 1'b0;
+        assign view_pf_alloc[g] = 1'b0;
+        assign view_filled[g] = 1'b0;
+        assign view_has_read[g] = 1'b0;
+        assign view_addr[g] = {LA_W{1'b0}};
+        assign view_set[g] = {SET_W{1'b0}};
+        assign view_way[g] = {WAY_W{1'b0}};
+        assign view_part[g] = {PART_W{1'b0}};
+        assign view_cnt[g] = {TCNT_W{1'b0}};
+        assign view_tgt[g] = {TLIST_W{1'b0}};
+        assign view_resp[g] = 2'b00;
+        assign view_poison[g] = {ECC_WORDS{1'b0}};
+      end
+    end
+  endgenerate
+
 
   // ways stay busy until the bank write or the invalidating update is taken
   wire [MSHRS-1:0] ent_busy = ent_live_q & ~ent_noalloc_q & ~ent_written_q;
@@ -359,9 +419,9 @@ module fl_msh (
       cmd_write[p] = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_WRITE;
       cmd_read[p] = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_READ;
       cmd_pf[p] = tag_mcmd_prefetch[p];
-      merge_ok[p] = ent_live_q[cmd_ent] & (ent_addr_q[cmd_ent] == tag_mcmd_addr[p*LA_W+:LA_W]) &
-          ~ent_filled_q[cmd_ent] & (ent_cnt_q[cmd_ent] != TGT_MAX) &
-          ~(cmd_write[p] & ent_has_read_q[cmd_ent]);
+      merge_ok[p] = view_live[cmd_ent] & (view_addr[cmd_ent] == tag_mcmd_addr[p*LA_W+:LA_W]) &
+          ~view_filled[cmd_ent] & (view_cnt[cmd_ent] != TGT_MAX) &
+          ~(cmd_write[p] & view_has_read[cmd_ent]);
     end
 
     // alone; an empty pool is reported ahead of the partition quota, so the demand miss waits in
@@ -421,6 +481,23 @@ module fl_msh (
   wire [PIPES-1:0] go_alloc = cmd_alloc & tag_mcmd_fire;
   wire [PIPES-1:0] go_merge = cmd_merge & tag_mcmd_fire;
 
+  // a maintenance step refused because of a prefetch's way raises that read to demand order; the
+  // entry stays a prefetch for lookups and events
+  wire [MSHRS-1:0] ent_demand = ~ent_pf_q | ent_boost_q;
+  reg  [MSHRS-1:0] promote_hit;
+
+  always @(*) begin
+    promote_hit = {MSHRS{1'b0}};
+    for (p = 0; p < PIPES; p = p + 1) begin
+      for (e = 0; e < MSHRS; e = e + 1) begin
+        if (tag_mcmd_promote[p] && ent_busy[e] && ent_pf_q[e] &&
+            (ent_set_q[e] == tag_mcmd_set[p*SET_W+:SET_W]) && (ent_way_q[e] == tag_mcmd_way[p*WAY_W+:WAY_W])) begin
+          promote_hit[e] = 1'b1;
+        end
+      end
+    end
+  end
+
   // memory reads: one offer register, the offered entry sits out the next pick
   reg mrd_valid_q;
   reg [MSHR_W-1:0] mrd_idx_q;
@@ -436,7 +513,7 @@ module fl_msh (
   always @(*) begin
     mrd_cand = ent_rd_pend_q;
     if (mrd_valid_q) mrd_cand[mrd_idx_q] = 1'b0;
-    mrd_use = (|(mrd_cand & ~ent_pf_q)) ? (mrd_cand & ~ent_pf_q) : mrd_cand;
+    mrd_use = (|(mrd_cand & ent_demand)) ? (mrd_cand & ent_demand) : mrd_cand;
     mrd_any = |mrd_use;
     mrd_found_hi = 1'b0;
     mrd_pick = {MSHR_W{1'b0}};
@@ -462,13 +539,13 @@ module fl_msh (
   end
 
   always @(posedge clk) begin
-    if (mrd_any) mrd_addr_q <= ent_addr_q[mrd_pick];
+    if (mrd_any) mrd_addr_q <= view_addr[mrd_pick];
   end
 
   assign msh_mrd_valid = mrd_valid_q;
   assign msh_mrd_idx = mrd_idx_q;
   assign msh_mrd_addr = mrd_addr_q;
-  assign msh_mrd_demand = ~ent_pf_q[mrd_idx_q];
+  assign msh_mrd_demand = view_demand[mrd_idx_q];
 
   // fills and writes into the merge buffer
   wire [PUSHES-1:0] buf_push_valid;
@@ -484,7 +561,6 @@ module fl_msh (
   wire [DATA_W-1:0] buf_ans_rdata;
   wire [PIPES*MSHR_W-1:0] write_idx;
 
-  genvar g;
   generate
     for (g = 0; g < PIPES; g = g + 1) begin : g_push
       assign write_idx[g*MSHR_W+:MSHR_W] = cmd_alloc[g] ? msh_mcmd_alloc_idx[g*MSHR_W+:MSHR_W] :
@@ -573,7 +649,7 @@ module fl_msh (
   wire ans_fu_done = ~ans_fu_q | ans_fupd_ready;
   wire ans_finish = ans_act_q & ans_tgts_done & ans_bw_done & ans_fu_done;
   wire ans_start = ans_any & ~buf_rd_busy & (~ans_act_q | ans_finish);
-  wire ans_pick_err = ent_resp_q[ans_pick][1];
+  wire ans_pick_err = view_resp[ans_pick][1];
   wire ans_written = ans_act_q & ((ans_bw_q & dat_fill_ready) | (ans_fu_q & ans_fupd_ready));
   wire [DATA_W-1:0] ans_line = ans_fresh_q ? buf_ans_rdata : ans_line_q;
 
@@ -596,9 +672,9 @@ module fl_msh (
         ans_act_q <= 1'b1;
         ans_idx_q <= ans_pick;
         ans_k_q   <= {TCNT_W{1'b0}};
-        ans_cnt_q <= ent_cnt_q[ans_pick];
-        ans_bw_q  <= ~ent_noalloc_q[ans_pick] & ~ans_pick_err;
-        ans_fu_q  <= ~ent_noalloc_q[ans_pick] & ans_pick_err;
+        ans_cnt_q <= view_cnt[ans_pick];
+        ans_bw_q  <= ~view_noalloc[ans_pick] & ~ans_pick_err;
+        ans_fu_q  <= ~view_noalloc[ans_pick] & ans_pick_err;
         ans_err_q <= ans_pick_err;
       end else begin
         if (ans_finish) ans_act_q <= 1'b0;
@@ -612,14 +688,14 @@ module fl_msh (
   always @(posedge clk) begin
     if (ans_fresh_q) ans_line_q <= buf_ans_rdata;
     if (ans_start) begin
-      ans_tgt_q <= ent_tgt_q[ans_pick];
-      ans_resp_q <= ent_resp_q[ans_pick];
-      ans_poison_q <= ent_poison_q[ans_pick];
-      ans_addr_q <= ent_addr_q[ans_pick];
-      ans_set_q <= ent_set_q[ans_pick];
-      ans_way_q <= ent_way_q[ans_pick];
-      ans_part_q <= ent_part_q[ans_pick];
-      ans_pf_q <= ent_pf_alloc_q[ans_pick];
+      ans_tgt_q <= view_tgt[ans_pick];
+      ans_resp_q <= view_resp[ans_pick];
+      ans_poison_q <= view_poison[ans_pick];
+      ans_addr_q <= view_addr[ans_pick];
+      ans_set_q <= view_set[ans_pick];
+      ans_way_q <= view_way[ans_pick];
+      ans_part_q <= view_part[ans_pick];
+      ans_pf_q <= view_pf_alloc[ans_pick];
     end
   end
 
@@ -681,7 +757,7 @@ module fl_msh (
   always @(*) begin
     for (p = 0; p < PIPES; p = p + 1) begin
       tgt_slot[p*TCNT_W+:TCNT_W] = cmd_alloc[p] ? {TCNT_W{1'b0}} :
-          ent_cnt_q[tag_mcmd_idx[p*MSHR_W+:MSHR_W]];
+          view_cnt[tag_mcmd_idx[p*MSHR_W+:MSHR_W]];
       tgt_tag = {TIDX_W{1'b0}};
       if (cmd_write[p]) tgt_tag[WDB_W-1:0] = tag_mcmd_wdb[p*WDB_W+:WDB_W];
       else tgt_tag[ROB_W-1:0] = tag_mcmd_rob[p*ROB_W+:ROB_W];
@@ -694,6 +770,7 @@ module fl_msh (
       ent_live_q <= {MSHRS{1'b0}};
       ent_noalloc_q <= {MSHRS{1'b0}};
       ent_pf_q <= {MSHRS{1'b0}};
+      ent_boost_q <= {MSHRS{1'b0}};
       ent_pf_alloc_q <= {MSHRS{1'b0}};
       ent_rd_pend_q <= {MSHRS{1'b0}};
       ent_filled_q <= {MSHRS{1'b0}};
@@ -713,6 +790,9 @@ module fl_msh (
       // memory read taken
       if (mrd_go) ent_rd_pend_q[mrd_idx_q] <= 1'b0;
 
+      // promoted by maintenance
+      ent_boost_q <= ent_boost_q | promote_hit;
+
       // fills arrive
       if (mrsp_go) ent_filled_q[mem_mrsp_idx] <= 1'b1;
       if (wbb_fwd_valid) ent_filled_q[wbb_fwd_mshr] <= 1'b1;
@@ -729,6 +809,7 @@ module fl_msh (
           ent_live_q[write_idx[p*MSHR_W+:MSHR_W]] <= 1'b1;
           ent_noalloc_q[write_idx[p*MSHR_W+:MSHR_W]] <= tag_mcmd_noalloc[p];
           ent_pf_q[write_idx[p*MSHR_W+:MSHR_W]] <= tag_mcmd_prefetch[p];
+          ent_boost_q[write_idx[p*MSHR_W+:MSHR_W]] <= 1'b0;
           ent_pf_alloc_q[write_idx[p*MSHR_W+:MSHR_W]] <= tag_mcmd_prefetch[p];
           ent_rd_pend_q[write_idx[p*MSHR_W+:MSHR_W]] <= ~tag_mcmd_from_wbb[p];
           ent_filled_q[write_idx[p*MSHR_W+:MSHR_W]] <= 1'b0;
@@ -739,7 +820,7 @@ module fl_msh (
           };
         end
         if (go_merge[p] & (cmd_read[p] | cmd_write[p])) begin
-          ent_cnt_q[write_idx[p*MSHR_W+:MSHR_W]] <= ent_cnt_q[write_idx[p*MSHR_W+:MSHR_W]] + 1'b1;
+          ent_cnt_q[write_idx[p*MSHR_W+:MSHR_W]] <= tgt_slot[p*TCNT_W+:TCNT_W] + 1'b1;
           if (cmd_read[p]) ent_has_read_q[write_idx[p*MSHR_W+:MSHR_W]] <= 1'b1;
           if (!tag_mcmd_prefetch[p]) ent_pf_q[write_idx[p*MSHR_W+:MSHR_W]] <= 1'b0;
         end

@@ -67,6 +67,22 @@ module fl_msh_buf (
   // per entry: some write has been merged into the row
   reg [MSHRS-1:0] mb_valid_q;
 
+  // padded to the index range so that a lookup cannot pass the end
+  localparam integer SLOTS = 1 << MSHR_W;
+
+  wire [SLOTS-1:0] mb_valid_view;
+
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_view
+      if (g < MSHRS) begin : g_ent
+        assign mb_valid_view[g] = mb_valid_q[g];
+      end else begin : g_pad
+        assign mb_valid_view[g] = 1'b0;
+      end
+    end
+  endgenerate
+
   // write stage
   reg w_valid_q;
   reg w_old_q;
@@ -78,7 +94,7 @@ module fl_msh_buf (
   wire issue_go = mq_issue_ptr_q != mq_wr_ptr_q;
   wire [MSHR_W-1:0] issue_idx = mq_idx_q[issue_slot];
   wire issue_bypass = w_valid_q & (mq_idx_q[retire_slot] == issue_idx);
-  wire issue_old = mb_valid_q[issue_idx] | issue_bypass;
+  wire issue_old = mb_valid_view[issue_idx] | issue_bypass;
 
   assign buf_count = mq_wr_ptr_q - mq_retire_ptr_q;
 

@@ -3,6 +3,7 @@ module fl_wbb (
     rst_n,
     tag_blk_valid,
     tag_blk_addr,
+    tag_blk_mnt,
     wbb_blk_hit,
     wbb_blk_idx,
     wbb_blk_full,
@@ -14,6 +15,7 @@ module fl_wbb (
     tag_bcmd_mshr,
     tag_bcmd_data,
     tag_bcmd_strb,
+    tag_bcmd_mnt,
     tag_bcmd_fire,
     wbb_bcmd_nak,
     wbb_bcmd_alloc_idx,
@@ -33,8 +35,13 @@ module fl_wbb (
     wbb_mwr_strb,
     wbb_mwr_part,
     wbb_mwr_urgent,
+    wbb_mwr_charged,
+    wbb_mwr_snap,
     wbb_count,
     mnt_drain,
+    mnt_snap,
+    mnt_hold,
+    wbb_snap_busy,
     wbb_free_evt,
     wbb_wb_inc,
     wbb_wb_inc_part,
@@ -54,6 +61,7 @@ module fl_wbb (
   // lookups per pipe, answered one cycle later
   input wire [PIPES-1:0] tag_blk_valid;
   input wire [PIPES*LA_W-1:0] tag_blk_addr;
+  input wire [PIPES-1:0] tag_blk_mnt;
   output wire [PIPES-1:0] wbb_blk_hit;
   output wire [PIPES*WBB_W-1:0] wbb_blk_idx;
   output wire [PIPES-1:0] wbb_blk_full;
@@ -67,6 +75,7 @@ module fl_wbb (
   input wire [PIPES*MSHR_W-1:0] tag_bcmd_mshr;
   input wire [PIPES*DATA_W-1:0] tag_bcmd_data;
   input wire [PIPES*STRB_W-1:0] tag_bcmd_strb;
+  input wire [PIPES-1:0] tag_bcmd_mnt;
   input wire [PIPES-1:0] tag_bcmd_fire;
   output wire [PIPES*NAK_W-1:0] wbb_bcmd_nak;
   output wire [PIPES*WBB_W-1:0] wbb_bcmd_alloc_idx;
@@ -94,8 +103,15 @@ module fl_wbb (
   output wire [STRB_W-1:0] wbb_mwr_strb;
   output wire [PART_W-1:0] wbb_mwr_part;
   output wire wbb_mwr_urgent;
+  output wire wbb_mwr_charged;
+  output wire wbb_mwr_snap;
   output wire [WBB_CNT_W-1:0] wbb_count;
+
+  // maintenance drain and the snapshot taken when its walk ends
   input wire mnt_drain;
+  input wire mnt_snap;
+  input wire mnt_hold;
+  output wire wbb_snap_busy;
 
   // events
   output wire wbb_free_evt;
@@ -122,6 +138,9 @@ module fl_wbb (
   reg [WBBS-1:0] ent_dat_q;
   reg [WBBS-1:0] ent_urg_q;
   reg [WBBS-1:0] ent_fwd_q;
+  reg [WBBS-1:0] ent_hold_q;
+  reg [WBBS-1:0] ent_chg_q;
+  reg [WBBS-1:0] ent_snap_q;
   reg [WBBS-1:0] ent_older_q[0:WBBS-1];
   reg [LA_W-1:0] ent_addr_q[0:WBBS-1];
   reg [PART_W-1:0] ent_part_q[0:WBBS-1];
@@ -156,6 +175,7 @@ module fl_wbb (
   reg [PIPES-1:0] lk_full;
   reg [WBBS-1:0] lk_mark;
   reg [WBBS-1:0] lk_late;
+  reg [WBBS-1:0] lk_hold;
   reg [PIPES-1:0] lk_hit_q;
   reg [PIPES*WBB_W-1:0] lk_idx_q;
   reg [PIPES-1:0] lk_full_q;
@@ -166,14 +186,16 @@ module fl_wbb (
     lk_full = {PIPES{1'b0}};
     lk_mark = {WBBS{1'b0}};
     lk_late = {WBBS{1'b0}};
+    lk_hold = {WBBS{1'b0}};
     for (p = 0; p < PIPES; p = p + 1) begin
       for (e = 0; e < WBBS; e = e + 1) begin
         if (tag_blk_valid[p] && ent_live_q[e] && (ent_addr_q[e] == tag_blk_addr[p*LA_W+:LA_W])) begin
           lk_hit[p] = 1'b1;
           lk_idx[p*WBB_W+:WBB_W] = lk_idx[p*WBB_W+:WBB_W] | e[WBB_W-1:0];
           lk_full[p] = lk_full[p] | ent_full_q[e];
-          lk_mark[e] = ~ent_full_q[e] | ent_staged[e];
-          lk_late[e] = ent_full_q[e] & ~ent_staged[e];
+          lk_mark[e] = ~ent_full_q[e] | ent_staged[e] | tag_blk_mnt[p];
+          lk_late[e] = ent_full_q[e] & ~ent_staged[e] & ~tag_blk_mnt[p];
+          lk_hold[e] = tag_blk_mnt[p];
         end
       end
     end
@@ -228,6 +250,8 @@ module fl_wbb (
   reg [PIPES-1:0] line_ok;
   reg [PIPES-1:0] room_ok;
   reg [PIPES-1:0] claim;
+  reg [PIPES-1:0] held_mark;
+  reg [PIPES-1:0] line_hit;
   reg [PIPES*NAK_W-1:0] nak_alone;
   reg [PIPES*NAK_W-1:0] nak_shared;
   reg [PIPES*NAK_W-1:0] nak;
@@ -246,10 +270,14 @@ module fl_wbb (
       cmd_take[p] = tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_TAKE);
       cmd_copy[p] = tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_COPY);
       cmd_drop[p] = tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_DROP);
-      line_ok[p] = ent_live_q[cmd_ent] & (ent_addr_q[cmd_ent] == tag_bcmd_addr[p*LA_W+:LA_W]) &
-          ~ent_staged[cmd_ent] & ~ent_fwd_q[cmd_ent] & (ent_full_q[cmd_ent] | cmd_drop[p]);
+      // an entry pushed or found by maintenance is held until it is sent, and every entry is held
+      // while mnt_hold is up: a copy may still read it, a take or drop refused on it makes it urgent
+      line_hit[p] = ent_live_q[cmd_ent] & (ent_addr_q[cmd_ent] == tag_bcmd_addr[p*LA_W+:LA_W]);
+      line_ok[p] = line_hit[p] & ~ent_staged[cmd_ent] & ~ent_fwd_q[cmd_ent] &
+          (ent_full_q[cmd_ent] | cmd_drop[p]) & (~(ent_hold_q[cmd_ent] | mnt_hold) | cmd_copy[p]);
+      held_mark[p] = (cmd_take[p] | cmd_drop[p]) & mnt_hold & line_hit[p];
       room = qos_wb_room[cmd_part*2+:2];
-      room_ok[p] = room != 2'd0;
+      room_ok[p] = (room != 2'd0) | tag_bcmd_mnt[p];  // maintenance is charged to no partition
       if (cmd_push[p]) begin
         nak_alone[p*NAK_W+:NAK_W] = !room_ok[p] ? NAK_PART :
             ((free_cnt == {WBB_CNT_W{1'b0}}) | (cmd_partial[p] & hold_valid_q[p])) ? NAK_POOL :
@@ -264,7 +292,8 @@ module fl_wbb (
     for (p = 0; p < PIPES; p = p + 1) begin
       cmd_part = tag_bcmd_part[p*PART_W+:PART_W];
       room = qos_wb_room[cmd_part*2+:2];
-      other_takes = claim[PIPES-1-p] & (tag_bcmd_part[(PIPES-1-p)*PART_W+:PART_W] == cmd_part);
+      other_takes = claim[PIPES-1-p] & ~tag_bcmd_mnt[PIPES-1-p] & ~tag_bcmd_mnt[p] &
+          (tag_bcmd_part[(PIPES-1-p)*PART_W+:PART_W] == cmd_part);
       if (cmd_push[p] && (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE)) begin
         nak_shared[p*NAK_W+:NAK_W] =
             ((free_cnt == {{(WBB_CNT_W - 1) {1'b0}}, claim[PIPES-1-p]}) | (other_takes & (room == 2'd1))) ?
@@ -300,11 +329,14 @@ module fl_wbb (
 
   // an entry taken, copied or dropped this cycle is not offered to memory
   reg [WBBS-1:0] cmd_hit;
+  reg [WBBS-1:0] held_urg;
 
   always @(*) begin
-    cmd_hit = {WBBS{1'b0}};
+    cmd_hit  = {WBBS{1'b0}};
+    held_urg = {WBBS{1'b0}};
     for (p = 0; p < PIPES; p = p + 1) begin
       if (go_take[p] | go_copy[p] | go_drop[p]) cmd_hit[tag_bcmd_idx[p*WBB_W+:WBB_W]] = 1'b1;
+      if (held_mark[p]) held_urg[tag_bcmd_idx[p*WBB_W+:WBB_W]] = 1'b1;
     end
   end
 
@@ -409,12 +441,15 @@ module fl_wbb (
 
   wire [ROW_W-1:0] snd_row = snd_fresh_q ? ram_rdata : snd_row_q;
 
-  assign wbb_mwr_valid  = snd_valid_q;
-  assign wbb_mwr_addr   = ent_addr_q[snd_idx_q];
-  assign wbb_mwr_data   = snd_row[DATA_W-1:0];
-  assign wbb_mwr_strb   = snd_row[DATA_W+:STRB_W];
-  assign wbb_mwr_part   = ent_part_q[snd_idx_q];
+  assign wbb_mwr_valid = snd_valid_q;
+  assign wbb_mwr_addr = ent_addr_q[snd_idx_q];
+  assign wbb_mwr_data = snd_row[DATA_W-1:0];
+  assign wbb_mwr_strb = snd_row[DATA_W+:STRB_W];
+  assign wbb_mwr_part = ent_part_q[snd_idx_q];
   assign wbb_mwr_urgent = ent_urg[snd_idx_q] | (|(snd_cand & ent_urg));
+  assign wbb_mwr_charged = ent_chg_q[snd_idx_q];
+  assign wbb_mwr_snap = ent_snap_q[snd_idx_q];
+  assign wbb_snap_busy = |(ent_snap_q & ent_live_q);
 
   // poisoned write-back report
   reg perr_valid_q;
@@ -435,7 +470,7 @@ module fl_wbb (
 
   // events
   assign wbb_free_evt = snd_take | (|go_take) | (|go_drop);
-  assign wbb_wb_inc = go_push;
+  assign wbb_wb_inc = go_push & ~tag_bcmd_mnt;
   assign wbb_wb_inc_part = tag_bcmd_part;
   assign wbb_wb_dec = go_take | go_drop;
   assign wbb_wb_dec_part = {
@@ -476,6 +511,9 @@ module fl_wbb (
       ent_dat_q  <= {WBBS{1'b0}};
       ent_urg_q  <= {WBBS{1'b0}};
       ent_fwd_q  <= {WBBS{1'b0}};
+      ent_hold_q <= {WBBS{1'b0}};
+      ent_chg_q  <= {WBBS{1'b0}};
+      ent_snap_q <= {WBBS{1'b0}};
       for (e = 0; e < WBBS; e = e + 1) begin
         ent_older_q[e] <= {WBBS{1'b0}};
         ent_grace_q[e] <= {GRACE_W{1'b0}};
@@ -484,7 +522,9 @@ module fl_wbb (
       prio_q <= 1'b0;
     end else begin
       prio_q <= ~prio_q;
-      ent_urg_q <= ent_urg_q | lk_mark | quota_mark | grace_end;
+      ent_urg_q <= ent_urg_q | lk_mark | quota_mark | grace_end | held_urg;
+      ent_hold_q <= ent_hold_q | lk_hold;
+      if (mnt_snap) ent_snap_q <= ent_live_q;
       for (e = 0; e < WBBS; e = e + 1) begin
         if (ent_grace_q[e] != {GRACE_W{1'b0}}) ent_grace_q[e] <= ent_grace_q[e] - 1'b1;
         else if (lk_late[e] && !ent_urg_q[e]) ent_grace_q[e] <= GRACE;
@@ -515,9 +555,12 @@ module fl_wbb (
           ent_live_q[push_idx[p]]  <= 1'b1;
           ent_full_q[push_idx[p]]  <= ~cmd_partial[p];
           ent_dat_q[push_idx[p]]   <= 1'b0;
-          ent_urg_q[push_idx[p]]   <= 1'b0;
+          ent_urg_q[push_idx[p]]   <= tag_bcmd_mnt[p];
           ent_grace_q[push_idx[p]] <= {GRACE_W{1'b0}};
           ent_fwd_q[push_idx[p]]   <= 1'b0;
+          ent_hold_q[push_idx[p]]  <= tag_bcmd_mnt[p];
+          ent_chg_q[push_idx[p]]   <= ~tag_bcmd_mnt[p];
+          ent_snap_q[push_idx[p]]  <= 1'b0;
           for (e = 0; e < WBBS; e = e + 1) begin
             ent_older_q[e][push_idx[p]] <= ent_occ_q[e] | ((p == 1) & push_vec[0][e]);
           end

@@ -33,7 +33,11 @@ module fl_mem_chk #(
     wbb_mwr_valid,
     mem_mwr_ready,
     wbb_mwr_addr,
-    mem_wr_idle,
+    mem_snap_busy,
+    mem_wb_done,
+    wbb_mwr_charged,
+    wbb_mwr_snap,
+    mnt_snap,
     trk_valid_q,
     trk_addr_flat
 );
@@ -71,7 +75,11 @@ module fl_mem_chk #(
   input logic wbb_mwr_valid;
   input logic mem_mwr_ready;
   input logic [LA_W-1:0] wbb_mwr_addr;
-  input logic mem_wr_idle;
+  input logic mem_snap_busy;
+  input logic mem_wb_done;
+  input logic wbb_mwr_charged;
+  input logic wbb_mwr_snap;
+  input logic mnt_snap;
   input logic [MWRS-1:0] trk_valid_q;
   input logic [MWRS*LA_W-1:0] trk_addr_flat;
 
@@ -125,8 +133,41 @@ module fl_mem_chk #(
 
   a_one_write_per_line :
   assert property (!tracker_duplicate(trk_valid_q, trk_addr_flat));
-  a_idle :
-  assert property (mem_wr_idle == (trk_valid_q == '0));
+  // per outstanding line: charged to a partition, flagged by the maintenance snapshot
+  bit charged_of[logic [LA_W-1:0]];
+  bit flagged_of[logic [LA_W-1:0]];
+  logic [LA_W-1:0] b_line;
+  logic done_expect_q;
+  logic flagged_open_q;
+
+  assign b_line = trk_addr_flat[m_bid[MWR_W-1:0]*LA_W+:LA_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      charged_of.delete();
+      flagged_of.delete();
+      done_expect_q  <= 1'b0;
+      flagged_open_q <= 1'b0;
+    end else begin
+      done_expect_q <= m_bvalid && charged_of.exists(b_line) && charged_of[b_line];
+      if (m_bvalid) begin
+        charged_of.delete(b_line);
+        flagged_of.delete(b_line);
+      end
+      if (mnt_snap) foreach (flagged_of[line]) flagged_of[line] = 1'b1;
+      if (wbb_mwr_valid && mem_mwr_ready) begin
+        charged_of[wbb_mwr_addr] = wbb_mwr_charged;
+        flagged_of[wbb_mwr_addr] = wbb_mwr_snap | mnt_snap;
+      end
+      flagged_open_q <= 1'b0;
+      foreach (flagged_of[line]) if (flagged_of[line]) flagged_open_q <= 1'b1;
+    end
+  end
+
+  a_snap_busy :
+  assert property (mem_snap_busy == flagged_open_q);
+  a_done_charged :
+  assert property (mem_wb_done == done_expect_q);
 
   int unsigned writes_open;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -202,7 +243,11 @@ bind fl_mem fl_mem_chk #(
     .wbb_mwr_valid(wbb_mwr_valid),
     .mem_mwr_ready(mem_mwr_ready),
     .wbb_mwr_addr(wbb_mwr_addr),
-    .mem_wr_idle(mem_wr_idle),
+    .mem_snap_busy(mem_snap_busy),
+    .mem_wb_done(mem_wb_done),
+    .wbb_mwr_charged(wbb_mwr_charged),
+    .wbb_mwr_snap(wbb_mwr_snap),
+    .mnt_snap(mnt_snap),
     .trk_valid_q(trk_valid_q),
     .trk_addr_flat(trk_addr_q)
 );

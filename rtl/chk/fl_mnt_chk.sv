@@ -10,8 +10,10 @@ module fl_mnt_chk #(
     mnt_busy,
     mnt_done,
     mnt_drain,
-    wbb_count,
-    mem_wr_idle,
+    mnt_snap,
+    mnt_hold,
+    wbb_snap_busy,
+    mem_snap_busy,
     mnt_req_valid,
     tag_mreq_ready,
     mnt_req_op,
@@ -41,8 +43,10 @@ module fl_mnt_chk #(
   input logic mnt_busy;
   input logic mnt_done;
   input logic mnt_drain;
-  input logic [WBB_CNT_W-1:0] wbb_count;
-  input logic mem_wr_idle;
+  input logic mnt_snap;
+  input logic mnt_hold;
+  input logic wbb_snap_busy;
+  input logic mem_snap_busy;
   input logic [PIPES-1:0] mnt_req_valid;
   input logic [PIPES-1:0] tag_mreq_ready;
   input logic [MOP_W-1:0] mnt_req_op;
@@ -116,7 +120,17 @@ module fl_mnt_chk #(
   a_drain_busy :
   assert property (mnt_drain |-> mnt_busy && mnt_left_q == 0);
   a_done_drained :
-  assert property ($rose(mnt_done) |-> $past(mnt_drain && wbb_count == 0 && mem_wr_idle));
+  assert property ($rose(
+      mnt_done
+  ) |-> $past(
+      mnt_drain && !mnt_snap && !wbb_snap_busy && !mem_snap_busy
+  ));
+  a_snap_starts_drain :
+  assert property ($rose(mnt_drain) |-> mnt_snap);
+  a_hold_busy :
+  assert property (mnt_hold |-> mnt_busy);
+  a_snap_once :
+  assert property (mnt_snap |-> mnt_drain ##1 !mnt_snap);
   a_start_busy :
   assert property (csr_mnt_start && mnt_done |=> mnt_busy);
   a_left_idle :
@@ -135,8 +149,10 @@ bind fl_mnt fl_mnt_chk #(
     .mnt_busy(mnt_busy),
     .mnt_done(mnt_done),
     .mnt_drain(mnt_drain),
-    .wbb_count(wbb_count),
-    .mem_wr_idle(mem_wr_idle),
+    .mnt_snap(mnt_snap),
+    .mnt_hold(mnt_hold),
+    .wbb_snap_busy(wbb_snap_busy),
+    .mem_snap_busy(mem_snap_busy),
     .mnt_req_valid(mnt_req_valid),
     .tag_mreq_ready(tag_mreq_ready),
     .mnt_req_op(mnt_req_op),

@@ -7,6 +7,7 @@ module fl_msh_chk #(
     tag_mcmd_op,
     tag_mcmd_prefetch,
     tag_mcmd_fire,
+    tag_mcmd_promote,
     msh_mcmd_nak,
     msh_free_cnt,
     msh_alloc_evt,
@@ -60,6 +61,7 @@ module fl_msh_chk #(
   input logic [PIPES*MCMD_W-1:0] tag_mcmd_op;
   input logic [PIPES-1:0] tag_mcmd_prefetch;
   input logic [PIPES-1:0] tag_mcmd_fire;
+  input logic [PIPES-1:0] tag_mcmd_promote;
   input logic [PIPES*NAK_W-1:0] msh_mcmd_nak;
   input logic [MSHR_CNT_W-1:0] msh_free_cnt;
   input logic [PIPES-1:0] msh_alloc_evt;
@@ -130,6 +132,8 @@ module fl_msh_chk #(
     assert property (tag_mcmd_valid[p] && tag_mcmd_fire[p] |-> msh_mcmd_nak[p*NAK_W+:NAK_W] == NAK_NONE);
     a_fire_valid :
     assert property (tag_mcmd_fire[p] |-> tag_mcmd_valid[p]);
+    a_promote_alone :
+    assert property (tag_mcmd_promote[p] |-> !tag_mcmd_fire[p]);
     a_pf_reserve :
     assert property (msh_alloc_evt[p] && msh_alloc_pf[p] |->
         msh_free_cnt - ((prio_q != p) && msh_alloc_evt[1-p]) > MSHR_RSV);
@@ -210,6 +214,7 @@ bind fl_msh fl_msh_chk #(
     .tag_mcmd_op(tag_mcmd_op),
     .tag_mcmd_prefetch(tag_mcmd_prefetch),
     .tag_mcmd_fire(tag_mcmd_fire),
+    .tag_mcmd_promote(tag_mcmd_promote),
     .msh_mcmd_nak(msh_mcmd_nak),
     .msh_free_cnt(msh_free_cnt),
     .msh_alloc_evt(msh_alloc_evt),

@@ -5,9 +5,15 @@ module fl_wbb_chk #(
     rst_n,
     tag_bcmd_valid,
     tag_bcmd_op,
+    tag_bcmd_idx,
     tag_bcmd_addr,
+    tag_bcmd_mnt,
     tag_bcmd_fire,
     wbb_bcmd_nak,
+    wbb_wb_inc,
+    mnt_snap,
+    mnt_hold,
+    wbb_snap_busy,
     dat_vic_valid,
     dat_vic_wbb,
     wbb_mwr_valid,
@@ -20,6 +26,10 @@ module fl_wbb_chk #(
     ent_occ_q,
     ent_live_q,
     ent_dat_q,
+    ent_urg_q,
+    ent_hold_q,
+    ent_chg_q,
+    ent_snap_q,
     ent_addr_q
 );
   `include "fl_params.vh"
@@ -29,9 +39,15 @@ module fl_wbb_chk #(
   input logic rst_n;
   input logic [PIPES-1:0] tag_bcmd_valid;
   input logic [PIPES*BCMD_W-1:0] tag_bcmd_op;
+  input logic [PIPES*WBB_W-1:0] tag_bcmd_idx;
   input logic [PIPES*LA_W-1:0] tag_bcmd_addr;
+  input logic [PIPES-1:0] tag_bcmd_mnt;
   input logic [PIPES-1:0] tag_bcmd_fire;
   input logic [PIPES*NAK_W-1:0] wbb_bcmd_nak;
+  input logic [PIPES-1:0] wbb_wb_inc;
+  input logic mnt_snap;
+  input logic mnt_hold;
+  input logic wbb_snap_busy;
   input logic dat_vic_valid;
   input logic [WBB_W-1:0] dat_vic_wbb;
   input logic wbb_mwr_valid;
@@ -44,6 +60,10 @@ module fl_wbb_chk #(
   input logic [WBBS-1:0] ent_occ_q;
   input logic [WBBS-1:0] ent_live_q;
   input logic [WBBS-1:0] ent_dat_q;
+  input logic [WBBS-1:0] ent_urg_q;
+  input logic [WBBS-1:0] ent_hold_q;
+  input logic [WBBS-1:0] ent_chg_q;
+  input logic [WBBS-1:0] ent_snap_q;
   input logic [LA_W-1:0] ent_addr_q[WBBS];
 
   default clocking cb @(posedge clk);
@@ -82,7 +102,30 @@ module fl_wbb_chk #(
     assert property (tag_bcmd_valid[p] && tag_bcmd_fire[p] |-> wbb_bcmd_nak[p*NAK_W+:NAK_W] == NAK_NONE);
     a_fire_valid :
     assert property (tag_bcmd_fire[p] |-> tag_bcmd_valid[p]);
+
+    // maintenance holds, and charges no partition
+    wire cancel = tag_bcmd_valid[p] && (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_TAKE ||
+        tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_DROP);
+    a_held_kept :
+    assert property (cancel && tag_bcmd_fire[p] |-> !mnt_hold && !ent_hold_q[tag_bcmd_idx[p*WBB_W+:WBB_W]] &&
+        ent_chg_q[tag_bcmd_idx[p*WBB_W+:WBB_W]]);
+    a_mnt_no_quota :
+    assert property (push && tag_bcmd_mnt[p] |-> wbb_bcmd_nak[p*NAK_W+:NAK_W] != NAK_PART);
+    a_mnt_no_charge :
+    assert property (wbb_wb_inc[p] |-> !tag_bcmd_mnt[p] && push && tag_bcmd_fire[p]);
   end
+  a_held_urgent :
+  assert property ((ent_live_q & ent_hold_q & ~ent_urg_q) == '0);
+
+  // the snapshot only shrinks between snapshots
+  a_snap_shrinks :
+  assert property (!mnt_snap |=> $countones(
+      ent_live_q & ent_snap_q
+  ) <= $past(
+      $countones(ent_live_q & ent_snap_q)
+  ));
+  a_snap_busy :
+  assert property (wbb_snap_busy == ((ent_live_q & ent_snap_q) != '0));
   a_two_push_lines :
   assert property (&tag_bcmd_fire && &tag_bcmd_valid |-> tag_bcmd_addr[0+:LA_W] != tag_bcmd_addr[LA_W+:LA_W]);
 
@@ -115,9 +158,15 @@ bind fl_wbb fl_wbb_chk #(
     .rst_n(rst_n),
     .tag_bcmd_valid(tag_bcmd_valid),
     .tag_bcmd_op(tag_bcmd_op),
+    .tag_bcmd_idx(tag_bcmd_idx),
     .tag_bcmd_addr(tag_bcmd_addr),
+    .tag_bcmd_mnt(tag_bcmd_mnt),
     .tag_bcmd_fire(tag_bcmd_fire),
     .wbb_bcmd_nak(wbb_bcmd_nak),
+    .wbb_wb_inc(wbb_wb_inc),
+    .mnt_snap(mnt_snap),
+    .mnt_hold(mnt_hold),
+    .wbb_snap_busy(wbb_snap_busy),
     .dat_vic_valid(dat_vic_valid),
     .dat_vic_wbb(dat_vic_wbb),
     .wbb_mwr_valid(wbb_mwr_valid),
@@ -130,5 +179,9 @@ bind fl_wbb fl_wbb_chk #(
     .ent_occ_q(ent_occ_q),
     .ent_live_q(ent_live_q),
     .ent_dat_q(ent_dat_q),
+    .ent_urg_q(ent_urg_q),
+    .ent_hold_q(ent_hold_q),
+    .ent_chg_q(ent_chg_q),
+    .ent_snap_q(ent_snap_q),
     .ent_addr_q(ent_addr_q)
 );

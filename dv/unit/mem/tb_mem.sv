@@ -61,12 +61,15 @@ module tb_mem;
   logic [STRB_W-1:0] wbb_mwr_strb;
   logic [PART_W-1:0] wbb_mwr_part;
   logic wbb_mwr_urgent;
+  logic wbb_mwr_charged;
+  logic wbb_mwr_snap;
   logic [WBB_CNT_W-1:0] wbb_count;
   logic mnt_drain;
+  logic mnt_snap;
   logic [REG_W-1:0] csr_drain_cfg;
   logic mem_wb_done;
   logic [PART_W-1:0] mem_wb_done_part;
-  logic mem_wr_idle;
+  logic mem_snap_busy;
   logic mem_err_valid;
   logic [ERR_W-1:0] mem_err_code;
   logic [LA_W-1:0] mem_err_info;
@@ -122,12 +125,15 @@ module tb_mem;
       .wbb_mwr_strb(wbb_mwr_strb),
       .wbb_mwr_part(wbb_mwr_part),
       .wbb_mwr_urgent(wbb_mwr_urgent),
+      .wbb_mwr_charged(wbb_mwr_charged),
+      .wbb_mwr_snap(wbb_mwr_snap),
       .wbb_count(wbb_count),
       .mnt_drain(mnt_drain),
+      .mnt_snap(mnt_snap),
       .csr_drain_cfg(csr_drain_cfg),
       .mem_wb_done(mem_wb_done),
       .mem_wb_done_part(mem_wb_done_part),
-      .mem_wr_idle(mem_wr_idle),
+      .mem_snap_busy(mem_snap_busy),
       .mem_err_valid(mem_err_valid),
       .mem_err_code(mem_err_code),
       .mem_err_info(mem_err_info)
@@ -189,10 +195,23 @@ module tb_mem;
     logic [STRB_W-1:0] strb;
     logic [PART_W-1:0] part;
     logic urgent;
+    logic charged;
+    logic snap;
   } entry_t;
   entry_t wbb_q[$];
   int wr_open[logic [LA_W-1:0]];
   logic [PART_W-1:0] id_part[int];
+  bit id_charged[int];
+  bit id_flagged[int];
+  int n_open;
+  int n_charged_done;
+  int n_snaps;
+  int n_flagged_done;
+  bit done_due;
+  bit snap_busy_exp;
+  int charged_pct;
+  int snap_pct;
+  int snap_rate;
   logic [LA_W-1:0] id_line[int];
   logic [LA_W-1:0] rd_line[int];
   logic [DATA_W-1:0] rd_exp[int];
@@ -246,8 +265,15 @@ module tb_mem;
         $fatal(1, "watchdog");
       end
 
+      // quota returns for charged writes only, and the snapshot stays busy until its last b
+      if (mem_wb_done != done_due)
+        fail($sformatf("write-back done %b, expected %b", mem_wb_done, done_due));
+      if (mem_snap_busy != snap_busy_exp)
+        fail($sformatf("snapshot busy %b, expected %b", mem_snap_busy, snap_busy_exp));
+      done_due = 0;
+
       // read accepted
-      hazard = msh_mrd_valid && wr_open.exists(msh_mrd_addr) && wr_open[msh_mrd_addr] > 0;
+      hazard   = msh_mrd_valid && wr_open.exists(msh_mrd_addr) && wr_open[msh_mrd_addr] > 0;
       if (hazard && mem_mrd_ready) fail("read accepted behind an outstanding write");
       if (hazard) n_held++;
       if (msh_mrd_valid && mem_mrd_ready) begin
@@ -271,6 +297,15 @@ module tb_mem;
         wr_open[wbb_mwr_addr]++;
         wr_taken = 1'b1;
         n_writes++;
+      end
+      if (mnt_snap) begin
+        foreach (id_flagged[id]) id_flagged[id] = 1;
+        n_snaps++;
+      end
+      if (wbb_mwr_valid && mem_mwr_ready) begin
+        id_charged[dut.trk_free_idx] = wbb_mwr_charged;
+        id_flagged[dut.trk_free_idx] = wbb_mwr_snap | mnt_snap;
+        n_open++;
       end
       if ({3'd0, wbb_count} >= high_mark) drain_model <= 1'b1;
       else if ({3'd0, wbb_count} <= low_mark) drain_model <= 1'b0;
@@ -306,7 +341,15 @@ module tb_mem;
         int id;
         id = m_bid;
         exp_done++;
-        exp_done_part.push_back(id_part[id]);
+        if (id_charged[id]) begin
+          exp_done_part.push_back(id_part[id]);
+          done_due = 1;
+          n_charged_done++;
+        end
+        if (id_flagged[id]) n_flagged_done++;
+        id_flagged.delete(id);
+        id_charged.delete(id);
+        n_open--;
         if (m_bresp == RESP_SLVERR) begin
           exp_err++;
           exp_err_info.push_back(id_line[id]);
@@ -330,6 +373,8 @@ module tb_mem;
         if (exp_done_part.size() == 0) fail("done without a write response");
         else if (mem_wb_done_part != exp_done_part.pop_front()) fail("done partition");
       end
+      snap_busy_exp = 0;
+      foreach (id_flagged[id]) if (id_flagged[id]) snap_busy_exp = 1;
       if (mem_err_valid) begin
         n_err++;
         if (mem_err_code != ERR_MEM_WRITE) fail("error code");
@@ -455,6 +500,8 @@ module tb_mem;
           e.strb = ($urandom_range(3) == 0) ? STRB_W'({$urandom, $urandom}) : {STRB_W{1'b1}};
           e.part = PART_W'($urandom);
           e.urgent = ($urandom_range(99) < urgent_pct);
+          e.charged = ($urandom_range(99) < charged_pct);
+          e.snap = ($urandom_range(99) < snap_pct);
           d = exp_image.exists(e.line) ? exp_image[e.line] : mem_get(e.line);
           for (int i = 0; i < STRB_W; i++) if (e.strb[i]) d[i*8+:8] = e.data[i*8+:8];
           exp_image[e.line] = d;
@@ -473,13 +520,16 @@ module tb_mem;
       end
       if (pick < 0 && wbb_q.size() > 0) pick = 0;
       wbb_count <= WBB_CNT_W'(wbb_q.size());
+      mnt_snap  <= (snap_rate != 0) && ($urandom_range(snap_rate - 1) == 0);
       if (pick >= 0) begin
-        wbb_mwr_valid  <= 1'b1;
-        wbb_mwr_addr   <= wbb_q[pick].line;
-        wbb_mwr_data   <= wbb_q[pick].data;
-        wbb_mwr_strb   <= wbb_q[pick].strb;
-        wbb_mwr_part   <= wbb_q[pick].part;
+        wbb_mwr_valid <= 1'b1;
+        wbb_mwr_addr <= wbb_q[pick].line;
+        wbb_mwr_data <= wbb_q[pick].data;
+        wbb_mwr_strb <= wbb_q[pick].strb;
+        wbb_mwr_part <= wbb_q[pick].part;
         wbb_mwr_urgent <= wbb_q[pick].urgent;
+        wbb_mwr_charged <= wbb_q[pick].charged;
+        wbb_mwr_snap <= wbb_q[pick].snap;
       end else begin
         wbb_mwr_valid <= 1'b0;
       end
@@ -491,7 +541,7 @@ module tb_mem;
     quiet = 0;
     while (quiet < 30) begin
       @(negedge clk);
-      quiet = (rd_line.size() == 0 && wbb_q.size() == 0 && mem_wr_idle && mem_writes.size() == 0) ? quiet + 1 : 0;
+      quiet = (rd_line.size() == 0 && wbb_q.size() == 0 && n_open == 0 && mem_writes.size() == 0) ? quiet + 1 : 0;
     end
   endtask
 
@@ -508,8 +558,17 @@ module tb_mem;
     wbb_mwr_strb = '0;
     wbb_mwr_part = '0;
     wbb_mwr_urgent = 1'b0;
+    wbb_mwr_charged = 1'b0;
+    wbb_mwr_snap = 1'b0;
     wbb_count = '0;
     mnt_drain = 1'b0;
+    mnt_snap = 1'b0;
+    charged_pct = 80;
+    snap_pct = 10;
+    snap_rate = 200;
+    n_open = 0;
+    done_due = 0;
+    snap_busy_exp = 0;
     csr_drain_cfg = (4 << 8) | 12;
     m_arready = 1'b0;
     m_awready = 1'b0;
@@ -551,6 +610,15 @@ module tb_mem;
     read_gen_on = 1'b1;
     write_gen_on = 1'b1;
     repeat (8000) @(negedge clk);
+
+    // fill to the high watermark, then stop writing: the buffer drains toward the low one
+    repeat (4) begin
+      write_rate = 100;
+      for (int i = 0; i < 500 && wbb_count < HIGH_TEST; i++) @(negedge clk);
+      write_rate = 0;
+      repeat (300) @(negedge clk);
+    end
+    write_rate   = 30;
     read_gen_on  = 1'b0;
     write_gen_on = 1'b0;
     settle();
@@ -567,18 +635,49 @@ module tb_mem;
     write_gen_on = 1'b0;
     settle();
 
+    // one snapshot under steady writes ends with its own b responses, not when the tracker empties
+    snap_rate = 0;
+    snap_pct = 0;
+    urgent_pct = 0;
+    write_rate = 90;
+    write_gen_on = 1'b1;
+    repeat (300) @(negedge clk);
+    begin
+      int t0;
+      int open_at_end;
+      if (n_open == 0) fail("directed snapshot: no write outstanding");
+      mnt_snap = 1'b1;
+      @(negedge clk);
+      mnt_snap = 1'b0;
+      t0 = cycle;
+      open_at_end = -1;
+      while (cycle - t0 < 400 && open_at_end < 0) begin
+        @(negedge clk);
+        if (!mem_snap_busy) open_at_end = n_open;
+      end
+      if (open_at_end < 0) fail("directed snapshot: still busy after 400 cycles");
+      else if (open_at_end == 0)
+        fail("directed snapshot: the tracker emptied, so the step shows nothing");
+    end
+    write_gen_on = 1'b0;
+    settle();
+
     foreach (exp_image[line])
     if (mem_get(line) != exp_image[line]) fail($sformatf("memory line %h", line));
-    if (n_done != n_writes || n_done != exp_done) fail("write completions do not match");
+    if (n_done != n_charged_done || exp_done != n_writes || n_charged_done == n_writes || n_charged_done == 0)
+      fail("write completions do not match");
+    if (n_snaps < 20 || n_flagged_done < 50) fail("too few snapshots or flagged writes");
     if (n_err != exp_err || exp_err == 0) fail("write errors do not match");
     if (n_held == 0) fail("no read was ever held behind a write");
     if (n_drain_writes == 0) fail("no write drained while reads waited");
     // with two entries there is no level between the watermarks
     if (n_hyst_writes == 0 && HIGH_TEST - LOW_TEST > 1)
       fail("no write drained below the high watermark toward the low one");
-    if (!mem_wr_idle) fail("not idle at the end");
+    if (n_open != 0 || dut.trk_valid_q != '0 || mem_snap_busy) fail("not idle at the end");
     $display("reads %0d writes %0d held-cycles %0d drain-writes %0d below-high %0d errors %0d",
              n_reads, n_writes, n_held, n_drain_writes, n_hyst_writes, n_err);
+    $display("charged completions %0d, snapshots %0d, flagged writes completed %0d",
+             n_charged_done, n_snaps, n_flagged_done);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

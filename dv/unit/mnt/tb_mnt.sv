@@ -51,8 +51,10 @@ module tb_mnt;
   logic [PIPES-1:0] tag_mans_valid;
   logic [PIPES-1:0] tag_mans_retry;
   logic mnt_drain;
-  logic [WBB_CNT_W-1:0] wbb_count;
-  logic mem_wr_idle;
+  logic mnt_snap;
+  logic mnt_hold;
+  logic wbb_snap_busy;
+  logic mem_snap_busy;
   logic mnt_rng_active;
   logic [LA_W-1:0] mnt_rng_base;
   logic [LA_W-1:0] mnt_rng_limit;
@@ -87,8 +89,10 @@ module tb_mnt;
       .tag_mans_valid(tag_mans_valid),
       .tag_mans_retry(tag_mans_retry),
       .mnt_drain(mnt_drain),
-      .wbb_count(wbb_count),
-      .mem_wr_idle(mem_wr_idle),
+      .mnt_snap(mnt_snap),
+      .mnt_hold(mnt_hold),
+      .wbb_snap_busy(wbb_snap_busy),
+      .mem_snap_busy(mem_snap_busy),
       .mnt_rng_active(mnt_rng_active),
       .mnt_rng_base(mnt_rng_base),
       .mnt_rng_limit(mnt_rng_limit)
@@ -142,8 +146,8 @@ module tb_mnt;
   int n_fires;
   int max_in_flight;
 
-  function automatic string key_of(logic [MOP_W-1:0] op, logic [LA_W-1:0] addr, logic [SET_W-1:0] set,
-                                   logic [WAY_W-1:0] way);
+  function automatic string key_of(logic [MOP_W-1:0] op, logic [LA_W-1:0] addr,
+                                   logic [SET_W-1:0] set, logic [WAY_W-1:0] way);
     return $sformatf("%0d:%0h:%0h:%0h", op, addr, set, way);
   endfunction
 
@@ -188,7 +192,8 @@ module tb_mnt;
           n_fires++;
           if (r.op <= MOP_CINV_ADDR) begin
             if (mnt_req_set != ref_set(mnt_req_addr)) fail("set of a line request is not its hash");
-            if (ref_slice(mnt_req_addr) != SLICE) fail($sformatf("line %h of another slice", mnt_req_addr));
+            if (ref_slice(mnt_req_addr) != SLICE)
+              fail($sformatf("line %h of another slice", mnt_req_addr));
           end
           if (p != mnt_req_set[0]) fail("request on the wrong pipe");
           if (!mnt_ready) fail("request before initialization finished");
@@ -219,20 +224,59 @@ module tb_mnt;
     end
   end
 
-  // write-back model: entries and writes outstanding, released by the test
+  // write-back model: the snapshot flags a few entries in the buffer and a few writes at memory;
+  // they drain only after the test releases them, entries passing to memory one at a time
   logic wbb_hold;
   int   drain_rise;
   int   drained_at;
-  always @(negedge clk) begin
-    if (wbb_hold) begin
-      wbb_count   <= WBB_CNT_W'($urandom_range(3, 1));
-      mem_wr_idle <= 1'b0;
-    end else if (wbb_count != 0) begin
-      wbb_count   <= wbb_count - 1'b1;
-      mem_wr_idle <= 1'b0;
-    end else if (!mem_wr_idle) begin
-      mem_wr_idle <= ($urandom_range(3) == 0);
+  int   snap_at;
+  int   snaps_in_op;
+  int   flagged_buf;
+  int   flagged_mem;
+  int   n_flagged;
+  bit   snap_seen;
+  bit   flag_none;
+  bit   hold_expect;
+  int   hold_cycles;
+
+  // cleans that find buffered lines by no lookup hold the whole buffer while they run
+  always @(posedge clk) begin
+    if (rst_n && mnt_hold != (mnt_busy && hold_expect))
+      fail($sformatf(
+           "buffer hold %b while busy %b, expected for this operation %b",
+           mnt_hold,
+           mnt_busy,
+           hold_expect
+           ));
+    if (rst_n && mnt_hold) hold_cycles++;
+  end
+
+  always @(posedge clk) begin
+    snap_seen <= rst_n && mnt_snap;
+    if (rst_n && mnt_snap) begin
+      snaps_in_op++;
+      snap_at = cycle;
+      if (!mnt_drain) fail("snapshot outside the drain");
     end
+  end
+
+  always @(negedge clk) begin
+    if (snap_seen && flag_none) begin
+      flagged_buf = 0;
+      flagged_mem = 0;
+    end else if (snap_seen) begin
+      flagged_buf = $urandom_range(3, 1);
+      flagged_mem = $urandom_range(2);
+      n_flagged += flagged_buf + flagged_mem;
+    end else if (!wbb_hold) begin
+      if (flagged_mem > 0 && $urandom_range(2) == 0) flagged_mem--;
+      if (flagged_buf > 0 && $urandom_range(1) == 0) begin
+        flagged_buf--;
+        flagged_mem++;
+      end
+    end
+    wbb_snap_busy <= flagged_buf != 0;
+    mem_snap_busy <= flagged_mem != 0;
   end
 
   logic done_d;
@@ -240,10 +284,12 @@ module tb_mnt;
     done_d <= mnt_done;
     if (rst_n && mnt_drain && drain_rise < 0) drain_rise = cycle;
     if (rst_n && mnt_done && !done_d) begin
-      if (!(wbb_count == 0 && mem_wr_idle) && !($past(wbb_count) == 0 && $past(mem_wr_idle)))
-        fail("done while write-backs are outstanding");
+      if ($past(wbb_snap_busy) || $past(mem_snap_busy) || $past(mnt_snap))
+        fail("done while flagged write-backs are outstanding");
     end
-    if (rst_n && wbb_count == 0 && mem_wr_idle && drained_at < 0 && drain_rise >= 0) drained_at = cycle;
+    if (rst_n && !wbb_snap_busy && !mem_snap_busy && !mnt_snap && snap_at >= 0 && cycle > snap_at &&
+        drained_at < 0)
+      drained_at = cycle;
   end
 
   // expected requests of an operation
@@ -285,14 +331,16 @@ module tb_mnt;
   endfunction
 
   // run one operation and compare what reached the pipes
-  task automatic run_op(string name, logic [3:0] op, logic [31:0] cmd_rest, logic [41:0] base, logic [31:0] size,
-                        bit inject_err, bit early = 0);
+  task automatic run_op(string name, logic [3:0] op, logic [31:0] cmd_rest, logic [41:0] base,
+                        logic [31:0] size, bit inject_err, bit early = 0);
     int start_cycle;
     int walk_end;
     expect_count.delete();
     done_count.delete();
     drain_rise = -1;
     drained_at = -1;
+    snap_at = -1;
+    snaps_in_op = 0;
     csr_mnt_cmd  <= cmd_rest | op;
     csr_mnt_arg0 <= {base[25:0], 6'h15};
     csr_mnt_arg1 <= {16'hBEEF, base[41:26]};
@@ -305,6 +353,7 @@ module tb_mnt;
     wbb_hold <= 1'b1;
     @(negedge clk);
     if (!early && !mnt_done) fail($sformatf("%s: started while not done", name));
+    hold_expect = (op[3:2] != 2'd0) && (op[1:0] == 2'd1 || op[1:0] == 2'd3);
     csr_mnt_start <= 1'b1;
     @(negedge clk);
     csr_mnt_start <= 1'b0;
@@ -335,6 +384,7 @@ module tb_mnt;
         30, 5
     )) begin
       @(negedge clk);
+      if (flag_none) break;
       if (mnt_done) fail($sformatf("%s: done while write-backs were held", name));
       if (!mnt_drain) fail($sformatf("%s: drain dropped early", name));
     end
@@ -345,15 +395,23 @@ module tb_mnt;
     end
     wbb_hold <= 1'b0;
     while (!mnt_done) @(negedge clk);
-    if (drained_at < 0 || cycle - drained_at > 3) fail($sformatf("%s: done late after the drain", name));
+    if (drained_at < 0 || cycle - drained_at > 3)
+      fail($sformatf("%s: done late after the drain", name));
     if (mnt_drain) fail($sformatf("%s: drain still asserted at done", name));
     if (mnt_rng_active) fail($sformatf("%s: range still active at done", name));
-    if (mnt_wb_err != inject_err) fail($sformatf("%s: write-back error flag %0b", name, mnt_wb_err));
+    if (mnt_wb_err != inject_err)
+      fail($sformatf("%s: write-back error flag %0b", name, mnt_wb_err));
+    if (snaps_in_op != 1 || snap_at != drain_rise)
+      fail($sformatf(
+           "%s: %0d snapshots, at cycle %0d, drain from %0d", name, snaps_in_op, snap_at, drain_rise
+           ));
 
     foreach (expect_count[key])
       if (!done_count.exists(key)) fail($sformatf("%s: request %s never performed", name, key));
-      else if (done_count[key] != 1) fail($sformatf("%s: request %s performed %0d times", name, key, done_count[key]));
-    foreach (done_count[key]) if (!expect_count.exists(key)) fail($sformatf("%s: unexpected request %s", name, key));
+      else if (done_count[key] != 1)
+        fail($sformatf("%s: request %s performed %0d times", name, key, done_count[key]));
+    foreach (done_count[key])
+      if (!expect_count.exists(key)) fail($sformatf("%s: unexpected request %s", name, key));
     $display("%s: %0d requests, walk %0d cycles, %0d retries so far", name, expect_count.size(),
              walk_end - start_cycle, n_retries);
   endtask
@@ -362,7 +420,8 @@ module tb_mnt;
   always @(posedge clk) begin
     if (rst_n && |mnt_req_valid && mnt_req_op != MOP_SCRUB_SET) begin
       if (mnt_req_part_only != (csr_part_expect >= 0)) fail("partition filter flag");
-      if (csr_part_expect >= 0 && mnt_req_part != PART_W'(csr_part_expect)) fail("partition of the request");
+      if (csr_part_expect >= 0 && mnt_req_part != PART_W'(csr_part_expect))
+        fail("partition of the request");
     end
   end
   int init_pulses;
@@ -382,8 +441,14 @@ module tb_mnt;
     csr_mnt_arg2 = '0;
     csr_scrub_cfg = '0;
     mem_err_valid = 1'b0;
-    wbb_count = '0;
-    mem_wr_idle = 1'b1;
+    wbb_snap_busy = 1'b0;
+    mem_snap_busy = 1'b0;
+    flagged_buf = 0;
+    flagged_mem = 0;
+    n_flagged = 0;
+    flag_none = 0;
+    hold_expect = 0;
+    hold_cycles = 0;
     wbb_hold = 1'b0;
     tag_mans_valid = '0;
     tag_mans_retry = '0;
@@ -415,6 +480,9 @@ module tb_mnt;
     run_op("empty range", FL_OP_CINV_RANGE, 0, base, 32'd0, 0);
     run_op("range at the top", FL_OP_CINV_RANGE, 0, {42{1'b1}} - 150, 32'h0010_0000, 0);
     run_op("one byte", FL_OP_CLEAN_RANGE, 0, owned_from(base + 64), 32'd1, 0);
+    flag_none = 1;
+    run_op("nothing to wait for", FL_OP_CLEAN_RANGE, 0, owned_from(base + 64), 32'd1, 0);
+    flag_none = 0;
 
     // set/way operations, arguments taken modulo the geometry
     run_op("clean set/way", FL_OP_CLEAN_SETWAY, 32'h0FFF_0F00, 0, 0, 0);
@@ -456,6 +524,8 @@ module tb_mnt;
     csr_scrub_cfg = 0;
 
     if (n_retries == 0) fail("no retry was exercised");
+    if (n_flagged < 10) fail("too few flagged write-backs");
+    if (hold_cycles < 100) fail("the buffer hold was hardly exercised");
     $display("fires %0d retries %0d deepest pipe queue %0d", n_fires, n_retries, max_in_flight);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

@@ -43,6 +43,7 @@ module tb_msh;
   logic [PIPES*STRB_W-1:0] tag_mcmd_strb;
   logic [PIPES-1:0] tag_mcmd_from_wbb;
   logic [PIPES-1:0] tag_mcmd_fire;
+  logic [PIPES-1:0] tag_mcmd_promote;
   logic [PIPES*NAK_W-1:0] msh_mcmd_nak;
   logic [PIPES*MSHR_W-1:0] msh_mcmd_alloc_idx;
   logic [PARTS*2-1:0] qos_mshr_room;
@@ -131,6 +132,7 @@ module tb_msh;
       .tag_mcmd_strb(tag_mcmd_strb),
       .tag_mcmd_from_wbb(tag_mcmd_from_wbb),
       .tag_mcmd_fire(tag_mcmd_fire),
+      .tag_mcmd_promote(tag_mcmd_promote),
       .msh_mcmd_nak(msh_mcmd_nak),
       .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
       .qos_mshr_room(qos_mshr_room),
@@ -227,6 +229,7 @@ module tb_msh;
     logic [WAY_W-1:0] way;
     bit noalloc;
     bit pf;
+    bit boost;
     bit pf_alloc;
     bit from_wbb;
     int part;
@@ -329,6 +332,8 @@ module tb_msh;
   int stat_err;
   int stat_fwd;
   int stat_promote;
+  int stat_mnt_promote;
+  bit directed_on;
   int max_fill_to_rel;
   int max_fill_to_write;
   int last_progress;
@@ -486,11 +491,18 @@ module tb_msh;
           fail($sformatf("read offered for mshr %0d not waiting", e));
         else begin
           if (msh_mrd_addr != ents[e].line) fail("read address");
-          if (msh_mrd_demand != !ents[e].pf)
-            fail($sformatf("read %0d demand %b, model pf %b", e, msh_mrd_demand, ents[e].pf));
+          if (msh_mrd_demand != (!ents[e].pf || ents[e].boost))
+            fail($sformatf(
+                 "read %0d demand %b, model pf %b promoted %b",
+                 e,
+                 msh_mrd_demand,
+                 ents[e].pf,
+                 ents[e].boost
+                 ));
           if (!msh_mrd_demand) begin
             for (int d = 0; d < MSHRS; d++) begin
-              if (ents[d].live && ents[d].rd_pend && !ents[d].pf && ents[d].pend_since < cycle - 3 && d != last_mrd_offer)
+              if (ents[d].live && ents[d].rd_pend && (!ents[d].pf || ents[d].boost) && ents[d].pend_since < cycle - 3 &&
+                  d != last_mrd_offer)
                 fail($sformatf("prefetch read %0d offered ahead of demand %0d", e, d));
             end
           end
@@ -504,6 +516,19 @@ module tb_msh;
         end
       end
       last_mrd_offer = msh_mrd_valid ? int'(msh_mrd_idx) : -1;
+
+      // a refused maintenance step raises the prefetch that holds its way to demand order
+      for (int p = 0; p < PIPES; p++) begin
+        if (!tag_mcmd_promote[p]) continue;
+        for (int e = 0; e < MSHRS; e++) begin
+          if (ents[e].live && !ents[e].noalloc && !ents[e].written && ents[e].pf && !ents[e].boost &&
+              ents[e].set == tag_mcmd_set[p*SET_W+:SET_W] && ents[e].way == tag_mcmd_way[p*WAY_W+:WAY_W]) begin
+            ents[e].boost = 1;
+            ents[e].pend_since = cycle;
+            if (ents[e].rd_pend) stat_mnt_promote++;
+          end
+        end
+      end
 
       // apply fired commands
       for (int p = 0; p < PIPES; p++) begin
@@ -529,6 +554,7 @@ module tb_msh;
             ents[e].way = tag_mcmd_way[p*WAY_W+:WAY_W];
             ents[e].noalloc = tag_mcmd_noalloc[p];
             ents[e].pf = tag_mcmd_prefetch[p];
+            ents[e].boost = 0;
             ents[e].pf_alloc = tag_mcmd_prefetch[p];
             ents[e].from_wbb = tag_mcmd_from_wbb[p];
             ents[e].part = tag_mcmd_part[p*PART_W+:PART_W];
@@ -712,6 +738,7 @@ module tb_msh;
     if (!rst_n) begin
       tag_mlk_valid <= '0;
       tag_mcmd_valid <= '0;
+      tag_mcmd_promote <= '0;
       fire_en <= '0;
       mem_mrsp_valid <= 1'b0;
       wbb_fwd_valid <= 1'b0;
@@ -719,15 +746,37 @@ module tb_msh;
       // quotas from the model counts
       for (int q = 0; q < PARTS; q++) begin
         qos_mshr_room[q*2+:2] <= 2'(room_of(q));
-        if ($urandom_range(0, 63) == 0) qos_pf_room[q*2+:2] <= 2'($urandom_range(0, 2));
+        if ($urandom_range(0, 63) == 0 && !directed_on)
+          qos_pf_room[q*2+:2] <= 2'($urandom_range(0, 2));
       end
 
       // requesters
-      for (int p = 0; p < PIPES; p++) begin
+      for (int p = 0; p < PIPES && !directed_on; p++) begin
         tag_mlk_valid[p] <= 1'b0;
+        tag_mcmd_promote[p] <= 1'b0;
         case (gen_state[p])
           G_IDLE: begin
             tag_mcmd_valid[p] <= 1'b0;
+            // now and then a refused maintenance step names a way: mostly one a prefetch holds
+            if (generate_on && $urandom_range(0, 11) == 0) begin
+              automatic int pick = -1;
+              for (int e = 0; e < MSHRS; e++) begin
+                if (ents[e].live && ents[e].pf && !ents[e].noalloc && ents[e].set[0] == p && $urandom_range(
+                        0, 2
+                    ) == 0)
+                  pick = e;
+              end
+              tag_mcmd_promote[p] <= 1'b1;
+              if (pick >= 0 && $urandom_range(0, 3) != 0) begin
+                tag_mcmd_set[p*SET_W+:SET_W] <= ents[pick].set;
+                tag_mcmd_way[p*WAY_W+:WAY_W] <= ents[pick].way;
+              end else begin
+                tag_mcmd_set[p*SET_W+:SET_W] <= set_of(
+                    lines[p][$urandom_range(0, LINES_PER_PIPE-1)]
+                );
+                tag_mcmd_way[p*WAY_W+:WAY_W] <= WAY_W'($urandom_range(0, WAYS - 1));
+              end
+            end
             if (generate_on && $urandom_range(0, 3) != 0) begin
               automatic int r = $urandom_range(0, 99);
               gen_line[p] = lines[p][$urandom_range(0, LINES_PER_PIPE-1)];
@@ -856,6 +905,99 @@ module tb_msh;
     end
   end
 
+  // directed steps: one allocation on one pipe, driven at a falling edge, answered at the next edge
+  task automatic directed_alloc(input int p, input logic [LA_W-1:0] line,
+                                input logic [WAY_W-1:0] way, input bit noalloc, input bit pf,
+                                input int rob, output bit fired);
+    tag_mcmd_valid[p] = 1'b1;
+    tag_mcmd_op[p*MCMD_W+:MCMD_W] = MCMD_ALLOC;
+    tag_mcmd_idx[p*MSHR_W+:MSHR_W] = '0;
+    tag_mcmd_addr[p*LA_W+:LA_W] = line;
+    tag_mcmd_set[p*SET_W+:SET_W] = set_of(line);
+    tag_mcmd_way[p*WAY_W+:WAY_W] = way;
+    tag_mcmd_noalloc[p] = noalloc;
+    tag_mcmd_prefetch[p] = pf;
+    tag_mcmd_part[p*PART_W+:PART_W] = PART_W'(1);
+    tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] = pf ? TGT_NONE : TGT_READ;
+    tag_mcmd_rob[p*ROB_W+:ROB_W] = ROB_W'(rob < 0 ? 0 : rob);
+    tag_mcmd_wdb[p*WDB_W+:WDB_W] = '0;
+    tag_mcmd_data[p*DATA_W+:DATA_W] = '0;
+    tag_mcmd_strb[p*STRB_W+:STRB_W] = '0;
+    tag_mcmd_from_wbb[p] = 1'b0;
+    fire_en[p] = 1'b1;
+    @(negedge clk);
+    fired = cmd_fired[p];
+    if (fired && rob >= 0) rob_busy[rob] = 1;
+    tag_mcmd_valid[p] = 1'b0;
+    fire_en[p] = 1'b0;
+  endtask
+
+  function automatic int free_rob();
+    for (int i = 0; i < ROBS; i++) if (!rob_busy[i]) return i;
+    return -1;
+  endfunction
+
+  function automatic int live_at(logic [LA_W-1:0] line);
+    for (int e = 0; e < MSHRS; e++) if (ents[e].live && ents[e].line == line) return e;
+    return -1;
+  endfunction
+
+  // a prefetch read waits behind a steady stream of demand reads until a maintenance step that its
+  // way refused raises it; then it goes out within a bound
+  task automatic directed_promote();
+    bit fired;
+    int pf_e = -1;
+    int k = 0;
+    int t0;
+    int sent_at = -1;
+    logic [LA_W-1:0] pf_line = lines[0][0];
+    directed_on = 1;
+    qos_pf_room = '1;
+    mrd_pct = 25;
+    rdy_pct = 100;
+    @(negedge clk);
+    tag_mlk_valid = '0;
+    tag_mcmd_valid = '0;
+    tag_mcmd_promote = '0;
+    t0 = cycle;
+
+    // demand reads first, so that several wait when the prefetch arrives
+    while (cycle - t0 < 950) begin
+      automatic int rob = free_rob();
+      tag_mcmd_promote[0] = 1'b0;
+      if (cycle - t0 == 50) begin
+        directed_alloc(0, pf_line, '0, 0, 1, -1, fired);
+        pf_e = live_at(pf_line);
+        if (!fired || pf_e < 0) begin
+          fail("directed promotion: prefetch not allocated");
+          break;
+        end
+        continue;
+      end
+      if (cycle - t0 == 350) begin
+        if (!ents[pf_e].rd_pend)
+          fail("directed promotion: the prefetch read was not held back by demand reads");
+        tag_mcmd_set[0+:SET_W] = set_of(pf_line);
+        tag_mcmd_way[0+:WAY_W] = '0;
+        tag_mcmd_promote[0] = 1'b1;
+      end
+      if (pf_e >= 0 && cycle - t0 > 350 && sent_at < 0 && !ents[pf_e].rd_pend)
+        sent_at = cycle - t0 - 350;
+      if (pf_e >= 0 && cycle - t0 == 750 && ents[pf_e].rd_pend)
+        fail("directed promotion: read still waiting 400 cycles after it");
+      if (rob >= 0 && free_model > MSHR_RSV + 1) begin
+        directed_alloc(1, LA_W'(64'h100001 + 2 * k), '0, 1, 0, rob, fired);
+        if (fired) k++;
+      end else @(negedge clk);
+    end
+    tag_mcmd_promote = '0;
+    mrd_pct = 100;
+    directed_on = 0;
+    $display(
+        "directed promotion: %0d demand reads, prefetch read sent %0d cycles after the promotion",
+        k, sent_at);
+  endtask
+
   int live_n;
   initial begin
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -863,6 +1005,8 @@ module tb_msh;
     cycle = 0;
     free_model = MSHRS;
     generate_on = 1;
+    directed_on = 0;
+    tag_mcmd_promote = '0;
     err_pct = 4;
     rdy_pct = 85;
     mrd_pct = 85;
@@ -916,11 +1060,25 @@ module tb_msh;
       end
     end while (live_n != 0 || gen_state[0] != G_IDLE || gen_state[1] != G_IDLE);
     repeat (4) @(posedge clk);
+    directed_promote();
+    last_progress = cycle;
+    do begin
+      @(posedge clk);
+      live_n = 0;
+      for (int e = 0; e < MSHRS; e++) live_n += ents[e].live;
+      if (cycle - last_progress > WATCHDOG) begin
+        fail($sformatf("watchdog after the directed steps: %0d mshrs stuck", live_n));
+        break;
+      end
+    end while (live_n != 0);
+    repeat (4) @(posedge clk);
     if (msh_free_cnt != MSHRS) fail("pool not empty at the end");
 
     $display(
         "allocs %0d merges %0d reads answered %0d writes done %0d fill errors %0d forwards %0d promotions %0d",
         stat_alloc, stat_merge, stat_rret, stat_wdone, stat_err, stat_fwd, stat_promote);
+    $display("prefetch reads raised by maintenance %0d", stat_mnt_promote);
+    if (stat_mnt_promote < 10) fail("too few prefetch reads raised by maintenance");
     $display(
         "naks none %0d pool %0d part %0d line %0d, fill to bank write max %0d, fill to release max %0d",
         stat_nak[0], stat_nak[1], stat_nak[2], stat_nak[3], max_fill_to_write, max_fill_to_rel);

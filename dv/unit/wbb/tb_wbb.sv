@@ -16,6 +16,7 @@ module tb_wbb;
 
   logic [PIPES-1:0] tag_blk_valid;
   logic [PIPES*LA_W-1:0] tag_blk_addr;
+  logic [PIPES-1:0] tag_blk_mnt;
   logic [PIPES-1:0] wbb_blk_hit;
   logic [PIPES*WBB_W-1:0] wbb_blk_idx;
   logic [PIPES-1:0] wbb_blk_full;
@@ -27,6 +28,7 @@ module tb_wbb;
   logic [PIPES*MSHR_W-1:0] tag_bcmd_mshr;
   logic [PIPES*DATA_W-1:0] tag_bcmd_data;
   logic [PIPES*STRB_W-1:0] tag_bcmd_strb;
+  logic [PIPES-1:0] tag_bcmd_mnt;
   logic [PIPES-1:0] tag_bcmd_fire;
   logic [PIPES*NAK_W-1:0] wbb_bcmd_nak;
   logic [PIPES*WBB_W-1:0] wbb_bcmd_alloc_idx;
@@ -46,8 +48,13 @@ module tb_wbb;
   logic [STRB_W-1:0] wbb_mwr_strb;
   logic [PART_W-1:0] wbb_mwr_part;
   logic wbb_mwr_urgent;
+  logic wbb_mwr_charged;
+  logic wbb_mwr_snap;
   logic [WBB_CNT_W-1:0] wbb_count;
   logic mnt_drain;
+  logic mnt_snap;
+  logic mnt_hold;
+  logic wbb_snap_busy;
   logic wbb_free_evt;
   logic [PIPES-1:0] wbb_wb_inc;
   logic [PIPES*PART_W-1:0] wbb_wb_inc_part;
@@ -70,6 +77,7 @@ module tb_wbb;
       .rst_n(rst_n),
       .tag_blk_valid(tag_blk_valid),
       .tag_blk_addr(tag_blk_addr),
+      .tag_blk_mnt(tag_blk_mnt),
       .wbb_blk_hit(wbb_blk_hit),
       .wbb_blk_idx(wbb_blk_idx),
       .wbb_blk_full(wbb_blk_full),
@@ -81,6 +89,7 @@ module tb_wbb;
       .tag_bcmd_mshr(tag_bcmd_mshr),
       .tag_bcmd_data(tag_bcmd_data),
       .tag_bcmd_strb(tag_bcmd_strb),
+      .tag_bcmd_mnt(tag_bcmd_mnt),
       .tag_bcmd_fire(tag_bcmd_fire),
       .wbb_bcmd_nak(wbb_bcmd_nak),
       .wbb_bcmd_alloc_idx(wbb_bcmd_alloc_idx),
@@ -100,8 +109,13 @@ module tb_wbb;
       .wbb_mwr_strb(wbb_mwr_strb),
       .wbb_mwr_part(wbb_mwr_part),
       .wbb_mwr_urgent(wbb_mwr_urgent),
+      .wbb_mwr_charged(wbb_mwr_charged),
+      .wbb_mwr_snap(wbb_mwr_snap),
       .wbb_count(wbb_count),
       .mnt_drain(mnt_drain),
+      .mnt_snap(mnt_snap),
+      .mnt_hold(mnt_hold),
+      .wbb_snap_busy(wbb_snap_busy),
       .wbb_free_evt(wbb_free_evt),
       .wbb_wb_inc(wbb_wb_inc),
       .wbb_wb_inc_part(wbb_wb_inc_part),
@@ -137,6 +151,9 @@ module tb_wbb;
     bit urg;
     int grace;
     bit fwd;
+    bit hold;
+    bit chg;
+    bit snap;
     int mshr;
     logic [LA_W-1:0] line;
     int part;
@@ -147,6 +164,7 @@ module tb_wbb;
   } ent_t;
   ent_t ents[WBBS];
   bit grace_busy[WBBS];
+  bit hold_new[WBBS];
   bit urg_before[WBBS];
   longint age_next;
 
@@ -175,7 +193,16 @@ module tb_wbb;
   int stat_perr;
   int stat_nak[4];
   int stat_both;
+  int stat_mnt_push;
+  int stat_mnt_free;
+  int stat_held_nak;
+  int stat_hold_all_nak;
+  int stat_held_copy;
+  int stat_held_sent;
+  int stat_snap;
+  int stat_snap_sent;
   bit generate_on;
+  bit directed_on;
   int rdy_pct;
   int last_progress;
 
@@ -214,6 +241,7 @@ module tb_wbb;
   // lookup expectations
   bit exp_lk_valid[PIPES];
   int exp_lk_entry[PIPES];
+  bit exp_lk_mnt[PIPES];
   int staged;
   int exp_pick;
   int next_pick;
@@ -241,6 +269,15 @@ module tb_wbb;
         end
         exp_lk_valid[p] = tag_blk_valid[p];
         exp_lk_entry[p] = tag_blk_valid[p] ? live_of(tag_blk_addr[p*LA_W+:LA_W]) : -1;
+        exp_lk_mnt[p]   = tag_blk_mnt[p];
+      end
+
+      // the snapshot: flagged entries still unsent
+      begin
+        automatic bit busy = 0;
+        for (int e = 0; e < WBBS; e++) busy |= ents[e].live && ents[e].snap;
+        if (wbb_snap_busy != busy)
+          fail($sformatf("snapshot busy %b, model %b", wbb_snap_busy, busy));
       end
 
       if (wbb_count != occ_count()) fail($sformatf("count %0d, model %0d", wbb_count, occ_count()));
@@ -262,6 +299,8 @@ module tb_wbb;
             fail("write data, strobes or partition");
           if (!wbb_mwr_urgent && (ents[staged].urg || mnt_drain))
             fail("urgent entry offered as not urgent");
+          if (wbb_mwr_charged != ents[staged].chg) fail("charge of the offered write");
+          if (wbb_mwr_snap != ents[staged].snap) fail("snapshot flag of the offered write");
         end
       end
       // forwards
@@ -300,10 +339,20 @@ module tb_wbb;
           grace_busy[e] = 1;
         end else grace_busy[e] = 0;
       end
+      // a maintenance lookup holds the entry and makes it urgent at once
       for (int p = 0; p < PIPES; p++) begin
         automatic int e = exp_lk_entry[p];
-        if (e >= 0 && (!ents[e].full || e == staged)) ents[e].urg = 1;
+        if (e >= 0 && exp_lk_mnt[p]) begin
+          hold_new[e] = 1;
+          ents[e].urg = 1;
+        end else if (e >= 0 && (!ents[e].full || e == staged)) ents[e].urg = 1;
         else if (e >= 0 && !grace_busy[e] && !urg_before[e]) ents[e].grace = 7;
+      end
+
+      // the snapshot flags the entries unsent before this edge
+      if (mnt_snap) begin
+        for (int e = 0; e < WBBS; e++) ents[e].snap = ents[e].live;
+        stat_snap++;
       end
 
       // reclaim: a slot frees the cycle after its last use, and a forward is seen a cycle after its read
@@ -315,7 +364,9 @@ module tb_wbb;
       if (wbb_mwr_valid && mem_mwr_ready && staged >= 0) begin
         ents[staged].live = 0;
         b_due.push_back(cycle + $urandom_range(2, 30));
-        b_part.push_back(ents[staged].part);
+        b_part.push_back(ents[staged].chg ? ents[staged].part : -1);
+        if (ents[staged].hold) stat_held_sent++;
+        if (ents[staged].snap) stat_snap_sent++;
         if (|ents[staged].poison) begin
           perr_due  = 1;
           perr_line = ents[staged].line;
@@ -349,15 +400,18 @@ module tb_wbb;
         automatic int part = tag_bcmd_part[p*PART_W+:PART_W];
         automatic int e = tag_bcmd_idx[p*WBB_W+:WBB_W];
         automatic bit push = op == BCMD_PUSH_VICTIM || op == BCMD_PUSH_PARTIAL;
+        automatic bit mnt = tag_bcmd_mnt[p];
         cmd_fired[p] = tag_bcmd_fire[p];
         cmd_nak[p]   = nak;
         if (!tag_bcmd_valid[p]) continue;
         stat_nak[nak]++;
         if (push) begin
           automatic int room = qos_wb_room[part*2+:2];
-          if (nak == NAK_PART && room != 0) fail($sformatf("pipe %0d NAK_PART with room", p));
-          if (nak == NAK_NONE && (room == 0 || occ_count() == WBBS))
+          if (nak == NAK_PART && (room != 0 || mnt))
+            fail($sformatf("pipe %0d NAK_PART with room or for maintenance", p));
+          if (nak == NAK_NONE && ((room == 0 && !mnt) || occ_count() == WBBS))
             fail($sformatf("pipe %0d push granted without room", p));
+          if (mnt && room == 0 && nak == NAK_NONE) stat_mnt_free++;
           if (nak == NAK_LINE) fail("push answered NAK_LINE");
           if (nak == NAK_PART) begin
             for (int x = 0; x < WBBS; x++)
@@ -367,9 +421,18 @@ module tb_wbb;
           automatic
           bit
           ok = ents[e].live && ents[e].line == tag_bcmd_addr[p*LA_W+:LA_W] && e != staged &&
-              !ents[e].fwd && (ents[e].full || op == BCMD_DROP);
+              !ents[e].fwd && (ents[e].full || op == BCMD_DROP) && (!(ents[e].hold || mnt_hold) || op == BCMD_COPY);
           if (ok != (nak == NAK_NONE))
             fail($sformatf("pipe %0d op %0d on entry %0d answered %0d", p, op, e, nak));
+          if (ents[e].live && (ents[e].hold || mnt_hold) && ents[e].line == tag_bcmd_addr[p*LA_W+:LA_W]) begin
+            if (op == BCMD_COPY && nak == NAK_NONE) stat_held_copy++;
+            if (op != BCMD_COPY && nak == NAK_LINE) stat_held_nak++;
+            // a take or drop refused while every entry is held makes the entry urgent
+            if (op != BCMD_COPY && mnt_hold) begin
+              ents[e].urg = 1;
+              if (!ents[e].hold) stat_hold_all_nak++;
+            end
+          end
         end
       end
 
@@ -386,7 +449,7 @@ module tb_wbb;
           automatic int part1 = tag_bcmd_part[PART_W+:PART_W];
           stat_both++;
           if (WBBS - occ_count() < 2) fail("two pushes granted for one free entry");
-          if (part0 == part1 && qos_wb_room[part0*2+:2] == 2'd1)
+          if (part0 == part1 && qos_wb_room[part0*2+:2] == 2'd1 && tag_bcmd_mnt == '0)
             fail($sformatf("two pushes granted on room for one in partition %0d", part0));
         end
       end
@@ -395,7 +458,8 @@ module tb_wbb;
       for (int p = 0; p < PIPES; p++) begin
         automatic logic [BCMD_W-1:0] op = tag_bcmd_op[p*BCMD_W+:BCMD_W];
         automatic int e = tag_bcmd_idx[p*WBB_W+:WBB_W];
-        if (wbb_wb_inc[p] != (tag_bcmd_fire[p] && (op == BCMD_PUSH_VICTIM || op == BCMD_PUSH_PARTIAL)))
+        if (wbb_wb_inc[p] != (tag_bcmd_fire[p] && !tag_bcmd_mnt[p] &&
+                              (op == BCMD_PUSH_VICTIM || op == BCMD_PUSH_PARTIAL)))
           fail("write-back charge event");
         if (wbb_wb_dec[p] != (tag_bcmd_fire[p] && (op == BCMD_TAKE || op == BCMD_DROP)))
           fail("write-back release event");
@@ -413,11 +477,16 @@ module tb_wbb;
             ents[n].urg = 0;
             ents[n].grace = 0;
             ents[n].fwd = 0;
+            ents[n].hold = tag_bcmd_mnt[p];
+            ents[n].urg = tag_bcmd_mnt[p];
+            ents[n].chg = !tag_bcmd_mnt[p];
+            ents[n].snap = 0;
             ents[n].line = tag_bcmd_addr[p*LA_W+:LA_W];
             ents[n].part = tag_bcmd_part[p*PART_W+:PART_W];
             ents[n].age = age_next++;
             ents[n].poison = '0;
-            charged[ents[n].part]++;
+            if (ents[n].chg) charged[ents[n].part]++;
+            else stat_mnt_push++;
             if (op == BCMD_PUSH_PARTIAL) begin
               ents[n].data = tag_bcmd_data[p*DATA_W+:DATA_W];
               ents[n].strb = tag_bcmd_strb[p*STRB_W+:STRB_W];
@@ -436,6 +505,7 @@ module tb_wbb;
           end
           BCMD_TAKE, BCMD_DROP: begin
             if (wbb_wb_dec_part[p*PART_W+:PART_W] != ents[e].part) fail("release partition");
+            if (!ents[e].chg) fail("uncharged entry cancelled");
             ents[e].live = 0;
             charged[ents[e].part]--;
             if (op == BCMD_TAKE) begin
@@ -458,6 +528,12 @@ module tb_wbb;
       })))
         fail("free event");
 
+      // a hold from this cycle's lookup applies to later commands
+      for (int e = 0; e < WBBS; e++) begin
+        if (hold_new[e]) ents[e].hold = 1;
+        hold_new[e] = 0;
+      end
+
       exp_pick = next_pick;
     end
   end
@@ -470,18 +546,26 @@ module tb_wbb;
       dat_vic_valid <= 1'b0;
       mem_mwr_ready <= 1'b0;
       mnt_drain <= 1'b0;
+      mnt_snap <= 1'b0;
+      mnt_hold <= 1'b0;
+      tag_blk_mnt <= '0;
+      tag_bcmd_mnt <= '0;
     end else begin
       // write-back completions free quota
       for (int i = b_due.size() - 1; i >= 0; i--) begin
         if (b_due[i] <= cycle) begin
-          charged[b_part[i]]--;
+          if (b_part[i] >= 0) charged[b_part[i]]--;
           b_due.delete(i);
           b_part.delete(i);
         end
       end
       for (int q = 0; q < PARTS; q++) qos_wb_room[q*2+:2] <= 2'(room_of(q));
       mem_mwr_ready <= $urandom_range(0, 99) < rdy_pct;
-      if ($urandom_range(0, 499) == 0) mnt_drain <= ~mnt_drain;
+      if (!directed_on) begin
+        if ($urandom_range(0, 499) == 0) mnt_drain <= ~mnt_drain;
+        if ($urandom_range(0, 399) == 0) mnt_hold <= ~mnt_hold;
+        mnt_snap <= $urandom_range(0, 299) == 0;
+      end
 
       dat_vic_valid <= 1'b0;
       foreach (vic_q[i]) begin
@@ -495,9 +579,10 @@ module tb_wbb;
         end
       end
 
-      for (int p = 0; p < PIPES; p++) begin
+      for (int p = 0; p < PIPES && !directed_on; p++) begin
         // lookups of this pipe's lines
         tag_blk_valid[p] <= $urandom_range(0, 1);
+        tag_blk_mnt[p] <= $urandom_range(0, 19) == 0;
         tag_blk_addr[p*LA_W+:LA_W] <= lines[p][$urandom_range(0, LINES_PER_PIPE-1)];
 
         // a command stays while it waits on the pool or another owner
@@ -511,6 +596,7 @@ module tb_wbb;
           automatic int e = live_of(line);
           automatic int r = $urandom_range(0, 99);
           tag_bcmd_valid[p] <= 1'b1;
+          tag_bcmd_mnt[p] <= $urandom_range(0, 9) == 0;
           tag_bcmd_addr[p*LA_W+:LA_W] <= line;
           tag_bcmd_part[p*PART_W+:PART_W] <= PART_W'($urandom_range(0, PARTS - 1));
           tag_bcmd_mshr[p*MSHR_W+:MSHR_W] <= MSHR_W'(mshr_next);
@@ -538,6 +624,202 @@ module tb_wbb;
     end
   end
 
+  // directed steps: drive one pipe's command or lookup for a cycle, starting at a falling edge
+  task automatic directed_cmd(input int p, input logic [BCMD_W-1:0] op, input logic [LA_W-1:0] line,
+                              input int idx, input int part, input bit mnt, input bit fire,
+                              output logic [NAK_W-1:0] nak, output int alloc, output bit inc);
+    tag_bcmd_valid[p] = 1'b1;
+    tag_bcmd_op[p*BCMD_W+:BCMD_W] = op;
+    tag_bcmd_addr[p*LA_W+:LA_W] = line;
+    tag_bcmd_idx[p*WBB_W+:WBB_W] = WBB_W'(idx);
+    tag_bcmd_part[p*PART_W+:PART_W] = PART_W'(part);
+    tag_bcmd_mnt[p] = mnt;
+    tag_bcmd_mshr[p*MSHR_W+:MSHR_W] = MSHR_W'(mshr_next);
+    mshr_next = (mshr_next + 1) % MSHRS;
+    tag_bcmd_data[p*DATA_W+:DATA_W] = rand_line();
+    tag_bcmd_strb[p*STRB_W+:STRB_W] = '1;
+    fire_en[p] = fire;
+    #0.1;
+    nak   = wbb_bcmd_nak[p*NAK_W+:NAK_W];
+    alloc = wbb_bcmd_alloc_idx[p*WBB_W+:WBB_W];
+    inc   = wbb_wb_inc[p];
+    @(negedge clk);
+    tag_bcmd_valid[p] = 1'b0;
+    tag_bcmd_mnt[p] = 1'b0;
+    fire_en[p] = 1'b0;
+  endtask
+
+  task automatic directed_lookup(input int p, input logic [LA_W-1:0] line, input bit mnt);
+    tag_blk_valid[p] = 1'b1;
+    tag_blk_mnt[p] = mnt;
+    tag_blk_addr[p*LA_W+:LA_W] = line;
+    @(negedge clk);
+    tag_blk_valid[p] = 1'b0;
+    tag_blk_mnt[p]   = 1'b0;
+  endtask
+
+  task automatic expect_nak(input string what, input logic [NAK_W-1:0] got,
+                            input logic [NAK_W-1:0] want);
+    if (got != want) fail($sformatf("%s: answered %0d, expected %0d", what, got, want));
+  endtask
+
+  task automatic wait_quiet();
+    int t0 = cycle;
+    while ((b_due.size() != 0 || occ_count() != 0 || vic_q.size() != 0) && cycle - t0 < WATCHDOG)
+      @(negedge clk);
+    if (cycle - t0 >= WATCHDOG) fail("directed step: buffer did not empty");
+  endtask
+
+  // a maintenance lookup holds a full entry against take and drop, a copy still reads it, and it is
+  // sent urgently; the same line pushed again later is not held
+  task automatic directed_hold();
+    logic [NAK_W-1:0] nak;
+    int a;
+    int b;
+    bit inc;
+    bit seen;
+    logic [LA_W-1:0] line = lines[0][0];
+    for (int round = 0; round < 2; round++) begin
+      wait_quiet();
+      rdy_pct = 0;
+      repeat (3) @(negedge clk);
+
+      // an older entry sits in the memory offer, so the line under test stays takeable
+      directed_cmd(0, BCMD_PUSH_VICTIM, lines[0][7], 0, 1, 0, 1, nak, a, inc);
+      expect_nak("blocking push", nak, NAK_NONE);
+      repeat (8) @(negedge clk);
+      directed_cmd(0, BCMD_PUSH_VICTIM, line, 0, 1, 0, 1, nak, a, inc);
+      expect_nak("victim push", nak, NAK_NONE);
+      repeat (8) @(negedge clk);
+      if (round == 0) begin
+        directed_lookup(0, line, 1);
+        directed_cmd(0, BCMD_TAKE, line, a, 2, 0, 1, nak, b, inc);
+        expect_nak("take of a held entry", nak, NAK_LINE);
+        directed_cmd(0, BCMD_DROP, line, a, 2, 0, 1, nak, b, inc);
+        expect_nak("drop of a held entry", nak, NAK_LINE);
+        directed_cmd(0, BCMD_COPY, line, a, 2, 0, 1, nak, b, inc);
+        expect_nak("copy of a held entry", nak, NAK_NONE);
+        repeat (3) @(negedge clk);
+        rdy_pct = 100;
+        seen = 0;
+        repeat (20) begin
+          @(negedge clk);
+          if (wbb_mwr_valid && wbb_mwr_addr == line) begin
+            seen = 1;
+            if (!wbb_mwr_urgent) fail("held entry offered as not urgent");
+          end
+        end
+        if (!seen || live_of(line) >= 0) fail("held entry was not sent");
+      end else begin
+        directed_lookup(0, line, 0);
+        directed_cmd(0, BCMD_TAKE, line, a, 2, 0, 1, nak, b, inc);
+        expect_nak("take after the hold ended", nak, NAK_NONE);
+        rdy_pct = 100;
+      end
+    end
+  endtask
+
+  // while every entry is held, a take or drop is refused and makes the entry urgent, a copy reads it
+  task automatic directed_hold_all();
+    logic [NAK_W-1:0] nak;
+    int a;
+    int b;
+    bit inc;
+    logic [LA_W-1:0] line = lines[1][3];
+    wait_quiet();
+    rdy_pct = 0;
+    repeat (3) @(negedge clk);
+    directed_cmd(1, BCMD_PUSH_VICTIM, lines[1][7], 0, 1, 0, 1, nak, a, inc);
+    repeat (8) @(negedge clk);
+    directed_cmd(1, BCMD_PUSH_VICTIM, line, 0, 1, 0, 1, nak, a, inc);
+    expect_nak("victim push", nak, NAK_NONE);
+    repeat (8) @(negedge clk);
+    mnt_hold = 1'b1;
+    directed_cmd(1, BCMD_TAKE, line, a, 2, 0, 1, nak, b, inc);
+    expect_nak("take while all entries are held", nak, NAK_LINE);
+    directed_cmd(1, BCMD_COPY, line, a, 2, 0, 1, nak, b, inc);
+    expect_nak("copy while all entries are held", nak, NAK_NONE);
+    repeat (3) @(negedge clk);
+    directed_cmd(1, BCMD_DROP, line, a, 2, 0, 1, nak, b, inc);
+    expect_nak("drop while all entries are held", nak, NAK_LINE);
+    mnt_hold = 1'b0;
+    directed_cmd(1, BCMD_DROP, line, a, 2, 0, 1, nak, b, inc);
+    expect_nak("drop after the hold", nak, NAK_NONE);
+    rdy_pct = 100;
+  endtask
+
+  // maintenance pushes pass a full partition quota, raise no charge and are held; a demand push of
+  // the same partition is refused on the quota
+  task automatic directed_uncharged();
+    logic [NAK_W-1:0] nak;
+    int a;
+    int m;
+    bit inc;
+    wait_quiet();
+    rdy_pct = 0;
+    repeat (3) @(negedge clk);
+    directed_cmd(0, BCMD_PUSH_VICTIM, lines[0][1], 0, 0, 0, 1, nak, a, inc);
+    expect_nak("demand push", nak, NAK_NONE);
+    if (!inc) fail("demand push not charged");
+    repeat (8) @(negedge clk);
+    if (qos_wb_room[0+:2] != 2'd0) fail("directed quota setup");
+    directed_cmd(0, BCMD_PUSH_VICTIM, lines[0][2], 0, 0, 1, 1, nak, m, inc);
+    expect_nak("maintenance push on a full quota", nak, NAK_NONE);
+    if (inc) fail("maintenance push charged");
+    directed_cmd(1, BCMD_PUSH_PARTIAL, lines[1][0], 0, 0, 0, 0, nak, a, inc);
+    expect_nak("demand push on a full quota", nak, NAK_PART);
+    repeat (8) @(negedge clk);
+    directed_cmd(0, BCMD_TAKE, lines[0][2], m, 2, 0, 0, nak, a, inc);
+    expect_nak("take of a maintenance entry", nak, NAK_LINE);
+    directed_cmd(0, BCMD_DROP, lines[0][2], m, 2, 0, 0, nak, a, inc);
+    expect_nak("drop of a maintenance entry", nak, NAK_LINE);
+    rdy_pct = 100;
+    repeat (40) @(negedge clk);
+    if (live_of(lines[0][2]) >= 0) fail("maintenance entry not sent");
+    if (qos_wb_room[0+:2] == 2'd0) fail("quota not returned after the demand write-back");
+  endtask
+
+  // the snapshot ends when the flagged entries are sent, while new pushes keep the buffer busy
+  task automatic directed_snapshot();
+    logic [NAK_W-1:0] nak;
+    int a;
+    bit inc;
+    int t0;
+    int k;
+    int occ_at_end;
+    wait_quiet();
+    rdy_pct = 0;
+    repeat (3) @(negedge clk);
+    for (int i = 3; i < 7; i++) begin
+      directed_cmd(0, BCMD_PUSH_VICTIM, lines[0][i], 0, 1, 0, 1, nak, a, inc);
+      expect_nak("snapshot fill", nak, NAK_NONE);
+    end
+    repeat (8) @(negedge clk);
+    if (wbb_snap_busy) fail("snapshot busy before the snapshot");
+    mnt_snap  = 1'b1;
+    mnt_drain = 1'b1;
+    @(negedge clk);
+    mnt_snap = 1'b0;
+    if (!wbb_snap_busy) fail("snapshot not busy after the snapshot");
+    rdy_pct = 40;
+    t0 = cycle;
+    k = 0;
+    occ_at_end = -1;
+    while (cycle - t0 < 400) begin
+      automatic logic [LA_W-1:0] line = lines[1][k%LINES_PER_PIPE];
+      if (live_of(line) < 0 && occ_count() < WBBS - 1) begin
+        directed_cmd(1, BCMD_PUSH_VICTIM, line, 0, 1, 0, 1, nak, a, inc);
+        k++;
+      end else @(negedge clk);
+      if (!wbb_snap_busy && occ_at_end < 0) occ_at_end = occ_count();
+    end
+    if (occ_at_end < 0) fail("snapshot still busy under steady pushes");
+    else if (occ_at_end == 0)
+      fail("directed snapshot: the buffer emptied, so the step shows nothing");
+    mnt_drain = 1'b0;
+    rdy_pct   = 100;
+  endtask
+
   int busy_n;
   initial begin
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -546,6 +828,7 @@ module tb_wbb;
     age_next = 0;
     mshr_next = 0;
     generate_on = 1;
+    directed_on = 0;
     rdy_pct = 30;
     staged = -1;
     exp_pick = -1;
@@ -561,6 +844,9 @@ module tb_wbb;
       ents[e].occ  = 0;
       ents[e].live = 0;
       ents[e].fwd  = 0;
+      ents[e].hold = 0;
+      ents[e].chg  = 0;
+      ents[e].snap = 0;
     end
     for (int p = 0; p < PIPES; p++) begin
       exp_lk_valid[p] = 0;
@@ -591,6 +877,23 @@ module tb_wbb;
     end while (busy_n != 0 || tag_bcmd_valid != '0);
     repeat (4) @(posedge clk);
 
+    @(negedge clk);
+    directed_on = 1;
+    mnt_hold = 1'b0;
+    tag_blk_valid = '0;
+    tag_blk_mnt = '0;
+    tag_bcmd_valid = '0;
+    tag_bcmd_mnt = '0;
+    fire_en = '0;
+    mnt_drain = 1'b0;
+    mnt_snap = 1'b0;
+    @(negedge clk);
+    directed_hold();
+    directed_hold_all();
+    directed_uncharged();
+    directed_snapshot();
+    wait_quiet();
+
     $display(
         "pushes %0d partial %0d take %0d copy %0d drop %0d sent %0d (urgent %0d) forwards %0d poisoned %0d",
         stat_push, stat_partial, stat_take, stat_copy, stat_drop, stat_sent, stat_urgent_sent,
@@ -602,6 +905,14 @@ module tb_wbb;
       fail("coverage of the run too low");
     $display("pushes granted on both pipes %0d", stat_both);
     if (stat_both == 0) fail("no cycle granted pushes on both pipes");
+    $display(
+        "maintenance pushes %0d (past a full quota %0d), held naks %0d, held copies %0d, held sent %0d",
+        stat_mnt_push, stat_mnt_free, stat_held_nak, stat_held_copy, stat_held_sent);
+    $display("snapshots %0d, flagged entries sent %0d, refused while all held %0d", stat_snap,
+             stat_snap_sent, stat_hold_all_nak);
+    if (stat_mnt_push < 50 || stat_mnt_free < 5 || stat_held_nak < 20 || stat_held_copy < 10 ||
+        stat_held_sent < 20 || stat_snap < 50 || stat_snap_sent < 50 || stat_hold_all_nak < 20)
+      fail("coverage of maintenance holds and snapshots too low");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
