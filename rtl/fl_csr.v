@@ -50,9 +50,14 @@ module fl_csr (
     mnt_wb_err,
     axs_misroute_evt,
     tag_err_valid,
+    tag_err_ce_cnt,
+    tag_err_ue_cnt,
     tag_err_code,
     tag_err_info,
     dat_err_valid,
+    dat_err_way,
+    dat_err_ce_cnt,
+    dat_err_ue_cnt,
     dat_err_code,
     dat_err_info,
     msh_err_valid,
@@ -137,9 +142,14 @@ module fl_csr (
 
   // errors
   input wire [PIPES-1:0] tag_err_valid;
+  input wire [PIPES*(WAY_W+1)-1:0] tag_err_ce_cnt;
+  input wire [PIPES*(WAY_W+1)-1:0] tag_err_ue_cnt;
   input wire [PIPES*ERR_W-1:0] tag_err_code;
   input wire [PIPES*LA_W-1:0] tag_err_info;
   input wire dat_err_valid;
+  input wire [WAY_W-1:0] dat_err_way;
+  input wire [2:0] dat_err_ce_cnt;
+  input wire [2:0] dat_err_ue_cnt;
   input wire [ERR_W-1:0] dat_err_code;
   input wire [LA_W-1:0] dat_err_info;
   input wire msh_err_valid;
@@ -491,7 +501,7 @@ module fl_csr (
     ERR_POISON_WB, mem_err_code, msh_err_code, dat_err_code, tag_err_code[ERR_W+:ERR_W], tag_err_code[0+:ERR_W]
   };
 
-  // tag events carry set and way, data events the line address (the way is not reported)
+  // tag events carry set and way, data events the line address and way
   reg [SRCS*SET_W-1:0] csr_ev_set;
   reg [SRCS*WAY_W-1:0] csr_ev_way;
   reg [SRCS*LA_W-1:0] csr_ev_addr;
@@ -504,6 +514,7 @@ module fl_csr (
       csr_ev_way[k*WAY_W+:WAY_W] = tag_err_info[k*LA_W+:WAY_W];
     end
     csr_ev_set[SRC_DAT*SET_W+:SET_W] = csr_dat_set;
+    csr_ev_way[SRC_DAT*WAY_W+:WAY_W] = dat_err_way;
     csr_ev_addr[SRC_DAT*LA_W+:LA_W]  = dat_err_info;
     csr_ev_addr[SRC_MSH*LA_W+:LA_W]  = msh_err_info;
     csr_ev_addr[SRC_MEM*LA_W+:LA_W]  = mem_err_info;
@@ -511,8 +522,8 @@ module fl_csr (
   end
 
   // classes, the captured event (highest code) and the interrupt causes
-  reg [2:0] csr_ce_new;
-  reg [2:0] csr_ue_new;
+  reg [5:0] csr_ce_new;
+  reg [5:0] csr_ue_new;
   reg [2:0] csr_ev_count;
   reg csr_pick_valid;
   reg [ERR_W-1:0] csr_pick_code;
@@ -521,8 +532,8 @@ module fl_csr (
   reg [LA_W-1:0] csr_pick_addr;
   reg [FL_INT_W-1:0] csr_int_set;
   always @(*) begin
-    csr_ce_new = 3'd0;
-    csr_ue_new = 3'd0;
+    csr_ce_new = 6'd0;
+    csr_ue_new = 6'd0;
     csr_ev_count = 3'd0;
     csr_pick_valid = 1'b0;
     csr_pick_code = {ERR_W{1'b0}};
@@ -533,6 +544,19 @@ module fl_csr (
     for (k = 0; k < SRCS; k = k + 1) begin
       if (csr_ev_valid[k]) begin
         csr_ev_count = csr_ev_count + 1'b1;
+        if (k < PIPES) begin
+          // a tag record stands for every error way of its commit
+          csr_ce_new = csr_ce_new + {{(5 - WAY_W) {1'b0}}, tag_err_ce_cnt[k*(WAY_W+1)+:WAY_W+1]};
+          csr_ue_new = csr_ue_new + {{(5 - WAY_W) {1'b0}}, tag_err_ue_cnt[k*(WAY_W+1)+:WAY_W+1]};
+          csr_int_set[FL_INT_CE_BIT] = csr_int_set[FL_INT_CE_BIT] | (|tag_err_ce_cnt[k*(WAY_W+1)+:WAY_W+1]);
+          csr_int_set[FL_INT_UE_BIT] = csr_int_set[FL_INT_UE_BIT] | (|tag_err_ue_cnt[k*(WAY_W+1)+:WAY_W+1]);
+        end else if (k == SRC_DAT) begin
+          // a data record stands for the events its bank gathered
+          csr_ce_new = csr_ce_new + {3'd0, dat_err_ce_cnt};
+          csr_ue_new = csr_ue_new + {3'd0, dat_err_ue_cnt};
+          csr_int_set[FL_INT_CE_BIT] = csr_int_set[FL_INT_CE_BIT] | (|dat_err_ce_cnt);
+          csr_int_set[FL_INT_UE_BIT] = csr_int_set[FL_INT_UE_BIT] | (|dat_err_ue_cnt);
+        end else begin
         case (csr_ev_code[k*ERR_W+:ERR_W])
           ERR_TAG_CE, ERR_DATA_CE, ERR_RSTATE: begin
             csr_ce_new = csr_ce_new + 1'b1;
@@ -551,6 +575,7 @@ module fl_csr (
             csr_int_set[FL_INT_UE_BIT] = 1'b1;
           end
         endcase
+        end
         if (!csr_pick_valid || (csr_ev_code[k*ERR_W+:ERR_W] > csr_pick_code)) begin
           csr_pick_valid = 1'b1;
           csr_pick_code  = csr_ev_code[k*ERR_W+:ERR_W];
@@ -566,8 +591,8 @@ module fl_csr (
   end
 
   // saturating event counts
-  wire [ERR_CNT_W:0] csr_ce_sum = {1'b0, csr_ce_count_q} + {{(ERR_CNT_W - 2) {1'b0}}, csr_ce_new};
-  wire [ERR_CNT_W:0] csr_ue_sum = {1'b0, csr_ue_count_q} + {{(ERR_CNT_W - 2) {1'b0}}, csr_ue_new};
+  wire [ERR_CNT_W:0] csr_ce_sum = {1'b0, csr_ce_count_q} + {{(ERR_CNT_W - 5) {1'b0}}, csr_ce_new};
+  wire [ERR_CNT_W:0] csr_ue_sum = {1'b0, csr_ue_count_q} + {{(ERR_CNT_W - 5) {1'b0}}, csr_ue_new};
 
   // error log, interrupt status and the poisoned-address queue
   wire csr_info_wr = csr_wr_slice & (csr_goff == FL_SLICE_ERR_INFO[11:0]);

@@ -322,6 +322,8 @@ module fl_slice (
   wire [PIPES-1:0] tag_ev_retain;
   wire [PIPES-1:0] tag_ev_release;
   wire [PIPES-1:0] tag_err_valid;
+  wire [PIPES*(WAY_W+1)-1:0] tag_err_ce_cnt;
+  wire [PIPES*(WAY_W+1)-1:0] tag_err_ue_cnt;
   wire [PIPES*ERR_W-1:0] tag_err_code;
   wire [PIPES*LA_W-1:0] tag_err_info;
   wire [PIPES-1:0] tag_mon_valid;
@@ -351,6 +353,9 @@ module fl_slice (
   wire [ECC_WORDS-1:0] dat_vic_poison;
   wire [REG_W-1:0] csr_scrub_cfg;
   wire dat_err_valid;
+  wire [WAY_W-1:0] dat_err_way;
+  wire [2:0] dat_err_ce_cnt;
+  wire [2:0] dat_err_ue_cnt;
   wire [ERR_W-1:0] dat_err_code;
   wire [LA_W-1:0] dat_err_info;
   wire [PARTS*2-1:0] qos_mshr_room;
@@ -386,8 +391,17 @@ module fl_slice (
   wire [STRB_W-1:0] wbb_mwr_strb;
   wire [PART_W-1:0] wbb_mwr_part;
   wire wbb_mwr_urgent;
+  wire wbb_mwr_charged;
+  wire wbb_mwr_snap;
   wire [WBB_CNT_W-1:0] wbb_count;
   wire mnt_drain;
+  wire mnt_snap;
+  wire mnt_hold;
+  wire wbb_snap_busy;
+  wire mem_snap_busy;
+  wire [PIPES-1:0] tag_blk_mnt;
+  wire [PIPES-1:0] tag_bcmd_mnt;
+  wire [PIPES-1:0] tag_mcmd_promote;
   wire [PIPES-1:0] wbb_wb_inc;
   wire [PIPES*PART_W-1:0] wbb_wb_inc_part;
   wire [PIPES-1:0] wbb_wb_dec;
@@ -397,7 +411,6 @@ module fl_slice (
   wire [REG_W-1:0] csr_drain_cfg;
   wire mem_wb_done;
   wire [PART_W-1:0] mem_wb_done_part;
-  wire mem_wr_idle;
   wire mem_err_valid;
   wire [ERR_W-1:0] mem_err_code;
   wire [LA_W-1:0] mem_err_info;
@@ -649,6 +662,9 @@ module fl_slice (
           .msh_mcmd_nak(msh_mcmd_nak[pipe*NAK_W+:NAK_W]),
           .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx[pipe*MSHR_W+:MSHR_W]),
           .tag_blk_valid(tag_blk_valid[pipe]),
+          .tag_blk_mnt(tag_blk_mnt[pipe]),
+          .tag_bcmd_mnt(tag_bcmd_mnt[pipe]),
+          .tag_mcmd_promote(tag_mcmd_promote[pipe]),
           .tag_blk_addr(tag_blk_addr[pipe*LA_W+:LA_W]),
           .wbb_blk_hit(wbb_blk_hit[pipe]),
           .wbb_blk_idx(wbb_blk_idx[pipe*WBB_W+:WBB_W]),
@@ -703,6 +719,8 @@ module fl_slice (
           .tag_ev_retain(tag_ev_retain[pipe]),
           .tag_ev_release(tag_ev_release[pipe]),
           .tag_err_valid(tag_err_valid[pipe]),
+          .tag_err_ce_cnt(tag_err_ce_cnt[pipe*(WAY_W+1)+:WAY_W+1]),
+          .tag_err_ue_cnt(tag_err_ue_cnt[pipe*(WAY_W+1)+:WAY_W+1]),
           .tag_err_code(tag_err_code[pipe*ERR_W+:ERR_W]),
           .tag_err_info(tag_err_info[pipe*LA_W+:LA_W]),
           .tag_mon_valid(tag_mon_valid[pipe]),
@@ -763,6 +781,9 @@ module fl_slice (
       .dat_vic_poison(dat_vic_poison),
       .csr_scrub_cfg(csr_scrub_cfg),
       .dat_err_valid(dat_err_valid),
+      .dat_err_way(dat_err_way),
+      .dat_err_ce_cnt(dat_err_ce_cnt),
+      .dat_err_ue_cnt(dat_err_ue_cnt),
       .dat_err_code(dat_err_code),
       .dat_err_info(dat_err_info)
   );
@@ -799,6 +820,7 @@ module fl_slice (
       .tag_mcmd_strb(tag_mcmd_strb),
       .tag_mcmd_from_wbb(tag_mcmd_from_wbb),
       .tag_mcmd_fire(tag_mcmd_fire),
+      .tag_mcmd_promote(tag_mcmd_promote),
       .msh_mcmd_nak(msh_mcmd_nak),
       .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
       .qos_mshr_room(qos_mshr_room),
@@ -856,6 +878,7 @@ module fl_slice (
       .rst_n(rst_n),
       .tag_blk_valid(tag_blk_valid),
       .tag_blk_addr(tag_blk_addr),
+      .tag_blk_mnt(tag_blk_mnt),
       .wbb_blk_hit(wbb_blk_hit),
       .wbb_blk_idx(wbb_blk_idx),
       .wbb_blk_full(wbb_blk_full),
@@ -867,6 +890,7 @@ module fl_slice (
       .tag_bcmd_mshr(tag_bcmd_mshr),
       .tag_bcmd_data(tag_bcmd_data),
       .tag_bcmd_strb(tag_bcmd_strb),
+      .tag_bcmd_mnt(tag_bcmd_mnt),
       .tag_bcmd_fire(tag_bcmd_fire),
       .wbb_bcmd_nak(wbb_bcmd_nak),
       .wbb_bcmd_alloc_idx(wbb_bcmd_alloc_idx),
@@ -886,8 +910,13 @@ module fl_slice (
       .wbb_mwr_strb(wbb_mwr_strb),
       .wbb_mwr_part(wbb_mwr_part),
       .wbb_mwr_urgent(wbb_mwr_urgent),
+      .wbb_mwr_charged(wbb_mwr_charged),
+      .wbb_mwr_snap(wbb_mwr_snap),
       .wbb_count(wbb_count),
       .mnt_drain(mnt_drain),
+      .mnt_snap(mnt_snap),
+      .mnt_hold(mnt_hold),
+      .wbb_snap_busy(wbb_snap_busy),
       .wbb_free_evt(wbb_free_evt),
       .wbb_wb_inc(wbb_wb_inc),
       .wbb_wb_inc_part(wbb_wb_inc_part),
@@ -948,12 +977,15 @@ module fl_slice (
       .wbb_mwr_strb(wbb_mwr_strb),
       .wbb_mwr_part(wbb_mwr_part),
       .wbb_mwr_urgent(wbb_mwr_urgent),
+      .wbb_mwr_charged(wbb_mwr_charged),
+      .wbb_mwr_snap(wbb_mwr_snap),
       .wbb_count(wbb_count),
       .mnt_drain(mnt_drain),
+      .mnt_snap(mnt_snap),
       .csr_drain_cfg(csr_drain_cfg),
       .mem_wb_done(mem_wb_done),
       .mem_wb_done_part(mem_wb_done_part),
-      .mem_wr_idle(mem_wr_idle),
+      .mem_snap_busy(mem_snap_busy),
       .mem_err_valid(mem_err_valid),
       .mem_err_code(mem_err_code),
       .mem_err_info(mem_err_info)
@@ -1089,8 +1121,10 @@ module fl_slice (
       .tag_mans_valid(tag_mans_valid),
       .tag_mans_retry(tag_mans_retry),
       .mnt_drain(mnt_drain),
-      .wbb_count(wbb_count),
-      .mem_wr_idle(mem_wr_idle),
+      .mnt_snap(mnt_snap),
+      .mnt_hold(mnt_hold),
+      .wbb_snap_busy(wbb_snap_busy),
+      .mem_snap_busy(mem_snap_busy),
       .mnt_rng_active(mnt_rng_active),
       .mnt_rng_base(mnt_rng_base),
       .mnt_rng_limit(mnt_rng_limit)
@@ -1151,9 +1185,14 @@ module fl_slice (
       .mnt_wb_err(mnt_wb_err),
       .axs_misroute_evt(axs_misroute_evt),
       .tag_err_valid(tag_err_valid),
+      .tag_err_ce_cnt(tag_err_ce_cnt),
+      .tag_err_ue_cnt(tag_err_ue_cnt),
       .tag_err_code(tag_err_code),
       .tag_err_info(tag_err_info),
       .dat_err_valid(dat_err_valid),
+      .dat_err_way(dat_err_way),
+      .dat_err_ce_cnt(dat_err_ce_cnt),
+      .dat_err_ue_cnt(dat_err_ue_cnt),
       .dat_err_code(dat_err_code),
       .dat_err_info(dat_err_info),
       .msh_err_valid(msh_err_valid),

@@ -75,6 +75,12 @@ module tb_csr;
   logic mnt_wb_err;
   logic axs_misroute_evt;
   logic [PIPES-1:0] tag_err_valid;
+  logic [PIPES*(WAY_W+1)-1:0] tag_err_ce_cnt;
+  logic [PIPES*(WAY_W+1)-1:0] tag_err_ue_cnt;
+  logic [WAY_W-1:0] dat_err_way = '0;
+  logic [2:0] dat_err_ce_cnt;
+  logic [2:0] dat_err_ue_cnt;
+  int tag_extra = 0;
   logic [PIPES*ERR_W-1:0] tag_err_code;
   logic [PIPES*LA_W-1:0] tag_err_info;
   logic dat_err_valid;
@@ -146,9 +152,14 @@ module tb_csr;
       .mnt_wb_err(mnt_wb_err),
       .axs_misroute_evt(axs_misroute_evt),
       .tag_err_valid(tag_err_valid),
+      .tag_err_ce_cnt(tag_err_ce_cnt),
+      .tag_err_ue_cnt(tag_err_ue_cnt),
       .tag_err_code(tag_err_code),
       .tag_err_info(tag_err_info),
       .dat_err_valid(dat_err_valid),
+      .dat_err_way(dat_err_way),
+      .dat_err_ce_cnt(dat_err_ce_cnt),
+      .dat_err_ue_cnt(dat_err_ue_cnt),
       .dat_err_code(dat_err_code),
       .dat_err_info(dat_err_info),
       .msh_err_valid(msh_err_valid),
@@ -469,6 +480,19 @@ module tb_csr;
     wr(16'h058, 32'h1D2BACE1);
   endtask
 
+  // each record stands for one event of its class, pipe 0 for tag_extra more
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      logic [ERR_W-1:0] code;
+      code = tag_err_code[p*ERR_W+:ERR_W];
+      tag_err_ce_cnt[p*(WAY_W+1)+:WAY_W+1] = (tag_err_valid[p] && code != ERR_TAG_UE) ?
+          (WAY_W + 1)'(1 + ((p == 0) ? tag_extra : 0)) : '0;
+      tag_err_ue_cnt[p*(WAY_W+1)+:WAY_W+1] = (tag_err_valid[p] && code == ERR_TAG_UE) ? (WAY_W + 1)'(1) : '0;
+    end
+    dat_err_ce_cnt = (dat_err_valid && dat_err_code == ERR_DATA_CE) ? 3'd1 : 3'd0;
+    dat_err_ue_cnt = (dat_err_valid && dat_err_code != ERR_DATA_CE) ? 3'd1 : 3'd0;
+  end
+
   // error events: one per source type and cycle
   task automatic pulse_errors(bit [5:0] which, logic [LA_W-1:0] base);
     tag_err_valid[0] = which[0];
@@ -537,6 +561,15 @@ module tb_csr;
     expect_log(ERR_TAG_CE, SET_W'(base[7:0]), 1, 0, 0, "tag CE");
     expect_rd(16'h040, 32'h01, "INT_STATUS after a CE");
     if (csr_irq_error) fail("error interrupt for a CE with the default enables");
+    clear_log();
+
+    // a tag record that stands for three correctable ways counts three
+    tag_extra = 2;
+    pulse_errors(6'b000001, base);
+    tag_extra = 0;
+    ce += 3;
+    expect_log(ERR_TAG_CE, SET_W'(base[7:0]), 1, 0, 0, "tag CE for three ways");
+    expect_rd(SBASE + 16'h010, (ue << 16) | ce, "ERR_COUNT of a three-way record");
     clear_log();
     pulse_errors(6'b000010, base);
     ue++;
