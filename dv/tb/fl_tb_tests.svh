@@ -65,6 +65,9 @@ class fl_tests;
       "review_s4": t_s4();
       "review_s5": t_s5();
       "review_s6": t_s6();
+      "review_p1": t_p1();
+      "review_p2": t_p2();
+      "review_p3": t_p3();
       "perf_hit_throughput": t_perf_hit_throughput();
       "perf_hit_latency": t_perf_hit_latency();
       "perf_miss_random": t_perf_miss_random();
@@ -988,6 +991,280 @@ class fl_tests;
     b = env.read(cfg.line_in_set(0, st), 0, 6, INCR, 2, 1);
     b.expect_resp = OKAY;
     env.drain();
+  endtask
+
+  // memory AW handshakes by line address, seen at the memory ports
+  int mem_aw_count[addr_t];
+  longint mem_aw_cycle[addr_t];
+  bit mem_aw_watched;
+
+  task watch_mem_aw(int s);
+    forever begin
+      @(posedge env.mem[s].vif.clk);
+      if (env.mem[s].vif.rst_n === 1'b1 && env.mem[s].vif.awvalid === 1'b1 && env.mem[s].vif.awready === 1'b1) begin
+        addr_t la = addr_t'(env.mem[s].vif.awaddr) >> 6;
+        mem_aw_count[la] = mem_aw_count.exists(la) ? mem_aw_count[la] + 1 : 1;
+        mem_aw_cycle[la] = cycle;
+      end
+    end
+  endtask
+
+  task start_aw_watch();
+    if (mem_aw_watched) return;
+    mem_aw_watched = 1;
+    for (int s = 0; s < cfg.slices; s++) begin
+      int ss = s;
+      fork
+        watch_mem_aw(ss);
+      join_none
+    end
+  endtask
+
+  function int aw_count(addr_t a);
+    return mem_aw_count.exists(a >> 6) ? mem_aw_count[a>>6] : 0;
+  endfunction
+
+  // the line as the model has it after every committed write
+  function line_t model_line(addr_t a);
+    fl_line l = env.model.line(a >> 6);
+    line_t d;
+    strb_t unknown;
+    l.value_at(l.head(), d, unknown);
+    if (unknown != 0) env.error($sformatf("model holds unknown bytes %016h of line 0x%0h", unknown, a));
+    return d;
+  endfunction
+
+  // memory has taken every write it accepted
+  task wait_mem_quiet(int s, int timeout = 5000);
+    longint t0 = cycle;
+    while ((env.mem[s].wr_id.num() != 0 || env.mem[s].aw_q.size() != 0) && cycle - t0 < timeout) env.tick();
+    if (env.mem[s].wr_id.num() != 0) env.error($sformatf("memory %0d: writes still outstanding after %0d cycles", s,
+                                                          timeout));
+  endtask
+
+  // Memory stops taking reads and writes, and a read of partition 0 waits at
+  // the memory port, so fl_mem keeps non-urgent write-backs in the buffer.
+  task hold_memory(int s, output fl_burst parked);
+    env.mem[s].ar_pct = 0;
+    env.mem[s].aw_pct = 0;
+    parked = env.read(cfg.rand_line(s), 0, 6, INCR, 12'h7F0, 0);
+    parked.expect_resp = OKAY;
+    env.tick(30);
+  endtask
+
+  function void release_memory(int s);
+    env.mem[s].ar_pct = 100;
+    env.mem[s].aw_pct = 100;
+  endfunction
+
+  // single-line read misses of one partition, kept at a fixed depth per slice
+  fl_burst stream_reads[int][$];
+  bit stream_stop;
+
+  task keep_reads(int s, int depth, int part);
+    stream_reads[s] = {};
+    while (!stream_stop) begin
+      for (int i = stream_reads[s].size() - 1; i >= 0; i--) if (stream_reads[s][i].done) stream_reads[s].delete(i);
+      while (stream_reads[s].size() < depth) stream_reads[s].push_back(env.read(cfg.rand_line(s), 0, 6, INCR,
+                                                                                   rand_id(64), part));
+      env.tick();
+    end
+  endtask
+
+  // line protocol models, P1: a refusal on the write-back quota can wait forever
+  task t_p1();
+    int bound = 1500;
+    int held = 0;
+    int rounds = 0;
+    foreach (env.mem[s]) begin
+      env.mem[s].lat_min = 100;
+      env.mem[s].lat_max = 100;
+      env.mem[s].ar_pct = 20;
+    end
+    env.part_write(1, PREG_WAYS, 32'h0);
+    env.part_write(1, PREG_WB_MAX, 1);
+    all_pf_fixed(0);
+    settle();
+    start_aw_watch();
+
+    // reads of partition 0 keep a read waiting at every memory port
+    stream_stop = 0;
+    for (int s = 0; s < cfg.slices; s++) begin
+      int ss = s;
+      fork
+        keep_reads(ss, 32, 0);
+      join_none
+    end
+    env.tick(600);
+
+    for (int s = 0; s < cfg.slices; s++)
+      for (int round = 0; round < 3; round++) begin
+        addr_t x = cfg.rand_line(s);
+        addr_t y = cfg.rand_line(s);
+        fl_burst wx;
+        fl_burst wy1;
+        fl_burst wy0;
+        fl_burst r;
+        wx = env.write(x, 0, 6, INCR, 12'h700, 1);
+        wx.wstrb[0] = 64'h0000_0000_FFFF_0000;
+        wx.compute();
+        env.wait_done(wx, 3000);
+        wy1 = env.write(y, 0, 6, INCR, 12'h701, 1);
+        wy1.wstrb[0] = 64'h0000_FFFF_0000_0000;
+        wy1.compute();
+        env.tick(4);
+        wy0 = env.write(y, 0, 6, INCR, 12'h702, 0);
+        env.wait_done(wy1, 4 * bound);
+        env.wait_done(wy0, 4 * bound);
+        rounds++;
+        for (int k = 0; k < 2; k++) begin
+          fl_burst w = k ? wy0 : wy1;
+          if (w.done && w.t_done - w.t_queued > bound)
+            env.error($sformatf("slice %0d: write of 0x%0h by partition %0d took %0d cycles, bound %0d", s, y, 1 - k,
+                                w.t_done - w.t_queued, bound));
+        end
+
+        // the case is reached only when x's write-back was still unsent as
+        // partition 1's write to y arrived
+        if (wy1.t_addr != 0 && (aw_count(x) == 0 || mem_aw_cycle[x>>6] > wy1.t_addr)) held++;
+        r = env.read(y, 0, 6, INCR, 12'h703, 0);
+        r.expect_resp = OKAY;
+        env.wait_done(r, 4 * bound);
+      end
+    env.note($sformatf("review_p1: %0d of %0d rounds had x's write-back unsent when partition 1 wrote y", held,
+                       rounds));
+    if (held == 0) env.error("the read stream never held a write-back back, so the refusal was not reached");
+    stream_stop = 1;
+    env.drain();
+  endtask
+
+  // line protocol models, P2: a buffer entry cancelled by ownership transfer wakes nobody
+  task t_p2();
+    int bound = 500;
+    int taken = 0;
+    int rounds = 0;
+    env.set_memory(100, 100, 100);
+    env.part_write(1, PREG_WAYS, 32'h0);
+    env.part_write(1, PREG_WB_MAX, 1);
+    all_pf_fixed(0);
+    settle();
+    start_aw_watch();
+    for (int s = 0; s < cfg.slices; s++)
+      for (int d = 0; d <= 12; d++) begin
+        addr_t x = cfg.rand_line(s);
+        addr_t y = cfg.rand_line(s);
+        fl_burst wx1;
+        fl_burst wy;
+        fl_burst wx0;
+        fl_burst r;
+        fl_burst parked;
+        bit y_early;
+        hold_memory(s, parked);
+        wx1 = env.write(x, 0, 6, INCR, 12'h710, 1);
+        env.wait_done(wx1, 2000);
+        wy = env.write(y, 0, 6, INCR, 12'h711, 1);
+        wy.wstrb[0] = 64'h00FF_FF00_0000_0000;
+        wy.compute();
+        env.tick(d);
+        wx0 = env.write(x, 0, 6, INCR, 12'h712, 0);
+        env.wait_done(wx0, 2000);
+
+        // memory takes no write in this window
+        env.tick(bound);
+        y_early = wy.done;
+        if (wy.done && wy.t_done < wx0.t_addr)
+          env.error($sformatf("slice %0d: partition 1 had two write-backs in flight with WB_MAX 1 (0x%0h, 0x%0h)", s,
+                              x, y));
+        release_memory(s);
+        env.wait_done(wy, 5000);
+        while (aw_count(y) == 0 && cycle - wy.t_done < 2000) env.tick();
+        wait_mem_quiet(s);
+        rounds++;
+
+        // x never written means partition 0 took its entry over, and that
+        // must free partition 1's quota without any memory traffic
+        if (aw_count(x) == 0) begin
+          taken++;
+          if (!y_early)
+            env.error($sformatf(
+                "slice %0d: x 0x%0h was taken over with memory writes held, and partition 1's write of 0x%0h still waited %0d cycles later",
+                s, x, y, bound));
+        end
+        if (aw_count(y) != 1)
+          env.error($sformatf("slice %0d: memory got %0d writes of 0x%0h, expected one", s, aw_count(y), y));
+        if (env.mem[s].peek(y >> 6) != model_line(y))
+          env.error($sformatf("slice %0d: memory line 0x%0h does not hold partition 1's bytes", s, y));
+        r = env.read(x, 0, 6, INCR, 12'h713, 0);
+        r.expect_resp = OKAY;
+        r = env.read(y, 0, 6, INCR, 12'h714, 1);
+        r.expect_resp = OKAY;
+        env.drain();
+      end
+    env.note($sformatf("review_p2: x's entry was taken over in %0d of %0d rounds", taken, rounds));
+    if (taken == 0) env.error("x's entry was always sent before partition 0's write, so the case was not reached");
+  endtask
+
+  // line protocol models, P3: clean-invalidate can report done while memory is stale
+  task t_p3();
+    bit [31:0] status;
+    int from_buffer = 0;
+    int rounds = 0;
+    env.set_memory(60, 60, 100);
+    env.part_write(1, PREG_WAYS, 32'h0);
+    all_pf_fixed(0);
+    settle();
+    start_aw_watch();
+    for (int s = 0; s < cfg.slices; s++)
+      for (int k = 0; k <= 30; k += 2) begin
+        addr_t x = cfg.rand_line(s);
+        addr_t base = x & ~48'hFF;
+        fl_burst w;
+        fl_burst r;
+        longint t_cmd = 0;
+        longint t_read = 0;
+        longint t_release = 0;
+        fl_burst parked;
+        hold_memory(s, parked);
+        w = env.write(x, 0, 6, INCR, 12'h720, 1);
+        env.wait_done(w, 2000);
+        env.apb.wr(REG_MAINT_ADDR_LO, 32'(base) & 32'hFFFF_FFC0);
+        env.apb.wr(REG_MAINT_ADDR_HI, 32'(base >> 32));
+        env.apb.wr(REG_MAINT_SIZE, 256);
+        fork
+          begin
+            longint t0;
+            env.tick(6);
+            env.apb.wr(REG_MAINT_CMD, 32'(MOP_CINV_RANGE));
+            t_cmd = cycle;
+            t0 = cycle;
+            do env.apb.rd(REG_MAINT_STATUS, status); while (status[0] !== 1'b1 && cycle - t0 < 20000);
+            if (status[0] !== 1'b1) env.error($sformatf("slice %0d: clean-invalidate not done", s));
+          end
+          begin
+            env.tick(k);
+            r = env.read(x, 0, 6, INCR, 12'h721, 0);
+            r.expect_resp = OKAY;
+            t_read = cycle;
+            env.tick(200);
+            t_release = cycle;
+            release_memory(s);
+          end
+        join
+
+        // memory must hold x at DONE
+        if (env.mem[s].wr_line.exists(x >> 6) && env.mem[s].wr_line[x>>6] > 0)
+          env.error($sformatf("slice %0d: MAINT DONE with the write of 0x%0h outstanding at memory", s, x));
+        if (env.mem[s].peek(x >> 6) != model_line(x))
+          env.error($sformatf(
+              "slice %0d: MAINT DONE with memory line 0x%0h stale, read issued %0d cycles from the command (%0d memory writes of it)",
+              s, x, t_read - t_cmd, aw_count(x)));
+        rounds++;
+        if (r.done && r.t_done < t_release) from_buffer++;
+        env.wait_done(r, 5000);
+        env.drain();
+      end
+    env.note($sformatf("review_p3: the read of x was served from the buffer in %0d of %0d rounds", from_buffer, rounds));
+    if (from_buffer == 0) env.error("no read of x found its unsent write-back, so the case was not reached");
   endtask
 
   // warms a working set of hits in partition 0
