@@ -38,3 +38,28 @@ FLOW_TOOLS := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 # tools that ci needs, and every tool of the flow
 CI_COMMANDS := $(SIM) $(ELAB)
 FLOW_COMMANDS := $(SIM) $(ELAB) $(SYNTH) $(PNR_EXE) $(EQUIV)
+
+# line and branch coverage
+# the testbench is built once per build with line, branch and user cover points, then every test runs on that binary
+COV_SIM ?= verilator
+COV_MERGE ?= verilator_coverage
+COV_JOBS ?= $(shell nproc)
+COV_TIMEOUT ?= $(SIM_TIMEOUT)
+
+# $(call cov_build_cmd,FILELIST,TOP,BUILD_NUMBER,OBJ_DIR)
+cov_build_cmd = $(COV_SIM) --binary --timing -j $(COV_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+  --coverage-line --coverage-user -F $(1) +define+FL_BUILD=$(3) -GBUILD=$(3) --top-module $(2) -Mdir $(4)
+
+# $(call cov_run_cmd,OBJ_DIR,TOP,SEED,DAT_FILE,EXTRA_ARGS)
+cov_run_cmd = $(1)/V$(2) +verilator+seed+$(3) +seed=$(3) +verilator+coverage+file+$(4) $(5)
+
+# random start of every variable for the random initial state tests, which takes in the testbench too
+COV_RANDOM_INIT = +verilator+rand+reset+2
+
+# $(call cov_merge_cmd,DAT_FILE,INFO_FILE,INPUT_DAT_FILES)
+cov_merge_cmd = $(COV_MERGE) --write $(1) --write-info $(2) $(3)
+
+# log lines that fail a coverage run: the simulator's patterns also take this tool's %Error lines
+COV_FAIL_PATTERN := $(SIM_FAIL_PATTERN)
+
+COV_COMMANDS := $(COV_SIM) $(COV_MERGE)
