@@ -164,7 +164,54 @@ model:
 mutants:
 	@mutants/run.sh
 
-coverage formal synth pnr:
+# line and branch coverage of rtl/: one instrumented testbench per build, every test of the list on it
+COV_DIR := $(OUT)/cov/$(BUILD)
+COV_OBJ := $(COV_DIR)/obj
+COV_RESULTS := $(TESTS:%=$(COV_DIR)/run/%.result)
+COV_EXCLUDE := cov/exclude.txt
+COV_MIN := 90
+
+cov_test_args = +TEST=$(1) $(if $(filter random_init%,$(1)),$(COV_RANDOM_INIT))
+
+$(COV_DIR)/run/%.result: FORCE
+	@mkdir -p $(COV_DIR)/run/$*
+	@log=$(COV_DIR)/run/$*/sim.log; dat=$(COV_DIR)/run/$*/coverage.dat; rm -f $$dat; \
+	if [ -x $(COV_OBJ)/V$(TB_TOP) ]; then \
+	  timeout $(COV_TIMEOUT) $(call cov_run_cmd,$(COV_OBJ),$(TB_TOP),$(SEED),$$dat,$(call cov_test_args,$*)) > $$log 2>&1; rc=$$?; \
+	else \
+	  echo "$(COV_OBJ)/V$(TB_TOP) is missing" > $$log; rc=1; \
+	fi; \
+	if [ $$rc -eq 124 ]; then result="FAIL (timeout after $(COV_TIMEOUT) s)"; \
+	elif [ $$rc -ne 0 ]; then result="FAIL (exit $$rc)"; \
+	elif grep -q -E '$(COV_FAIL_PATTERN)' $$log; then result="FAIL (error in log)"; \
+	elif ! grep -q '^TEST PASSED' $$log; then result="FAIL (no TEST PASSED)"; \
+	elif [ ! -s $$dat ]; then result="FAIL (no coverage data)"; \
+	else result=PASS; fi; \
+	echo "$$result" > $@; \
+	echo "$$result  coverage $*  $$log"
+
+coverage:
+	@for tool in $(COV_COMMANDS) python3; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+	@test -n "$(TESTS)" || { echo "coverage: no tests for build $(BUILD) in $(TEST_LIST)"; exit 1; }
+	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
+	@echo "coverage $(BUILD): building $(TB_TOP), log in $(COV_DIR)/build.log"
+	@MAKEFLAGS= $(call cov_build_cmd,$(TB_LIST),$(TB_TOP),$(BUILD_NUM),$(COV_OBJ)) > $(COV_DIR)/build.log 2>&1 || \
+	  { echo "coverage $(BUILD): build failed, see $(COV_DIR)/build.log"; exit 1; }
+	@$(MAKE) --no-print-directory -j$(COV_JOBS) $(COV_RESULTS) || true
+	@failed=0; \
+	for result in $(COV_RESULTS); do \
+	  [ "$$(cat $$result 2> /dev/null)" = PASS ] || { echo "failed: $$(basename $$result .result)"; failed=1; }; \
+	done; \
+	$(call cov_merge_cmd,$(COV_DIR)/merged.dat,$(COV_DIR)/merged.info,$$(ls $(COV_DIR)/run/*/coverage.dat 2> /dev/null)) > $(COV_DIR)/merge.log 2>&1 || \
+	  { echo "coverage $(BUILD): merge failed, see $(COV_DIR)/merge.log"; exit 1; }; \
+	python3 cov/report.py --min $(COV_MIN) --exclude $(COV_EXCLUDE) $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt; \
+	rc=$$?; cat $(COV_DIR)/report.txt; [ $$rc -eq 0 ] || failed=1; \
+	[ $$failed -eq 0 ] || echo "coverage $(BUILD): FAILED"; \
+	exit $$failed
+
+formal synth pnr:
 	@echo "$@: not built yet"; exit 1
 
 clean:
