@@ -118,6 +118,7 @@ module fl_axs_rob (
   reg [ROB_W-1:0] ent_pred[0:ROBS-1];
   reg [1:0] ent_state[0:ROBS-1];
   reg [WAKE_W-1:0] ent_wake[0:ROBS-1];
+  reg [PART_W-1:0] ent_part[0:ROBS-1];
 
   wire [WAKE_W-1:0] wake_evt;
   assign wake_evt[WAKE_MSHR] = msh_free_evt;
@@ -257,10 +258,31 @@ module fl_axs_rob (
     end
   end
 
-  // line data returns, one write port
+  // partition turn: the turn stays with a partition that has lines outstanding until one of
+  // them is sent, so a tenant with many ids cannot push a single-line reader behind all of them
+  reg [PART_W-1:0] r_turn_q;
+  reg [PARTS-1:0] part_pend;
+  reg [ROBS-1:0] r_in_turn;
+  integer e;
+  always @(*) begin
+    part_pend = {PARTS{1'b0}};
+    for (e = 0; e < ROBS; e = e + 1) begin
+      r_in_turn[e] = (ent_part[e] == r_turn_q);
+      if (ent_valid[e] && !ent_sent[e]) begin
+        part_pend[ent_part[e]] = 1'b1;
+      end
+    end
+  end
+
+  // line data returns, one write port; a line that heads its id in the partition holding the r
+  // turn goes first, otherwise hits and misses alternate
   reg ret_turn_q;
-  assign axs_dret_ready = !msh_rret_valid || !ret_turn_q;
-  assign axs_mret_ready = !dat_rret_valid || ret_turn_q;
+  wire [ROBS-1:0] ret_first = r_in_turn & ~ent_predv;
+  wire dat_first = ret_first[dat_rret_rob];
+  wire msh_first = ret_first[msh_rret_rob];
+  wire ret_pick_msh = (msh_first != dat_first) ? msh_first : ret_turn_q;
+  assign axs_dret_ready = !msh_rret_valid || !ret_pick_msh;
+  assign axs_mret_ready = !dat_rret_valid || ret_pick_msh;
   wire ret_dat = dat_rret_valid && axs_dret_ready;
   wire ret_msh = msh_rret_valid && axs_mret_ready;
   wire ret_fire = ret_dat || ret_msh;
@@ -272,7 +294,7 @@ module fl_axs_rob (
     if (!rst_n) begin
       ret_turn_q <= 1'b0;
     end else if (dat_rret_valid && msh_rret_valid) begin
-      ret_turn_q <= !ret_turn_q;
+      ret_turn_q <= !ret_pick_msh;
     end
   end
 
@@ -288,29 +310,63 @@ module fl_axs_rob (
     end
   end
 
+  wire [ROBS-1:0] r_cand_turn = r_cand & r_in_turn;
+  wire r_turn_any = |r_cand_turn;
+  wire [ROBS-1:0] r_req = r_turn_any ? r_cand_turn : r_cand;
+
   wire [ROBS-1:0] r_grant;
   wire [ROB_W-1:0] r_grant_idx;
   wire r_cand_any;
-  wire r_grant_ram = r_can_grant && r_cand_any;
+
+  // a returning line of the turn partition goes straight to r unless a ready line of that
+  // partition waits; any other returning line only when nothing waits
+  wire ret_ok = ret_fire && ent_valid[ret_idx] && ent_acc[ret_idx] && !ent_sent[ret_idx] &&
+      ent_head[ret_idx];
+  wire ret_in_turn = r_in_turn[ret_idx];
+  wire r_bypass = r_can_grant && ret_ok && (ret_in_turn ? !r_turn_any : !r_cand_any);
+  wire r_grant_ram = r_can_grant && (r_turn_any || (r_cand_any && !(ret_ok && ret_in_turn)));
 
   fl_axs_arb #(
       .N(ROBS)
   ) u_r_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(r_cand),
-      .advance(r_can_grant),
+      .req(r_req),
+      .advance(r_grant_ram),
       .grant(r_grant),
       .grant_idx(r_grant_idx),
       .any(r_cand_any)
   );
 
-  // a returning line goes straight to r when nothing else is waiting
-  wire r_bypass = r_can_grant && !r_cand_any && ret_fire && ent_valid[ret_idx] &&
-      ent_acc[ret_idx] && !ent_sent[ret_idx] && ent_head[ret_idx];
   wire unused_grant = ^r_grant;
   wire r_load = r_grant_ram || r_bypass;
   wire [ROB_W-1:0] r_load_idx = r_grant_ram ? r_grant_idx : ret_idx;
+  wire r_load_turn = r_grant_ram ? r_turn_any : (r_bypass && ret_in_turn);
+
+  // next partition after the turn with lines outstanding, the turn itself last
+  reg [PART_W-1:0] r_turn_next;
+  reg [PART_W-1:0] r_turn_try;
+  reg r_turn_found;
+  integer n;
+  always @(*) begin
+    r_turn_next  = r_turn_q;
+    r_turn_found = 1'b0;
+    for (n = 1; n <= PARTS; n = n + 1) begin
+      r_turn_try = r_turn_q + n[PART_W-1:0];
+      if (!r_turn_found && part_pend[r_turn_try]) begin
+        r_turn_next  = r_turn_try;
+        r_turn_found = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_turn_q <= {PART_W{1'b0}};
+    end else if (r_load_turn || !part_pend[r_turn_q]) begin
+      r_turn_q <= r_turn_next;
+    end
+  end
 
   fl_ram_1r1w #(
       .DEPTH(ROBS),
@@ -399,6 +455,7 @@ module fl_axs_rob (
         ent_pred[i] <= {ROB_W{1'b0}};
         ent_state[i] <= ST_WAIT;
         ent_wake[i] <= {WAKE_W{1'b0}};
+        ent_part[i] <= {PART_W{1'b0}};
       end
     end else begin
       // wake parked entries
@@ -453,6 +510,7 @@ module fl_axs_rob (
       if (alloc_fire) begin
         ent_valid[pre_idx_q] <= 1'b1;
         ent_id[pre_idx_q] <= alloc_id;
+        ent_part[pre_idx_q] <= alloc_part;
         ent_beats[pre_idx_q] <= alloc_beats;
         ent_last[pre_idx_q] <= alloc_last;
         ent_sent[pre_idx_q] <= 1'b0;

@@ -183,7 +183,28 @@ module fl_axs_rsplit (
     end
   end
 
-  wire [SLOTS-1:0] split_req = (port_cand & {SLOTS{!retry_go}}) |
+  // partitions take turns, then bursts of one partition round-robin: the partition after the
+  // last one served wins, so a partition with many bursts cannot take more than its turn
+  reg [PART_W-1:0] split_last_q;
+  reg [PART_W-1:0] slot_dist[0:SLOTS-1];
+  reg [SLOTS-1:0] port_pick;
+  integer b;
+  integer c;
+  always @(*) begin
+    for (b = 0; b < SLOTS; b = b + 1) begin
+      slot_dist[b] = slot_part[b] + ~split_last_q;
+    end
+    for (b = 0; b < SLOTS; b = b + 1) begin
+      port_pick[b] = port_cand[b];
+      for (c = 0; c < SLOTS; c = c + 1) begin
+        if (port_cand[c] && (slot_dist[c] < slot_dist[b])) begin
+          port_pick[b] = 1'b0;
+        end
+      end
+    end
+  end
+
+  wire [SLOTS-1:0] split_req = (port_pick & {SLOTS{!retry_go}}) |
       (slot_head & slot_err & {SLOTS{rob_free_valid}});
   wire [SLOTS-1:0] split_grant;
   wire [SLOT_W-1:0] split_idx;
@@ -231,6 +252,14 @@ module fl_axs_rsplit (
 
   assign split_take = split_fire && (slot_err[split_idx] || (!retry_go && rd_accept));
   wire [SLOTS-1:0] slot_done = split_grant & {SLOTS{split_take && sel_fits}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_last_q <= {PART_W{1'b0}};
+    end else if (split_take) begin
+      split_last_q <= slot_part[split_idx];
+    end
+  end
 
   // outputs
   wire sel_pipe = slot_pipe[split_idx];

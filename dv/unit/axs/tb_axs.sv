@@ -162,6 +162,7 @@ module tb_axs;
     int done_lines;
     bit [1:0] worst;
     longint t_ar;
+    longint t_r;
     int beat_ptr;
   endclass
 
@@ -257,6 +258,7 @@ module tb_axs;
   req_t pipe_q[$];
   typedef struct {
     int rob;
+    bit [LA_W-1:0] la;
     bit [DATA_W-1:0] data;
     bit [1:0] resp;
     longint t;
@@ -264,6 +266,7 @@ module tb_axs;
   ret_t dat_q[$];
   ret_t msh_l[$];
   bit msh_busy = 0;
+  bit [LA_W-1:0] msh_la;
   typedef struct {
     int wdb;
     burst_c b;
@@ -283,6 +286,9 @@ module tb_axs;
   int ar_pct = 80;
   int wdone_delay = 50;
   int force_refuse = 0;
+  int miss_part = -1;
+  longint ret_time[bit [LA_W-1:0]];
+  longint ret_due[bit [LA_W-1:0]];
   int n_rd_req = 0, n_wr_req = 0, n_refuse = 0, n_pend = 0, n_beats = 0, n_bursts = 0;
   bit [LA_W-1:0] force_la;
   longint first_req[bit [LA_W-1:0]];
@@ -342,6 +348,7 @@ module tb_axs;
           burst_c b = r_exp[id][0];
           beat_t bt = b.beats[b.beat_ptr];
           bit [DATA_W-1:0] want = mem_rd(bt.la);
+          if (b.beat_ptr == 0) b.t_r = cyc;
           if (s_rresp != bt.resp)
             fail($sformatf("id %0h beat %0d resp %0d want %0d", id, b.beat_ptr, s_rresp, bt.resp));
           if (s_rlast != bt.last)
@@ -516,10 +523,12 @@ module tb_axs;
             ret_t d;
             tag_rans_kind[r.pipe*2+:2] <= RANS_ACCEPT;
             d.rob  = r.idx;
+            d.la   = r.la;
             d.data = mem_rd(r.la);
             d.resp = err_fill(r.la) ? RESP_SLVERR : RESP_OKAY;
-            if (!err_fill(r.la) && chance(hit_pct)) begin
+            if (!err_fill(r.la) && r.part != miss_part && chance(hit_pct)) begin
               d.t = cyc + 1;
+              ret_due[r.la] = d.t;
               dat_q.push_back(d);
             end else begin
               d.t = cyc + 5 + $urandom_range(60);
@@ -581,6 +590,7 @@ module tb_axs;
 
     // line data returns
     if (dat_rret_valid && axs_dret_ready) begin
+      ret_time[dat_q[0].la] = cyc;
       void'(dat_q.pop_front());
     end
     if (dat_q.size() > 0 && dat_q[0].t <= cyc) begin
@@ -593,6 +603,7 @@ module tb_axs;
       dat_rret_valid <= 1'b0;
     end
     if (msh_rret_valid && axs_mret_ready) begin
+      ret_time[msh_la] = cyc;
       msh_busy = 0;
       msh_rret_valid <= 1'b0;
     end
@@ -602,6 +613,7 @@ module tb_axs;
       if (msh_l[i].t <= cyc && (pick < 0 || chance(30))) pick = i;
       if (pick >= 0) begin
         msh_busy = 1;
+        msh_la   = msh_l[pick].la;
         msh_rret_valid <= 1'b1;
         msh_rret_rob   <= ROB_W'(msh_l[pick].rob);
         msh_rret_data  <= msh_l[pick].data;
@@ -778,6 +790,80 @@ module tb_axs;
       longint d = first_req[b.beats[0].la] - b.t_ar;
       $display("single line behind a 16-line burst: request at +%0d", d);
       if (d > 3) fail($sformatf("single line of another id waited %0d cycles", d));
+    end
+
+    // a partition with four busy ids against a partition with one: partitions take turns at
+    // the line-request port and on r, so a single-line read waits for at most one line of the
+    // other partition at each, and its mean latency stays within 15% of the idle hit latency
+    begin
+      bit [PA_W-1:0] a_page = page_addr(36'h1200, 1);
+      bit [PA_W-1:0] b_page;
+      bit [PA_W-PAGE_W-1:0] pn = 36'h1201;
+      burst_c a_open[$];
+      burst_c b_list[$];
+      int req_max = 0;
+      int r_max = 0;
+      int ret_max = 0;
+      int lat_max = 0;
+      longint lat_sum = 0;
+      do begin
+        b_page = page_addr(pn, 1);
+        pn++;
+      end while (b_page[PAGE_W+:PART_W] == a_page[PAGE_W+:PART_W]);
+      miss_part = int'(a_page[PAGE_W+:PART_W]);
+      ar_pct = 100;
+      first_req.delete();
+      ret_time.delete();
+      ret_due.delete();
+      fork
+        for (int n = 0; n < 24; n++) begin
+          while (a_open.size() == 4) begin
+            @(posedge clk);
+            while (a_open.size() > 0 && a_open[0].beat_ptr > a_open[0].len)
+            void'(a_open.pop_front());
+          end
+          b = mk(8 + n % 4, a_page | PA_W'((n % 4) * 1024), 15, 6, 1);
+          send_read(b);
+          a_open.push_back(b);
+        end
+        begin
+          repeat (40) @(posedge clk);
+          for (int n = 0; n < 48; n++) begin
+            burst_c bb = mk(12, b_page | PA_W'(n * 64), 0, 6, 1);
+            send_read(bb);
+            b_list.push_back(bb);
+            repeat (5) @(posedge clk);
+          end
+        end
+      join
+      wait_idle(5000);
+      miss_part = -1;
+      ar_pct = 80;
+      foreach (b_list[k]) begin
+        bit [LA_W-1:0] la = b_list[k].beats[0].la;
+        int req_wait = int'(first_req[la] - b_list[k].t_ar) - 1;
+        int r_wait = int'(b_list[k].t_r - ret_time[la]) - 1;
+        int ret_wait = int'(ret_time[la] - ret_due[la]) - 1;
+        int lat = int'(b_list[k].t_r - b_list[k].t_ar);
+        if (req_wait > req_max) req_max = req_wait;
+        if (r_wait > r_max) r_max = r_wait;
+        if (ret_wait > ret_max) ret_max = ret_wait;
+        if (lat > lat_max) lat_max = lat;
+        lat_sum += lat;
+      end
+      $display(
+          "one id against four: line request wait at most %0d, data return wait at most %0d, r wait at most %0d, latency mean %.2f max %0d",
+          req_max, ret_max, r_max, real'(lat_sum) / b_list.size(), lat_max);
+      if (req_max > 1)
+        fail($sformatf("single-line read waited %0d line requests of the other partition", req_max
+             ));
+      if (ret_max > 1)
+        fail($sformatf("single-line read data waited %0d returns of the other partition", ret_max));
+      if (r_max > 1)
+        fail($sformatf("single-line read waited %0d r beats of the other partition", r_max));
+      if (lat_sum * 100 > 115 * 8 * b_list.size())
+        fail($sformatf(
+             "single-line mean latency %.2f above 115%% of 8", real'(lat_sum) / b_list.size()));
     end
 
     // misrouted and fixed bursts
