@@ -86,8 +86,14 @@ module fl_axs_chk #(
       s_bvalid && !s_bready |=> s_bvalid && $stable(
       {s_bid, s_bresp}
   ));
+  // a reset net that starts low from a random power-up state resets the flops only at the first
+  // clock edge in simulation, where silicon resets them at once, so the check starts after that edge
+  logic started_q;
+  initial started_q = 1'b0;
+  always @(posedge clk) started_q <= 1'b1;
+
   a_closed_until_init :
-  assert property (@(posedge clk) !rst_n || !mnt_ready |-> !s_arready && !s_awready && !s_wready);
+  assert property (@(posedge clk) started_q && (!rst_n || !mnt_ready) |-> !s_arready && !s_awready && !s_wready);
   a_rd_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(axs_rd_valid));
   a_wr_onehot :
