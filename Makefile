@@ -211,8 +211,12 @@ coverage:
 	[ $$failed -eq 0 ] || echo "coverage $(BUILD): FAILED"; \
 	exit $$failed
 
-formal synth pnr:
+synth pnr:
 	@echo "$@: not built yet"; exit 1
+
+# proofs at the formal build, each one must end PASS
+formal:
+	@formal/run.sh
 
 clean:
 	rm -rf $(OUT)
