@@ -299,28 +299,43 @@ init_table() {
   } > "${table}"
 }
 
+# where each row of a unit now stands, found as run.sh finds it, so that a moved line is not drawn twice
+used_lines() {
+  local file line old at
+  while IFS=$'\t' read -r _ _ file line old _; do
+    at="$(MUTANT_OLD="${old}" awk -v line="${line}" -f mutants/locate.awk "${file}")"
+    if [ -n "${at}" ]; then
+      echo "${file}:${at}"
+    fi
+  done < <(awk -F'\t' -v u="$1" '$1 ~ /^m[0-9]+$/ && $2 == u' "${table}")
+}
+
 draw_unit() {
   local unit="$1"
-  local share control test next
+  local share control test next used drawn
   [ -f "${table}" ] || { echo "no ${table}: run draw.sh --init first" >&2; exit 1; }
   read -r share control < <(awk -v u="${unit}" '$1 == "#" && $2 == "share" && $3 == u {print $5, $6}' "${table}")
   [ -n "${share:-}" ] || { echo "unit ${unit} has no share in ${table}" >&2; exit 1; }
   test="$(unit_test "${unit}")"
-  next="$(awk -F'\t' '$1 ~ /^m[0-9]+$/ {n = substr($1, 2) + 0; if (n > max) max = n} END {print max + 1}' "${table}")"
+  # removed rows keep their ids
+  next="$(awk -F'\t' '{sub(/^# /, "", $1)} $1 ~ /^m[0-9]+$/ {n = substr($1, 2) + 0; if (n > max) max = n} END {print max + 1}' "${table}")"
+  used="$(mktemp)"
+  drawn="$(mktemp)"
+  used_lines "${unit}" > "${used}"
 
   # shellcheck disable=SC2046
   statements $(unit_files "${unit}") |
     shuf --random-source=<(random_source "${unit}") |
     awk -F'\t' -v OFS='\t' -v unit="${unit}" -v share="${share}" -v control="${control}" \
-      -v test="${test}" -v seed="${test_seed}" -v next_id="${next}" -v table="${table}" '
+      -v test="${test}" -v seed="${test_seed}" -v next_id="${next}" -v table="${table}" -v used_file="${used}" '
       BEGIN {
         while ((getline row < table) > 0) {
           split(row, field, "\t")
           if (field[1] !~ /^m[0-9]+$/ || field[2] != unit) continue
-          used[field[3] ":" field[4]] = 1
           have++
           if (field[7] == "control") have_control++
         }
+        while ((getline row < used_file) > 0) used[row] = 1
       }
       $4 != "-" && !(($1 ":" $2) in used) && have < share {
         if ($3 == "control" && have_control >= control) next
@@ -332,7 +347,15 @@ draw_unit() {
       }
       END {
         if (have < share) printf "unit %s: only %d of %d rows drawn\n", unit, have, share > "/dev/stderr"
-      }' >> "${table}"
+      }' > "${drawn}"
+
+  # new rows go below the last row, above the removed rows
+  awk -v drawn="${drawn}" '
+    /^# removed rows/ && !done { while ((getline row < drawn) > 0) print row; done = 1 }
+    { print }
+    END { if (!done) while ((getline row < drawn) > 0) print row }' "${table}" > "${table}.new"
+  mv "${table}.new" "${table}"
+  rm -f "${used}" "${drawn}"
 }
 
 case "${1:-}" in

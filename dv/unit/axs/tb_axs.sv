@@ -296,6 +296,12 @@ module tb_axs;
   bit [LA_W-1:0] req_log[$];
   longint first_rvalid[int];
 
+  // new lines that went ahead of a waiting retry since the last retry
+  localparam int RETRY_PASS_MAX = 3;
+  bit refused_rob[int];
+  int retry_passed = 0;
+  int retry_passed_max = 0;
+
   task automatic fail(string msg);
     errors++;
     $error("%0t: %s", $time, msg);
@@ -451,6 +457,17 @@ module tb_axs;
         if (int'(set_of(r.la) [0]) != p) fail($sformatf("read line %0h sent to pipe %0d", r.la, p));
         if (r.part != int'(r.la[PAGE_W-OFF_W+:PART_W]))
           fail($sformatf("read line %0h partition %0d", r.la, r.part));
+        if (refused_rob.exists(r.idx)) begin
+          refused_rob.delete(r.idx);
+          retry_passed = 0;
+        end else if (dut.retry_valid) begin
+          retry_passed++;
+          if (retry_passed > retry_passed_max) retry_passed_max = retry_passed;
+          if (retry_passed > RETRY_PASS_MAX)
+            fail($sformatf(
+                 "read line %0h is the %0d-th new line ahead of a waiting retry", r.la, retry_passed
+                 ));
+        end
         if (!first_req.exists(r.la)) first_req[r.la] = cyc;
         req_count[r.la] = req_count.exists(r.la) ? req_count[r.la] + 1 : 1;
         req_log.push_back(r.la);
@@ -509,6 +526,7 @@ module tb_axs;
           force_refuse--;
         end
         n_refuse += int'(refuse);
+        if (!r.wr && refuse) refused_rob[r.idx] = 1;
         if (!r.wr) begin
           tag_rans_valid[r.pipe] <= 1'b1;
           tag_rans_rob[r.pipe*ROB_W+:ROB_W] <= ROB_W'(r.idx);
@@ -972,6 +990,8 @@ module tb_axs;
     $display(
         "%0d bursts, %0d r beats, %0d read and %0d write line requests, %0d refused, %0d pending, %0d cycles",
         n_bursts, n_beats, n_rd_req, n_wr_req, n_refuse, n_pend, cyc);
+    $display("new lines ahead of a waiting retry: at most %0d in a row", retry_passed_max);
+    if (retry_passed_max == 0) fail("no new line went ahead of a waiting retry");
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED (%0d errors)", errors);

@@ -240,7 +240,16 @@ module tb_thr;
         int limit;
         int repl_inc, hit_inc, touch_inc, issue_inc, used_inc;
 
-        // registers against the model
+        // registers against the model; an unknown bit would pass the comparisons below
+        if ($isunknown(
+                {
+                  thr_level[p*LEVEL_W+:LEVEL_W],
+                  thr_stat_level[p*REG_W+:REG_W],
+                  thr_stat_avg[p*REG_W+:REG_W],
+                  thr_stat_raw[p*REG_W+:REG_W]
+                }
+            ))
+          fail($sformatf("part %0d level or statistics unknown", p));
         if (thr_level[p*LEVEL_W+:LEVEL_W] != shown_level[p])
           fail($sformatf(
                "part %0d level %0d, expected %0d", p, thr_level[p*LEVEL_W+:LEVEL_W], shown_level[p]
@@ -506,6 +515,13 @@ module tb_thr;
     idle_events();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // every partition leaves reset at level 3
+    @(negedge clk);
+    for (int p = 0; p < PARTS; p++)
+    if (thr_level[p*LEVEL_W+:LEVEL_W] !== 3'd3)
+      fail($sformatf("part %0d level %b after reset, expected 3", p, thr_level[p*LEVEL_W+:LEVEL_W]
+           ));
 
     worked_example();
 
