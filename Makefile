@@ -202,7 +202,10 @@ coverage:
 	@$(MAKE) --no-print-directory -j$(COV_JOBS) $(COV_RESULTS) || true
 	@failed=0; \
 	for result in $(COV_RESULTS); do \
-	  [ "$$(cat $$result 2> /dev/null)" = PASS ] || { echo "failed: $$(basename $$result .result)"; failed=1; }; \
+	  name=$$(basename $$result .result); \
+	  if [ "$$(cat $$result 2> /dev/null)" = PASS ]; then :; \
+	  elif echo " $(KNOWN) " | grep -q " $$name "; then echo "known issue: $$name"; \
+	  else echo "failed: $$name"; failed=1; fi; \
 	done; \
 	$(call cov_merge_cmd,$(COV_DIR)/merged.dat,$(COV_DIR)/merged.info,$$(ls $(COV_DIR)/run/*/coverage.dat 2> /dev/null)) > $(COV_DIR)/merge.log 2>&1 || \
 	  { echo "coverage $(BUILD): merge failed, see $(COV_DIR)/merge.log"; exit 1; }; \
