@@ -26,7 +26,7 @@ Unit        Count  Function
                    write-data buffer, B tracking, retry of refused requests
 ``fl_tag``  2      Five-stage tag pipe for the sets with ``set[0] == PIPE``
 ``fl_dat``  1      Four data banks with (72,64) SECDED, read-modify-write,
-                   corrected-error write-back, data scrub
+                   corrected-error write-back
 ``fl_msh``  1      MSHRs, merge buffer, memory read picker, fill answer engine
 ``fl_wbb``  1      Write-back buffer with forwarding and send ordering
 ``fl_mem``  1      AXI4 master, memory write tracker, drain policy
@@ -34,7 +34,7 @@ Unit        Count  Function
                    rooms, occupancy, adoption LFSRs
 ``fl_thr``  1      Interval counters and the shared sequential divider
 ``fl_pfe``  1      Stream prefetcher and its probe queue
-``fl_mnt``  1      Initialization start, maintenance walks, tag scrub, done
+``fl_mnt``  1      Initialization start, maintenance walks, scrub steps, done
 ``fl_csr``  1      Register copy, error log, poisoned-address queue,
                    statistics, interrupts
 ==========  =====  ==============================================================
@@ -95,8 +95,9 @@ Probe, miss with candidate           ``tag_prb_done``       Tag valid and clean,
                                                             read miss. Any hit, MSHR, buffer entry
                                                             or lost way drops it.
 Miss, buffer entry it cannot take    REFUSE                 Refused with ``WAKE_WBB``. This is a
-                                                            partial entry, or a full entry when the
-                                                            victim is dirty (see Deviations).
+                                                            partial entry, a held entry, or a full
+                                                            entry when the victim is dirty (see
+                                                            Deviations).
 Maintenance request                  ``tag_mans_valid``     One line or way (see Maintenance
                                                             requests).
 ===================================  =====================  ========================================
@@ -111,25 +112,36 @@ The slave
 ---------
 
 The read splitter holds up to ``SPLIT_BURSTS`` accepted ARs in slots. A slot
-waits until every older slot of the same ARID has finished splitting, and the
-slots that may split are served round-robin, one line request per cycle.
-Misrouted and unsupported bursts are answered from one reorder-buffer entry
-covering the whole burst, without a line request. Refused reads and new line
-requests take turns on the pipe port. A refused read waits in its
-reorder-buffer entry, parked on its wake class or marked for retry, and the
-lowest-numbered entry marked for retry is issued next, its address read back
-from a small address RAM.
+waits until every older slot of the same ARID has finished splitting. Among the
+slots that may split, partitions take turns: the partition that follows the
+last one served wins, and slots of one partition are served round-robin, one
+line request per cycle. Misrouted and unsupported bursts are answered from one
+reorder-buffer entry covering the whole burst, without a line request. Both
+splitters answer SLVERR for an INCR burst that crosses 4 KiB and for a WRAP
+whose start is not aligned to the beat size.
 
-The reorder buffer links the entries of one ARID in arrival order. Among the
-entries that are ready, unsent and at the head of their ID, R is granted
-round-robin, one whole line request at a time. A line that arrives while R is
-idle and nothing else is eligible goes straight to the R register without a
-pass through the data RAM. Returns from ``fl_dat`` and ``fl_msh`` share the data
-RAM write port and alternate when both are valid.
+A refused read waits in its reorder-buffer entry, parked on its wake class or
+marked for retry, and the lowest-numbered entry marked for retry is issued next,
+its address read back from a small address RAM. A retry takes the pipe port
+when no new line request is ready, and otherwise after three new line requests
+in a row have passed it. An even share would hand half of the port to the
+retries of a partition at its MSHR quota, which are mostly refused again.
+
+The reorder buffer links the entries of one ARID in arrival order. An entry is
+sent only after its commit answer, because a stage-4 bank read can return while
+its commit is held in stage 5. R serves one line request at a time, and the R
+turn stays with one partition until one of its lines is loaded into R. Ready
+entries at the head of their ID are granted round-robin, those of the turn
+partition first. A returning line bypasses the data RAM into a free R register
+when it is of the turn partition and no ready line of that partition waits, or
+when nothing else is ready. Returns from ``fl_dat`` and ``fl_msh`` share the
+data RAM write port. A line at the head of its ID in the turn partition goes
+first, and otherwise the two sources alternate.
 
 The write side keeps two AWs in a queue and takes W beats for the head AW only.
-Beats are gathered into one line run and written, data and strobes together, to
-a write-data buffer slot. The slot is issued to its pipe once its run is
+Strobes are masked to the active byte lanes of each beat. Beats are gathered
+into one line run and written, data and strobes together, to a write-data
+buffer slot. The slot is issued to its pipe once its run is
 complete and no older write of the same line waits for its commit answer. A
 slot is freed by the DONE or PENDING answer. A PENDING slot keeps a flag until
 ``msh_wdone`` arrives, and a new write placed in such a slot is not issued
@@ -183,20 +195,34 @@ skid register. A stage-4 read that the data bank does not accept holds stages
 owner answers, so at most one grant is taken during a stall and parked in the
 skid register.
 
+A held stage 2 keeps its tag row in a hold register and does not read the bank
+again, because the tag write buffer that a waiting stage 5 may need drains only
+into a bank that stage 2 is not reading.
+
 Maintenance requests
 --------------------
 
 Address operations look up the line and set/way operations name the way. An
 address operation is answered with retry when the line has a live MSHR or an
 unsent partial buffer entry, a set/way operation when the way is busy, and
-either one on any owner refusal at commit. A clean of a dirty line pushes a
-victim, reads the row and clears the dirty bit. An invalidate writes the entry
-to zero. Set/way invalidate and clean-invalidate without the partition filter
-rewrite a lost way, which is the only way out of the lost state.
-``MOP_RELEASE_WAY`` clears the retained bit of a line owned by
-``mnt_req_part``. ``MOP_SCRUB_SET`` does only what every pass does, which is
-to rewrite a row with a correctable tag error and a replacement-state row with
-a parity error.
+either one on a ``NAK_PART`` or ``NAK_LINE`` at commit or on a pool shortage
+while a fill-side update waits. When a retry decided in stage 4 is caused by
+the MSHR of a prefetch that owns the way, ``tag_mcmd_promote`` asks ``fl_msh``
+to raise its memory read to demand priority, so the step is not held behind a
+stream of demand reads. A clean of a dirty line pushes a victim, reads
+the row and clears the dirty bit. An invalidate writes the entry to zero.
+Set/way invalidate and clean-invalidate without the partition filter rewrite a
+lost way, which is the only way out of the lost state. ``MOP_RELEASE_WAY``
+clears the retained bit of a line owned by ``mnt_req_part``.
+
+Lookups of address operations (``tag_blk_mnt``) and maintenance pushes
+(``tag_bcmd_mnt``) are marked for ``fl_wbb`` (see Write-back buffer).
+
+``MOP_SCRUB_SET`` rewrites a row with a correctable tag error and a
+replacement-state row with a parity error, as every pass does, and scrubs the
+data row of one way, kept in ``tag_scrub_way_q`` and moved on after the pipe's
+last set. A valid way that is not busy gets a data-bank write with no strobes,
+a read-modify-write that writes the row back only when a word had an error.
 
 
 Commit protocol
@@ -213,26 +239,29 @@ accept, so an owner's state never changes for a request that does not commit.
 The outcome of a request that cannot commit depends on its source and on the
 answer:
 
-============================================  ===============  =======  ===========
+============================================  ===============  =======  ===============
 Answer                                        Demand           Probe    Maintenance
-============================================  ===============  =======  ===========
-``NAK_POOL`` from ``fl_msh`` or ``fl_wbb``    Wait in stage 5  Dropped  Retry
+============================================  ===============  =======  ===============
+``NAK_POOL`` from ``fl_msh`` or ``fl_wbb``    Wait in stage 5  Dropped  Wait in stage 5
 ``NAK_POOL``, fill-side update waiting        Refused          Dropped  Retry
 ``NAK_PART`` or ``NAK_LINE``                  Refused          Dropped  Retry
 Refusal decided in stage 4                    Refused          Dropped  Retry
 Bank not ready, tag write buffer full         Wait             Wait     Wait
-============================================  ===============  =======  ===========
+============================================  ===============  =======  ===============
 
 ``fl_msh`` answers ``NAK_POOL`` for an allocation with no free MSHR, for a
 prefetch allocation with ``MSHR_RSV`` or fewer free, and for a write target that
 finds no room in the merge queue. It answers ``NAK_PART`` for a partition or
 token room of zero, and ``NAK_LINE`` when the MSHR named by the lookup no longer
 holds the line, is filling, has eight targets, or has a waiting read and the
-target is a write. ``fl_wbb`` answers ``NAK_POOL`` for a push with no free entry
-(or a partial push whose per-pipe hold register is busy), ``NAK_PART`` for a
-write-back room of zero, and ``NAK_LINE`` when a TAKE, COPY or DROP names an
-entry that is no longer live for that line, is staged for memory or is already
-forwarding.
+target is a write. The free count is tested before the partition room, so a
+demand miss that finds the pool empty waits in stage 5 and takes the next
+released MSHR, even when its partition is also at its quota. ``fl_wbb`` answers
+``NAK_POOL`` for a push with no free entry (or a partial push whose per-pipe
+hold register is busy), ``NAK_PART`` for a write-back room of zero (never for a
+maintenance push), and ``NAK_LINE`` when a TAKE, COPY or DROP names an entry
+that is no longer live for that line, is staged for memory or is already
+forwarding, and when a TAKE or DROP names a held entry.
 
 Both owners judge the two pipes consistently. A priority bit alternates every
 cycle. The pipe it names is judged alone, and the other pipe is judged after
@@ -241,16 +270,24 @@ A shortage caused only by the other pipe's claim in the same cycle is answered
 ``NAK_POOL``, so the request waits one cycle and is then judged on the updated
 rooms. Pipe 0 takes the lowest free index and pipe 1 the highest.
 
+The commit monitor (``tag_mon_*``) reports every request that leaves stage 5,
+one cycle later, with its outcome, the victim, the set and the busy ways that
+the decision saw. For a set/way maintenance step the line address is that of
+the line in the way.
+
 Wake classes and carried events
 -------------------------------
 
 A refusal carries a wake class: ``WAKE_MSHR`` for ``fl_msh`` (including the
 stage-4 merge refusal) and ``WAKE_WBB`` for ``fl_wbb`` (including the stage-4
 refusals on a buffer entry). ``msh_free_evt`` is raised when an MSHR is
-released. ``wbb_free_evt`` is raised when ``fl_mem`` takes an entry, and on a
-TAKE or DROP. Every stage register keeps the events seen since the request
-entered stage 2, and the answer carries ``now`` when an event of its class was
-seen up to and including the commit cycle. ``fl_axs`` retries at once on
+released. The ``WAKE_WBB`` event is ``wbb_free_evt`` (``fl_mem`` takes an entry,
+or a TAKE or DROP commits) ORed in ``fl_slice`` with ``mem_wb_done``, so a
+request refused on its partition's write-back room also wakes when one of the
+partition's write-backs completes at memory. Every stage register keeps the
+events seen since the request entered stage 2. The answer carries ``now`` when
+an event of its class was seen up to and including the commit cycle, and when
+the request gave way to a fill-side update. ``fl_axs`` retries at once on
 ``now`` or on an event in the answer cycle, and otherwise parks the request
 until the next event of its class.
 
@@ -261,9 +298,9 @@ Tag write buffer
 ``fl_tag_twb`` holds two rows, each with its set and an age count. A commit that
 writes the tag pushes the whole re-encoded row, every way included, into the
 free slot. Stage 5 waits while both slots are full. An entry drains into its
-bank in a cycle when stage 2 does not read that bank, and when both entries
-target one bank the older drains first. Two entries of different banks drain in
-the same cycle.
+bank in a cycle when stage 2 does not start a read of that bank, and when both
+entries target one bank the older drains first. Two entries of different banks
+drain in the same cycle.
 
 A set held in the buffer blocks stage 1 for that set. Stage 1 inserts a bubble
 (no grant) when a valid source is blocked by the buffer or when an entry has
@@ -312,7 +349,6 @@ Rank   Operation
 3      Fill write from ``fl_msh``
 4      Stage-5 operation of the pipe
 5      Stage-4 read hit of the pipe
-6      Data scrub read
 =====  ===============================================================
 
 A fill, a stage-5 operation and a stage-4 read are accepted only when the bank
@@ -328,13 +364,14 @@ Full write, fill write           1       A fill may carry poisoned words
 Victim read                      1       Data and poison mask to ``fl_wbb``
 Victim read then full write      2       Full-line write miss, dirty victim
 Partial write                    4       Read, correct, merge, write, bank locked
+Scrub (write with no strobes)    3 or 4  Writes only if a word had an error
 Read-correct-write               3 or 4  Writes only if the error is still there
 ===============================  ======  =============================================
 
-A read hit, a scrub read or a victim read that is not overwritten next cycle
-queues its row for a read-correct-write when any word was correctable. The
-queue holds three rows per bank, and the bank is locked from the re-read to the
-write, so the correction never overwrites a newer write. A word that decoded as
+A read hit or a victim read that is not overwritten next cycle queues its row
+for a read-correct-write when any word was correctable. The queue holds three
+rows per bank, and the bank is locked from the re-read to the write, so the
+correction never overwrites a newer write. A word that decoded as
 uncorrectable is rewritten with the reserved check pattern of ``fl_ecc_enc``
 (all check bits inverted), which always decodes as uncorrectable. A full write
 clears it.
@@ -351,9 +388,10 @@ MSHRs
 
 ``fl_msh`` holds ``MSHRS`` entries in flops. An entry has the line address, set,
 way, partition, the no-allocate flag, the current and the allocating prefetch
-flag, a memory-read-pending flag, filled, written and answer-ready flags, the
-fill response and poison mask, and a target list of ``TARGETS`` slots, each a
-read (ROB index) or a write (write-data buffer index), kept in arrival order.
+flag, a promoted flag, a memory-read-pending flag, filled, written and
+answer-ready flags, the fill response and poison mask, and a target list of
+``TARGETS`` slots, each a read (ROB index) or a write (write-data buffer
+index), kept in arrival order.
 
 Lookup is a parallel compare over every live entry, one per pipe per cycle,
 answered in the next cycle with hit, index, filling, prefetch, has-read, full
@@ -395,18 +433,21 @@ register. The pick prefers demand entries and rotates upward from the last
 offered index. The entry on offer is left out of the next pick, so a read that
 ``fl_mem`` holds back is replaced by another one in the next cycle. A demand
 MERGE clears the current prefetch flag, which promotes an unsent prefetch read
-to demand priority. Entries allocated with ``from_wbb`` send no read.
+to demand priority. ``tag_mcmd_promote`` sets the promoted flag of a busy
+prefetch entry on the named set and way, which gives its read demand priority
+while the entry stays a prefetch for lookups and events. Entries allocated with
+``from_wbb`` send no read.
 
 
 Write-back buffer
 =================
 
 ``fl_wbb`` has ``WBBS`` entries. Flags per entry are occupied, live (unsent and
-visible to lookups), full, data present, urgent and forward pending, plus the
-line address, the charged partition, the target MSHR of a forward, the poison
-mask and an age matrix. Data and strobes sit in one ``fl_ram_1r1w`` of
-``WBBS`` x 576 bits. Lookup is a parallel compare over live entries, answered
-next cycle with hit, index and full.
+visible to lookups), full, data present, urgent, forward pending, held, charged
+and snapshot, plus the line address, the partition, the target MSHR of a
+forward, the poison mask, a grace count and an age matrix. Data and strobes
+sit in one ``fl_ram_1r1w`` of ``WBBS`` x 576 bits. Lookup is a parallel
+compare over live entries, answered next cycle with hit, index and full.
 
 ================  ==============================================================
 Command           Effect
@@ -418,16 +459,30 @@ COPY              Data forwarded, entry stays live and is sent afterwards
 DROP              Entry leaves unsent (a full-line write replaced it)
 ================  ==============================================================
 
-An entry becomes urgent when a lookup hits it while it is partial or already
-staged for memory, when a push of its partition is refused on the write-back
-room, and while ``mnt_drain`` is high. The send picker takes, among live
+An entry becomes urgent when a lookup hits it while it is partial or staged
+for memory, when a maintenance request finds or pushes it, when a push of its
+partition is refused on the write-back room, when a TAKE or DROP is refused on
+it under ``mnt_hold``, and while ``mnt_drain`` is high. A full, unstaged entry
+found by any other lookup starts a grace count and turns urgent seven cycles
+later, which leaves the request that found it time to take, copy or drop it.
+A request refused because of the entry then waits only for its send.
+
+An entry pushed or found by maintenance is held until it is sent, and every
+entry is held while ``mnt_hold`` is high. A held entry refuses TAKE and DROP, so
+no miss can take a line over while a clean runs, but a COPY may read it. A
+maintenance push is charged to no partition: it needs no write-back room,
+raises no ``wbb_wb_inc``, and its B raises no ``mem_wb_done``. ``mnt_snap``
+flags every live entry, ``wbb_snap_busy`` is high while a flagged entry is
+live, and the flag goes to ``fl_mem`` with the write (``wbb_mwr_snap``).
+
+The send picker takes, among live
 entries with data present, not forwarding and not staged, the oldest urgent
 entry, or else the oldest entry. The chosen entry is read into an offer
 register that holds until ``fl_mem`` takes it. Forwards have the RAM read port
 first. A slot is reclaimed once it is not live, its data has arrived and any
 forward has been made. A poisoned entry is reported on ``wbb_perr`` when it is
 sent. ``wbb_wb_inc`` and ``wbb_wb_dec`` (TAKE and DROP) keep the partition's
-write-back count in ``fl_qos``, which also counts down at each memory B.
+write-back count in ``fl_qos``, which also counts down at each ``mem_wb_done``.
 
 
 Memory port
@@ -437,13 +492,16 @@ Memory port
 write-tracker index. AR, AW and W each have one output register, and AW and W
 are handshaken independently.
 
-The write tracker has ``MWRS`` flop entries with the line address and partition
-of every write between its acceptance and its B. A read whose line matches a
-tracker entry is not accepted, and the MSHR picker offers another read
-meanwhile. A write whose line matches is not accepted either, so writes of one
-line reach memory in buffer order. A write is also held while the tracker is
-full. Every B frees its entry, pulses ``mem_wb_done`` with the partition and,
-for SLVERR or DECERR, reports ``ERR_MEM_WRITE`` with the line address.
+The write tracker has ``MWRS`` flop entries with the line address, partition,
+charged flag and snapshot flag of every write between its acceptance and its
+B. A read whose line matches a tracker entry is not accepted, and the MSHR
+picker offers another read meanwhile. A write whose line matches is not
+accepted either, so writes of one line reach memory in buffer order. A write is
+also held while the tracker is full. Every B frees its entry, pulses
+``mem_wb_done`` with the partition when the write was charged and, for SLVERR
+or DECERR, reports ``ERR_MEM_WRITE`` with the line address. ``mnt_snap`` flags
+every write outstanding in that cycle, including one accepted in it, and
+``mem_snap_busy`` stays high while a flagged write waits for its B.
 ``m_bready`` is always high. Read data passes a two-entry response buffer to
 ``fl_msh``.
 
@@ -452,37 +510,131 @@ A write is sent when one of these holds:
 * the offered entry, or any sendable entry, is urgent,
 * ``mnt_drain`` is high,
 * the buffer holds at least DRAIN.HIGH entries, or the drain state is on (it
-  turns on at DRAIN.HIGH and off at DRAIN.LOW or fewer),
+  turns on at DRAIN.HIGH and off at DRAIN.LOW or fewer). Both fields are used
+  as written, zero included,
 * no read is waiting. A read held by a tracker match does not count as waiting.
 
 Demand-before-prefetch order is made by the MSHR picker, and ``fl_mem`` takes
 reads in offer order.
 
 
-Partition controls, throttle, prefetcher and maintenance
-========================================================
+Partition controls
+==================
 
 ``fl_qos`` turns the partition registers into the controls that the pipes and
-owners read. Way masks, retention quota and mode and the NEAR bit go to the
-tag pipes. MSHR, token and write-back rooms go to ``fl_msh`` and ``fl_wbb`` as
-``min(room, 2)`` per partition. The count of MSHRs held rises with
-``msh_alloc_evt`` and falls with ``msh_rel_evt``. The write-back count rises
-with ``wbb_wb_inc`` and falls with ``wbb_wb_dec`` and ``mem_wb_done``.
-Occupancy follows the commit events. The unit also holds the two adoption
-LFSRs, stepped by ``tag_lfsr_step``.
+owners read. Way masks, retention quota and mode (3 read as 2) and the NEAR bit
+go to the tag pipes. MSHR, token and write-back rooms go to ``fl_msh`` and
+``fl_wbb`` per partition as 0, 1 or 2: ``min(limit - count, 2)`` for MSHRs and
+write-backs, ``min(tokens, 2)`` for tokens. The MSHR count rises with
+``msh_alloc_evt`` (demand and prefetch) and falls with ``msh_rel_evt``, against
+MSHR_MAX (0 as 1, above MSHRS as MSHRS). The write-back count rises with
+``wbb_wb_inc`` and falls with ``wbb_wb_dec`` and ``mem_wb_done``, against
+WB_MAX (0 as 1). Occupancy rises at an allocation by the partition and falls
+when a line it owns is evicted or invalidated.
 
-``fl_thr`` counts the interval events of every partition from ``tag_ev_*`` and
-serves closed intervals in ascending partition order with one sequential
-divider (a 16-step quotient followed by average, scale and decide states). Its
-levels feed ``fl_pfe``, which keeps the stream table, a probe queue of 16
-entries (4 in the formal build) and one probe register toward the pipes, and
-pauses while ``msh_free_cnt`` is at or below ``MSHR_RSV``.
+A token window is a position counter from 0 to P - 1 (P = 0 gives one cycle).
+The token count is reloaded with N in the last cycle of a window and falls by
+one per prefetch allocation. A changed PF_TOKENS value is seen in the cycle
+after the write and restarts the window with the new N, and a write of the same
+value restarts nothing. ``qos_pf_token`` (tokens left) gates the streams of
+``fl_pfe``.
 
-``fl_mnt`` starts tag initialization, raises ``mnt_ready`` when both pipes are
-done, walks maintenance operations as one request per line or way into the
-pipe of the set, retries refused steps, issues ``MOP_SCRUB_SET`` at the scrub
-interval, and raises ``mnt_drain`` after a walk until the buffer is empty and
-the tracker idle.
+The adoption LFSRs are 16-bit Fibonacci LFSRs with taps 16, 14, 13 and 11,
+reset to 0xACE1 and 0x1D2B and stepped by ``tag_lfsr_step`` of their pipe. A
+write to LFSR_SEED loads them two cycles later, because the load strobe is
+registered in ``fl_csr`` and again here. A zero seed loads 1.
+
+
+Throttle
+========
+
+``fl_thr`` keeps five saturating 16-bit interval counters per partition
+(replacements, hits, touched, issued, used), fed by ``tag_ev_*`` of both pipes.
+An interval closes in the cycle in which the replacement count, that cycle's
+events included, reaches ``max(INTERVAL, 64 * PARTS)``. The counts are latched
+as a pending close and the counters restart at 0.
+
+One divider per slice takes the pending close of the lowest partition and
+needs 20 cycles: a load, which saturates a zero touched count or a quotient of
+256 or more, 16 restoring steps of ``hits * 256 / touched``, then average,
+scale by 100 (shifts by 6, 5 and 2) and decide. The two percentage products
+are formed bit-serially in the first seven steps. The decide cycle writes
+level, ``prev`` and ``max``, and ``thr_mon_*`` reports it one cycle later. A
+change of PF.POLICY or PF.LEVEL restarts the partition: the level is loaded
+from PF.LEVEL (above 5 as 5), ``prev``, ``max`` and the counters are cleared,
+and a pending or running computation for it is discarded.
+
+
+Prefetcher
+==========
+
+``fl_pfe`` registers each pipe's trigger with its page, line, partition and
+target, ``min(line + depth, 63)`` at the partition's level. The stream table
+has ``STREAMS`` flop entries of page, next line, target, partition and a
+recency rank. Pipe 0's trigger is applied first and pipe 1's on the updated
+table. A matching stream raises its next line to at least ``line + 1`` and
+takes the new target and partition. Otherwise the lowest free entry, or else
+the least recent one, is allocated.
+
+A stream is ready while its next line is at or below its target and its
+partition has a token. Ready streams are granted round-robin, one line per
+cycle, while ``msh_free_cnt`` is above ``MSHR_RSV`` and the probe queue has
+room. A line already queued is dropped. The queue has 16 entries (4 in the
+formal build), sent in arrival order through one probe register toward the pipe
+of the set, and an entry is freed by ``tag_prb_done`` for its address. A line
+in the range of a running maintenance operation is dropped at the queue head or
+withdrawn from the probe register, and streams whose page lies in the range of
+a starting operation are invalidated.
+
+
+Maintenance unit
+================
+
+``fl_mnt`` pulses ``mnt_init_start`` in the second cycle after reset and raises
+``mnt_ready`` when both pipes report ``tag_init_done``. A range operation uses
+the address request types, set/way, partition and whole-cache operations the
+way types, and release ``MOP_RELEASE_WAY``, with ``mnt_req_part_only`` for the
+partition scope. A range is walked line by line to its last line, clipped at
+the top of the address space, and a page of another slice is skipped in one
+cycle. Partition and whole-cache operations walk every set of way 0, then of
+way 1, and so on.
+
+One issue register sends one request per cycle into the pipe of its set: a
+retry first (the pipes alternate), then a due scrub step, then the next walk
+step. A pipe may have four requests issued and not finally answered, and at
+most 15 walk steps may be unfinished.
+
+When the walk has ended and every walk step has been finally answered,
+``mnt_snap`` pulses in the next cycle and ``mnt_drain`` rises. The operation is
+done when neither ``wbb_snap_busy`` nor ``mem_snap_busy`` is high, never in the
+snapshot cycle itself, because the flags are set at its end. DONE thus waits
+for the write-backs made by the walk and those buffered or outstanding when it
+ended, and not for later traffic. MAINT_STATUS.WB_ERR is set by any
+``ERR_MEM_WRITE`` while an operation runs.
+
+``mnt_hold`` is high from the start to DONE of a clean or clean-invalidate by
+set/way, partition or whole cache, because these find buffered lines by no
+lookup. ``mnt_rng_active`` shows a non-empty range to ``fl_pfe`` until DONE.
+The scrub timer makes a ``MOP_SCRUB_SET`` step due every SCRUB[23:0] cycles,
+for the next set in order.
+
+
+Registers and APB
+=================
+
+``fl_apb`` sends writes to the global and partition windows to every slice, and
+a slice window to its slice. A read of the global or partition window returns
+slice 0's value, except STATUS.INIT_DONE and MAINT_STATUS.DONE (AND over the
+slices), MAINT_STATUS.WB_ERR (OR) and INT_STATUS (OR, MAINT_DONE as the AND). A
+refused MAINT_CMD write is answered PSLVERR and carries
+``FL_MAINT_CMD_REFUSED_BIT`` so that no slice starts.
+
+``fl_csr`` answers reads in the cycle of the access and starts ``fl_mnt`` one
+cycle after an accepted MAINT_CMD write. The error log takes up to six records
+per cycle (both tag pipes, ``fl_dat``, fill errors, memory write errors,
+poisoned write-backs). ERR_COUNT adds the CE and UE counts of each record. When
+VALID is clear the record with the highest code is captured, and OVERFLOW is
+set by another record in the capture cycle or any record while VALID is set.
 
 
 RAMs
@@ -541,7 +693,7 @@ replacement-state row. Both pipes finish after ``SETS/2`` cycles (1024,
 The tag pipe grants nothing before that. ``fl_axs`` keeps AWREADY, WREADY and
 ARREADY low until ``mnt_ready`` has been high for a cycle. Data rows are never
 initialized. Their first read happens only after a fill or full write of the
-row, and the data scrub (see Errors) is off after reset.
+row, because the data scrub is off after reset and reads only valid ways.
 
 
 Errors
@@ -554,9 +706,10 @@ Tag correctable               ``fl_tag`` stage 3           Corrected for the dec
                                                            rewritten at a commit that is not
                                                            refused. ``ERR_TAG_CE``.
 Tag uncorrectable             ``fl_tag`` stage 3           Way lost. A demand miss in the set is
-                                                           answered SLVERR (ERROR), a probe is
-                                                           dropped. The way stays lost through
-                                                           rewrites. ``ERR_TAG_UE``.
+                                                           answered SLVERR (ERROR) and a read so
+                                                           answered still triggers ``fl_pfe``. A
+                                                           probe is dropped. The way stays lost
+                                                           through rewrites. ``ERR_TAG_UE``.
 Replacement-state parity      ``fl_tag`` stage 3           Row reset to RRPV 3, bits clear, written
                                                            at the commit. ``ERR_RSTATE``.
 Data correctable              ``fl_dat_bank``              Corrected data used, row queued for a
@@ -565,9 +718,10 @@ Data uncorrectable            ``fl_dat_bank``              SLVERR on a read hit.
                                                            gets the poison pattern whenever its row
                                                            is rewritten. ``ERR_DATA_UE``.
 Poisoned victim               ``fl_dat_bank``, ``fl_wbb``  Entry carries the poison mask and is
-                                                           written back as read. ``wbb_perr`` at
-                                                           the send. A forward fills the MSHR with
-                                                           its poison.
+                                                           written back as read. The victim read
+                                                           logs nothing, ``wbb_perr`` reports
+                                                           ``ERR_POISON_WB`` at the send. A forward
+                                                           fills the MSHR with its poison.
 Fill SLVERR or DECERR         ``fl_msh``                   Targets fail with the response, no bank
                                                            write, fill-side update invalidates the
                                                            way if its tag still matches.
@@ -578,16 +732,18 @@ Misrouted, unsupported burst  ``fl_axs``                   DECERR or SLVERR for 
                                                            ``axs_misroute_evt``.
 ============================  ===========================  ========================================
 
-Each tag pipe reports at most one error per commit (tag UE before tag CE before
-replacement-state parity). ``fl_dat`` holds one pending event per bank and
-takes them round-robin. A bank that reports again while its event is pending
-loses the newer event. Data events carry the line address, and scrub events
-carry the bank and row instead.
+Each tag pipe reports at most one record per commit, with the highest code
+present (replacement-state parity, then tag UE, then tag CE) and the set and
+way. The record also carries ``tag_err_ce_cnt`` and ``tag_err_ue_cnt``: every
+way with a correctable error and the parity error count as CE, every way with
+an uncorrectable error as UE. ``fl_dat`` holds one pending record per bank and
+takes them round-robin. A bank that reports again while its record is pending
+adds to that record's CE and UE counts (``dat_err_ce_cnt``, ``dat_err_ue_cnt``)
+and keeps the first record's code and place. Data records carry the line
+address and the way, the scrub's included.
 
-The data scrub is part of ``fl_dat``. When the low 16 bits of SCRUB are not zero,
-every bank reads its next row in an idle cycle once per interval and walks all
-its rows. The tag scrub is a ``MOP_SCRUB_SET`` request per interval from
-``fl_mnt``.
+Both scrubs run as ``MOP_SCRUB_SET`` steps through the tag pipe, paced by the
+SCRUB interval of ``fl_mnt`` (see Maintenance requests and Maintenance unit).
 
 
 Budgets
@@ -608,14 +764,18 @@ Cycle  Unit            Event
 2      ``fl_tag``      Stage 2, tag bank and replacement-state reads
 3      ``fl_tag``      Stage 3, SECDED and compare
 4      ``fl_tag``      Stage 4, bank read accepted and array accessed
+5      ``fl_tag``      Stage 5, commit
 5      ``fl_dat``      Array output registered
+6      ``fl_axs``      Commit answer arrives, entry marked answered
 6      ``fl_dat``      Check and correct, pushed into the return queue
 7      ``fl_axs``      Return taken and bypassed into the R register
 8      ``fl_axs``      RVALID with the first beat
 =====  ==============  ========================================================
 
 The first R beat leaves 8 cycles after the AR handshake, within the limit of
-10. When R is busy the line goes through the reorder-buffer RAM, which adds
+10. The commit answer arrives one cycle before the data, so the wait for it
+costs nothing unless stage 5 waits, in which case the line waits in the
+reorder-buffer RAM. When R is busy the line goes through that RAM, which adds
 one cycle after the R grant.
 
 Tag pipe passes
@@ -670,9 +830,9 @@ The RTL differs from the architecture plan in the points below. Items marked
 
 * One write-back command per commit. A miss that would TAKE a full entry (or a
   full-line write that would DROP it) and also evict a dirty victim is refused
-  with ``WAKE_WBB`` until the entry leaves. Such a lookup does not make the full
-  entry urgent, so under a constant read stream with the buffer below
-  DRAIN.HIGH the request can wait without bound (*inferred*).
+  with ``WAKE_WBB`` until the entry leaves. The lookup starts the entry's grace
+  count, so the entry turns urgent and is sent even under a constant read
+  stream.
 * Answers, events and monitor records appear one cycle after the commit. Free
   events of that cycle are seen by ``fl_axs`` directly.
 * Stage 5 also waits for data-bank ready and tag write buffer room. The memory
@@ -682,43 +842,13 @@ The RTL differs from the architecture plan in the points below. Items marked
   other pipe's claim in the same cycle.
 * A way stops being busy when its bank write is accepted, before the remaining
   targets are answered.
-* ``wbb_free_evt`` has no term for a memory B, so a request refused on the
-  write-back room while all of its partition's write-backs are in flight at
-  memory waits for an unrelated buffer event (*inferred*).
-* Write-backs made by maintenance are charged to the owner of the line.
-* Three rules of the Line protocol models document are not implemented: the
-  hold of buffer entries pushed or found by maintenance (Protocol faults found,
-  P3), the promotion of a prefetch read by a maintenance request, and the
-  immediate retry of a request refused for a fill-side update (Decisions). A
-  request so refused parks until the next event of its class.
 * No poison update goes to the tag pipe. Poison lives only in the data check
   bits.
 * The write-data buffer has one RAM copy per pipe.
-* The data scrub reads every row of every bank, valid or not, one row per bank
-  per interval, and uses a 16-bit interval.
+* The data scrub has no port of its own on the banks. It is part of each
+  ``MOP_SCRUB_SET`` step in the tag pipe, one way of one set per step, and
+  skips ways that are invalid or busy.
 * The correction queue holds three rows per bank. A fourth correctable read
   before the queue drains is not written back (*inferred*).
 * Tag initialization writes one replacement-state row per cycle and alternates
   the tag banks, so it takes ``SETS/2`` cycles.
-* The read splitter and the write splitter do not detect a WRAP whose start is
-  not aligned to the beat size or an INCR that crosses 4 KiB. Such an INCR
-  wraps within its page (*inferred*).
-* A drain watermark field of zero acts as the reset value (12 or 4) in
-  ``fl_mem``.
-
-
-Not yet described from the RTL
-==============================
-
-The units below were being written while this manual was prepared. The section
-on partition controls, throttle, prefetcher and maintenance describes them from
-their interfaces, and these points remain to be checked in their own RTL:
-
-* the token windows and the LFSR load and step timing of ``fl_qos`` (its MSHR,
-  write-back and occupancy counts were read)
-* the interval close, divider schedule and level rules of ``fl_thr``
-* the stream table, prefetch queue, issue, pause and drop rules of ``fl_pfe``
-* the initialization start, walks, retry handling, tag scrub, ``mnt_drain``
-  and done of ``fl_mnt``
-* the register copies, error log capture and counting, read combining and
-  interrupts of ``fl_csr`` and ``fl_apb``
