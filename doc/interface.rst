@@ -593,9 +593,10 @@ Token windows
 Each partition has a token count in every slice. Its windows are fixed spans of
 P cycles (P = 0 acts as 1) counted from the first cycle after reset, so window
 ``k`` covers cycles ``k*P`` to ``k*P + P - 1``. At the start of every window
-the token count is set to N, and unused tokens are not carried over. A write to
-PF_TOKENS restarts the partition's windows in the cycle after the write, with
-the token count set to the new N. Consequently a partition allocates at most N prefetches
+the token count is set to N, and unused tokens are not carried over. A write that
+changes PF_TOKENS restarts the partition's windows in the cycle after the write,
+with the token count set to the new N. A write of the value already held
+changes nothing. Consequently a partition allocates at most N prefetches
 in any one of its windows in each slice. The defaults (N = 64, P = 64) never
 limit a single stream, because a slice makes at most one prefetch candidate per
 cycle.
@@ -956,8 +957,8 @@ write-back that was in the write-back buffer or outstanding at memory when the
 walk ended, has received its memory B. Firmware may therefore reset the block
 after DONE without losing data. A step that meets a line with a fill in flight
 is repeated after the fill. Write-backs waited on by a walk are sent ahead of
-memory reads. MAINT_STATUS.WB_ERR is set when one of those B responses is an
-error and is cleared by the next MAINT_CMD write. DONE sets
+memory reads. MAINT_STATUS.WB_ERR is set when any memory write returns an error
+B while the operation runs, and is cleared by the next accepted MAINT_CMD write. DONE sets
 INT_STATUS.MAINT_DONE.
 
 Guarantees at DONE, for an operation started by a MAINT_CMD write:
@@ -978,7 +979,8 @@ Scrub
 
 When SCRUB.INTERVAL is not zero, each slice checks one tag row and one data row
 of one set every INTERVAL cycles, in slots not used by traffic, and walks every
-set in turn. Data rows of invalid ways are not checked. Errors it finds are
+set in turn. Data rows of invalid ways, and of ways whose fill is in flight, are
+not checked in that pass. Errors it finds are
 handled as in Errors. Scrubbing is off after reset.
 
 
@@ -1049,9 +1051,12 @@ Error log and poisoned-address queue
 ------------------------------------
 
 Each slice counts correctable and uncorrectable events in ERR_COUNT and captures
-the first event after ERR_INFO.VALID was cleared in ERR_INFO and ERR_ADDR. An
-event that arrives while VALID is set, or a second event in the capturing
-cycle, sets ERR_INFO.OVERFLOW. When several events arrive in one cycle, the one
+the first event after ERR_INFO.VALID was cleared in ERR_INFO and ERR_ADDR.
+Errors found together are reported as one record (every bad way of one tag row,
+or the events a data bank gathered while its previous record waited), which
+ERR_COUNT counts as all its events and ERR_INFO captures as one. A record that
+arrives while VALID is set, or a second record in the capturing cycle, sets
+ERR_INFO.OVERFLOW. When several events arrive in one cycle, the one
 with the highest type code is captured.
 
 ====  ===============  ======  ===================================================
@@ -1129,8 +1134,8 @@ Offset  Register       Bits     Access  Reset       Field
 0x028   MAINT_ADDR_HI  [15:0]   RW      0           BASE bits 47:32 (bits at or above PA_W are ignored)
 0x02C   MAINT_SIZE     [31:0]   RW      0           SIZE in bytes
 0x030   MAINT_STATUS   [0]      RO      1           DONE: no operation running
-0x030                  [1]      RO      0           WB_ERR: a write-back waited on by the last operation got
-                                                    an error B
+0x030                  [1]      RO      0           WB_ERR: a memory write got an error B while the last
+                                                    operation ran
 0x040   INT_STATUS     [0]      W1C     0           CE: a correctable error was logged
 0x040                  [1]      W1C     0           UE: an uncorrectable tag or data error or a poisoned
                                                     write-back was logged
