@@ -206,6 +206,6 @@ bind fl_dat_bank fl_dat_bank_chk u_fl_dat_bank_chk (
     .s2_vic_q(s2_vic_q),
     .s2_any_ce(s2_any_ce),
     .s2_any_ue(s2_any_ue),
-    .wb_strb_q(64'(wb_strb_q)),
+    .wb_strb_q(wb_strb_q),
     .err_valid(err_valid)
 );
