@@ -22,6 +22,8 @@ class fl_tests;
     case (t)
       "random_traffic", "reset_mid_traffic", "random_init": return 400000;
       "perf_miss_random", "perf_stream", "perf_isolation", "review_r9", "review_r10": return 300000;
+      "prefetch_stream", "way_masks": return 600000;
+      "throttle", "maintenance": return 400000;
       default: return 200000;
     endcase
   endfunction
@@ -73,6 +75,11 @@ class fl_tests;
       "perf_miss_random": t_perf_miss_random();
       "perf_stream": t_perf_stream();
       "perf_isolation": t_isolation(0);
+      "prefetch_stream": t_prefetch_stream();
+      "way_masks": t_way_masks();
+      "throttle": t_throttle();
+      "maintenance": t_maintenance();
+      "ce_writeback": t_ce_writeback();
       default: env.error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -499,6 +506,7 @@ class fl_tests;
     if (v != (32'h1 << cfg.ways) - 1) env.error($sformatf("PART[0].WAYS reset 0x%0h", v));
     env.apb.write(REG_MAINT_CMD, 32'h0, err);
     if (!err) env.error("reserved MAINT_CMD.OP accepted");
+    registers_readback();
   endtask
 
   // R1: writes to one line keep AW order across quota refusal and retry
@@ -1504,5 +1512,917 @@ class fl_tests;
       if (hit < 0.98 * solo_hit) env.error($sformatf("slice %0d: B's hit rate fell to %.4f of %.4f", s, hit, solo_hit));
       if (lat > 1.15 * solo_lat) env.error($sformatf("slice %0d: B's mean latency rose from %.2f to %.2f", s, solo_lat, lat));
     end
+  endtask
+
+  // prefetch streams in quiet traffic: one partition, one read outstanding
+  task automatic stream_page(addr_t base, int part, bit [11:0] id);
+    for (int i = 0; i < 64; i++) begin
+      fl_burst r = env.read(base + addr_t'(64 * i), 0, 6, INCR, id, part);
+      r.expect_resp = OKAY;
+      env.wait_done(r);
+    end
+  endtask
+
+  task automatic stat_check(int p, string tag);
+    bit [31:0] v;
+    bit [15:0] offs[5] = '{CNT_HIT, CNT_MISS, CNT_PF_ISSUED, CNT_PF_USED, CNT_EVICT_UNUSED};
+    string names[5] = '{"HIT", "MISS", "PF_ISSUED", "PF_USED", "EVICT_UNUSED"};
+    for (int s = 0; s < cfg.slices; s++)
+      foreach (offs[k]) begin
+        longint want = env.model.counter(s, p, offs[k]);
+        cnt(s, p, offs[k], v);
+        if (v != 32'(want))
+          env.error($sformatf("%s: slice %0d partition %0d %s reads %0d, model counts %0d", tag, s, p, names[k], v,
+                              want));
+      end
+  endtask
+
+  // prefetch and demand allocations of one page in the log, from entry first on
+  function void page_allocs(addr_t page, int first, output bit [63:0] pf, output bit [63:0] dem, output int twice);
+    pf = 0;
+    dem = 0;
+    twice = 0;
+    for (int j = first; j < env.model.alloc_log.size(); j++) begin
+      alloc_rec_t r = env.model.alloc_log[j];
+      int y = int'(r.la & 63);
+      if ((r.la >> 6) != page) continue;
+      if (pf[y] || dem[y]) twice++;
+      if (r.prefetch) pf[y] = 1'b1;
+      else dem[y] = 1'b1;
+    end
+  endfunction
+
+  task t_prefetch_stream();
+    int p = $urandom_range(cfg.parts - 1);
+    int per_slice = (cfg.slices > 2) ? 1 : 2;
+    env.set_memory(40, 40, 100);
+    env.set_backpressure(100, 100);
+    all_pf_fixed(0);
+    settle();
+    env.model.pf_quiet = 1;
+    env.model.log_allocs = 1;
+    $display("prefetch_stream: partition %0d, %0d fresh pages per slice and level", p, per_slice);
+
+    for (int level = 0; level <= 5; level++) begin
+      addr_t pages_read[$];
+      int first = env.model.alloc_log.size();
+      bit [31:0] iss0[int];
+      bit [31:0] use0[int];
+      int pred_count[int];
+      pf_fixed(p, level);
+      settle();
+      for (int s = 0; s < cfg.slices; s++) begin
+        cnt(s, p, CNT_PF_ISSUED, iss0[s]);
+        cnt(s, p, CNT_PF_USED, use0[s]);
+        pred_count[s] = 0;
+      end
+
+      for (int s = 0; s < cfg.slices; s++)
+        for (int k = 0; k < per_slice; k++) begin
+          addr_t base = cfg.rand_line(s, 9) & ~48'hFFF;
+          pages_read.push_back(base);
+          stream_page(base, p, 12'(12'h300 + level));
+        end
+      env.tick(400);
+      env.drain();
+      if (env.model.pf_check() != 0) env.error($sformatf("level %0d: the streams left lines unallocated", level));
+
+      // prefetched lines against the prediction, page by page
+      foreach (pages_read[i]) begin
+        addr_t page = pages_read[i] >> 12;
+        int s = cfg.slice_of(pages_read[i]);
+        bit [63:0] pred = env.model.pf_predicted(page);
+        bit [63:0] pf;
+        bit [63:0] dem;
+        int twice;
+        page_allocs(page, first, pf, dem, twice);
+        pred_count[s] += $countones(pred);
+        if (pf != pred)
+          env.error($sformatf("level %0d slice %0d page 0x%0h: prefetched lines %016h, model predicts %016h", level, s,
+                              page, pf, pred));
+        if (twice != 0) env.error($sformatf("level %0d page 0x%0h: %0d lines allocated twice", level, page, twice));
+        if ((pf | dem) != '1)
+          env.error($sformatf("level %0d page 0x%0h: lines %016h never allocated", level, page, ~(pf | dem)));
+        if (level == 0 && pf != 0) env.error($sformatf("level 0 page 0x%0h: prefetched lines %016h", page, pf));
+        if (level > 0 && pf == 0) env.error($sformatf("level %0d page 0x%0h: nothing prefetched", level, page));
+        if (i == 0)
+          $display("prefetch_stream: level %0d page 0x%0h %0d lines prefetched, %0d by demand misses", level, page,
+                   $countones(pf), $countones(dem));
+      end
+      for (int j = first; j < env.model.alloc_log.size(); j++) begin
+        bit hit = 0;
+        foreach (pages_read[i]) if ((env.model.alloc_log[j].la >> 6) == (pages_read[i] >> 12)) hit = 1;
+        if (!hit && env.model.alloc_log[j].prefetch)
+          env.error($sformatf("level %0d: prefetch of line 0x%0h outside the pages read", level,
+                              env.model.alloc_log[j].la));
+      end
+
+      // counters; every prefetched line is read once after it was filled
+      stat_check(p, $sformatf("level %0d", level));
+      for (int s = 0; s < cfg.slices; s++) begin
+        bit [31:0] iss1;
+        bit [31:0] use1;
+        bit [31:0] lv;
+        cnt(s, p, CNT_PF_ISSUED, iss1);
+        cnt(s, p, CNT_PF_USED, use1);
+        cnt(s, p, CNT_THR_LEVEL, lv);
+        if (iss1 - iss0[s] != 32'(pred_count[s]))
+          env.error($sformatf("level %0d slice %0d: PF_ISSUED rose by %0d, %0d lines predicted", level, s,
+                              iss1 - iss0[s], pred_count[s]));
+        if (use1 - use0[s] != iss1 - iss0[s])
+          env.error($sformatf("level %0d slice %0d: PF_USED rose by %0d, PF_ISSUED by %0d", level, s, use1 - use0[s],
+                              iss1 - iss0[s]));
+        if (lv[2:0] != 3'(level)) env.error($sformatf("slice %0d THR_LEVEL %0d under fixed level %0d", s, lv[2:0], level));
+      end
+    end
+    prefetch_tokens(p);
+    stat_check(p, "end");
+  endtask
+
+  // tokens: N small and P long, so the stream runs over many windows
+  task automatic prefetch_tokens(int p);
+    int n_tok = 3;
+    int per = 256;
+    longint t_write;
+    pf_fixed(p, 5);
+    env.part_write(p, PREG_PF_TOKENS, (32'(per) << 16) | 32'(n_tok));
+    t_write = cycle;
+    settle();
+    for (int s = 0; s < ((cfg.slices > 2) ? 2 : cfg.slices); s++) begin
+      addr_t base = cfg.rand_line(s, 10) & ~48'hFFF;
+      addr_t page = base >> 12;
+      int first = env.model.alloc_log.size();
+      longint t[$];
+      longint t0;
+      int best = 1 << 30;
+      int best_phase = 0;
+      fl_burst r = env.read(base, 0, 6, INCR, 12'h3F0, p);
+      r.expect_resp = OKAY;
+      env.wait_done(r);
+      t0 = cycle;
+      do begin
+        env.tick(64);
+        t.delete();
+        for (int j = first; j < env.model.alloc_log.size(); j++)
+          if (env.model.alloc_log[j].prefetch && (env.model.alloc_log[j].la >> 6) == page)
+            t.push_back(env.model.alloc_log[j].cycle);
+      end while (t.size() < 63 && cycle - t0 < (63 / n_tok + 4) * per);
+      env.tick(per);
+      t.delete();
+      for (int j = first; j < env.model.alloc_log.size(); j++)
+        if (env.model.alloc_log[j].prefetch && (env.model.alloc_log[j].la >> 6) == page)
+          t.push_back(env.model.alloc_log[j].cycle);
+      if (t.size() != 63)
+        env.error($sformatf("slice %0d: %0d prefetch allocations of page 0x%0h under tokens, 63 expected", s, t.size(),
+                            page));
+      if (t.size() == 0) continue;
+
+      // windows start the cycle after the write; the phase search covers
+      // the monitor's cycle offset and the probe's way to its commit
+      for (int ph = -2; ph <= 16; ph++) begin
+        int count[longint];
+        int worst = 0;
+        foreach (t[i]) begin
+          longint w = (t[i] - (t_write + 1 + ph)) / per;
+          count[w] = count.exists(w) ? count[w] + 1 : 1;
+          if (count[w] > worst) worst = count[w];
+        end
+        if (worst < best) begin
+          best = worst;
+          best_phase = ph;
+        end
+      end
+      $display("prefetch_stream: slice %0d tokens N %0d P %0d, %0d allocations over %0d cycles, at most %0d per window (phase %0d)",
+               s, n_tok, per, t.size(), t[$] - t[0], best, best_phase);
+      if (best > n_tok)
+        env.error($sformatf("slice %0d: %0d prefetch allocations in one window of %0d cycles, PF_TOKENS N %0d", s, best,
+                            per, n_tok));
+      if (t.size() == 63 && t[$] - t[0] < longint'(63 / n_tok - 1) * per)
+        env.error($sformatf("slice %0d: 63 prefetches in %0d cycles, the tokens did not pace the stream", s,
+                            t[$] - t[0]));
+    end
+    if (env.model.pf_check() != 0) env.error("the stream under tokens left lines unallocated");
+    env.part_write(p, PREG_PF_TOKENS, {16'd64, 16'd64});
+    settle();
+  endtask
+
+  // two partitions in disjoint ways under random traffic, then both masks
+  // moved under traffic so each takes ways holding the other's lines
+  bit [31:0] mask_old[2];
+  bit [31:0] mask_new[2];
+  longint mask_cycle[2];
+  int mask_phase_start;
+
+  // prefetch probes go on after the masters are idle
+  task automatic wait_commits_quiet();
+    longint c;
+    do begin
+      c = env.model.commits;
+      env.tick(200);
+    end while (env.model.commits != c);
+  endtask
+
+  task automatic occupancy_check(string tag);
+    bit [31:0] v;
+    int own[int];
+    wait_commits_quiet();
+    foreach (env.model.sets[k]) begin
+      fl_set st = env.model.sets[k];
+      for (int w = 0; w < st.ways; w++)
+        if (st.valid[w] && !st.lost[w]) begin
+          int key = (k / cfg.sets) * cfg.parts + st.owner[w];
+          own[key] = own.exists(key) ? own[key] + 1 : 1;
+        end
+    end
+    for (int s = 0; s < cfg.slices; s++)
+      for (int p = 0; p < cfg.parts; p++) begin
+        longint want = env.model.counter(s, p, CNT_OCCUPANCY);
+        int lines = own.exists(s * cfg.parts + p) ? own[s*cfg.parts+p] : 0;
+        cnt(s, p, CNT_OCCUPANCY, v);
+        if (v[15:0] != 16'(want))
+          env.error($sformatf("%s: slice %0d partition %0d OCCUPANCY %0d, model %0d", tag, s, p, v[15:0], want));
+        if (want != lines)
+          env.error($sformatf("%s: slice %0d partition %0d model occupancy %0d, model sets hold %0d lines", tag, s, p,
+                              want, lines));
+        if (p < 2 && s == 0) $display("way_masks: %s slice 0 partition %0d holds %0d lines", tag, p, v[15:0]);
+      end
+  endtask
+
+  task automatic mask_writer(int after);
+    while (env.model.alloc_log.size() < mask_phase_start + after) env.tick();
+    env.part_write(0, PREG_WAYS, mask_new[0]);
+    mask_cycle[0] = cycle;
+    env.part_write(1, PREG_WAYS, mask_new[1]);
+    mask_cycle[1] = cycle;
+  endtask
+
+  task t_way_masks();
+    int n = 1500 * cfg.slices;
+    bit [31:0] full = (32'h1 << cfg.ways) - 1;
+    int q = cfg.ways / 4;
+    int moved[2];
+    int taken[2];
+    int count[2];
+    int window = 0;
+    void'($value$plusargs("lines=%d", n));
+    mask_old[0] = (32'h1 << (cfg.ways / 2)) - 1;
+    mask_old[1] = full & ~mask_old[0];
+    mask_new[0] = ((mask_old[0] << q) | (mask_old[0] >> (cfg.ways - q))) & full;
+    mask_new[1] = full & ~mask_new[0];
+    $display("way_masks: partition 0 ways %0h then %0h, partition 1 ways %0h then %0h", mask_old[0], mask_new[0],
+             mask_old[1], mask_new[1]);
+    env.model.log_allocs = 1;
+    env.set_backpressure(80, 80);
+    foreach (env.mem[s]) begin
+      env.mem[s].lat_min = 20;
+      env.mem[s].lat_max = 200;
+      env.mem[s].ar_pct = 80;
+      env.mem[s].aw_pct = 80;
+      env.mem[s].w_pct = 80;
+    end
+    env.part_write(0, PREG_WAYS, mask_old[0]);
+    env.part_write(1, PREG_WAYS, mask_old[1]);
+    all_pf_fixed(2);
+    settle();
+
+    mask_phase_start = env.model.alloc_log.size();
+    run_random(n, 2, 4);
+    env.drain(200000);
+    occupancy_check("disjoint masks");
+
+    mask_phase_start = env.model.alloc_log.size();
+    mask_cycle = '{0, 0};
+    fork
+      run_random(n, 2, 5);
+      mask_writer(n / 4);
+    join
+    env.drain(200000);
+    occupancy_check("after the move");
+    if (mask_cycle[1] == 0) env.error("the masks were never moved under traffic");
+    $display("way_masks: WAYS writes completed at cycles %0d and %0d", mask_cycle[0], mask_cycle[1]);
+
+    // every allocation lies in the mask in force at its commit
+    moved = '{0, 0};
+    taken = '{0, 0};
+    count = '{0, 0};
+    for (int j = 0; j < env.model.alloc_log.size(); j++) begin
+      alloc_rec_t r = env.model.alloc_log[j];
+      bit [31:0] allowed;
+      if (r.part > 1) begin
+        env.error($sformatf("allocation by partition %0d, which sent nothing", r.part));
+        continue;
+      end
+      count[r.part]++;
+      if (j < mask_phase_start || r.cycle < mask_cycle[r.part] - 1) allowed = mask_old[r.part];
+      else if (r.cycle <= mask_cycle[r.part] + 4 + 2) begin
+        allowed = mask_old[r.part] | mask_new[r.part];
+        window++;
+      end else begin
+        allowed = mask_new[r.part];
+        if (!mask_old[r.part][r.way]) begin
+          moved[r.part]++;
+          if (r.vvalid && r.vpart != r.part) taken[r.part]++;
+        end
+      end
+      if (!allowed[r.way])
+        env.error($sformatf("slice %0d cycle %0d: partition %0d allocated line 0x%0h in way %0d, mask %0h", r.slice,
+                            r.cycle, r.part, r.la, r.way, allowed));
+    end
+    $display("way_masks: %0d and %0d allocations; after the move %0d and %0d in the new ways, %0d and %0d of them evicting the other partition's line, %0d in the register window",
+             count[0], count[1], moved[0], moved[1], taken[0], taken[1], window);
+    for (int p = 0; p < 2; p++)
+      if (taken[p] == 0)
+        env.error($sformatf("partition %0d never evicted the other's line from its new ways, so the move was not exercised",
+                            p));
+    stat_check(0, "way_masks");
+    stat_check(1, "way_masks");
+  endtask
+
+  // register read-back against the register tables
+  task expect_reg(bit [15:0] addr, bit [31:0] want, string what);
+    bit [31:0] v;
+    env.apb.rd(addr, v);
+    if (v !== want) env.error($sformatf("%s (0x%04h) reads 0x%08h, expected 0x%08h", what, addr, v, want));
+  endtask
+
+  task expect_unmapped(bit [15:0] addr);
+    bit [31:0] v;
+    bit err;
+    env.apb.read(addr, v, err);
+    if (!err || v != 0) env.error($sformatf("read of unmapped 0x%04h gave 0x%08h, PSLVERR %0b", addr, v, err));
+    env.apb.write(addr, 32'hFFFF_FFFF, err);
+    if (!err) env.error($sformatf("write to unmapped 0x%04h not answered PSLVERR", addr));
+  endtask
+
+  // a register of the given fields, written all ones, then a pattern, then its reset value
+  task rw_field(bit [15:0] addr, bit [31:0] mask, bit [31:0] reset_value, string what);
+    bit [31:0] pattern = 32'hA5C3_5A3C;
+    expect_reg(addr, reset_value, {what, " reset"});
+    env.apb.wr(addr, 32'hFFFF_FFFF);
+    expect_reg(addr, mask, {what, " all ones"});
+    env.apb.wr(addr, pattern);
+    expect_reg(addr, pattern & mask, {what, " pattern"});
+    env.apb.wr(addr, reset_value);
+    expect_reg(addr, reset_value, {what, " restored"});
+  endtask
+
+  // a read-only register keeps its value under a write
+  task ro_reg(bit [15:0] addr, bit [31:0] want, string what);
+    bit err;
+    expect_reg(addr, want, what);
+    env.apb.write(addr, ~want, err);
+    if (err) env.error($sformatf("write to read-only %s answered PSLVERR", what));
+    expect_reg(addr, want, {what, " after a write"});
+  endtask
+
+  // every counter register of every slice against the model
+  task check_counters(string when);
+    bit [15:0] offsets[] = '{CNT_HIT, CNT_MISS, CNT_PF_ISSUED, CNT_PF_USED, CNT_EVICT_UNUSED, CNT_OCCUPANCY};
+    for (int s = 0; s < cfg.slices; s++)
+      for (int p = 0; p < cfg.parts; p++) begin
+        fl_thr_state t = env.model.thr[s][p];
+        foreach (offsets[i])
+          expect_reg(cnt_reg(s, p, offsets[i]), 32'(env.model.counter(s, p, offsets[i])),
+                     $sformatf("%s: slice %0d part %0d counter 0x%02h", when, s, p, offsets[i]));
+        expect_reg(cnt_reg(s, p, 16'h18), {16'(t.closes), 13'h0, 3'(t.level)},
+                   $sformatf("%s: slice %0d part %0d THR_LEVEL", when, s, p));
+        expect_reg(cnt_reg(s, p, 16'h1C), {16'(t.max), 16'(t.prev)},
+                   $sformatf("%s: slice %0d part %0d THR_AVG", when, s, p));
+        expect_reg(cnt_reg(s, p, 16'h24), {16'(t.cnt[1]), 16'(t.cnt[0])},
+                   $sformatf("%s: slice %0d part %0d THR_CNT0", when, s, p));
+        expect_reg(cnt_reg(s, p, 16'h28), 32'(16'(t.cnt[2])), $sformatf("%s: slice %0d part %0d THR_CNT1", when, s, p));
+        expect_reg(cnt_reg(s, p, 16'h2C), {16'(t.cnt[4]), 16'(t.cnt[3])},
+                   $sformatf("%s: slice %0d part %0d THR_CNT2", when, s, p));
+      end
+  endtask
+
+  task registers_readback();
+    bit [31:0] all_ways = (cfg.ways == 16) ? 32'hFFFF : (32'h1 << cfg.ways) - 1;
+    bit [31:0] v;
+    bit err;
+
+    // global
+    ro_reg(REG_ID, cfg.id_value, "ID");
+    for (int i = 0; i < 3; i++) ro_reg(REG_BUILD0 + 16'(4 * i), cfg.build_regs[i], $sformatf("BUILD%0d", i));
+    env.apb.wr(REG_CTRL, 32'hFFFF_FFFE);
+    expect_reg(REG_CTRL, 0, "CTRL");
+    ro_reg(REG_STATUS, 32'h1, "STATUS");
+    rw_field(REG_MAINT_ADDR_LO, 32'hFFFF_FFC0, 0, "MAINT_ADDR_LO");
+    rw_field(REG_MAINT_ADDR_HI, 32'h0000_FFFF, 0, "MAINT_ADDR_HI");
+    rw_field(REG_MAINT_SIZE, 32'hFFFF_FFFF, 0, "MAINT_SIZE");
+    ro_reg(REG_MAINT_STATUS, 32'h1, "MAINT_STATUS");
+    expect_reg(REG_INT_STATUS, 0, "INT_STATUS reset");
+    env.apb.wr(REG_INT_STATUS, 32'hFFFF_FFFF);
+    expect_reg(REG_INT_STATUS, 0, "INT_STATUS after clearing nothing");
+    rw_field(REG_INT_ENABLE, 32'h7F, 32'h0A, "INT_ENABLE");
+    rw_field(REG_DRAIN, 32'h1F1F, 32'h040C, "DRAIN");
+    expect_reg(REG_SCRUB, 0, "SCRUB reset");
+    env.apb.wr(REG_SCRUB, 32'hFFFF_FFFF);
+    expect_reg(REG_SCRUB, 32'h00FF_FFFF, "SCRUB all ones");
+    env.apb.wr(REG_SCRUB, 0);
+    expect_reg(REG_SCRUB, 0, "SCRUB off");
+
+    // byte lanes without a strobe keep their bytes
+    env.apb.write(REG_DRAIN, 32'hFFFF_FFFF, err, 4'h1);
+    expect_reg(REG_DRAIN, 32'h041F, "DRAIN after a byte-0 write");
+    env.apb.wr(REG_DRAIN, 32'h040C);
+    env.apb.write(REG_MAINT_SIZE, 32'h1234_5678, err, 4'hA);
+    expect_reg(REG_MAINT_SIZE, 32'h1200_5600, "MAINT_SIZE after a write of bytes 1 and 3");
+    env.apb.wr(REG_MAINT_SIZE, 0);
+
+    // seeds and LFSR state, with a zero seed loading 1
+    expect_reg(REG_LFSR_SEED, 32'h1D2B_ACE1, "LFSR_SEED reset");
+    for (int s = 0; s < cfg.slices; s++) ro_reg(slice_reg(s, SREG_LFSR_STATE), 32'h1D2B_ACE1, "LFSR_STATE reset");
+    env.apb.wr(REG_LFSR_SEED, 32'h1234_5678);
+    expect_reg(REG_LFSR_SEED, 32'h1234_5678, "LFSR_SEED");
+    for (int s = 0; s < cfg.slices; s++) expect_reg(slice_reg(s, SREG_LFSR_STATE), 32'h1234_5678, "LFSR_STATE");
+    env.apb.wr(REG_LFSR_SEED, 0);
+    expect_reg(REG_LFSR_SEED, 0, "LFSR_SEED zero");
+    for (int s = 0; s < cfg.slices; s++)
+      expect_reg(slice_reg(s, SREG_LFSR_STATE), 32'h0001_0001, "LFSR_STATE from zero seeds");
+    env.apb.wr(REG_LFSR_SEED, 32'h1D2B_ACE1);
+
+    // MAINT_CMD keeps a refused write
+    env.apb.write(REG_MAINT_CMD, 32'hFFFF_FFF0, err);
+    if (!err) env.error("MAINT_CMD write of reserved OP 0 not answered PSLVERR");
+    expect_reg(REG_MAINT_CMD, 32'h0FFF_0FF0, "MAINT_CMD after a refused write");
+    ro_reg(REG_MAINT_STATUS, 32'h1, "MAINT_STATUS after a refused command");
+
+    // partitions
+    for (int p = 0; p < cfg.parts; p++) begin
+      string n = $sformatf("PART[%0d].", p);
+      rw_field(part_reg(p, PREG_WAYS), all_ways, all_ways, {n, "WAYS"});
+      rw_field(part_reg(p, PREG_MSHR_MAX), 32'h7F, cfg.mshrs, {n, "MSHR_MAX"});
+      rw_field(part_reg(p, PREG_PF_TOKENS), 32'hFFFF_00FF, 32'h0040_0040, {n, "PF_TOKENS"});
+      rw_field(part_reg(p, PREG_RETAIN), 32'h33, 0, {n, "RETAIN"});
+      rw_field(part_reg(p, PREG_PF_REUSE), 32'h7F7F_FFFF, 32'h0519_0800, {n, "PF_REUSE"});
+      rw_field(part_reg(p, PREG_PF_ACC), 32'h7F, 32'd80, {n, "PF_ACC"});
+      rw_field(part_reg(p, PREG_WB_MAX), 32'h3F, cfg.wbbs + cfg.mwrs, {n, "WB_MAX"});
+      // a level above 5 loads 5 into every slice's throttle
+      expect_reg(part_reg(p, PREG_PF), 32'h30, {n, "PF reset"});
+      env.apb.wr(part_reg(p, PREG_PF), 32'hFFFF_FFFF);
+      expect_reg(part_reg(p, PREG_PF), 32'h173, {n, "PF all ones"});
+      settle();
+      for (int s = 0; s < cfg.slices; s++)
+        expect_reg(cnt_reg(s, p, CNT_THR_LEVEL), 32'd5, $sformatf("slice %0d %sTHR_LEVEL at PF.LEVEL 7", s, n));
+      env.apb.wr(part_reg(p, PREG_PF), 32'h30);
+      expect_reg(part_reg(p, PREG_PF), 32'h30, {n, "PF restored"});
+      settle();
+      expect_unmapped(part_reg(p, 16'h20));
+      expect_unmapped(part_reg(p, 16'hFC));
+    end
+    if (cfg.parts < 16) expect_unmapped(part_reg(cfg.parts, PREG_PF));
+
+    // slices
+    for (int s = 0; s < cfg.slices; s++) begin
+      string n = $sformatf("slice %0d ", s);
+      ro_reg(slice_reg(s, SREG_STATUS), 32'h1, {n, "SLICE_STATUS"});
+      ro_reg(slice_reg(s, SREG_ERR_COUNT), 0, {n, "ERR_COUNT"});
+      ro_reg(slice_reg(s, SREG_ERR_INFO), 0, {n, "ERR_INFO"});
+      ro_reg(slice_reg(s, SREG_ERR_ADDR_LO), 0, {n, "ERR_ADDR_LO"});
+      ro_reg(slice_reg(s, SREG_ERR_ADDR_HI), 0, {n, "ERR_ADDR_HI"});
+      ro_reg(slice_reg(s, SREG_PQ_HEAD_HI), 0, {n, "PQ_HEAD_HI"});
+      ro_reg(slice_reg(s, SREG_PQ_STATUS), 0, {n, "PQ_STATUS"});
+      expect_reg(slice_reg(s, SREG_PQ_POP), 0, {n, "PQ_POP of an empty queue"});
+      expect_unmapped(slice_reg(s, 16'h004));
+      if (cfg.parts < 16) expect_unmapped(cnt_reg(s, cfg.parts, CNT_HIT));
+    end
+    if (cfg.slices < 8) expect_unmapped(slice_reg(cfg.slices, SREG_STATUS));
+    check_counters("after reset");
+
+    // traffic, then the counters and STAT_CLEAR
+    all_pf_fixed(0);
+    settle();
+    for (int s = 0; s < cfg.slices; s++)
+      for (int k = 0; k < 24; k++) begin
+        addr_t a = cfg.rand_line(s);
+        fl_burst w = env.write(a, 0, 6, INCR, rand_id(16), k % cfg.parts);
+        if (k % 3 == 0) void'(env.read(a, 0, 6, INCR, rand_id(16), (k + 1) % cfg.parts));
+      end
+    env.drain();
+    env.tick(28 * cfg.parts);
+    check_counters("after traffic");
+    env.apb.wr(REG_CTRL, 32'h1);
+    check_counters("after STAT_CLEAR");
+
+    // W1C and the error interrupt, by a misrouted read
+    if (cfg.slices > 1) begin
+      fl_burst r = new(0, cfg.rand_line(1), 0, 6, INCR, rand_id(), 0);
+      env.send(r, 0);
+      env.wait_done(r);
+      expect_reg(REG_INT_STATUS, 32'h40, "INT_STATUS after a misrouted read");
+      env.apb.wr(REG_INT_STATUS, 32'h3F);
+      expect_reg(REG_INT_STATUS, 32'h40, "INT_STATUS after clearing other bits");
+      if (apb_vif.irq_error !== 1'b0) env.error("irq_error high with MISROUTE disabled");
+      env.apb.wr(REG_INT_ENABLE, 32'h4A);
+      env.tick(2);
+      if (apb_vif.irq_error !== 1'b1) env.error("irq_error low with MISROUTE set and enabled");
+      env.apb.wr(REG_INT_STATUS, 32'h40);
+      expect_reg(REG_INT_STATUS, 0, "INT_STATUS after clearing MISROUTE");
+      env.tick(2);
+      if (apb_vif.irq_error !== 1'b0) env.error("irq_error high after MISROUTE was cleared");
+      env.apb.wr(REG_INT_ENABLE, 32'h0A);
+    end
+  endtask
+
+  // throttle: intervals at the floor under the reuse and accuracy policies
+  int level_seen[8][16];
+  int closes_seen[8][16];
+  int max_seen[8][16];
+  int rises[8][16];
+  int falls[8][16];
+  int phases[8][16];
+  bit thr_watch_stop;
+  int traffic_done;
+
+  task watch_throttle(int p);
+    for (int s = 0; s < cfg.slices; s++) begin
+      level_seen[s][p] = env.model.level(s, p);
+      closes_seen[s][p] = env.model.closes(s, p);
+      max_seen[s][p] = env.model.thr[s][p].max;
+    end
+    while (!thr_watch_stop) begin
+      env.tick();
+      for (int s = 0; s < cfg.slices; s++)
+        if (env.model.closes(s, p) != closes_seen[s][p]) begin
+          int lv = env.model.level(s, p);
+          if (lv > level_seen[s][p]) rises[s][p]++;
+          if (lv < level_seen[s][p]) falls[s][p]++;
+          if (env.model.thr[s][p].max < max_seen[s][p]) phases[s][p]++;
+          level_seen[s][p] = lv;
+          closes_seen[s][p] = env.model.closes(s, p);
+          max_seen[s][p] = env.model.thr[s][p].max;
+        end
+    end
+  endtask
+
+  // full-line writes and some reads over a few sets per slice; fresh lines only when streaming
+  task reuse_traffic(int s, int part, addr_t pool[$], int requests, bit stream, int sets_of[$]);
+    int sent = 0;
+    while (sent < requests) begin
+      if (env.mst[s].outstanding() < 24) begin
+        addr_t a;
+        if (stream) a = cfg.line_in_set(s, sets_of[$urandom_range(sets_of.size() - 1)], 8);
+        else a = pool[$urandom_range(pool.size() - 1)];
+        if ($urandom_range(3) == 0) void'(env.read(a, 0, 6, INCR, rand_id(32), part));
+        else void'(env.write(a, 0, 6, INCR, rand_id(32), part));
+        sent++;
+      end else env.tick();
+    end
+  endtask
+
+  // reads through whole pages in order, or single reads of fresh lines
+  task accuracy_traffic(int s, int part, int lines, bit sequential);
+    int sent = 0;
+    addr_t page = cfg.rand_line(s, 9) & ~48'hFFF;
+    int index = 0;
+    while (sent < lines) begin
+      if (env.mst[s].outstanding() < 8) begin
+        addr_t a;
+        if (sequential) begin
+          a = page + addr_t'(64 * index);
+          index++;
+          if (index == 64) begin
+            index = 0;
+            page = cfg.rand_line(s, 9) & ~48'hFFF;
+          end
+        end else a = cfg.rand_line(s, 10);
+        void'(env.read(a, 0, 6, INCR, rand_id(32), part));
+        sent++;
+      end else env.tick();
+    end
+  endtask
+
+  task t_throttle();
+    int floor = 64 * cfg.parts;
+    int reuse_part = 1;
+    int acc_part = 2;
+    int requests = 4 * floor;
+    env.set_memory(10, 40, 100);
+    env.set_backpressure(100, 100);
+    all_pf_fixed(0);
+    env.part_write(0, PREG_WAYS, 32'h0);
+    env.part_write(3, PREG_WAYS, 32'h0);
+    env.part_write(reuse_part, PREG_WAYS, 32'h3);
+    env.part_write(acc_part, PREG_WAYS, 32'h4);
+    // the reuse partition prefetches nothing, so its hits are its own
+    env.part_write(reuse_part, PREG_PF_TOKENS, 32'h0040_0000);
+    env.part_write(reuse_part, PREG_PF_REUSE, {1'b0, 7'd5, 1'b0, 7'd25, 16'(floor)});
+    env.part_write(acc_part, PREG_PF_REUSE, {1'b0, 7'd5, 1'b0, 7'd25, 16'd1});
+    env.part_write(acc_part, PREG_PF_ACC, 32'd80);
+    env.part_write(reuse_part, PREG_PF, 32'h30);
+    env.part_write(acc_part, PREG_PF, 32'h32);
+    settle();
+    thr_watch_stop = 0;
+    traffic_done = 0;
+    fork
+      watch_throttle(reuse_part);
+      watch_throttle(acc_part);
+    join_none
+
+    for (int s = 0; s < cfg.slices; s++) begin
+      int ss = s;
+      fork
+        begin
+          addr_t pool[$];
+          int sets_of[$];
+          for (int k = 0; k < 16; k++) begin
+            int st = $urandom_range(cfg.sets - 1);
+            sets_of.push_back(st);
+            for (int i = 0; i < 4; i++) pool.push_back(cfg.line_in_set(ss, st, 8));
+          end
+          // reuse: a pool of twice the partition's ways per set, then a stream of fresh lines
+          reuse_traffic(ss, reuse_part, pool, 3 * requests / 2, 0, sets_of);
+          reuse_traffic(ss, reuse_part, pool, 3 * requests, 1, sets_of);
+          reuse_traffic(ss, reuse_part, pool, requests, 0, sets_of);
+          traffic_done++;
+        end
+        begin
+          // accuracy: pages read in order, then fresh single lines
+          accuracy_traffic(ss, acc_part, cfg.sets + 3 * floor, 1);
+          accuracy_traffic(ss, acc_part, 3 * floor, 0);
+          accuracy_traffic(ss, acc_part, 2 * floor, 1);
+          traffic_done++;
+        end
+      join_none
+    end
+    while (traffic_done < 2 * cfg.slices) env.tick();
+    env.drain(200000);
+    // prefetch streams run out and the last computations finish
+    env.tick(2000);
+    thr_watch_stop = 1;
+    env.tick(2);
+
+    for (int s = 0; s < cfg.slices; s++)
+      for (int i = 0; i < 2; i++) begin
+        int p = (i == 0) ? reuse_part : acc_part;
+        env.note($sformatf("throttle: slice %0d part %0d closed %0d intervals, %0d rises, %0d falls, %0d phase resets, level %0d",
+                           s, p, env.model.closes(s, p), rises[s][p], falls[s][p], phases[s][p], env.model.level(s, p)));
+        if (env.model.closes(s, p) < 4)
+          env.error($sformatf("slice %0d part %0d: %0d intervals closed, expected at least 4", s, p, env.model.closes(s, p)));
+        if (rises[s][p] == 0) env.error($sformatf("slice %0d part %0d: the level never rose", s, p));
+        if (falls[s][p] == 0) env.error($sformatf("slice %0d part %0d: the level never fell", s, p));
+      end
+    for (int s = 0; s < cfg.slices; s++)
+      if (phases[s][reuse_part] == 0) env.error($sformatf("slice %0d: no phase reset under the reuse policy", s));
+    if (env.model.thr_checked == 0) env.error("no throttle computation was compared with the model");
+    check_counters("after the throttle traffic");
+  endtask
+
+  // maintenance: every scope, retained release, refusal while running, and scrub
+  task expect_in_memory(addr_t lines[$], string what);
+    foreach (lines[i]) begin
+      int s = cfg.slice_of(lines[i]);
+      if (env.mem[s].peek(lines[i] >> 6) != model_line(lines[i]))
+        env.error($sformatf("%s: memory line 0x%0h is stale at DONE", what, lines[i]));
+    end
+  endtask
+
+  task read_all(addr_t lines[$], int part);
+    foreach (lines[i]) begin
+      fl_burst r = env.read(lines[i], 0, 6, INCR, rand_id(16), part);
+      r.expect_resp = OKAY;
+    end
+    env.drain();
+  endtask
+
+  function addr_t write_line(addr_t a, int part, bit partial = 0);
+    fl_burst w = env.write(a, 0, 6, INCR, rand_id(16), part);
+    if (partial) begin
+      w.wstrb[0] = {$urandom, $urandom};
+      w.compute();
+    end
+    w.expect_resp = OKAY;
+    return a;
+  endfunction
+
+  task maint_done_irq(string what);
+    bit [31:0] v;
+    env.apb.rd(REG_INT_STATUS, v);
+    if (!v[5]) env.error($sformatf("%s: INT_STATUS.MAINT_DONE not set at DONE", what));
+    env.tick(2);
+    if (apb_vif.irq_maint !== 1'b1) env.error($sformatf("%s: irq_maint low with MAINT_DONE set and enabled", what));
+    env.apb.wr(REG_INT_STATUS, 32'h20);
+    env.tick(2);
+    if (apb_vif.irq_maint !== 1'b0) env.error($sformatf("%s: irq_maint high after MAINT_DONE was cleared", what));
+  endtask
+
+  task t_maintenance();
+    bit [31:0] all_ways = (cfg.ways == 16) ? 32'hFFFF : (32'h1 << cfg.ways) - 1;
+    bit [31:0] v;
+    bit err;
+    int st;
+    addr_t set_lines[$];
+    addr_t part_lines[4][$];
+    addr_t some[$];
+    env.set_memory(10, 40, 100);
+    all_pf_fixed(0);
+    env.part_write(1, PREG_WAYS, 32'h0F);
+    env.part_write(1, PREG_RETAIN, 32'h02);
+    env.part_write(2, PREG_WAYS, all_ways & ~32'h0F);
+    env.part_write(3, PREG_WAYS, all_ways & ~32'h0F);
+    env.apb.wr(REG_INT_ENABLE, 32'h2A);
+    settle();
+
+    // set/way: clean, invalidate and clean-invalidate one way each, in every slice
+    st = $urandom_range(cfg.sets - 1);
+    for (int s = 0; s < cfg.slices; s++)
+      for (int k = 0; k < 3; k++) set_lines.push_back(write_line(cfg.line_in_set(s, st), 2));
+    env.drain();
+    for (int k = 0; k < 3; k++) begin
+      bit [3:0] op = (k == 0) ? MOP_CLEAN_WAY : (k == 1) ? MOP_INV_WAY : MOP_CINV_WAY;
+      int way = env.model.get_set(0, st).find(set_lines[k] >> 6);
+      if (way < 0) env.error($sformatf("set/way: line 0x%0h is not cached in the model", set_lines[k]));
+      env.maint(op, 0, way, st);
+      maint_done_irq($sformatf("set/way op 0x%0h", op));
+      if (op != MOP_INV_WAY) begin
+        addr_t one[$];
+        one.push_back(set_lines[k]);
+        expect_in_memory(one, $sformatf("set/way op 0x%0h", op));
+      end
+    end
+    read_all(set_lines, 2);
+
+    // partition: clean part 2, invalidate part 3, clean-invalidate part 2
+    for (int s = 0; s < cfg.slices; s++)
+      for (int k = 0; k < 8; k++) begin
+        part_lines[2].push_back(write_line(cfg.rand_line(s), 2, k % 4 == 0));
+        part_lines[3].push_back(write_line(cfg.rand_line(s), 3, k % 4 == 1));
+      end
+    env.drain();
+    env.maint(MOP_CLEAN_PART, 2);
+    expect_in_memory(part_lines[2], "clean by partition");
+    for (int i = 0; i < part_lines[2].size(); i++) void'(write_line(part_lines[2][i], 2));
+    env.drain();
+    env.maint(MOP_INV_PART, 3);
+    env.maint(MOP_CINV_PART, 2);
+    expect_in_memory(part_lines[2], "clean-invalidate by partition");
+    read_all(part_lines[2], 2);
+    read_all(part_lines[3], 3);
+
+    // retention: two of partition 1's ways per set adopt, release, then replacement may take them
+    st = $urandom_range(cfg.sets - 1);
+    for (int round = 0; round < 2; round++) begin
+      for (int s = 0; s < cfg.slices; s++)
+        for (int k = 0; k < 8; k++) part_lines[1].push_back(write_line(cfg.line_in_set(s, st), 1));
+      env.drain();
+      for (int s = 0; s < cfg.slices; s++) begin
+        fl_set ms = env.model.get_set(s, st);
+        int held = 0;
+        for (int w = 0; w < ms.ways; w++) if (ms.valid[w] && ms.retained[w]) held++;
+        if (round == 0 && held != 2)
+          env.error($sformatf("slice %0d set %0d: %0d retained lines in the model, expected 2", s, st, held));
+      end
+      if (round == 0) begin
+        env.maint(MOP_RELEASE_PART, 1);
+        env.part_write(1, PREG_RETAIN, 32'h0);
+        settle();
+      end
+    end
+
+    // whole cache: clean all, invalidate all, flush all, and a range
+    for (int s = 0; s < cfg.slices; s++) for (int k = 0; k < 16; k++) some.push_back(write_line(cfg.rand_line(s), 2 + k % 2));
+    env.drain();
+    env.maint(MOP_CLEAN_ALL);
+    expect_in_memory(some, "clean all");
+    expect_in_memory(part_lines[1], "clean all");
+    foreach (some[i]) if (i % 2 == 0) void'(write_line(some[i], 2, 1));
+    env.drain();
+    env.maint(MOP_INV_ALL);
+    read_all(some, 3);
+    foreach (some[i]) void'(write_line(some[i], 3));
+    env.drain();
+    env.maint(MOP_FLUSH_ALL);
+    expect_in_memory(some, "flush all");
+    read_all(some, 2);
+    begin
+      addr_t page = cfg.rand_line(0) & ~48'hFFF;
+      addr_t in_page[$];
+      for (int k = 0; k < 8; k++) in_page.push_back(write_line(page + addr_t'(64 * 8 * k), 2));
+      env.drain();
+      env.maint(MOP_CINV_RANGE, 0, 0, 0, page, 4096);
+      expect_in_memory(in_page, "clean-invalidate by range");
+      read_all(in_page, 2);
+    end
+
+    // a write-back answered DECERR sets WB_ERR, and the next command clears it
+    begin
+      addr_t a = cfg.rand_line(0);
+      void'(write_line(a, 2));
+      env.drain();
+      env.mem[0].wr_err[a>>6] = DECERR;
+      env.apb.wr(REG_INT_STATUS, 32'h7F);
+      env.maint(MOP_CLEAN_RANGE, 0, 0, 0, a, 64);
+      env.apb.rd(REG_MAINT_STATUS, v);
+      if (!v[1]) env.error("MAINT_STATUS.WB_ERR not set after a write-back answered DECERR");
+      env.apb.rd(REG_INT_STATUS, v);
+      if (!v[3]) env.error("INT_STATUS.WRITE_ERR not set after a write-back answered DECERR");
+      env.mem[0].wr_err.delete(a >> 6);
+      env.apb.wr(REG_INT_STATUS, 32'h7F);
+      env.maint(MOP_CLEAN_RANGE, 0, 0, 0, a, 0);
+      env.apb.rd(REG_MAINT_STATUS, v);
+      if (v[1]) env.error("MAINT_STATUS.WB_ERR not cleared by the next command");
+    end
+
+    // a command while one runs is refused and read back; DONE rises once the walk has ended
+    env.set_memory(300, 500, 100);
+    for (int s = 0; s < cfg.slices; s++) for (int k = 0; k < 24; k++) void'(write_line(cfg.rand_line(s), 2));
+    env.drain();
+    env.apb.wr(REG_MAINT_CMD, 32'(MOP_CLEAN_ALL));
+    env.apb.rd(REG_MAINT_STATUS, v);
+    if (v[0]) env.error("MAINT_STATUS.DONE high right after a clean-all command");
+    env.apb.rd(slice_reg(0, SREG_STATUS), v);
+    if (!v[1]) env.error("slice 0 SLICE_STATUS.MAINT_BUSY low while clean all runs");
+    env.apb.write(REG_MAINT_CMD, 32'h0123_0A5D, err);
+    if (!err) env.error("MAINT_CMD write while DONE is 0 not answered PSLVERR");
+    expect_reg(REG_MAINT_CMD, 32'h0123_0A5D, "MAINT_CMD after a refused write");
+    begin
+      longint t0 = cycle;
+      do env.apb.rd(REG_MAINT_STATUS, v); while (v[0] !== 1'b1 && cycle - t0 < 200000);
+      if (v[0] !== 1'b1) env.error("clean all not done");
+      if (v[1]) env.error("MAINT_STATUS.WB_ERR set with no write-back error");
+      foreach (env.mem[s])
+        if (env.mem[s].wr_id.num() != 0) env.error($sformatf("memory %0d: writes outstanding at DONE", s));
+    end
+    maint_done_irq("clean all");
+    env.set_memory(10, 40, 100);
+
+    // scrub finds a correctable error in a clean line without any request
+    if (err_injector != null) begin
+      addr_t a = cfg.rand_line(0);
+      bit [31:0] count0;
+      fl_burst r = env.read(a, 0, 6, INCR, rand_id(16), 2);
+      env.wait_done(r);
+      env.apb.wr(slice_reg(0, SREG_ERR_INFO), 32'h3);
+      env.apb.rd(slice_reg(0, SREG_ERR_COUNT), count0);
+      inject_data(0, a >> 6, 5, 1);
+      env.apb.wr(REG_SCRUB, 32'd1);
+      // a pass may check one way of a set per step, so allow two passes over every way
+      env.tick(2 * cfg.sets * cfg.ways + 1000);
+      env.apb.wr(REG_SCRUB, 32'd0);
+      expect_reg(slice_reg(0, SREG_ERR_COUNT), count0 + 1, "ERR_COUNT after a scrub pass over one correctable error");
+      env.apb.rd(slice_reg(0, SREG_ERR_INFO), v);
+      if (!v[0] || v[6:4] != 3'd2)
+        env.error($sformatf("ERR_INFO 0x%08h after the scrubber met a data CE, expected VALID and TYPE 2", v));
+      r = env.read(a, 0, 6, INCR, rand_id(16), 2);
+      r.expect_resp = OKAY;
+      env.wait_done(r);
+    end else env.error("no error injector is registered, so the scrub case cannot run");
+
+    // the model checks the last invalidation when the next command starts
+    env.maint(MOP_CLEAN_RANGE, 0, 0, 0, 0, 0);
+    env.drain();
+  endtask
+
+  // a corrected data error is written back: a second single flip stays correctable
+  task t_ce_writeback();
+    bit ok;
+    need_injector(ok);
+    if (!ok) return;
+    all_pf_fixed(0);
+    settle();
+    for (int s = 0; s < cfg.slices; s++) begin
+      addr_t a = cfg.rand_line(s);
+      int word = $urandom_range(7);
+      int st = cfg.set_of(a);
+      int way;
+      bit [31:0] count0;
+      bit [31:0] v;
+      fl_burst b = env.write(a, 0, 6, INCR, 1, 0);
+      env.wait_done(b);
+      way = env.model.get_set(s, st).find(a >> 6);
+      env.apb.wr(slice_reg(s, SREG_ERR_INFO), 32'h3);
+      env.apb.wr(REG_INT_STATUS, 32'h7F);
+      env.apb.rd(slice_reg(s, SREG_ERR_COUNT), count0);
+
+      inject_data(s, a >> 6, word, 1);
+      b = env.read(a, 0, 6, INCR, 2, 0);
+      b.expect_resp = OKAY;
+      env.wait_done(b);
+      env.tick(20);
+      expect_reg(slice_reg(s, SREG_ERR_COUNT), count0 + 1, $sformatf("slice %0d ERR_COUNT after a data CE", s));
+      expect_reg(slice_reg(s, SREG_ERR_INFO), {4'h0, 12'(st), 4'h0, 4'(way), 1'b0, 3'd2, 4'h1},
+                 $sformatf("slice %0d ERR_INFO after a data CE", s));
+      expect_reg(slice_reg(s, SREG_ERR_ADDR_LO), 32'(a) & 32'hFFFF_FFC0, $sformatf("slice %0d ERR_ADDR_LO", s));
+      expect_reg(slice_reg(s, SREG_ERR_ADDR_HI), 32'(a >> 32), $sformatf("slice %0d ERR_ADDR_HI", s));
+      env.apb.rd(REG_INT_STATUS, v);
+      if (!v[0]) env.error("INT_STATUS.CE not set after a data CE");
+
+      // the row holds corrected data now, so a read finds nothing
+      b = env.read(a, 0, 6, INCR, 3, 0);
+      b.expect_resp = OKAY;
+      env.wait_done(b);
+      env.tick(20);
+      expect_reg(slice_reg(s, SREG_ERR_COUNT), count0 + 1, $sformatf("slice %0d ERR_COUNT after a clean re-read", s));
+
+      // without the write-back this would be a double error
+      inject_data(s, a >> 6, word, 1);
+      b = env.read(a, 0, 6, INCR, 4, 0);
+      b.expect_resp = OKAY;
+      env.wait_done(b);
+      env.tick(20);
+      expect_reg(slice_reg(s, SREG_ERR_COUNT), count0 + 2, $sformatf("slice %0d ERR_COUNT after a second data CE", s));
+    end
+    env.drain();
   endtask
 endclass

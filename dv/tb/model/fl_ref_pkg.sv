@@ -513,6 +513,43 @@ package fl_ref_pkg;
     longint cycle;
   endclass
 
+  // one entry of a slice's stream table
+  class fl_stream;
+    bit valid;
+    la_t page;
+    int part;
+    int next;
+    int target;
+    longint stamp;
+  endclass
+
+  // prefetch bookkeeping of one page in quiet mode: owed lines must be
+  // allocated by the stream, optional ones may be
+  class fl_pf_page;
+    int slice;
+    la_t page;
+    bit [63:0] seen;
+    bit [63:0] owed;
+    bit [63:0] optional;
+    bit [63:0] delivered;
+    bit [63:0] by_demand;
+    bit [63:0] observed;
+    bit [63:0] dropped;
+    bit [63:0] lost;
+  endclass
+
+  typedef struct {
+    int slice;
+    la_t la;
+    int set;
+    int way;
+    int part;
+    bit prefetch;
+    bit vvalid;
+    int vpart;
+    longint cycle;
+  } alloc_rec_t;
+
   class fl_ref_model;
     fl_ref_cfg cfg;
     int n_errors;
@@ -571,6 +608,18 @@ package fl_ref_pkg;
     int part_scratch[$];
     part_cfg_t variants[$];
 
+    // quiet-traffic prefetch prediction
+    bit pf_quiet;
+    fl_stream streams[][];
+    longint pf_stamp;
+    fl_pf_page pf_pages[la_t];
+    int pf_pre_way;
+    bit pf_pre_prefetched;
+
+    // allocation records, kept when a test asks for them
+    bit log_allocs;
+    alloc_rec_t alloc_log[$];
+
     function new(int build);
       cfg = new(build);
       preg = new[cfg.parts];
@@ -603,6 +652,11 @@ package fl_ref_pkg;
         tok_count[s] = new[cfg.parts];
         model_ev_part[s] = new[cfg.parts];
         mon_ev_part[s] = new[cfg.parts];
+      end
+      streams = new[cfg.slices];
+      for (int s = 0; s < cfg.slices; s++) begin
+        streams[s] = new[(cfg.build == 2) ? 2 : 32];
+        for (int k = 0; k < streams[s].size(); k++) streams[s][k] = new;
       end
       reset_state();
       active = this;
@@ -754,6 +808,7 @@ package fl_ref_pkg;
       maint_end = (longint'(base) + n > longint'(la_t'(1) << cfg.la_w)) ? (la_t'(1) << cfg.la_w) : base + la_t'(n);
       maint_start = now;
       maint_active = 1;
+      if (op[3:2] == 2'd0) pf_maint_range();
     endfunction
 
     function bit maint_covers(fl_set st, int w);
@@ -788,6 +843,8 @@ package fl_ref_pkg;
 
     function void reset_state();
       sets.delete();
+      foreach (streams[s, k]) streams[s][k].valid = 0;
+      pf_pages.delete();
       reset_regs();
       for (int s = 0; s < cfg.slices; s++) begin
         lfsr[s][0].load(seed_reg[15:0]);
@@ -1151,6 +1208,7 @@ package fl_ref_pkg;
       if ((set & 1) != e.pipe) error($sformatf("%s: set %0d committed in pipe %0d", where(e), set, e.pipe));
       st = get_set(e.slice, set);
       take_busy(e, st);
+      if (pf_quiet) pf_before(e, st);
       case (e.src)
         MSRC_READ, MSRC_WRITE: demand(e, st);
         MSRC_PREFETCH: prefetch(e, st);
@@ -1158,6 +1216,8 @@ package fl_ref_pkg;
         MSRC_FILLUPD: fill_update(e, st);
         default: error($sformatf("%s: unknown source", where(e)));
       endcase
+      if (pf_quiet) pf_after(e, st);
+      if (log_allocs) log_alloc(e);
     endfunction
 
     function void count_event(int slice, int part, int k);
@@ -1790,6 +1850,220 @@ package fl_ref_pkg;
         if (e.max != x.max) error($sformatf("%s: max %0d, expected %0d", tag, e.max, x.max));
         if (e.phase != x.phase) error($sformatf("%s: phase %0b, expected %0b", tag, e.phase, x.phase));
       end
+    endfunction
+
+    // prefetch streams
+
+    function int pf_depth(int level);
+      case (level)
+        0: return 0;
+        1: return 4;
+        2: return 8;
+        3: return 16;
+        4: return 32;
+        default: return 64;
+      endcase
+    endfunction
+
+    function fl_pf_page pf_page(int slice, la_t page);
+      if (!pf_pages.exists(page)) begin
+        fl_pf_page pg = new;
+        pg.slice = slice;
+        pg.page = page;
+        pf_pages[page] = pg;
+      end
+      return pf_pages[page];
+    endfunction
+
+    // in the tags, in an MSHR or in the write-back buffer, so a probe drops it
+    function bit pf_present(int slice, la_t la);
+      fl_set st = get_set(slice, cfg.set_of(la));
+      fl_line l;
+      if (st.find(la) >= 0) return 1;
+      if (!lines.exists(la)) return 0;
+      l = lines[la];
+      if (l.miss != null && !l.miss.complete && l.miss.status != 2 && l.miss.slice == slice) return 1;
+      return l.wb_pushed > l.wb_sent;
+    endfunction
+
+    // owed lines of a stream that is no longer tracked become optional
+    function void pf_release(la_t page);
+      fl_pf_page pg;
+      if (!pf_pages.exists(page)) return;
+      pg = pf_pages[page];
+      pg.optional |= pg.owed;
+      pg.owed = 0;
+      pg.seen = 0;
+    endfunction
+
+    function void pf_trigger(int slice, la_t la, int part);
+      la_t page = la >> 6;
+      int i = int'(la & 63);
+      int d = pf_depth(thr[slice][part].level);
+      int k = -1;
+      int target;
+      fl_stream sm;
+      fl_pf_page pg;
+      for (int j = 0; j < streams[slice].size(); j++) if (streams[slice][j].valid && streams[slice][j].page == page) k = j;
+      if (k < 0) begin
+        for (int j = 0; j < streams[slice].size(); j++)
+        if (k < 0 && !streams[slice][j].valid) k = j;
+        if (k < 0) begin
+          k = 0;
+          for (int j = 0; j < streams[slice].size(); j++) if (streams[slice][j].stamp < streams[slice][k].stamp) k = j;
+          pf_release(streams[slice][k].page);
+        end
+        sm = streams[slice][k];
+        sm.valid = 1;
+        sm.page = page;
+        sm.next = i + 1;
+        pf_release(page);
+      end else begin
+        sm = streams[slice][k];
+        if (i + 1 > sm.next) sm.next = i + 1;
+      end
+      target = (i + d > 63) ? 63 : i + d;
+      pg = pf_page(slice, page);
+
+      // a lower target leaves lines the stream may already have issued
+      for (int y = target + 1; y < 64; y++)
+      if (pg.seen[y] && pg.owed[y]) begin
+        pg.owed[y] = 0;
+        pg.optional[y] = 1;
+        pg.seen[y] = 0;
+      end
+      sm.target = target;
+      sm.part = part;
+      sm.stamp = ++pf_stamp;
+      for (int y = sm.next; y <= target; y++)
+      if (!pg.seen[y]) begin
+        pg.seen[y] = 1;
+        if (pf_present(slice, (page << 6) | la_t'(y))) pg.optional[y] = 1;
+        else pg.owed[y] = 1;
+      end
+    endfunction
+
+    function void pf_maint_range();
+      foreach (streams[s, k]) begin
+        fl_stream sm = streams[s][k];
+        la_t first = sm.page << 6;
+        if (sm.valid && first < maint_end && first + 64 > maint_first) begin
+          sm.valid = 0;
+          pf_release(sm.page);
+        end
+      end
+    endfunction
+
+    function void pf_before(fl_mon_ev e, fl_set st);
+      pf_pre_way = -1;
+      pf_pre_prefetched = 0;
+      if (e.src != MSRC_READ && e.src != MSRC_WRITE) return;
+      pf_pre_way = st.find(e.addr);
+      if (pf_pre_way >= 0) pf_pre_prefetched = st.prefetched[pf_pre_way];
+    endfunction
+
+    function void pf_after(fl_mon_ev e, fl_set st);
+      la_t page = e.addr >> 6;
+      int y = int'(e.addr & 63);
+      fl_pf_page pg = pf_pages.exists(page) ? pf_pages[page] : null;
+      bit rd = (e.src == MSRC_READ);
+      if (e.out == MOUT_REFUSE) return;
+      if (e.src == MSRC_READ || e.src == MSRC_WRITE) begin
+        if (pf_pre_way >= 0) begin
+          if (pf_pre_prefetched && (e.out == MOUT_HIT || e.out == MOUT_MERGE)) pf_trigger(e.slice, e.addr, e.part);
+          return;
+        end
+        // a demand miss that got there first
+        if (pg != null && (e.out == MOUT_ALLOC || e.out == MOUT_FULLWRITE || e.out == MOUT_MERGE ||
+                           (rd && e.out == MOUT_NOALLOC)) && (pg.owed[y] || pg.optional[y])) begin
+          pg.owed[y] = 0;
+          pg.optional[y] = 0;
+          pg.by_demand[y] = 1;
+        end
+        if (rd && (e.out == MOUT_ALLOC || e.out == MOUT_NOALLOC || e.out == MOUT_MERGE || e.out == MOUT_ERROR))
+          pf_trigger(e.slice, e.addr, e.part);
+        return;
+      end
+      if (e.src != MSRC_PREFETCH) return;
+      if (e.out == MOUT_DROP) begin
+        if (pg == null) return;
+        pg.dropped[y] = 1;
+        // with the partition's quota at MSHRS the pool pauses the stream
+        // before the quota binds, so only a dirty victim excuses the drop
+        if (pg.owed[y] && !st.any_lost() && pcfg(e.part).mshr_max == cfg.mshrs && can_alloc()) begin
+          bit dirty = 0;
+          foreach (preds[i])
+          if (preds[i].victim >= 0 && st.valid[preds[i].victim] && st.dirty[preds[i].victim]) dirty = 1;
+          if (!dirty) begin
+            pg.owed[y] = 0;
+            pg.lost[y] = 1;
+            error($sformatf("%s: probe of line %0d dropped with a clean victim and no quota reached", where(e), y));
+          end
+        end
+        return;
+      end
+      if (e.out != MOUT_ALLOC) return;
+      if (pg == null) pg = pf_page(e.slice, page);
+      pg.observed[y] = 1;
+      if (pg.owed[y]) begin
+        pg.owed[y] = 0;
+        pg.delivered[y] = 1;
+      end else if (pg.optional[y]) pg.optional[y] = 0;
+      else
+        error($sformatf(
+              "%s: prefetch allocation of line %0d of page 0x%0h, which no stream of the slice covers", where(e), y, page
+              ));
+      for (int k = 0; k < streams[e.slice].size(); k++)
+      if (streams[e.slice][k].valid && streams[e.slice][k].page == page && streams[e.slice][k].part != e.part)
+        error($sformatf("%s: prefetch owned by partition %0d, the stream's partition is %0d", where(e), e.part,
+                        streams[e.slice][k].part));
+    endfunction
+
+    function void log_alloc(fl_mon_ev e);
+      alloc_rec_t r;
+      if (e.out != MOUT_ALLOC && e.out != MOUT_FULLWRITE) return;
+      if (e.src != MSRC_READ && e.src != MSRC_WRITE && e.src != MSRC_PREFETCH) return;
+      r.slice = e.slice;
+      r.la = e.addr;
+      r.set = e.set;
+      r.way = e.way;
+      r.part = e.part;
+      r.prefetch = (e.src == MSRC_PREFETCH);
+      r.vvalid = e.vvalid;
+      r.vpart = e.vpart;
+      r.cycle = e.cycle;
+      alloc_log.push_back(r);
+    endfunction
+
+    // lines the streams owe once traffic has stopped; returns how many
+    function int pf_check();
+      int n = 0;
+      foreach (pf_pages[a]) begin
+        fl_pf_page pg = pf_pages[a];
+        for (int y = 0; y < 64; y++)
+        if (pg.owed[y]) begin
+          n++;
+          error($sformatf(
+                "slice %0d page 0x%0h: line %0d was never allocated by the stream%s",
+                pg.slice,
+                pg.page,
+                y,
+                pg.dropped[y] ? " (its probe was dropped)" : ""
+                ));
+        end
+      end
+      return n;
+    endfunction
+
+    // lines the stream of a page is predicted to allocate, and those it did
+    function bit [63:0] pf_predicted(la_t page);
+      if (!pf_pages.exists(page)) return 0;
+      return pf_pages[page].delivered | pf_pages[page].owed | pf_pages[page].lost;
+    endfunction
+
+    function bit [63:0] pf_observed(la_t page);
+      if (!pf_pages.exists(page)) return 0;
+      return pf_pages[page].observed;
     endfunction
 
     // queries
