@@ -16,6 +16,7 @@ module fl_pfe (
     pfe_prb_part,
     tag_prb_done,
     tag_prb_alloc,
+    tag_prb_retry,
     tag_prb_addr
 );
   parameter integer BUILD = 0;
@@ -48,6 +49,7 @@ module fl_pfe (
   output wire [PART_W-1:0] pfe_prb_part;
   input wire [PIPES-1:0] tag_prb_done;
   input wire [PIPES-1:0] tag_prb_alloc;
+  input wire [PIPES-1:0] tag_prb_retry;
   input wire [PIPES*LA_W-1:0] tag_prb_addr;
 
   localparam integer LINE_W = PAGE_W - OFF_W;
@@ -70,6 +72,7 @@ module fl_pfe (
   localparam [1:0] PQ_FREE = 2'd0;
   localparam [1:0] PQ_WAIT = 2'd1;
   localparam [1:0] PQ_SENT = 2'd2;
+  localparam [1:0] PQ_HOLD = 2'd3;
 
   genvar q;
   genvar i;
@@ -302,7 +305,11 @@ module fl_pfe (
   reg [PQ_DEPTH-1:0] pq_busy;
   reg [PQ_DEPTH-1:0] pq_dup;
   reg [PQ_DEPTH-1:0] pq_done;
+  reg [PQ_DEPTH-1:0] pq_back;
+  reg [PQ_DEPTH-1:0] pq_hold_ready;
   reg [PQ_W-1:0] pq_free_idx;
+  reg [PQ_W-1:0] hold_idx;
+  reg [PQ_CNT_W-1:0] pq_sent_count;
 
   wire [SET_W-1:0] cand_set;
 
@@ -315,6 +322,8 @@ module fl_pfe (
 
   always @(*) begin
     pq_free_idx = {PQ_W{1'b0}};
+    hold_idx = {PQ_W{1'b0}};
+    pq_sent_count = {PQ_CNT_W{1'b0}};
     for (n = PQ_DEPTH - 1; n >= 0; n = n - 1) begin
       if (pq_state_q[n*2+:2] == PQ_FREE) pq_free_idx = n[PQ_W-1:0];
     end
@@ -324,6 +333,12 @@ module fl_pfe (
       pq_done[n] = pq_state_q[n*2+:2] == PQ_SENT && (
           (tag_prb_done[0] && !pq_pipe_q[n] && pq_addr_q[n*LA_W+:LA_W] == tag_prb_addr[0+:LA_W]) ||
           (tag_prb_done[1] && pq_pipe_q[n] && pq_addr_q[n*LA_W+:LA_W] == tag_prb_addr[LA_W+:LA_W]));
+      pq_back[n] = pq_done[n] && (pq_pipe_q[n] ? tag_prb_retry[1] : tag_prb_retry[0]);
+      pq_hold_ready[n] = pq_state_q[n*2+:2] == PQ_HOLD && qos_pf_token[pq_part_q[n*PART_W+:PART_W]];
+      pq_sent_count = pq_sent_count + {{(PQ_CNT_W - 1) {1'b0}}, pq_state_q[n*2+:2] == PQ_SENT};
+    end
+    for (n = PQ_DEPTH - 1; n >= 0; n = n - 1) begin
+      if (pq_hold_ready[n]) hold_idx = n[PQ_W-1:0];
     end
   end
 
@@ -342,17 +357,35 @@ module fl_pfe (
   wire prb_withdraw = prb_valid_q & ~prb_taken & prb_in_range;
   wire prb_open = ~prb_valid_q | prb_taken | prb_withdraw;
 
+  // probes in flight count against the pool, so a burst cannot run past the reservation
+  wire [MSHR_CNT_W+PQ_CNT_W-1:0] pool_need = {{PQ_CNT_W{1'b0}}, MSHR_RESERVE} +
+      {{MSHR_CNT_W{1'b0}}, pq_sent_count};
+  wire send_open = prb_open & ({{PQ_CNT_W{1'b0}}, msh_free_cnt} > pool_need);
+
+  // lines sent back by the pipe go first, once their partition holds a token again
+  wire hold_any = |pq_hold_ready;
+  wire [LA_W-1:0] hold_addr = pq_addr_q[hold_idx*LA_W+:LA_W];
+  wire hold_in_range = mnt_rng_active && hold_addr >= mnt_rng_base && hold_addr <= mnt_rng_limit;
+  wire hold_take = hold_any & send_open;
+  wire hold_send = hold_take & ~hold_in_range;
+  wire hold_drop = hold_take & hold_in_range;
+
+  // a head whose partition has run out of tokens is parked beside the returned lines
   wire [PQ_W-1:0] head_idx = sendq_idx_q[sendq_head_q*PQ_W+:PQ_W];
   wire [LA_W-1:0] head_addr = pq_addr_q[head_idx*LA_W+:LA_W];
   wire head_in_range = mnt_rng_active && head_addr >= mnt_rng_base && head_addr <= mnt_rng_limit;
-  wire pq_pop = (sendq_count_q != {PQ_CNT_W{1'b0}}) & prb_open & pool_open;
-  wire pop_send = pq_pop & ~head_in_range;
+  wire head_park = ~qos_pf_token[pq_part_q[head_idx*PART_W+:PART_W]] & ~head_in_range;
+  wire pq_pop = (sendq_count_q != {PQ_CNT_W{1'b0}}) & (head_park | head_in_range | (send_open & ~hold_take));
+  wire pop_park = pq_pop & head_park;
   wire pop_drop = pq_pop & head_in_range;
+  wire pop_send = pq_pop & ~head_park & ~head_in_range;
+  wire prb_load = pop_send | hold_send;
+  wire [PQ_W-1:0] load_idx = hold_send ? hold_idx : head_idx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prb_valid_q <= 1'b0;
-    end else if (pop_send) begin
+    end else if (prb_load) begin
       prb_valid_q <= 1'b1;
     end else if (prb_taken || prb_withdraw) begin
       prb_valid_q <= 1'b0;
@@ -360,11 +393,11 @@ module fl_pfe (
   end
 
   always @(posedge clk) begin
-    if (pop_send) begin
-      prb_addr_q <= head_addr;
-      prb_part_q <= pq_part_q[head_idx*PART_W+:PART_W];
-      prb_pipe_q <= pq_pipe_q[head_idx];
-      prb_idx_q  <= head_idx;
+    if (prb_load) begin
+      prb_addr_q <= pq_addr_q[load_idx*LA_W+:LA_W];
+      prb_part_q <= pq_part_q[load_idx*PART_W+:PART_W];
+      prb_pipe_q <= pq_pipe_q[load_idx];
+      prb_idx_q  <= load_idx;
     end
   end
 
@@ -372,9 +405,10 @@ module fl_pfe (
   reg [PQ_CNT_W-1:0] pq_released;
 
   always @(*) begin
-    pq_released = {{(PQ_CNT_W - 1) {1'b0}}, pop_drop} + {{(PQ_CNT_W - 1) {1'b0}}, prb_withdraw};
+    pq_released = {{(PQ_CNT_W - 1) {1'b0}}, pop_drop} + {{(PQ_CNT_W - 1) {1'b0}}, prb_withdraw} +
+        {{(PQ_CNT_W - 1) {1'b0}}, hold_drop};
     for (n = 0; n < PQ_DEPTH; n = n + 1) begin
-      pq_released = pq_released + {{(PQ_CNT_W - 1) {1'b0}}, pq_done[n]};
+      pq_released = pq_released + {{(PQ_CNT_W - 1) {1'b0}}, pq_done[n] & ~pq_back[n]};
     end
   end
 
@@ -389,9 +423,11 @@ module fl_pfe (
       for (n = 0; n < PQ_DEPTH; n = n + 1) begin
         if (pq_insert && pq_free_idx == n[PQ_W-1:0]) pq_state_q[n*2+:2] <= PQ_WAIT;
         else if (pq_pop && head_idx == n[PQ_W-1:0])
-          pq_state_q[n*2+:2] <= pop_drop ? PQ_FREE : PQ_SENT;
+          pq_state_q[n*2+:2] <= pop_drop ? PQ_FREE : pop_park ? PQ_HOLD : PQ_SENT;
+        else if (hold_take && hold_idx == n[PQ_W-1:0])
+          pq_state_q[n*2+:2] <= hold_drop ? PQ_FREE : PQ_SENT;
         else if (prb_withdraw && prb_idx_q == n[PQ_W-1:0]) pq_state_q[n*2+:2] <= PQ_FREE;
-        else if (pq_done[n]) pq_state_q[n*2+:2] <= PQ_FREE;
+        else if (pq_done[n]) pq_state_q[n*2+:2] <= pq_back[n] ? PQ_HOLD : PQ_FREE;
       end
       pq_count_q <= pq_count_q + {{(PQ_CNT_W - 1) {1'b0}}, pq_insert} - pq_released;
       if (pq_insert) sendq_tail_q <= sendq_tail_q + 1'b1;

@@ -234,6 +234,7 @@ module fl_slice (
   wire [PART_W-1:0] pfe_prb_part;
   wire [PIPES-1:0] tag_prb_done;
   wire [PIPES-1:0] tag_prb_alloc;
+  wire [PIPES-1:0] tag_prb_retry;
   wire [PIPES*LA_W-1:0] tag_prb_addr;
   wire [PIPES-1:0] tag_trig_valid;
   wire [PIPES*LA_W-1:0] tag_trig_addr;
@@ -626,6 +627,7 @@ module fl_slice (
           .pfe_prb_part(pfe_prb_part),
           .tag_prb_done(tag_prb_done[pipe]),
           .tag_prb_alloc(tag_prb_alloc[pipe]),
+          .tag_prb_retry(tag_prb_retry[pipe]),
           .tag_prb_addr(tag_prb_addr[pipe*LA_W+:LA_W]),
           .tag_trig_valid(tag_trig_valid[pipe]),
           .tag_trig_addr(tag_trig_addr[pipe*LA_W+:LA_W]),
@@ -702,6 +704,7 @@ module fl_slice (
           .qos_ret_quota(qos_ret_quota),
           .qos_ret_mode(qos_ret_mode),
           .qos_pf_near(qos_pf_near),
+          .qos_mshr_room(qos_mshr_room),
           .qos_lfsr(qos_lfsr[pipe*16+:16]),
           .tag_lfsr_step(tag_lfsr_step[pipe]),
           .tag_ev_valid(tag_ev_valid[pipe]),
@@ -1088,6 +1091,7 @@ module fl_slice (
       .pfe_prb_part(pfe_prb_part),
       .tag_prb_done(tag_prb_done),
       .tag_prb_alloc(tag_prb_alloc),
+      .tag_prb_retry(tag_prb_retry),
       .tag_prb_addr(tag_prb_addr)
   );
 

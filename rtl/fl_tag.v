@@ -51,6 +51,7 @@ module fl_tag (
     pfe_prb_part,
     tag_prb_done,
     tag_prb_alloc,
+    tag_prb_retry,
     tag_prb_addr,
     tag_trig_valid,
     tag_trig_addr,
@@ -127,6 +128,7 @@ module fl_tag (
     qos_ret_quota,
     qos_ret_mode,
     qos_pf_near,
+    qos_mshr_room,
     qos_lfsr,
     tag_lfsr_step,
     tag_ev_valid,
@@ -243,6 +245,7 @@ module fl_tag (
   input wire [PART_W-1:0] pfe_prb_part;
   output wire tag_prb_done;
   output wire tag_prb_alloc;
+  output wire tag_prb_retry;
   output wire [LA_W-1:0] tag_prb_addr;
 
   // prefetch triggers
@@ -342,6 +345,7 @@ module fl_tag (
   input wire [PARTS*2-1:0] qos_ret_quota;
   input wire [PARTS*2-1:0] qos_ret_mode;
   input wire [PARTS-1:0] qos_pf_near;
+  input wire [PARTS*2-1:0] qos_mshr_room;
   // adoption reads the feedback taps and bit 0 only
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [15:0] qos_lfsr;
@@ -1106,6 +1110,7 @@ module fl_tag (
   reg tag_mans_retry_s5;
   reg [DATA_W-1:0] tag_wdata_s5;
   reg [STRB_W-1:0] tag_wstrb_s5;
+  reg [WAYS-1:0] tag_mask_s5;
 
   wire tag_load_s5 = ~tag_hold_s5;
 
@@ -1167,6 +1172,7 @@ module fl_tag (
       tag_mans_retry_s5 <= tag_mans_retry_s4;
       tag_wdata_s5 <= tag_wdata_s4;
       tag_wstrb_s5 <= tag_wstrb_s4;
+      tag_mask_s5 <= qos_way_mask[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS];
     end
   end
 
@@ -1191,12 +1197,25 @@ module fl_tag (
   wire tag_b_soft = tag_bv_s5 & ((wbb_bcmd_nak == NAK_PART) | (wbb_bcmd_nak == NAK_LINE));
   wire tag_m_pool = tag_mv_s5 & (msh_mcmd_nak == NAK_POOL);
   wire tag_b_pool = tag_bv_s5 & (wbb_bcmd_nak == NAK_POOL);
-  wire tag_all_ok = tag_m_ok & tag_b_ok & tag_d_ok & tag_t_ok;
-  wire tag_fail = tag_m_soft | tag_b_soft | tag_m_pool | tag_b_pool;
+
+  // a miss decided under a way mask that has changed since stage 4 is sent round again, so
+  // a request waiting here cannot commit a victim chosen with an old mask
+  wire tag_mask_out_s5 = (tag_out_s5 == MOUT_ALLOC) | (tag_out_s5 == MOUT_FULLWRITE) |
+      (tag_demand_s5 & (tag_out_s5 == MOUT_NOALLOC)) | (tag_is_prb_s5 & (tag_out_s5 == MOUT_DROP));
+  wire tag_stale_s5 = tag_valid_s5 & (tag_demand_s5 | tag_is_prb_s5) & ~tag_refuse_s5 & tag_mask_out_s5 &
+      (tag_mask_s5 != qos_way_mask[tag_part_s5*WAYS+:WAYS]);
+
+  wire tag_all_ok = tag_m_ok & tag_b_ok & tag_d_ok & tag_t_ok & ~tag_stale_s5;
+  wire tag_fail = tag_m_soft | tag_b_soft | tag_m_pool | tag_b_pool | tag_stale_s5;
+
+  // a probe refused for a token or for the reservation goes back to the prefetcher; one
+  // refused for the partition's MSHR_MAX is dropped
+  wire tag_m_token = tag_m_soft & (msh_mcmd_nak == NAK_PART) & (qos_mshr_room[tag_part_s5*2+:2] != 2'd0);
+  wire tag_prb_back = tag_is_prb_s5 & ~tag_all_ok & (tag_m_pool | tag_m_token | tag_stale_s5);
 
   // a demand or maintenance request waiting for a pool gives way to a fill-side update, and
   // retries at once; a probe never waits
-  wire tag_soft = tag_m_soft | tag_b_soft;
+  wire tag_soft = tag_m_soft | tag_b_soft | tag_stale_s5;
   wire tag_pool_refuse = (tag_m_pool | tag_b_pool) & msh_fupd_valid;
   wire tag_refuse_now = tag_demand_s5 & ~tag_all_ok & (tag_soft | tag_pool_refuse);
   wire tag_drop_now = ~tag_all_ok & ((tag_is_prb_s5 & tag_fail) | (tag_is_mnt_s5 & (tag_soft | tag_pool_refuse)));
@@ -1319,7 +1338,7 @@ module fl_tag (
   // answers, events and the monitor, registered after commit
 
   wire tag_done_s5 = tag_valid_s5 & tag_leave_s5;
-  wire tag_now_s5 = (|(tag_wake_now & (tag_saw_s5 | tag_evt))) | (tag_pool_refuse & ~tag_soft);
+  wire tag_now_s5 = (|(tag_wake_now & (tag_saw_s5 | tag_evt))) | (tag_pool_refuse & ~tag_soft) | tag_stale_s5;
   wire tag_dropped = tag_is_prb_s5 & (tag_drop_now | (tag_out_s5 == MOUT_DROP));
   wire tag_retry = tag_is_mnt_s5 & (tag_drop_now | tag_mans_retry_s5);
 
@@ -1340,6 +1359,7 @@ module fl_tag (
   reg tag_mans_retry_q;
   reg tag_prb_done_q;
   reg tag_prb_alloc_q;
+  reg tag_prb_back_q;
   reg [LA_W-1:0] tag_addr_q;
   reg [PART_W-1:0] tag_part_q;
   reg tag_trig_q;
@@ -1406,6 +1426,7 @@ module fl_tag (
       tag_wdb_q <= tag_req_s5[R_WDB+:WDB_W];
       tag_mans_retry_q <= tag_retry;
       tag_prb_alloc_q <= tag_prb_alloc_s5 & ~tag_dropped;
+      tag_prb_back_q <= tag_prb_back;
       tag_addr_q <= tag_req_s5[R_ADDR+:LA_W];
       tag_part_q <= tag_part_s5;
       tag_ev_q <= tag_ev_s5;
@@ -1416,7 +1437,7 @@ module fl_tag (
       tag_err_ce_cnt_q <= tag_err_ce_cnt_s5;
       tag_err_ue_cnt_q <= tag_err_ue_cnt_s5;
       tag_mon_src_q <= tag_src_s5;
-      tag_mon_out_q <= tag_refused_out ? MOUT_REFUSE : tag_dropped ? MOUT_DROP :
+      tag_mon_out_q <= (tag_refused_out | tag_prb_back) ? MOUT_REFUSE : tag_dropped ? MOUT_DROP :
           tag_retry ? MOUT_REFUSE : tag_out_s5;
       tag_mon_way_q <= tag_way_s5;
       tag_mon_vvalid_q <= tag_mon_vvalid_s5 & tag_mon_effect;
@@ -1445,6 +1466,7 @@ module fl_tag (
   assign tag_mans_retry = tag_mans_valid_q & tag_mans_retry_q;
   assign tag_prb_done = tag_prb_done_q;
   assign tag_prb_alloc = tag_prb_done_q & tag_prb_alloc_q;
+  assign tag_prb_retry = tag_prb_done_q & tag_prb_back_q;
   assign tag_prb_addr = tag_addr_q;
   assign tag_trig_valid = tag_trig_q;
   assign tag_trig_addr = tag_addr_q;

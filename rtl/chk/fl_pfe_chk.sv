@@ -10,7 +10,12 @@ module fl_pfe_chk #(
     pfe_prb_addr,
     pfe_prb_part,
     tag_prb_done,
+    tag_prb_retry,
     tag_prb_addr,
+    qos_pf_token,
+    msh_free_cnt,
+    prb_load,
+    load_part,
     mnt_rng_active,
     mnt_rng_base,
     mnt_rng_limit,
@@ -37,6 +42,7 @@ module fl_pfe_chk #(
   localparam logic [1:0] PQ_FREE = 2'd0;
   localparam logic [1:0] PQ_WAIT = 2'd1;
   localparam logic [1:0] PQ_SENT = 2'd2;
+  localparam logic [1:0] PQ_HOLD = 2'd3;
 
   input logic clk;
   input logic rst_n;
@@ -45,7 +51,12 @@ module fl_pfe_chk #(
   input logic [LA_W-1:0] pfe_prb_addr;
   input logic [PART_W-1:0] pfe_prb_part;
   input logic [PIPES-1:0] tag_prb_done;
+  input logic [PIPES-1:0] tag_prb_retry;
   input logic [PIPES*LA_W-1:0] tag_prb_addr;
+  input logic [PARTS-1:0] qos_pf_token;
+  input logic [MSHR_CNT_W-1:0] msh_free_cnt;
+  input logic prb_load;
+  input logic [PART_W-1:0] load_part;
   input logic mnt_rng_active;
   input logic [LA_W-1:0] mnt_rng_base;
   input logic [LA_W-1:0] mnt_rng_limit;
@@ -148,7 +159,6 @@ module fl_pfe_chk #(
     for (int e = 0; e < PQ_DEPTH; e++) begin
       if (pq_state_q[e*2+:2] != PQ_FREE) busy++;
       if (pq_state_q[e*2+:2] == PQ_WAIT) waiting++;
-      if (pq_state_q[e*2+:2] == 2'd3) queue_bad = 1'b1;
       for (int f = e + 1; f < PQ_DEPTH; f++) begin
         if (pq_state_q[e*2+:2] != PQ_FREE && pq_state_q[f*2+:2] != PQ_FREE &&
             pq_addr_q[e*LA_W+:LA_W] == pq_addr_q[f*LA_W+:LA_W])
@@ -166,6 +176,24 @@ module fl_pfe_chk #(
   assert property (!queue_bad);
   a_done_known :
   assert property ((tag_prb_done & ~done_known) == '0);
+
+  // a probe leaves only with a token and pool room, and a line sent back stays queued
+  a_load_token :
+  assert property (prb_load |-> qos_pf_token[load_part] && msh_free_cnt > MSHR_RSV);
+
+  for (genvar g = 0; g < PIPES; g++) begin : g_back
+    logic held;
+    logic [LA_W-1:0] back_addr;
+    always_ff @(posedge clk) back_addr <= tag_prb_addr[g*LA_W+:LA_W];
+    always_comb begin
+      held = 1'b0;
+      for (int e = 0; e < PQ_DEPTH; e++) begin
+        if (pq_state_q[e*2+:2] == PQ_HOLD && pq_addr_q[e*LA_W+:LA_W] == back_addr) held = 1'b1;
+      end
+    end
+    a_retry_held :
+    assert property (tag_prb_done[g] && tag_prb_retry[g] |=> held);
+  end
 endmodule
 
 bind fl_pfe fl_pfe_chk #(
@@ -178,7 +206,12 @@ bind fl_pfe fl_pfe_chk #(
     .pfe_prb_addr(pfe_prb_addr),
     .pfe_prb_part(pfe_prb_part),
     .tag_prb_done(tag_prb_done),
+    .tag_prb_retry(tag_prb_retry),
     .tag_prb_addr(tag_prb_addr),
+    .qos_pf_token(qos_pf_token),
+    .msh_free_cnt(msh_free_cnt),
+    .prb_load(prb_load),
+    .load_part(pq_part_q[load_idx*PART_W+:PART_W]),
     .mnt_rng_active(mnt_rng_active),
     .mnt_rng_base(mnt_rng_base),
     .mnt_rng_limit(mnt_rng_limit),

@@ -218,7 +218,8 @@ module tb_csr;
     top_reg_rd <= 1'b0;
   endtask
 
-  task automatic expect_rd(logic [15:0] addr, logic [31:0] value, string what, logic [31:0] mask = '1);
+  task automatic expect_rd(logic [15:0] addr, logic [31:0] value, string what,
+                           logic [31:0] mask = '1);
     logic [31:0] data;
     logic err;
     rd(addr, data, err);
@@ -339,7 +340,8 @@ module tb_csr;
     logic [31:0] out;
     expect_rd(r.addr, value, $sformatf("%s %s", r.name, step));
     out = exported(r.addr, known);
-    if (known && out !== value) fail($sformatf("%s %s: exported %h, expected %h", r.name, step, out, value));
+    if (known && out !== value)
+      fail($sformatf("%s %s: exported %h, expected %h", r.name, step, out, value));
   endtask
 
   // every register: reset value, then writes of ones, lanes and zeros by its access type
@@ -407,7 +409,8 @@ module tb_csr;
       top_reg_wr <= 1'b0;
     end
     foreach (regs[i])
-      if (regs[i].addr[15:12] < 4'h2 && regs[i].w1c == 0) check_value(regs[i], regs[i].reset, "after unmapped writes");
+      if (regs[i].addr[15:12] < 4'h2 && regs[i].w1c == 0)
+        check_value(regs[i], regs[i].reset, "after unmapped writes");
   endtask
 
   // maintenance command: start one cycle after an accepted write, refused cases, done masking
@@ -456,7 +459,8 @@ module tb_csr;
     wr(16'h020, 32'h0000_000C);
     wr(16'h020, 32'h0000_0F00, 4'b0010);
     repeat (2) @(negedge clk);
-    if (starts != starts_prev + 1) fail($sformatf("%0d starts from refused writes", starts - starts_prev - 1));
+    if (starts != starts_prev + 1)
+      fail($sformatf("%0d starts from refused writes", starts - starts_prev - 1));
     wr(16'h020, 32'h0000_0008);
     @(negedge clk);
     if (starts != starts_prev + 2) fail("release by partition did not start");
@@ -465,6 +469,24 @@ module tb_csr;
     mnt_wb_err = 1'b1;
     expect_rd(16'h030, 3, "MAINT_STATUS with a write-back error");
     mnt_wb_err = 1'b0;
+  endtask
+
+  // a WAYS write reaches the partition block in the cycle after the transfer, well inside the
+  // four cycles a commit may still see the old mask
+  task automatic test_ways_latency();
+    logic [WAYS-1:0] mask;
+    int p = PARTS - 1;
+    mask = WAYS'(32'h0000_A5C3);
+    wr(16'h1000 + 16'(p) * 16'h0100, 32'(mask));
+    #0.5;
+    if (csr_part_ways[p*REG_W+:WAYS] != mask)
+      fail($sformatf(
+           "WAYS of partition %0d is %h one cycle after the write, expected %h",
+           p,
+           csr_part_ways[p*REG_W+:WAYS],
+           mask
+           ));
+    wr(16'h1000 + 16'(p) * 16'h0100, 32'((1 << WAYS) - 1));
   endtask
 
   // seed writes load the lfsrs
@@ -528,8 +550,8 @@ module tb_csr;
     return {16'd0, full[41:26]};
   endfunction
 
-  task automatic expect_log(logic [2:0] code, logic [SET_W-1:0] set, logic [WAY_W-1:0] way, logic [LA_W-1:0] la,
-                            bit ovf, string what, bit check_way = 1);
+  task automatic expect_log(logic [2:0] code, logic [SET_W-1:0] set, logic [WAY_W-1:0] way,
+                            logic [LA_W-1:0] la, bit ovf, string what, bit check_way = 1);
     logic [31:0] v = 32'h1 | (32'(ovf) << 1) | (32'(code) << 4) | (32'(way) << 8) | (32'(set) << 16);
     expect_rd(SBASE + 16'h014, v, {what, " ERR_INFO"}, check_way ? 32'hFFFFFFFF : 32'hFFFFF0FF);
     expect_rd(SBASE + 16'h018, addr_lo(la), {what, " ERR_ADDR_LO"});
@@ -790,8 +812,10 @@ module tb_csr;
       thr_stat_cnt1[p*REG_W+:REG_W]  = $urandom;
       thr_stat_cnt2[p*REG_W+:REG_W]  = $urandom;
       expect_rd(b + 16'h14, qos_occupancy[p*REG_W+:REG_W] & 32'hFFFF, "OCCUPANCY");
-      expect_rd(b + 16'h18, (thr_stat_level[p*REG_W+:REG_W] & 32'hFFFF0000) | 32'(thr_level[p*LEVEL_W+:LEVEL_W]),
-                "THR_LEVEL");
+      expect_rd(
+          b + 16'h18,
+          (thr_stat_level[p*REG_W+:REG_W] & 32'hFFFF0000) | 32'(thr_level[p*LEVEL_W+:LEVEL_W]),
+          "THR_LEVEL");
       expect_rd(b + 16'h1C, thr_stat_avg[p*REG_W+:REG_W], "THR_AVG");
       expect_rd(b + 16'h20, thr_stat_raw[p*REG_W+:REG_W] & 32'hFFFF, "THR_RAW");
       expect_rd(b + 16'h24, thr_stat_cnt0[p*REG_W+:REG_W], "THR_CNT0");
@@ -870,6 +894,7 @@ module tb_csr;
     expect_rd(SBASE, 1, "SLICE_STATUS.INIT_DONE");
     test_maint();
     test_seed();
+    test_ways_latency();
     test_errors();
     test_queue();
     test_counters();

@@ -32,6 +32,7 @@ module tb_pfe;
   logic [PART_W-1:0] pfe_prb_part;
   logic [PIPES-1:0] tag_prb_done;
   logic [PIPES-1:0] tag_prb_alloc;
+  logic [PIPES-1:0] tag_prb_retry;
   logic [PIPES*LA_W-1:0] tag_prb_addr;
 
   fl_pfe #(
@@ -54,6 +55,7 @@ module tb_pfe;
       .pfe_prb_part(pfe_prb_part),
       .tag_prb_done(tag_prb_done),
       .tag_prb_alloc(tag_prb_alloc),
+      .tag_prb_retry(tag_prb_retry),
       .tag_prb_addr(tag_prb_addr)
   );
 
@@ -114,6 +116,10 @@ module tb_pfe;
   bit range_seen;
   longint stamp_now;
   int probes_by_page[longint][$];
+  // lines a stream has passed that may still be probed: sent back by the pipe, or held for a token
+  bit owed[longint][int];
+  int retry_pct;
+  int retry_count;
   int probe_count;
   int part_seen[PARTS];
 
@@ -189,16 +195,24 @@ module tb_pfe;
                 line_addr(page, streams[s].next)
             ))
             streams[s].next++;
-            if (line != streams[s].next || line > streams[s].high)
-              fail($sformatf(
-                   "probe %h: expected line %0d up to %0d",
-                   pfe_prb_addr,
-                   streams[s].next,
-                   streams[s].high
-                   ));
-            if (pfe_prb_part != streams[s].part && pfe_prb_part != streams[s].prior_part)
-              fail($sformatf("probe %h part %0d", pfe_prb_addr, pfe_prb_part));
-            streams[s].next = line + 1;
+            if (line < streams[s].next && owed.exists(page) && owed[page].exists(line)) begin
+              owed[page].delete(line);
+            end else begin
+              if (line < streams[s].next || line > streams[s].high)
+                fail($sformatf(
+                     "probe %h: expected line %0d up to %0d",
+                     pfe_prb_addr,
+                     streams[s].next,
+                     streams[s].high
+                     ));
+              if (pfe_prb_part != streams[s].part && pfe_prb_part != streams[s].prior_part)
+                fail($sformatf("probe %h part %0d", pfe_prb_addr, pfe_prb_part));
+              // lines passed over were held back and must still come
+              for (int l = streams[s].next; l < line; l++) begin
+                if (!(range_seen && in_range(line_addr(page, l)))) owed[page][l] = 1'b1;
+              end
+              streams[s].next = line + 1;
+            end
           end
           probes_by_page[page].push_back(line);
           probe_count++;
@@ -236,12 +250,30 @@ module tb_pfe;
   always @(negedge clk) begin
     for (int q = 0; q < PIPES; q++) begin
       tag_prb_done[q]  <= 1'b0;
+      tag_prb_retry[q] <= 1'b0;
       tag_prb_ready[q] <= $urandom_range(99) < ready_pct;
       if (done_q[q].size() != 0 && done_q[q][0].due <= cycle) begin
         automatic done_t d = done_q[q].pop_front();
+        automatic bit back = $urandom_range(99) < retry_pct;
         tag_prb_done[q] <= 1'b1;
-        tag_prb_alloc[q] <= $urandom_range(1);
+        tag_prb_alloc[q] <= back ? 1'b0 : 1'($urandom_range(1));
+        tag_prb_retry[q] <= back;
         tag_prb_addr[q*LA_W+:LA_W] <= d.addr;
+        // the line is owed again, as the pipe sent it back
+        if (back) begin
+          automatic longint page = d.addr >> LINE_W;
+          automatic int line = d.addr[LINE_W-1:0];
+          owed[page][line] = 1'b1;
+          retry_count++;
+          if (probes_by_page.exists(page)) begin
+            for (int k = 0; k < probes_by_page[page].size(); k++) begin
+              if (probes_by_page[page][k] == line) begin
+                probes_by_page[page].delete(k);
+                break;
+              end
+            end
+          end
+        end
       end
     end
   end
@@ -275,7 +307,10 @@ module tb_pfe;
     int got [$];
     int want[$];
     if (probes_by_page.exists(page)) got = probes_by_page[page];
+    got.sort();
     for (int l = first; l <= last; l++) want.push_back(l);
+    if (owed.exists(page) && owed[page].num() != 0)
+      fail($sformatf("%s: page %h has %0d lines never probed again", what, page, owed[page].num()));
     if (got != want)
       fail($sformatf("%s: page %h got %p, expected %0d..%0d", what, page, got, first, last));
   endfunction
@@ -321,6 +356,9 @@ module tb_pfe;
     mnt_rng_base   = '0;
     mnt_rng_limit  = '0;
     tag_prb_done   = '0;
+    tag_prb_retry  = '0;
+    retry_pct      = 0;
+    retry_count    = 0;
     tag_prb_alloc  = '0;
     tag_prb_addr   = '0;
     all_open();
@@ -423,11 +461,13 @@ module tb_pfe;
       if (s != 1 && probes_by_page.exists(new_page(1000 + s))) fail("a newer stream was replaced");
     end
 
-    // a partition without a token and a full mshr pool pause without loss
+    // a partition without a token and a full mshr pool pause without loss, and lines the pipe
+    // sends back are probed again
     probes_by_page.delete();
     set_level(0, 5);
     set_level(1, 5);
     ready_pct = 30;
+    retry_pct = 30;
     page_a = fresh_page();
     page_b = fresh_page();
     trigger(0, page_a, 0, 0);
@@ -453,9 +493,12 @@ module tb_pfe;
       if (probe_count > seen + 1) fail("probes while the mshr pool is at the reserve");
     end
     msh_free_cnt = MSHR_RSV + 1;
+    repeat (50) @(negedge clk);
+    retry_pct = 0;
     drain();
     expect_lines(page_a, 1, 63, "paused stream of a partition");
     expect_lines(page_b, 1, 63, "paused stream of the other partition");
+    if (retry_count == 0) fail("no probe was sent back");
 
     // a range operation drops queued lines, kills streams in it, and blocks new ones
     probes_by_page.delete();
@@ -496,6 +539,7 @@ module tb_pfe;
     for (int n = 0; n < 40000; n++) begin
       @(negedge clk);
       clear_triggers();
+      retry_pct = (n < 39000) ? 10 : 0;
       ready_pct = (n / 3000) % 2 ? 40 : 95;
       msh_free_cnt = ($urandom_range(99) < 5) ? MSHR_RSV : MSHRS;
       if ($urandom_range(99) < 2) qos_pf_token = $urandom;
@@ -533,8 +577,10 @@ module tb_pfe;
              ));
     end
     if (dut.pq_count_q != 0) fail("prefetch queue not empty at the end");
+    foreach (owed[page])
+    if (owed[page].num() != 0) fail($sformatf("page %h: lines sent back never came again", page));
 
-    $display("cycles %0d probes %0d", cycle, probe_count);
+    $display("cycles %0d probes %0d sent back %0d", cycle, probe_count, retry_count);
     if (probe_count < ((STREAMS >= 4) ? 2000 : 300)) fail("too few probes");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

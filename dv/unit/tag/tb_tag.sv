@@ -68,6 +68,7 @@ module tb_tag;
   logic [PART_W-1:0] pfe_prb_part;
   logic tag_prb_done;
   logic tag_prb_alloc;
+  logic tag_prb_retry;
   logic [LA_W-1:0] tag_prb_addr;
   logic tag_trig_valid;
   logic [LA_W-1:0] tag_trig_addr;
@@ -144,6 +145,7 @@ module tb_tag;
   logic [PARTS*2-1:0] qos_ret_quota;
   logic [PARTS*2-1:0] qos_ret_mode;
   logic [PARTS-1:0] qos_pf_near;
+  logic [PARTS*2-1:0] qos_mshr_room;
   logic [15:0] qos_lfsr;
   logic tag_lfsr_step;
   logic tag_ev_valid;
@@ -247,6 +249,7 @@ module tb_tag;
   int cfg_quota[PARTS];
   int cfg_mode[PARTS];
   bit cfg_near[PARTS];
+  int cfg_mroom[PARTS];
 
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
@@ -254,6 +257,7 @@ module tb_tag;
       qos_ret_quota[p*2+:2] = 2'(cfg_quota[p]);
       qos_ret_mode[p*2+:2] = 2'(cfg_mode[p]);
       qos_pf_near[p] = cfg_near[p];
+      qos_mshr_room[p*2+:2] = 2'(cfg_mroom[p]);
     end
   end
 
@@ -494,6 +498,9 @@ module tb_tag;
   req_t wr_pending[WDBS];
   req_t mnt_cur;
   bit mnt_busy;
+  int prb_part_of[logic [LA_W-1:0]];
+  int n_prb_back;
+  int n_prb_drop;
 
   task automatic rd(logic [LA_W-1:0] a, int p);
     automatic
@@ -516,6 +523,7 @@ module tb_tag;
     req_t
     r = '{src: MSRC_PREFETCH, addr: a, part: p, full: 0, op: 0, set: 0, way: 0, only: 0};
     q_prb.push_back(r);
+    prb_part_of[a] = p;
     outstanding++;
   endtask
 
@@ -615,7 +623,16 @@ module tb_tag;
         if (tag_wans_kind == WANS_REFUSE) q_wr.push_front(wr_pending[tag_wans_wdb]);
         else outstanding--;
       end
-      if (tag_prb_done) outstanding--;
+      // a probe sent back is offered again, as the prefetcher would
+      if (tag_prb_done && tag_prb_retry) begin
+        n_prb_back++;
+        q_prb.push_front('{src: MSRC_PREFETCH, addr: tag_prb_addr,
+                         part: prb_part_of[tag_prb_addr], full: 0, op: 0, set: 0, way: 0,
+                         only: 0});
+      end else if (tag_prb_done) begin
+        if (!tag_prb_alloc) n_prb_drop++;
+        outstanding--;
+      end
     end
   end
 
@@ -1028,6 +1045,7 @@ module tb_tag;
       cfg_quota[p] = 0;
       cfg_mode[p]  = 0;
       cfg_near[p]  = 0;
+      cfg_mroom[p] = 2;
     end
     for (int s = 0; s < SETS; s++)
     for (int w = 0; w < WAYS; w++) ref_way[s][w] = '{default: 0, tag: '0, rrpv: 3};
@@ -1386,6 +1404,69 @@ module tb_tag;
     end
     quiesce();
     wait_fills();
+
+    // probes refused for the pool or a token go back to the prefetcher, one over MSHR_MAX is dropped
+    begin
+      automatic int back0 = n_prb_back;
+      automatic int drop0 = n_prb_drop;
+      force_mnak = NAK_POOL;
+      force_mnak_cycles = 60;
+      prb(addr_in(test_set(1), 6300), 1);
+      while (n_prb_back == back0 && cycle < WATCHDOG) @(posedge clk);
+      quiesce();
+      wait_fills();
+      if (n_prb_back == back0 + 0) fail("probe refused for the pool was not sent back");
+      if (hit_way(test_set(1), TAG_W'(6300)) < 0)
+        fail("probe sent back for the pool never allocated");
+      back0 = n_prb_back;
+      force_mnak = NAK_PART;
+      force_mnak_cycles = 60;
+      prb(addr_in(test_set(1), 6301), 1);
+      quiesce();
+      wait_fills();
+      if (n_prb_back == back0) fail("probe refused for a token was not sent back");
+      if (hit_way(test_set(1), TAG_W'(6301)) < 0)
+        fail("probe sent back for a token never allocated");
+      back0 = n_prb_back;
+      cfg_mroom[1] = 0;
+      force_mnak = NAK_PART;
+      force_mnak_cycles = 60;
+      prb(addr_in(test_set(1), 6302), 1);
+      quiesce();
+      force_mnak_cycles = 0;
+      cfg_mroom[1] = 2;
+      if (n_prb_back != back0) fail("probe over the partition's MSHR_MAX was sent back");
+      if (n_prb_drop == drop0) fail("probe over the partition's MSHR_MAX was not dropped");
+      if (hit_way(test_set(1), TAG_W'(6302)) >= 0)
+        fail("probe over the partition's MSHR_MAX allocated");
+    end
+
+    // a miss held in stage 5 across a WAYS change commits with the new mask
+    begin
+      automatic int ref0 = n_refused;
+      automatic int now1 = n_now;
+      automatic logic [SET_W-1:0] sm = test_set(2);
+      for (int w = 0; w < WAYS; w++)
+      if (!ref_way[sm][w].valid) $display("note: way %0d of the mask test set is free", w);
+      cfg_mask[2] = '0;
+      cfg_mask[2][0] = 1'b1;
+      force_mnak = NAK_POOL;
+      force_mnak_cycles = 100000;
+      rd(addr_in(sm, 6400), 2);
+      while (!(dut.tag_valid_s5 && tag_mcmd_valid) && cycle < WATCHDOG) @(posedge clk);
+      repeat (3) @(posedge clk);
+      cfg_mask[2] = '0;
+      cfg_mask[2][WAYS-1] = 1'b1;
+      repeat (6) @(posedge clk);
+      force_mnak_cycles = 0;
+      quiesce();
+      wait_fills();
+      cfg_mask[2] = '1;
+      if (n_refused == ref0) fail("miss held across a WAYS change was not refused");
+      if (n_now == now1) fail("refusal for a WAYS change does not retry at once");
+      if (hit_way(sm, TAG_W'(6400)) != WAYS - 1)
+        fail("miss held across a WAYS change used the old mask");
+    end
 
     // random traffic on the test sets
     drd_ready_pct = 60;
