@@ -586,6 +586,20 @@ in the range of a running maintenance operation is dropped at the queue head or
 withdrawn from the probe register, and streams whose page lies in the range of
 a starting operation are invalidated.
 
+A probe is loaded only while its partition holds a token and the free MSHRs
+exceed ``MSHR_RSV`` plus the probes already in flight. A probe that the commit
+still refuses for want of a token or of an MSHR above the reservation comes back
+with ``tag_prb_retry``. Its queue entry is held, counts as a duplicate, and is
+sent again, ahead of new lines, once the partition has a token. A pause
+therefore loses no line. A probe over the partition's MSHR_MAX is dropped, as
+the specification requires. The commit monitor records a sent-back probe as
+REFUSE.
+
+The tag pipe keeps the way mask its victim choice used in stage 4. A demand miss
+whose partition mask has changed before it commits is refused and retried at
+once, and a probe is sent back, so every commit after a WAYS write uses the new
+mask.
+
 
 Maintenance unit
 ================
