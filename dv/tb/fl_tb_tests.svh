@@ -613,16 +613,21 @@ class fl_tests;
     env.drain();
   endtask
 
+  // Stop flag of the background traffic loops. It is a member because Verilator
+  // forks a join_none block with a copy of the automatic variables it reads, so
+  // the loop would never see a local flag change.
+  bit load_stop;
+
   // R4: a partial line of a no-allocate partition drains while another streams
   task t_r4();
-    bit stop = 0;
     env.set_memory(100, 100, 100, 1);
     env.part_write(1, PREG_WAYS, 32'h0);
     all_pf_fixed(0);
     pf_fixed(0, 5);
     settle();
+    load_stop = 0;
     fork
-      while (!stop) begin
+      while (!load_stop) begin
         for (int s = 0; s < cfg.slices; s++)
           if (env.mst[s].outstanding() < 100) void'(env.read(cfg.rand_line(s), 0, 6, INCR, rand_id(64), 0));
         env.tick();
@@ -641,7 +646,7 @@ class fl_tests;
         env.wait_done(r, 3000);
         env.wait_done(w, 3000);
       end
-    stop = 1;
+    load_stop = 1;
     env.drain();
   endtask
 
@@ -762,7 +767,6 @@ class fl_tests;
 
   // R8: reads of a set blocked behind a tag write while write hits keep its bank busy
   task t_r8();
-    bit stop = 0;
     int bound = 400;
     env.set_memory(100, 100, 100);
     all_pf_fixed(0);
@@ -774,9 +778,9 @@ class fl_tests;
       for (int k = 0; k < 16; k++) hot.push_back(cfg.line_in_set(s, (st_base + 4 * k) % cfg.sets));
       foreach (hot[k]) void'(env.write(hot[k], 0, 6, INCR, 12'h20, 0));
       env.drain();
-      stop = 0;
+      load_stop = 0;
       fork
-        while (!stop) begin
+        while (!load_stop) begin
           if (env.mst[s].wr_out < 16) void'(env.write(hot[$urandom_range(hot.size() - 1)], 0, 6, INCR, 12'h21, 0));
           env.tick();
         end
@@ -793,7 +797,7 @@ class fl_tests;
                               blocked.t_done - blocked.t_addr, bound));
         env.wait_done(miss, 5000);
       end
-      stop = 1;
+      load_stop = 1;
       env.drain();
     end
   endtask
@@ -847,13 +851,13 @@ class fl_tests;
 
   // S2: a demand read joining an unsent prefetch is not starved by demand reads
   task t_s2();
-    bit stop = 0;
     env.set_memory(100, 100, 30, 1);
     all_pf_fixed(0);
     pf_fixed(1, 5);
     settle();
+    load_stop = 0;
     fork
-      while (!stop) begin
+      while (!load_stop) begin
         for (int s = 0; s < cfg.slices; s++)
           if (env.mst[s].outstanding() < 100) void'(env.read(cfg.rand_line(s), 0, 6, INCR, rand_id(32), 0));
         env.tick();
@@ -869,7 +873,7 @@ class fl_tests;
         for (int i = 1; i < 8; i++) r.push_back(env.read(page + addr_t'(64 * i * 4), 0, 6, INCR, 12'(12'h901 + i), 1));
         foreach (r[i]) env.wait_done(r[i], 5000);
       end
-    stop = 1;
+    load_stop = 1;
     env.drain();
   endtask
 
@@ -931,8 +935,8 @@ class fl_tests;
 
   // S5: one tenant's write-backs never stall another's
   task t_s5();
-    bit stop = 0;
     int bound = 1500;
+    load_stop = 0;
     foreach (env.mem[s]) begin
       env.mem[s].lat_min = 3000;
       env.mem[s].lat_max = 3000;
@@ -957,7 +961,7 @@ class fl_tests;
         begin
           int sa = s;
           int n = 0;
-          while (!stop && n < 400) begin
+          while (!load_stop && n < 400) begin
             if (env.mst[sa].wr_out < 24) begin
               void'(env.write(cfg.rand_line(sa), 0, 6, INCR, 12'h41, 0));
               n++;
@@ -975,9 +979,9 @@ class fl_tests;
           env.error($sformatf("slice %0d: B's write took %0d cycles behind A's write-backs, bound %0d", s,
                               w.t_done - w.t_addr, bound));
       end
-      stop = 1;
+      load_stop = 1;
       env.drain(100000);
-      stop = 0;
+      load_stop = 0;
     end
   endtask
 
@@ -1366,7 +1370,6 @@ class fl_tests;
   addr_t next[int];
 
   task automatic miss_bandwidth_run(int pattern, int window, output real worst);
-    bit stop = 0;
     longint l0[int];
     longint l1[int];
     longint t0;
@@ -1376,8 +1379,9 @@ class fl_tests;
     env.set_backpressure(100, 100);
     foreach (env.mst[s]) env.mst[s].max_rd = cfg.robs;
     for (int s = 0; s < cfg.slices; s++) next[s] = cfg.rand_line(s, 3) & ~48'hFFF;
+    load_stop = 0;
     fork
-      while (!stop) begin
+      while (!load_stop) begin
         for (int s = 0; s < cfg.slices; s++)
           while (env.mst[s].ar_q.size() < 4) begin
             addr_t a;
@@ -1399,7 +1403,7 @@ class fl_tests;
     env.tick(window);
     t1 = cycle;
     foreach (env.mst[s]) l1[s] = env.mst[s].r_lines;
-    stop = 1;
+    load_stop = 1;
     worst = miss_rate_of(l0, l1, t0, t1);
     foreach (env.mem[s])
       $display("  memory %0d: at most %0d reads outstanding", s, env.mem[s].rd_out_max);
@@ -1430,7 +1434,6 @@ class fl_tests;
   // B's hit rate and latency alone and beside A's level-5 stream in disjoint ways
   task automatic isolation_phase(int s, addr_t ws[$], bit with_a, input int reads, output real hit_rate,
                                  output real mean_lat);
-    bit stop = 0;
     bit [31:0] h0;
     bit [31:0] m0;
     bit [31:0] h1;
@@ -1443,11 +1446,12 @@ class fl_tests;
     int b_out_bound = 4;
     cnt(s, 1, CNT_HIT, h0);
     cnt(s, 1, CNT_MISS, m0);
+    load_stop = 0;
     if (with_a)
       fork
         begin
           fl_burst a_pend[$];
-          while (!stop) begin
+          while (!load_stop) begin
             while (a_pend.size() > 0 && a_pend[0].done) void'(a_pend.pop_front());
             if (a_pend.size() < a_out_bound) begin
               a_pend.push_back(env.read(next, 15, 6, INCR, 12'(12'h100 + a_pend.size()), 0));
@@ -1470,7 +1474,7 @@ class fl_tests;
                                                              12'(12'h200 + $urandom_range(7)), 1));
       env.tick();
     end
-    stop = 1;
+    load_stop = 1;
     foreach (pend[i]) env.wait_done(pend[i]);
     cnt(s, 1, CNT_HIT, h1);
     cnt(s, 1, CNT_MISS, m1);
@@ -1697,7 +1701,8 @@ class fl_tests;
       if (best > n_tok)
         env.error($sformatf("slice %0d: %0d prefetch allocations in one window of %0d cycles, PF_TOKENS N %0d", s, best,
                             per, n_tok));
-      if (t.size() == 63 && t[$] - t[0] < longint'(63 / n_tok - 1) * per)
+      // 63 allocations need 21 windows, and the first may land in the last cycle of its window
+      if (t.size() == 63 && t[$] - t[0] < longint'(63 / n_tok - 2) * per + 1)
         env.error($sformatf("slice %0d: 63 prefetches in %0d cycles, the tokens did not pace the stream", s,
                             t[$] - t[0]));
     end
