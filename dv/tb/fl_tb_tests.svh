@@ -80,6 +80,7 @@ class fl_tests;
       "throttle": t_throttle();
       "maintenance": t_maintenance();
       "ce_writeback": t_ce_writeback();
+      "wbb_forward": t_wbb_forward();
       default: env.error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -2429,5 +2430,204 @@ class fl_tests;
       expect_reg(slice_reg(s, SREG_ERR_COUNT), count0 + 2, $sformatf("slice %0d ERR_COUNT after a second data CE", s));
     end
     env.drain();
+  endtask
+
+  // memory AR handshakes by line address, seen at the memory ports
+  int mem_ar_count[addr_t];
+  bit mem_ar_watched;
+
+  task watch_mem_ar(int s);
+    forever begin
+      @(posedge env.mem[s].vif.clk);
+      if (env.mem[s].vif.rst_n === 1'b1 && env.mem[s].vif.arvalid === 1'b1 && env.mem[s].vif.arready === 1'b1) begin
+        addr_t la = addr_t'(env.mem[s].vif.araddr) >> 6;
+        mem_ar_count[la] = mem_ar_count.exists(la) ? mem_ar_count[la] + 1 : 1;
+      end
+    end
+  endtask
+
+  task start_ar_watch();
+    if (mem_ar_watched) return;
+    mem_ar_watched = 1;
+    for (int s = 0; s < cfg.slices; s++) begin
+      int ss = s;
+      fork
+        watch_mem_ar(ss);
+      join_none
+    end
+  endtask
+
+  function int ar_count(addr_t a);
+    return mem_ar_count.exists(a >> 6) ? mem_ar_count[a>>6] : 0;
+  endfunction
+
+  function fl_burst full_write(addr_t a, bit [11:0] id, int part);
+    fl_burst w = env.write(a, 0, 6, INCR, id, part);
+    w.expect_resp = OKAY;
+    return w;
+  endfunction
+
+  // Full unsent write-back entries met by misses. Memory takes no read while a
+  // stream of partition 0 keeps reads waiting at the memory port, and DRAIN.HIGH
+  // is above the buffer size, so fl_mem sends no write that is not urgent. A
+  // read that completes in that window with no memory AR of its line was served
+  // from the buffer: by TAKE for partition 3 (way 1, never dirty there), by COPY
+  // for partition 2 (no ways). Partition 1 makes the entries in way 0.
+  addr_t fwd_taken[$];
+  addr_t fwd_copied[$];
+  line_t fwd_taken_data[$];
+  line_t fwd_copied_data[$];
+
+  task t_wbb_forward();
+    int window = 300;
+    int rounds = 0;
+    bit [31:0] all_ways = (cfg.ways == 16) ? 32'hFFFF : (32'h1 << cfg.ways) - 1;
+    foreach (env.mem[s]) begin
+      env.mem[s].lat_min = 30;
+      env.mem[s].lat_max = 90;
+      env.mem[s].out_of_order = 1;
+    end
+    env.part_write(0, PREG_WAYS, all_ways & ~32'h3);
+    env.part_write(1, PREG_WAYS, 32'h1);
+    env.part_write(2, PREG_WAYS, 32'h0);
+    env.part_write(3, PREG_WAYS, 32'h2);
+    all_pf_fixed(0);
+    env.apb.wr(REG_DRAIN, 32'h0000_041F);
+    settle();
+    start_aw_watch();
+    start_ar_watch();
+    fwd_taken = {};
+    fwd_copied = {};
+    fwd_taken_data = {};
+    fwd_copied_data = {};
+
+    stream_stop = 0;
+    for (int s = 0; s < cfg.slices; s++) begin
+      int ss = s;
+      fork
+        keep_reads(ss, 8, 0);
+      join_none
+    end
+    env.tick(300);
+
+    for (int s = 0; s < cfg.slices; s++)
+      for (int round = 0; round < 4; round++) begin
+        int sa = $urandom_range(cfg.sets - 1);
+        int sx = (sa + 1 + $urandom_range(cfg.sets / 2)) % cfg.sets;
+        int sy = (sx + 1 + $urandom_range(cfg.sets / 4)) % cfg.sets;
+        addr_t lead0 = cfg.line_in_set(s, sa);
+        addr_t lead1 = cfg.line_in_set(s, sa);
+        addr_t x = cfg.line_in_set(s, sx);
+        addr_t z = cfg.line_in_set(s, sx);
+        addr_t z2 = cfg.line_in_set(s, sx);
+        addr_t y = cfg.line_in_set(s, sy);
+        addr_t y2 = cfg.line_in_set(s, sy);
+        fl_burst wl;
+        fl_burst wx;
+        fl_burst wy;
+        fl_burst w;
+        fl_burst rx;
+        fl_burst ry;
+        bit x_served;
+        bit y_served;
+
+        // dirty lines in way 0 of three sets
+        wl = full_write(lead0, 12'h7A0, 1);
+        wx = full_write(x, 12'h7A1, 1);
+        wy = full_write(y, 12'h7A2, 1);
+        env.wait_done(wl, 3000);
+        env.wait_done(wx, 3000);
+        env.wait_done(wy, 3000);
+
+        // reads wait at memory from here on
+        env.mem[s].ar_pct = 0;
+        begin
+          longint t0 = cycle;
+          while ((env.mem[s].vif.arvalid !== 1'b1 || env.mem[s].rd_id.num() != 0) && cycle - t0 < 500) env.tick();
+        end
+        if (env.mem[s].vif.arvalid !== 1'b1) env.error($sformatf("slice %0d: no read waiting at the memory port", s));
+
+        // The first eviction fills the send offer, so x and y sit behind it.
+        w = full_write(lead1, 12'h7A3, 1);
+        env.wait_done(w, 3000);
+        w = full_write(z, 12'h7A4, 1);
+        env.wait_done(w, 3000);
+        w = full_write(y2, 12'h7A5, 1);
+        env.wait_done(w, 3000);
+        env.tick($urandom_range(3));
+        rx = env.read(x, 0, 6, INCR, 12'h7B0, 3);
+        rx.expect_resp = OKAY;
+        env.tick($urandom_range(2));
+        ry = env.read(y, 0, 6, INCR, 12'h7B1, 2);
+        ry.expect_resp = OKAY;
+        env.tick(window);
+        x_served = rx.done && ar_count(x) == 0;
+        y_served = ry.done && ar_count(y) == 0;
+        if (x_served && aw_count(x) != 0)
+          env.error($sformatf("slice %0d: x 0x%0h was read from the buffer and also written to memory", s, x));
+        if (x_served && rx.rdata[0] != wx.wdata[0])
+          env.error($sformatf("slice %0d: read of x 0x%0h from the buffer did not return partition 1's data", s, x));
+        if (y_served && ry.rdata[0] != wy.wdata[0])
+          env.error($sformatf("slice %0d: no-allocate read of y 0x%0h did not return the buffered data", s, y));
+        env.note($sformatf("wbb_forward: slice %0d round %0d x 0x%0h %s, y 0x%0h %s", s, round, x,
+                           x_served ? "taken from the buffer" : "not served in the window", y,
+                           y_served ? "copied from the buffer" : "not served in the window"));
+        env.mem[s].ar_pct = 100;
+        env.wait_done(rx, 5000);
+        env.wait_done(ry, 5000);
+
+        // newer data for x, then partition 3 evicts it from way 1
+        wx = full_write(x, 12'h7A6, 1);
+        env.wait_done(wx, 3000);
+        w = full_write(z2, 12'h7A7, 3);
+        env.wait_done(w, 3000);
+        rounds++;
+        if (x_served) begin
+          fwd_taken.push_back(x);
+          fwd_taken_data.push_back(wx.wdata[0]);
+        end
+        if (y_served) begin
+          fwd_copied.push_back(y);
+          fwd_copied_data.push_back(wy.wdata[0]);
+        end
+      end
+
+    // with no read waiting every entry goes to memory
+    stream_stop = 1;
+    env.drain();
+    begin
+      longint t0 = cycle;
+      bit missing = 1;
+      while (missing && cycle - t0 < 5000) begin
+        missing = 0;
+        foreach (fwd_taken[i]) if (aw_count(fwd_taken[i]) == 0) missing = 1;
+        foreach (fwd_copied[i]) if (aw_count(fwd_copied[i]) == 0) missing = 1;
+        env.tick();
+      end
+    end
+    for (int s = 0; s < cfg.slices; s++) wait_mem_quiet(s);
+    foreach (fwd_taken[i]) begin
+      addr_t a = fwd_taken[i];
+      int s = cfg.slice_of(a);
+      if (aw_count(a) != 1)
+        env.error($sformatf("slice %0d: taken line 0x%0h reached memory %0d times, expected once at its last eviction",
+                            s, a, aw_count(a)));
+      if (env.mem[s].peek(a >> 6) != fwd_taken_data[i] || env.mem[s].peek(a >> 6) != model_line(a))
+        env.error($sformatf("slice %0d: memory line 0x%0h does not hold the newest data of the taken line", s, a));
+    end
+    foreach (fwd_copied[i]) begin
+      addr_t a = fwd_copied[i];
+      int s = cfg.slice_of(a);
+      if (aw_count(a) != 1)
+        env.error($sformatf("slice %0d: copied line 0x%0h reached memory %0d times, expected once", s, a, aw_count(a)));
+      if (env.mem[s].peek(a >> 6) != fwd_copied_data[i] || env.mem[s].peek(a >> 6) != model_line(a))
+        env.error($sformatf("slice %0d: memory line 0x%0h lost the entry that a no-allocate read copied", s, a));
+    end
+    env.note($sformatf("wbb_forward: %0d of %0d rounds took x from the buffer, %0d copied y", fwd_taken.size(),
+                       rounds, fwd_copied.size()));
+    if (fwd_taken.size() == 0) env.error("no allocating read took its line from the buffer, so TAKE was not reached");
+    if (fwd_copied.size() == 0)
+      env.error("no no-allocate read copied its line from the buffer, so COPY was not reached");
+    env.apb.wr(REG_DRAIN, 32'h0000_040C);
   endtask
 endclass
