@@ -2476,6 +2476,8 @@ class fl_tests;
   addr_t fwd_taken[$];
   addr_t fwd_copied[$];
   line_t fwd_taken_data[$];
+  addr_t fwd_dropped[$];
+  line_t fwd_dropped_data[$];
   line_t fwd_copied_data[$];
 
   task t_wbb_forward();
@@ -2499,6 +2501,8 @@ class fl_tests;
     fwd_taken = {};
     fwd_copied = {};
     fwd_taken_data = {};
+    fwd_dropped = {};
+    fwd_dropped_data = {};
     fwd_copied_data = {};
 
     stream_stop = 0;
@@ -2515,6 +2519,13 @@ class fl_tests;
         int sa = $urandom_range(cfg.sets - 1);
         int sx = (sa + 1 + $urandom_range(cfg.sets / 2)) % cfg.sets;
         int sy = (sx + 1 + $urandom_range(cfg.sets / 4)) % cfg.sets;
+        int sd = (sy + 1 + $urandom_range(cfg.sets / 4)) % cfg.sets;
+        addr_t d = cfg.line_in_set(s, sd);
+        addr_t d2 = cfg.line_in_set(s, sd);
+        addr_t d3 = cfg.line_in_set(s, sd);
+        fl_burst wd;
+        fl_burst wdrop;
+        bit d_dropped;
         addr_t lead0 = cfg.line_in_set(s, sa);
         addr_t lead1 = cfg.line_in_set(s, sa);
         addr_t x = cfg.line_in_set(s, sx);
@@ -2535,9 +2546,11 @@ class fl_tests;
         wl = full_write(lead0, 12'h7A0, 1);
         wx = full_write(x, 12'h7A1, 1);
         wy = full_write(y, 12'h7A2, 1);
+        wd = full_write(d, 12'h7A8, 1);
         env.wait_done(wl, 3000);
         env.wait_done(wx, 3000);
         env.wait_done(wy, 3000);
+        env.wait_done(wd, 3000);
 
         // reads wait at memory from here on
         env.mem[s].ar_pct = 0;
@@ -2554,6 +2567,12 @@ class fl_tests;
         env.wait_done(w, 3000);
         w = full_write(y2, 12'h7A5, 1);
         env.wait_done(w, 3000);
+        w = full_write(d2, 12'h7A9, 1);
+        env.wait_done(w, 3000);
+
+        // a full-line write of d by partition 3 replaces the buffered copy, which must never reach memory
+        wdrop = full_write(d, 12'h7B2, 3);
+        env.wait_done(wdrop, 3000);
         env.tick($urandom_range(3));
         rx = env.read(x, 0, 6, INCR, 12'h7B0, 3);
         rx.expect_resp = OKAY;
@@ -2563,6 +2582,7 @@ class fl_tests;
         env.tick(window);
         x_served = rx.done && ar_count(x) == 0;
         y_served = ry.done && ar_count(y) == 0;
+        d_dropped = wdrop.done && aw_count(d) == 0;
         if (x_served && aw_count(x) != 0)
           env.error($sformatf("slice %0d: x 0x%0h was read from the buffer and also written to memory", s, x));
         if (x_served && rx.rdata[0] != wx.wdata[0])
@@ -2575,6 +2595,14 @@ class fl_tests;
         env.mem[s].ar_pct = 100;
         env.wait_done(rx, 5000);
         env.wait_done(ry, 5000);
+
+        // partition 3 evicts its dirty d from way 1
+        w = full_write(d3, 12'h7B3, 3);
+        env.wait_done(w, 3000);
+        if (d_dropped) begin
+          fwd_dropped.push_back(d);
+          fwd_dropped_data.push_back(wdrop.wdata[0]);
+        end
 
         // newer data for x, then partition 3 evicts it from way 1
         wx = full_write(x, 12'h7A6, 1);
@@ -2602,6 +2630,7 @@ class fl_tests;
         missing = 0;
         foreach (fwd_taken[i]) if (aw_count(fwd_taken[i]) == 0) missing = 1;
         foreach (fwd_copied[i]) if (aw_count(fwd_copied[i]) == 0) missing = 1;
+        foreach (fwd_dropped[i]) if (aw_count(fwd_dropped[i]) == 0) missing = 1;
         env.tick();
       end
     end
@@ -2623,8 +2652,20 @@ class fl_tests;
       if (env.mem[s].peek(a >> 6) != fwd_copied_data[i] || env.mem[s].peek(a >> 6) != model_line(a))
         env.error($sformatf("slice %0d: memory line 0x%0h lost the entry that a no-allocate read copied", s, a));
     end
-    env.note($sformatf("wbb_forward: %0d of %0d rounds took x from the buffer, %0d copied y", fwd_taken.size(),
-                       rounds, fwd_copied.size()));
+    foreach (fwd_dropped[i]) begin
+      addr_t a = fwd_dropped[i];
+      int s = cfg.slice_of(a);
+      if (aw_count(a) != 1)
+        env.error($sformatf("slice %0d: dropped line 0x%0h reached memory %0d times, expected once at its eviction", s,
+                            a, aw_count(a)));
+      if (env.mem[s].peek(a >> 6) != fwd_dropped_data[i] || env.mem[s].peek(a >> 6) != model_line(a))
+        env.error($sformatf("slice %0d: memory line 0x%0h does not hold the full write that replaced its buffered copy",
+                            s, a));
+    end
+    env.note($sformatf("wbb_forward: %0d of %0d rounds took x from the buffer, %0d copied y, %0d dropped d",
+                       fwd_taken.size(), rounds, fwd_copied.size(), fwd_dropped.size()));
+    if (fwd_dropped.size() == 0)
+      env.error("no full-line write replaced a buffered line, so DROP was not reached");
     if (fwd_taken.size() == 0) env.error("no allocating read took its line from the buffer, so TAKE was not reached");
     if (fwd_copied.size() == 0)
       env.error("no no-allocate read copied its line from the buffer, so COPY was not reached");
