@@ -198,31 +198,16 @@ module fl_axs (
   end
   wire port_ready = init_q && mnt_ready;
 
-  // misrouted bursts, for the interrupt status
-  wire [SLICE_W-1:0] ar_slice;
-  wire [SLICE_W-1:0] aw_slice;
-  reg misroute_q;
-
-  fl_slice_hash #(
-      .BUILD(BUILD)
-  ) u_ar_slice (
-      .addr(s_araddr),
-      .slice(ar_slice)
-  );
-
-  fl_slice_hash #(
-      .BUILD(BUILD)
-  ) u_aw_slice (
-      .addr(s_awaddr),
-      .slice(aw_slice)
-  );
+  // misrouted bursts accepted by the splitters, for the interrupt status
+  wire ar_misroute;
+  wire aw_misroute;
+  reg  misroute_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       misroute_q <= 1'b0;
     end else begin
-      misroute_q <= (s_arvalid && s_arready && (ar_slice != SLICE[SLICE_W-1:0])) ||
-          (s_awvalid && s_awready && (aw_slice != SLICE[SLICE_W-1:0]));
+      misroute_q <= ar_misroute || aw_misroute;
     end
   end
 
@@ -284,7 +269,8 @@ module fl_axs (
       .retry_part(retry_part),
       .retry_pipe(retry_pipe),
       .retry_idx(retry_idx),
-      .retry_fire(retry_fire)
+      .retry_fire(retry_fire),
+      .ar_misroute(ar_misroute)
   );
 
   fl_axs_rob #(
@@ -379,7 +365,8 @@ module fl_axs (
       .msh_wdone_wdb(msh_wdone_wdb),
       .msh_wdone_resp(msh_wdone_resp),
       .msh_free_evt(msh_free_evt),
-      .wbb_free_evt(wbb_free_evt)
+      .wbb_free_evt(wbb_free_evt),
+      .aw_misroute(aw_misroute)
   );
 
 endmodule

@@ -30,7 +30,8 @@ module fl_axs_rsplit (
     retry_part,
     retry_pipe,
     retry_idx,
-    retry_fire
+    retry_fire,
+    ar_misroute
 );
   parameter integer BUILD = 0;
   parameter integer SLICE = 0;
@@ -83,6 +84,7 @@ module fl_axs_rsplit (
   input wire retry_pipe;
   input wire [ROB_W-1:0] retry_idx;
   output wire retry_fire;
+  output wire ar_misroute;
 
   // burst slots
   reg [SLOTS-1:0] slot_valid;
@@ -141,6 +143,7 @@ module fl_axs_rsplit (
   wire ar_wrap_len_ok = (s_arlen == 8'd1) || (s_arlen == 8'd3) || (s_arlen == 8'd7) ||
       (s_arlen == 8'd15);
   wire ar_misrouted = (ar_slice != SLICE[SLICE_W-1:0]);
+  assign ar_misroute = ar_fire && ar_misrouted;
   wire ar_bad = (s_arburst == BURST_FIXED) || (s_arburst == 2'd3) || (s_arsize > 3'd6) ||
       (ar_wrap && !ar_wrap_len_ok) || ar_wrap_unaligned || ar_cross;
   wire [1:0] ar_resp = ar_misrouted ? RESP_DECERR : ar_bad ? RESP_SLVERR : RESP_OKAY;

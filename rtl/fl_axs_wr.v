@@ -39,7 +39,8 @@ module fl_axs_wr (
     msh_wdone_wdb,
     msh_wdone_resp,
     msh_free_evt,
-    wbb_free_evt
+    wbb_free_evt,
+    aw_misroute
 );
   parameter integer BUILD = 0;
   parameter integer SLICE = 0;
@@ -108,6 +109,7 @@ module fl_axs_wr (
   input wire [1:0] msh_wdone_resp;
   input wire msh_free_evt;
   input wire wbb_free_evt;
+  output wire aw_misroute;
 
   integer i;
   integer p;
@@ -201,6 +203,7 @@ module fl_axs_wr (
   wire aw_wrap_len_ok = (s_awlen == 8'd1) || (s_awlen == 8'd3) || (s_awlen == 8'd7) ||
       (s_awlen == 8'd15);
   wire aw_misrouted = (aw_slice != SLICE[SLICE_W-1:0]);
+  assign aw_misroute = aw_fire && aw_misrouted;
   wire aw_bad = (s_awburst == BURST_FIXED) || (s_awburst == 2'd3) || (s_awsize > 3'd6) ||
       (aw_wrap && !aw_wrap_len_ok) || aw_wrap_unaligned || aw_cross;
   wire [1:0] aw_resp = aw_misrouted ? RESP_DECERR : aw_bad ? RESP_SLVERR : RESP_OKAY;
