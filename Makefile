@@ -70,39 +70,45 @@ lint-lists:
 	done; \
 	exit $$missing
 
-lint:
-	@mkdir -p $(OUT)/lint
+# each build is linted and elaborated as its own target, so make -j runs them side by side
+LINT_RESULTS := $(BUILDS:%=$(OUT)/lint/%.result)
+ELAB_RESULTS := $(BUILDS:%=$(OUT)/elab/%.result)
+
+$(OUT)/lint/%.result: FORCE
+	@mkdir -p $(@D)
+	@number=$(BUILD_NUM_$*); result=clean; \
+	log=$(@D)/$*-verilator.log; \
+	if $(VERILATOR_LINT) -GBUILD=$$number $(LINT_WAIVERS) -F $(RTL_LIST) -F $(CHK_LIST) > $$log 2>&1; then \
+	  echo "lint $* verilator: clean"; \
+	else \
+	  echo "lint $* verilator: $$(grep -c '^%' $$log) messages in $$log"; result=failed; \
+	fi; \
+	log=$(@D)/$*-slang.log; \
+	if $(SLANG_LINT) -G BUILD=$$number -F $(RTL_LIST) -F $(CHK_LIST) > $$log 2>&1 && ! grep -q 'warning:' $$log; then \
+	  echo "lint $* slang: clean"; \
+	else \
+	  echo "lint $* slang: $$(grep -c -E 'warning:|error:' $$log) messages in $$log"; result=failed; \
+	fi; \
+	echo $$result > $@
+
+$(OUT)/elab/%.result: FORCE
+	@mkdir -p $(@D)
+	@log=$(@D)/$*.log; \
+	if $(call elab_cmd,$(TOP),$(BUILD_NUM_$*),$(RTL_LIST)) > $$log 2>&1 && ! grep -q -E '$(ELAB_FINDING_PATTERN)' $$log; then \
+	  echo "elab $*: clean"; echo clean > $@; \
+	else \
+	  echo "elab $*: $$(grep -c -E '$(ELAB_FINDING_PATTERN)' $$log) findings in $$log"; echo failed > $@; \
+	fi
+
+lint: $(LINT_RESULTS)
 	@failed=0; \
 	$(MAKE) --no-print-directory lint-lists || failed=1; \
-	for build in $(BUILDS); do \
-	  case $$build in large) number=0;; small) number=1;; formal) number=2;; esac; \
-	  log=$(OUT)/lint/$$build-verilator.log; \
-	  if $(VERILATOR_LINT) -GBUILD=$$number $(LINT_WAIVERS) -F $(RTL_LIST) -F $(CHK_LIST) > $$log 2>&1; then \
-	    echo "lint $$build verilator: clean"; \
-	  else \
-	    echo "lint $$build verilator: $$(grep -c '^%' $$log) messages in $$log"; failed=1; \
-	  fi; \
-	  log=$(OUT)/lint/$$build-slang.log; \
-	  if $(SLANG_LINT) -G BUILD=$$number -F $(RTL_LIST) -F $(CHK_LIST) > $$log 2>&1 && ! grep -q 'warning:' $$log; then \
-	    echo "lint $$build slang: clean"; \
-	  else \
-	    echo "lint $$build slang: $$(grep -c -E 'warning:|error:' $$log) messages in $$log"; failed=1; \
-	  fi; \
-	done; \
+	for result in $^; do [ "$$(cat $$result)" = clean ] || failed=1; done; \
 	exit $$failed
 
-elab:
-	@mkdir -p $(OUT)/elab
+elab: $(ELAB_RESULTS)
 	@failed=0; \
-	for build in $(BUILDS); do \
-	  case $$build in large) number=0;; small) number=1;; formal) number=2;; esac; \
-	  log=$(OUT)/elab/$$build.log; \
-	  if $(call elab_cmd,$(TOP),$$number,$(RTL_LIST)) > $$log 2>&1 && ! grep -q -E '$(ELAB_FINDING_PATTERN)' $$log; then \
-	    echo "elab $$build: clean"; \
-	  else \
-	    echo "elab $$build: $$(grep -c -E '$(ELAB_FINDING_PATTERN)' $$log) findings in $$log"; failed=1; \
-	  fi; \
-	done; \
+	for result in $^; do [ "$$(cat $$result)" = clean ] || failed=1; done; \
 	exit $$failed
 
 # one simulation: exit 0, a TEST PASSED line and no failure line, within the wall-clock limit
