@@ -19,7 +19,10 @@ fl_tag.v
 fl_dat_fifo.v
 fl_dat_bank.v
 fl_dat.v
+fl_msh_ent.v
+fl_msh_mrd.v
 fl_msh_buf.v
+fl_msh_ans.v
 fl_msh.v
 fl_wbb.v
 fl_mem.v

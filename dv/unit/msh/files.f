@@ -1,6 +1,9 @@
 -I../../../rtl/include
 ../../../rtl/lib/fl_ram_1r1w.v
+../../../rtl/fl_msh_ent.v
+../../../rtl/fl_msh_mrd.v
 ../../../rtl/fl_msh_buf.v
+../../../rtl/fl_msh_ans.v
 ../../../rtl/fl_msh.v
 ../../../rtl/chk/fl_msh_chk.sv
 tb_msh.sv

@@ -1,0 +1,261 @@
+module fl_msh_ans (
+    clk,
+    rst_n,
+    ent_ans_rdy_q,
+    view_noalloc,
+    view_pf_alloc,
+    view_addr,
+    view_set,
+    view_way,
+    view_part,
+    view_cnt,
+    view_tgt,
+    view_resp,
+    view_poison,
+    buf_rd_busy,
+    buf_ans_ren,
+    buf_ans_raddr,
+    buf_ans_rdata,
+    ans_start,
+    ans_pick,
+    ans_written,
+    ans_finish,
+    ans_idx,
+    msh_fill_valid,
+    dat_fill_ready,
+    msh_fill_bank,
+    msh_fill_row,
+    msh_fill_data,
+    msh_fill_poison,
+    msh_rret_valid,
+    axs_mret_ready,
+    msh_rret_rob,
+    msh_rret_data,
+    msh_rret_resp,
+    msh_wdone_valid,
+    msh_wdone_wdb,
+    msh_wdone_resp,
+    msh_fupd_valid,
+    tag_fupd_ready,
+    msh_fupd_set,
+    msh_fupd_way,
+    msh_fupd_addr,
+    msh_err_valid,
+    msh_err_code,
+    msh_err_info,
+    msh_rel_part,
+    msh_rel_pf
+);
+  parameter integer BUILD = 0;
+
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+
+  localparam integer TIDX_W = (ROB_W > WDB_W) ? ROB_W : WDB_W;
+  localparam integer TGT_ENT_W = TIDX_W + 1;
+  localparam integer TLIST_W = TARGETS * TGT_ENT_W;
+  localparam integer TCNT_W = TGT_W + 1;
+  localparam integer SLOTS = 1 << MSHR_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // entries ready to answer and their fields
+  input wire [MSHRS-1:0] ent_ans_rdy_q;
+  input wire [SLOTS-1:0] view_noalloc;
+  input wire [SLOTS-1:0] view_pf_alloc;
+  input wire [SLOTS*LA_W-1:0] view_addr;
+  input wire [SLOTS*SET_W-1:0] view_set;
+  input wire [SLOTS*WAY_W-1:0] view_way;
+  input wire [SLOTS*PART_W-1:0] view_part;
+  input wire [SLOTS*TCNT_W-1:0] view_cnt;
+  input wire [SLOTS*TLIST_W-1:0] view_tgt;
+  input wire [SLOTS*2-1:0] view_resp;
+  input wire [SLOTS*ECC_WORDS-1:0] view_poison;
+
+  // merged line
+  input wire buf_rd_busy;
+  output wire buf_ans_ren;
+  output wire [MSHR_W-1:0] buf_ans_raddr;
+  input wire [DATA_W-1:0] buf_ans_rdata;
+
+  // engine state for the entry table
+  output wire ans_start;
+  output reg [MSHR_W-1:0] ans_pick;
+  output wire ans_written;
+  output wire ans_finish;
+  output wire [MSHR_W-1:0] ans_idx;
+
+  // bank writes
+  output wire msh_fill_valid;
+  input wire dat_fill_ready;
+  output wire [1:0] msh_fill_bank;
+  output wire [DROW_W-1:0] msh_fill_row;
+  output wire [DATA_W-1:0] msh_fill_data;
+  output wire [ECC_WORDS-1:0] msh_fill_poison;
+
+  // answers to the slave
+  output wire msh_rret_valid;
+  input wire axs_mret_ready;
+  output wire [ROB_W-1:0] msh_rret_rob;
+  output wire [DATA_W-1:0] msh_rret_data;
+  output wire [1:0] msh_rret_resp;
+  output wire msh_wdone_valid;
+  output wire [WDB_W-1:0] msh_wdone_wdb;
+  output wire [1:0] msh_wdone_resp;
+
+  // fill-side updates per pipe
+  output wire [PIPES-1:0] msh_fupd_valid;
+  input wire [PIPES-1:0] tag_fupd_ready;
+  output wire [SET_W-1:0] msh_fupd_set;
+  output wire [WAY_W-1:0] msh_fupd_way;
+  output wire [LA_W-1:0] msh_fupd_addr;
+
+  // errors and release
+  output wire msh_err_valid;
+  output wire [ERR_W-1:0] msh_err_code;
+  output wire [LA_W-1:0] msh_err_info;
+  output wire [PART_W-1:0] msh_rel_part;
+  output wire msh_rel_pf;
+
+  integer e;
+  genvar g;
+
+  // answer engine: one filled entry at a time, targets in order, bank write alongside
+  reg ans_act_q;
+  reg ans_fresh_q;
+  reg [MSHR_W-1:0] ans_idx_q;
+  reg [DATA_W-1:0] ans_line_q;
+  reg [TCNT_W-1:0] ans_k_q;
+  reg [TCNT_W-1:0] ans_cnt_q;
+  reg [TLIST_W-1:0] ans_tgt_q;
+  reg ans_bw_q;
+  reg ans_fu_q;
+  reg ans_err_q;
+  reg [1:0] ans_resp_q;
+  reg [ECC_WORDS-1:0] ans_poison_q;
+  reg [LA_W-1:0] ans_addr_q;
+  reg [SET_W-1:0] ans_set_q;
+  reg [WAY_W-1:0] ans_way_q;
+  reg [PART_W-1:0] ans_part_q;
+  reg ans_pf_q;
+  reg ans_any;
+
+  always @(*) begin
+    ans_any  = |ent_ans_rdy_q;
+    ans_pick = {MSHR_W{1'b0}};
+    for (e = MSHRS - 1; e >= 0; e = e - 1) begin
+      if (ent_ans_rdy_q[e]) ans_pick = e[MSHR_W-1:0];
+    end
+    for (e = MSHRS - 1; e >= 0; e = e - 1) begin
+      if (ent_ans_rdy_q[e] && (e[MSHR_W-1:0] > ans_idx_q)) ans_pick = e[MSHR_W-1:0];
+    end
+  end
+
+  wire [TGT_ENT_W-1:0] ans_cur = ans_tgt_q[ans_k_q[TGT_W-1:0]*TGT_ENT_W+:TGT_ENT_W];
+  wire ans_cur_write = ans_cur[TIDX_W];
+  wire ans_tgt_left = ans_k_q != ans_cnt_q;
+  wire ans_rret = ans_act_q & ans_tgt_left & ~ans_cur_write;
+  wire ans_wdone = ans_act_q & ans_tgt_left & ans_cur_write;
+  wire ans_adv = ans_wdone | (ans_rret & axs_mret_ready);
+  wire ans_tgts_done = ~ans_tgt_left | (ans_adv & ((ans_k_q + 1'b1) == ans_cnt_q));
+  wire ans_fupd_ready = tag_fupd_ready[ans_set_q[0]];
+  wire ans_bw_done = ~ans_bw_q | dat_fill_ready;
+  wire ans_fu_done = ~ans_fu_q | ans_fupd_ready;
+  assign ans_finish = ans_act_q & ans_tgts_done & ans_bw_done & ans_fu_done;
+  assign ans_start = ans_any & ~buf_rd_busy & (~ans_act_q | ans_finish);
+  wire ans_pick_err = view_resp[ans_pick*2+1];
+  assign ans_written = ans_act_q & ((ans_bw_q & dat_fill_ready) | (ans_fu_q & ans_fupd_ready));
+  wire [DATA_W-1:0] ans_line = ans_fresh_q ? buf_ans_rdata : ans_line_q;
+
+  assign buf_ans_ren   = ans_start;
+  assign buf_ans_raddr = ans_pick;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ans_act_q <= 1'b0;
+      ans_fresh_q <= 1'b0;
+      ans_idx_q <= {MSHR_W{1'b0}};
+      ans_k_q <= {TCNT_W{1'b0}};
+      ans_cnt_q <= {TCNT_W{1'b0}};
+      ans_bw_q <= 1'b0;
+      ans_fu_q <= 1'b0;
+      ans_err_q <= 1'b0;
+    end else begin
+      ans_fresh_q <= ans_start;
+      if (ans_start) begin
+        ans_act_q <= 1'b1;
+        ans_idx_q <= ans_pick;
+        ans_k_q   <= {TCNT_W{1'b0}};
+        ans_cnt_q <= view_cnt[ans_pick*TCNT_W+:TCNT_W];
+        ans_bw_q  <= ~view_noalloc[ans_pick] & ~ans_pick_err;
+        ans_fu_q  <= ~view_noalloc[ans_pick] & ans_pick_err;
+        ans_err_q <= ans_pick_err;
+      end else begin
+        if (ans_finish) ans_act_q <= 1'b0;
+        if (ans_adv) ans_k_q <= ans_k_q + 1'b1;
+        if (ans_act_q & dat_fill_ready) ans_bw_q <= 1'b0;
+        if (ans_act_q & ans_fupd_ready) ans_fu_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ans_fresh_q) ans_line_q <= buf_ans_rdata;
+    if (ans_start) begin
+      ans_tgt_q <= view_tgt[ans_pick*TLIST_W+:TLIST_W];
+      ans_resp_q <= view_resp[ans_pick*2+:2];
+      ans_poison_q <= view_poison[ans_pick*ECC_WORDS+:ECC_WORDS];
+      ans_addr_q <= view_addr[ans_pick*LA_W+:LA_W];
+      ans_set_q <= view_set[ans_pick*SET_W+:SET_W];
+      ans_way_q <= view_way[ans_pick*WAY_W+:WAY_W];
+      ans_part_q <= view_part[ans_pick*PART_W+:PART_W];
+      ans_pf_q <= view_pf_alloc[ans_pick];
+    end
+  end
+
+  // answers
+  wire [1:0] ans_read_resp = ans_err_q ? ans_resp_q : (|ans_poison_q) ? RESP_SLVERR : RESP_OKAY;
+
+  assign msh_rret_valid = ans_rret;
+  assign msh_rret_rob = ans_cur[ROB_W-1:0];
+  assign msh_rret_data = ans_line;
+  assign msh_rret_resp = ans_read_resp;
+  assign msh_wdone_valid = ans_wdone;
+  assign msh_wdone_wdb = ans_cur[WDB_W-1:0];
+  assign msh_wdone_resp = ans_err_q ? ans_resp_q : RESP_OKAY;
+
+  // bank write
+  assign msh_fill_valid = ans_act_q & ans_bw_q;
+  assign msh_fill_bank = ans_set_q[1:0];
+  assign msh_fill_data = ans_line;
+  assign msh_fill_poison = ans_poison_q;
+
+  generate
+    if (SET_W > 2) begin : g_row_wide
+      assign msh_fill_row = {ans_set_q[SET_W-1:2], ans_way_q};
+    end else begin : g_row_way
+      assign msh_fill_row = ans_way_q;
+    end
+  endgenerate
+
+  // fill-side update after a fill error
+  generate
+    for (g = 0; g < PIPES; g = g + 1) begin : g_fupd
+      assign msh_fupd_valid[g] = ans_act_q & ans_fu_q & (ans_set_q[0] == g[0]);
+    end
+  endgenerate
+
+  assign msh_fupd_set = ans_set_q;
+  assign msh_fupd_way = ans_way_q;
+  assign msh_fupd_addr = ans_addr_q;
+
+  assign msh_err_valid = ans_act_q & ans_fresh_q & ans_err_q;
+  assign msh_err_code = ERR_FILL;
+  assign msh_err_info = ans_addr_q;
+
+  assign ans_idx = ans_idx_q;
+  assign msh_rel_part = ans_part_q;
+  assign msh_rel_pf = ans_pf_q;
+
+endmodule

@@ -1,0 +1,561 @@
+module fl_msh_ent (
+    clk,
+    rst_n,
+    tag_mlk_valid,
+    tag_mlk_addr,
+    tag_mlk_set,
+    msh_mlk_hit,
+    msh_mlk_idx,
+    msh_mlk_filling,
+    msh_mlk_prefetch,
+    msh_mlk_has_read,
+    msh_mlk_tgt_full,
+    msh_mlk_noalloc,
+    msh_mlk_busy,
+    tag_mcmd_valid,
+    tag_mcmd_op,
+    tag_mcmd_idx,
+    tag_mcmd_addr,
+    tag_mcmd_set,
+    tag_mcmd_way,
+    tag_mcmd_noalloc,
+    tag_mcmd_prefetch,
+    tag_mcmd_part,
+    tag_mcmd_tgt,
+    tag_mcmd_rob,
+    tag_mcmd_wdb,
+    tag_mcmd_from_wbb,
+    tag_mcmd_fire,
+    tag_mcmd_promote,
+    msh_mcmd_nak,
+    msh_mcmd_alloc_idx,
+    qos_mshr_room,
+    qos_pf_room,
+    msh_free_cnt,
+    mq_used_pipe,
+    go_alloc,
+    go_merge,
+    cmd_write,
+    write_idx,
+    mrd_go,
+    mrd_idx,
+    mrsp_go,
+    mem_mrsp_idx,
+    mem_mrsp_resp,
+    wbb_fwd_valid,
+    wbb_fwd_mshr,
+    wbb_fwd_poison,
+    buf_done_valid,
+    buf_done_idx,
+    ans_start,
+    ans_pick,
+    ans_written,
+    ans_finish,
+    ans_idx,
+    ent_rd_pend_q,
+    ent_ans_rdy_q,
+    ent_demand,
+    view_demand,
+    view_noalloc,
+    view_pf_alloc,
+    view_addr,
+    view_set,
+    view_way,
+    view_part,
+    view_cnt,
+    view_tgt,
+    view_resp,
+    view_poison
+);
+  parameter integer BUILD = 0;
+
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+
+  localparam integer TIDX_W = (ROB_W > WDB_W) ? ROB_W : WDB_W;
+  localparam integer TGT_ENT_W = TIDX_W + 1;
+  localparam integer TLIST_W = TARGETS * TGT_ENT_W;
+  localparam integer TCNT_W = TGT_W + 1;
+  localparam integer MQ_DEPTH = 4;
+  localparam integer MQ_CNT_W = 3;
+  localparam [TCNT_W-1:0] TGT_MAX = TARGETS[TCNT_W-1:0];
+  localparam [MSHR_CNT_W-1:0] POOL_SIZE = MSHRS[MSHR_CNT_W-1:0];
+  localparam [MSHR_CNT_W-1:0] POOL_RSV = MSHR_RSV[MSHR_CNT_W-1:0];
+  localparam integer MQ_ROOM = MQ_DEPTH - 1;
+  localparam [MQ_CNT_W+1:0] MQ_LIMIT = MQ_ROOM[MQ_CNT_W+1:0];
+  localparam [WAYS-1:0] WAY_ONE = 1;
+
+  // read views are padded to the whole index range; entries past the pool read as zero and are
+  // never selected, so no read can pass the end of an array
+  localparam integer SLOTS = 1 << MSHR_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // lookups per pipe, answered one cycle later
+  input wire [PIPES-1:0] tag_mlk_valid;
+  input wire [PIPES*LA_W-1:0] tag_mlk_addr;
+  input wire [PIPES*SET_W-1:0] tag_mlk_set;
+  output wire [PIPES-1:0] msh_mlk_hit;
+  output wire [PIPES*MSHR_W-1:0] msh_mlk_idx;
+  output wire [PIPES-1:0] msh_mlk_filling;
+  output wire [PIPES-1:0] msh_mlk_prefetch;
+  output wire [PIPES-1:0] msh_mlk_has_read;
+  output wire [PIPES-1:0] msh_mlk_tgt_full;
+  output wire [PIPES-1:0] msh_mlk_noalloc;
+  output wire [PIPES*WAYS-1:0] msh_mlk_busy;
+
+  // commands per pipe, at commit
+  input wire [PIPES-1:0] tag_mcmd_valid;
+  input wire [PIPES*MCMD_W-1:0] tag_mcmd_op;
+  input wire [PIPES*MSHR_W-1:0] tag_mcmd_idx;
+  input wire [PIPES*LA_W-1:0] tag_mcmd_addr;
+  input wire [PIPES*SET_W-1:0] tag_mcmd_set;
+  input wire [PIPES*WAY_W-1:0] tag_mcmd_way;
+  input wire [PIPES-1:0] tag_mcmd_noalloc;
+  input wire [PIPES-1:0] tag_mcmd_prefetch;
+  input wire [PIPES*PART_W-1:0] tag_mcmd_part;
+  input wire [PIPES*TGT_KIND_W-1:0] tag_mcmd_tgt;
+  input wire [PIPES*ROB_W-1:0] tag_mcmd_rob;
+  input wire [PIPES*WDB_W-1:0] tag_mcmd_wdb;
+  input wire [PIPES-1:0] tag_mcmd_from_wbb;
+  input wire [PIPES-1:0] tag_mcmd_fire;
+  input wire [PIPES-1:0] tag_mcmd_promote;
+  output wire [PIPES*NAK_W-1:0] msh_mcmd_nak;
+  output wire [PIPES*MSHR_W-1:0] msh_mcmd_alloc_idx;
+
+  // partition quotas and merge queue use
+  input wire [PARTS*2-1:0] qos_mshr_room;
+  input wire [PARTS*2-1:0] qos_pf_room;
+  output wire [MSHR_CNT_W-1:0] msh_free_cnt;
+  input wire [MQ_CNT_W+1:0] mq_used_pipe;
+
+  // commands taken
+  output wire [PIPES-1:0] go_alloc;
+  output wire [PIPES-1:0] go_merge;
+  output reg [PIPES-1:0] cmd_write;
+  output wire [PIPES*MSHR_W-1:0] write_idx;
+
+  // memory reads, fills and forwards
+  input wire mrd_go;
+  input wire [MSHR_W-1:0] mrd_idx;
+  input wire mrsp_go;
+  input wire [MSHR_W-1:0] mem_mrsp_idx;
+  input wire [1:0] mem_mrsp_resp;
+  input wire wbb_fwd_valid;
+  input wire [MSHR_W-1:0] wbb_fwd_mshr;
+  input wire [ECC_WORDS-1:0] wbb_fwd_poison;
+  input wire buf_done_valid;
+  input wire [MSHR_W-1:0] buf_done_idx;
+
+  // answer engine
+  input wire ans_start;
+  input wire [MSHR_W-1:0] ans_pick;
+  input wire ans_written;
+  input wire ans_finish;
+  input wire [MSHR_W-1:0] ans_idx;
+
+  // entry state for the pickers
+  output reg [MSHRS-1:0] ent_rd_pend_q;
+  output reg [MSHRS-1:0] ent_ans_rdy_q;
+  output wire [MSHRS-1:0] ent_demand;
+  output wire [SLOTS-1:0] view_demand;
+  output wire [SLOTS-1:0] view_noalloc;
+  output wire [SLOTS-1:0] view_pf_alloc;
+  output wire [SLOTS*LA_W-1:0] view_addr;
+  output wire [SLOTS*SET_W-1:0] view_set;
+  output wire [SLOTS*WAY_W-1:0] view_way;
+  output wire [SLOTS*PART_W-1:0] view_part;
+  output wire [SLOTS*TCNT_W-1:0] view_cnt;
+  output wire [SLOTS*TLIST_W-1:0] view_tgt;
+  output wire [SLOTS*2-1:0] view_resp;
+  output wire [SLOTS*ECC_WORDS-1:0] view_poison;
+
+  integer e;
+  integer p;
+
+  // entry state
+  reg [MSHRS-1:0] ent_live_q;
+  reg [MSHRS-1:0] ent_noalloc_q;
+  reg [MSHRS-1:0] ent_pf_q;
+  reg [MSHRS-1:0] ent_boost_q;
+  reg [MSHRS-1:0] ent_pf_alloc_q;
+  reg [MSHRS-1:0] ent_filled_q;
+  reg [MSHRS-1:0] ent_written_q;
+  reg [MSHRS-1:0] ent_has_read_q;
+  reg [LA_W-1:0] ent_addr_q[0:MSHRS-1];
+  reg [SET_W-1:0] ent_set_q[0:MSHRS-1];
+  reg [WAY_W-1:0] ent_way_q[0:MSHRS-1];
+  reg [PART_W-1:0] ent_part_q[0:MSHRS-1];
+  reg [TCNT_W-1:0] ent_cnt_q[0:MSHRS-1];
+  reg [TLIST_W-1:0] ent_tgt_q[0:MSHRS-1];
+  reg [1:0] ent_resp_q[0:MSHRS-1];
+  reg [ECC_WORDS-1:0] ent_poison_q[0:MSHRS-1];
+  reg [MSHR_CNT_W-1:0] free_cnt_q;
+  reg prio_q;
+
+  wire [SLOTS-1:0] view_live;
+  wire [SLOTS-1:0] view_filled;
+  wire [SLOTS-1:0] view_has_read;
+
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_view
+      if (g < MSHRS) begin : g_ent
+        assign view_live[g] = ent_live_q[g];
+        assign view_noalloc[g] = ent_noalloc_q[g];
+        assign view_demand[g] = ~ent_pf_q[g] | ent_boost_q[g];
+        assign view_pf_alloc[g] = ent_pf_alloc_q[g];
+        assign view_filled[g] = ent_filled_q[g];
+        assign view_has_read[g] = ent_has_read_q[g];
+        assign view_addr[g*LA_W+:LA_W] = ent_addr_q[g];
+        assign view_set[g*SET_W+:SET_W] = ent_set_q[g];
+        assign view_way[g*WAY_W+:WAY_W] = ent_way_q[g];
+        assign view_part[g*PART_W+:PART_W] = ent_part_q[g];
+        assign view_cnt[g*TCNT_W+:TCNT_W] = ent_cnt_q[g];
+        assign view_tgt[g*TLIST_W+:TLIST_W] = ent_tgt_q[g];
+        assign view_resp[g*2+:2] = ent_resp_q[g];
+        assign view_poison[g*ECC_WORDS+:ECC_WORDS] = ent_poison_q[g];
+      end else begin : g_pad
+        assign view_live[g] = 1'b0;
+        assign view_noalloc[g] = 1'b0;
+        assign view_demand[g] = 1'b0;
+        assign view_pf_alloc[g] = 1'b0;
+        assign view_filled[g] = 1'b0;
+        assign view_has_read[g] = 1'b0;
+        assign view_addr[g*LA_W+:LA_W] = {LA_W{1'b0}};
+        assign view_set[g*SET_W+:SET_W] = {SET_W{1'b0}};
+        assign view_way[g*WAY_W+:WAY_W] = {WAY_W{1'b0}};
+        assign view_part[g*PART_W+:PART_W] = {PART_W{1'b0}};
+        assign view_cnt[g*TCNT_W+:TCNT_W] = {TCNT_W{1'b0}};
+        assign view_tgt[g*TLIST_W+:TLIST_W] = {TLIST_W{1'b0}};
+        assign view_resp[g*2+:2] = 2'b00;
+        assign view_poison[g*ECC_WORDS+:ECC_WORDS] = {ECC_WORDS{1'b0}};
+      end
+    end
+  endgenerate
+
+  // ways stay busy until the bank write or the invalidating update is taken
+  wire [MSHRS-1:0] ent_busy = ent_live_q & ~ent_noalloc_q & ~ent_written_q;
+
+  // lookups: parallel compare over every entry, answered next cycle
+  reg [PIPES-1:0] lk_hit;
+  reg [PIPES*MSHR_W-1:0] lk_idx;
+  reg [PIPES-1:0] lk_filling;
+  reg [PIPES-1:0] lk_pf;
+  reg [PIPES-1:0] lk_has_read;
+  reg [PIPES-1:0] lk_tgt_full;
+  reg [PIPES-1:0] lk_noalloc;
+  reg [PIPES*WAYS-1:0] lk_busy;
+  reg [PIPES-1:0] lk_hit_q;
+  reg [PIPES*MSHR_W-1:0] lk_idx_q;
+  reg [PIPES-1:0] lk_filling_q;
+  reg [PIPES-1:0] lk_pf_q;
+  reg [PIPES-1:0] lk_has_read_q;
+  reg [PIPES-1:0] lk_tgt_full_q;
+  reg [PIPES-1:0] lk_noalloc_q;
+  reg [PIPES*WAYS-1:0] lk_busy_q;
+
+  always @(*) begin
+    lk_hit = {PIPES{1'b0}};
+    lk_idx = {PIPES * MSHR_W{1'b0}};
+    lk_filling = {PIPES{1'b0}};
+    lk_pf = {PIPES{1'b0}};
+    lk_has_read = {PIPES{1'b0}};
+    lk_tgt_full = {PIPES{1'b0}};
+    lk_noalloc = {PIPES{1'b0}};
+    lk_busy = {PIPES * WAYS{1'b0}};
+    for (p = 0; p < PIPES; p = p + 1) begin
+      for (e = 0; e < MSHRS; e = e + 1) begin
+        if (ent_live_q[e] && (ent_addr_q[e] == tag_mlk_addr[p*LA_W+:LA_W])) begin
+          lk_hit[p] = 1'b1;
+          lk_idx[p*MSHR_W+:MSHR_W] = lk_idx[p*MSHR_W+:MSHR_W] | e[MSHR_W-1:0];
+          lk_filling[p] = lk_filling[p] | ent_filled_q[e];
+          lk_pf[p] = lk_pf[p] | ent_pf_q[e];
+          lk_has_read[p] = lk_has_read[p] | ent_has_read_q[e];
+          lk_tgt_full[p] = lk_tgt_full[p] | (ent_cnt_q[e] == TGT_MAX);
+          lk_noalloc[p] = lk_noalloc[p] | ent_noalloc_q[e];
+        end
+        if (ent_busy[e] && (ent_set_q[e] == tag_mlk_set[p*SET_W+:SET_W])) begin
+          lk_busy[p*WAYS+:WAYS] = lk_busy[p*WAYS+:WAYS] | (WAY_ONE << ent_way_q[e]);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_hit_q <= {PIPES{1'b0}};
+      lk_idx_q <= {PIPES * MSHR_W{1'b0}};
+      lk_filling_q <= {PIPES{1'b0}};
+      lk_pf_q <= {PIPES{1'b0}};
+      lk_has_read_q <= {PIPES{1'b0}};
+      lk_tgt_full_q <= {PIPES{1'b0}};
+      lk_noalloc_q <= {PIPES{1'b0}};
+      lk_busy_q <= {PIPES * WAYS{1'b0}};
+    end else begin
+      lk_hit_q <= lk_hit & tag_mlk_valid;
+      lk_idx_q <= lk_idx;
+      lk_filling_q <= lk_filling;
+      lk_pf_q <= lk_pf;
+      lk_has_read_q <= lk_has_read;
+      lk_tgt_full_q <= lk_tgt_full;
+      lk_noalloc_q <= lk_noalloc;
+      lk_busy_q <= lk_busy;
+    end
+  end
+
+  assign msh_mlk_hit = lk_hit_q;
+  assign msh_mlk_idx = lk_idx_q;
+  assign msh_mlk_filling = lk_filling_q;
+  assign msh_mlk_prefetch = lk_pf_q;
+  assign msh_mlk_has_read = lk_has_read_q;
+  assign msh_mlk_tgt_full = lk_tgt_full_q;
+  assign msh_mlk_noalloc = lk_noalloc_q;
+  assign msh_mlk_busy = lk_busy_q;
+
+  // free list: pipe 0 takes the lowest free entry, pipe 1 the highest
+  reg [MSHR_W-1:0] free_lo;
+  reg [MSHR_W-1:0] free_hi;
+
+  always @(*) begin
+    free_lo = {MSHR_W{1'b0}};
+    free_hi = {MSHR_W{1'b0}};
+    for (e = MSHRS - 1; e >= 0; e = e - 1) begin
+      if (!ent_live_q[e]) free_lo = e[MSHR_W-1:0];
+    end
+    for (e = 0; e < MSHRS; e = e + 1) begin
+      if (!ent_live_q[e]) free_hi = e[MSHR_W-1:0];
+    end
+  end
+
+  assign msh_mcmd_alloc_idx = {free_hi, free_lo};
+
+  // commit answers: the pipe named by prio_q is judged alone, the other one after its claim
+  reg [PIPES-1:0] cmd_alloc;
+  reg [PIPES-1:0] cmd_merge;
+  reg [PIPES-1:0] cmd_read;
+  reg [PIPES-1:0] cmd_pf;
+  reg [PIPES-1:0] merge_ok;
+  reg [PIPES-1:0] room_ok;
+  reg [PIPES-1:0] room_ok_shared;
+  reg [PIPES-1:0] pool_ok;
+  reg [PIPES-1:0] mq_ok;
+  reg [PIPES*NAK_W-1:0] nak_alone;
+  reg [PIPES*NAK_W-1:0] nak_shared;
+  reg [PIPES*NAK_W-1:0] nak;
+  reg [PIPES-1:0] claim_alloc;
+  reg [PIPES-1:0] claim_mq;
+  reg [MSHR_W-1:0] cmd_ent;
+  reg [PART_W-1:0] cmd_part;
+  reg [PART_W-1:0] other_part;
+  reg [1:0] room_mshr;
+  reg [1:0] room_pf;
+  reg [MSHR_CNT_W-1:0] free_avail;
+  reg [MQ_CNT_W+1:0] mq_avail;
+  reg [1:0] take_mshr;
+  reg [1:0] take_pf;
+
+  always @(*) begin
+    for (p = 0; p < PIPES; p = p + 1) begin
+      cmd_ent = tag_mcmd_idx[p*MSHR_W+:MSHR_W];
+      cmd_alloc[p] = tag_mcmd_valid[p] & (tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_ALLOC);
+      cmd_merge[p] = tag_mcmd_valid[p] & (tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_MERGE);
+      cmd_write[p] = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_WRITE;
+      cmd_read[p] = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_READ;
+      cmd_pf[p] = tag_mcmd_prefetch[p];
+      merge_ok[p] = view_live[cmd_ent] &
+          (view_addr[cmd_ent*LA_W+:LA_W] == tag_mcmd_addr[p*LA_W+:LA_W]) &
+          ~view_filled[cmd_ent] & (view_cnt[cmd_ent*TCNT_W+:TCNT_W] != TGT_MAX) &
+          ~(cmd_write[p] & view_has_read[cmd_ent]);
+    end
+
+    // alone; an empty pool is reported ahead of the partition quota, so the demand miss waits in
+    // stage 5 and takes the next released entry instead of going round the refusal loop
+    for (p = 0; p < PIPES; p = p + 1) begin
+      cmd_part = tag_mcmd_part[p*PART_W+:PART_W];
+      room_mshr = qos_mshr_room[cmd_part*2+:2];
+      room_pf = qos_pf_room[cmd_part*2+:2];
+      room_ok[p] = (room_mshr != 2'd0) & (~cmd_pf[p] | (room_pf != 2'd0));
+      pool_ok[p] = cmd_pf[p] ? (free_cnt_q > POOL_RSV) : (free_cnt_q != {MSHR_CNT_W{1'b0}});
+      mq_ok[p] = ~cmd_write[p] | (mq_used_pipe < MQ_LIMIT);
+      if (cmd_merge[p]) begin
+        nak_alone[p*NAK_W+:NAK_W] = !merge_ok[p] ? NAK_LINE : !mq_ok[p] ? NAK_POOL : NAK_NONE;
+      end else begin
+        nak_alone[p*NAK_W+:NAK_W] = !pool_ok[p] ? NAK_POOL : !room_ok[p] ? NAK_PART :
+            !mq_ok[p] ? NAK_POOL : NAK_NONE;
+      end
+      claim_alloc[p] = cmd_alloc[p] & (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE);
+      claim_mq[p] = (cmd_alloc[p] | cmd_merge[p]) & cmd_write[p] &
+          (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE);
+    end
+
+    // after the other pipe's claim; a shortage caused only by that claim waits a cycle
+    for (p = 0; p < PIPES; p = p + 1) begin
+      cmd_part = tag_mcmd_part[p*PART_W+:PART_W];
+      other_part = tag_mcmd_part[(PIPES-1-p)*PART_W+:PART_W];
+      room_mshr = qos_mshr_room[cmd_part*2+:2];
+      room_pf = qos_pf_room[cmd_part*2+:2];
+      take_mshr = {1'b0, claim_alloc[PIPES-1-p] & (other_part == cmd_part)};
+      take_pf = {1'b0, claim_alloc[PIPES-1-p] & cmd_pf[PIPES-1-p] & (other_part == cmd_part)};
+      room_ok_shared[p] = (room_mshr > take_mshr) & (~cmd_pf[p] | (room_pf > take_pf));
+      free_avail = free_cnt_q - {{(MSHR_CNT_W - 1) {1'b0}}, claim_alloc[PIPES-1-p]};
+      mq_avail = mq_used_pipe + {{(MQ_CNT_W + 1) {1'b0}}, claim_mq[PIPES-1-p]};
+      if (cmd_merge[p]) begin
+        nak_shared[p*NAK_W+:NAK_W] = !merge_ok[p] ? NAK_LINE :
+            (cmd_write[p] & (mq_avail >= MQ_LIMIT)) ? NAK_POOL : NAK_NONE;
+      end else if (cmd_pf[p] ? (free_avail <= POOL_RSV) : (free_avail == {MSHR_CNT_W{1'b0}})) begin
+        nak_shared[p*NAK_W+:NAK_W] = NAK_POOL;
+      end else if (!room_ok[p]) begin
+        nak_shared[p*NAK_W+:NAK_W] = NAK_PART;
+      end else if (!room_ok_shared[p]) begin
+        nak_shared[p*NAK_W+:NAK_W] = NAK_POOL;
+      end else if (cmd_write[p] & (mq_avail >= MQ_LIMIT)) begin
+        nak_shared[p*NAK_W+:NAK_W] = NAK_POOL;
+      end else begin
+        nak_shared[p*NAK_W+:NAK_W] = NAK_NONE;
+      end
+    end
+
+    for (p = 0; p < PIPES; p = p + 1) begin
+      nak[p*NAK_W+:NAK_W] = (prio_q == p[0]) ? nak_alone[p*NAK_W+:NAK_W] : nak_shared[p*NAK_W+:NAK_W];
+    end
+  end
+
+  assign msh_mcmd_nak = nak;
+
+  assign go_alloc = cmd_alloc & tag_mcmd_fire;
+  assign go_merge = cmd_merge & tag_mcmd_fire;
+
+  // a maintenance step refused because of a prefetch's way raises that read to demand order; the
+  // entry stays a prefetch for lookups and events
+  assign ent_demand = ~ent_pf_q | ent_boost_q;
+  reg  [MSHRS-1:0] promote_hit;
+
+  always @(*) begin
+    promote_hit = {MSHRS{1'b0}};
+    for (p = 0; p < PIPES; p = p + 1) begin
+      for (e = 0; e < MSHRS; e = e + 1) begin
+        if (tag_mcmd_promote[p] && ent_busy[e] && ent_pf_q[e] &&
+            (ent_set_q[e] == tag_mcmd_set[p*SET_W+:SET_W]) && (ent_way_q[e] == tag_mcmd_way[p*WAY_W+:WAY_W])) begin
+          promote_hit[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+
+  // write index: the offered free entry for an allocation, the looked-up entry for a merge
+  generate
+    for (g = 0; g < PIPES; g = g + 1) begin : g_widx
+      assign write_idx[g*MSHR_W+:MSHR_W] = cmd_alloc[g] ? msh_mcmd_alloc_idx[g*MSHR_W+:MSHR_W] :
+          tag_mcmd_idx[g*MSHR_W+:MSHR_W];
+    end
+  endgenerate
+
+  assign msh_free_cnt = free_cnt_q;
+
+  // entry updates
+  reg [PIPES*TCNT_W-1:0] tgt_slot;
+  reg [PIPES*TGT_ENT_W-1:0] tgt_new;
+  reg [TIDX_W-1:0] tgt_tag;
+
+  always @(*) begin
+    for (p = 0; p < PIPES; p = p + 1) begin
+      tgt_slot[p*TCNT_W+:TCNT_W] = cmd_alloc[p] ? {TCNT_W{1'b0}} :
+          view_cnt[tag_mcmd_idx[p*MSHR_W+:MSHR_W]*TCNT_W+:TCNT_W];
+      tgt_tag = {TIDX_W{1'b0}};
+      if (cmd_write[p]) tgt_tag[WDB_W-1:0] = tag_mcmd_wdb[p*WDB_W+:WDB_W];
+      else tgt_tag[ROB_W-1:0] = tag_mcmd_rob[p*ROB_W+:ROB_W];
+      tgt_new[p*TGT_ENT_W+:TGT_ENT_W] = {cmd_write[p], tgt_tag};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_live_q <= {MSHRS{1'b0}};
+      ent_noalloc_q <= {MSHRS{1'b0}};
+      ent_pf_q <= {MSHRS{1'b0}};
+      ent_boost_q <= {MSHRS{1'b0}};
+      ent_pf_alloc_q <= {MSHRS{1'b0}};
+      ent_rd_pend_q <= {MSHRS{1'b0}};
+      ent_filled_q <= {MSHRS{1'b0}};
+      ent_written_q <= {MSHRS{1'b0}};
+      ent_has_read_q <= {MSHRS{1'b0}};
+      ent_ans_rdy_q <= {MSHRS{1'b0}};
+      for (e = 0; e < MSHRS; e = e + 1) begin
+        ent_cnt_q[e] <= {TCNT_W{1'b0}};
+      end
+      free_cnt_q <= POOL_SIZE;
+      prio_q <= 1'b0;
+    end else begin
+      prio_q <= ~prio_q;
+      free_cnt_q <= free_cnt_q - {{(MSHR_CNT_W - 1) {1'b0}}, go_alloc[0]} -
+          {{(MSHR_CNT_W - 1) {1'b0}}, go_alloc[1]} + {{(MSHR_CNT_W - 1) {1'b0}}, ans_finish};
+
+      // memory read taken
+      if (mrd_go) ent_rd_pend_q[mrd_idx] <= 1'b0;
+
+      // promoted by maintenance
+      ent_boost_q <= ent_boost_q | promote_hit;
+
+      // fills arrive
+      if (mrsp_go) ent_filled_q[mem_mrsp_idx] <= 1'b1;
+      if (wbb_fwd_valid) ent_filled_q[wbb_fwd_mshr] <= 1'b1;
+      if (buf_done_valid) ent_ans_rdy_q[buf_done_idx] <= 1'b1;
+
+      // answer engine
+      if (ans_start) ent_ans_rdy_q[ans_pick] <= 1'b0;
+      if (ans_written) ent_written_q[ans_idx] <= 1'b1;
+      if (ans_finish) ent_live_q[ans_idx] <= 1'b0;
+
+      // commands
+      for (p = 0; p < PIPES; p = p + 1) begin
+        if (go_alloc[p]) begin
+          ent_live_q[write_idx[p*MSHR_W+:MSHR_W]] <= 1'b1;
+          ent_noalloc_q[write_idx[p*MSHR_W+:MSHR_W]] <= tag_mcmd_noalloc[p];
+          ent_pf_q[write_idx[p*MSHR_W+:MSHR_W]] <= tag_mcmd_prefetch[p];
+          ent_boost_q[write_idx[p*MSHR_W+:MSHR_W]] <= 1'b0;
+          ent_pf_alloc_q[write_idx[p*MSHR_W+:MSHR_W]] <= tag_mcmd_prefetch[p];
+          ent_rd_pend_q[write_idx[p*MSHR_W+:MSHR_W]] <= ~tag_mcmd_from_wbb[p];
+          ent_filled_q[write_idx[p*MSHR_W+:MSHR_W]] <= 1'b0;
+          ent_written_q[write_idx[p*MSHR_W+:MSHR_W]] <= 1'b0;
+          ent_has_read_q[write_idx[p*MSHR_W+:MSHR_W]] <= cmd_read[p];
+          ent_cnt_q[write_idx[p*MSHR_W+:MSHR_W]] <= {
+            {(TCNT_W - 1) {1'b0}}, cmd_read[p] | cmd_write[p]
+          };
+        end
+        if (go_merge[p] & (cmd_read[p] | cmd_write[p])) begin
+          ent_cnt_q[write_idx[p*MSHR_W+:MSHR_W]] <= tgt_slot[p*TCNT_W+:TCNT_W] + 1'b1;
+          if (cmd_read[p]) ent_has_read_q[write_idx[p*MSHR_W+:MSHR_W]] <= 1'b1;
+          if (!tag_mcmd_prefetch[p]) ent_pf_q[write_idx[p*MSHR_W+:MSHR_W]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // entry payload
+  always @(posedge clk) begin
+    if (mrsp_go) begin
+      ent_resp_q[mem_mrsp_idx]   <= mem_mrsp_resp;
+      ent_poison_q[mem_mrsp_idx] <= {ECC_WORDS{1'b0}};
+    end
+    if (wbb_fwd_valid) begin
+      ent_resp_q[wbb_fwd_mshr]   <= RESP_OKAY;
+      ent_poison_q[wbb_fwd_mshr] <= wbb_fwd_poison;
+    end
+    for (p = 0; p < PIPES; p = p + 1) begin
+      if (go_alloc[p]) begin
+        ent_addr_q[write_idx[p*MSHR_W+:MSHR_W]] <= tag_mcmd_addr[p*LA_W+:LA_W];
+        ent_set_q[write_idx[p*MSHR_W+:MSHR_W]]  <= tag_mcmd_set[p*SET_W+:SET_W];
+        ent_way_q[write_idx[p*MSHR_W+:MSHR_W]]  <= tag_mcmd_way[p*WAY_W+:WAY_W];
+        ent_part_q[write_idx[p*MSHR_W+:MSHR_W]] <= tag_mcmd_part[p*PART_W+:PART_W];
+      end
+      if ((go_alloc[p] | go_merge[p]) & (cmd_read[p] | cmd_write[p])) begin
+        ent_tgt_q[write_idx[p*MSHR_W+:MSHR_W]][tgt_slot[p*TCNT_W+:TGT_W]*TGT_ENT_W+:TGT_ENT_W] <=
+            tgt_new[p*TGT_ENT_W+:TGT_ENT_W];
+      end
+    end
+  end
+
+endmodule
