@@ -1,0 +1,28 @@
+module fakeregfile_64x64 (
+    input  wire        wclk,
+    input  wire        wen_in,
+    input  wire [ 5:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in,
+    input  wire        rclk,
+    input  wire        ren_in,
+    input  wire [ 5:0] raddr_in,
+    output wire [63:0] rdata_out
+);
+
+  fl_macro_regfile #(
+      .WORDS(64),
+      .BITS (64)
+  ) u_model (
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out)
+  );
+
+endmodule
