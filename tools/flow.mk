@@ -26,6 +26,9 @@ ELAB_FINDING_PATTERN := ^(Warning|Error|ERROR|FATAL)
 SYNTH ?= gatesyn
 synth_cmd = $(SYNTH) $(FLOW_TOOLS)/synth.tcl
 
+# reads the synthesis logs, prints the figures and fails on negative slack or an unread line
+synth_check_cmd = python3 $(FLOW_TOOLS)/synth_report.py
+
 # place and route runs the stock flow with this executable in place of openroad
 PNR_EXE ?= /usr/local/bin/laypnr
 

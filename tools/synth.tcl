@@ -1,7 +1,8 @@
 # synthesis of one top for one build, all inputs from the environment:
 #   FL_TOP, FL_BUILD (0 large, 1 small, 2 formal), FL_FILELIST, FL_SDC, FL_LIBS (cells first,
 #   macros last, because the first Liberty file sets the time unit), FL_OUT (netlist),
-#   FL_THREADS (optional), FL_DONT_USE (optional)
+#   FL_THREADS (optional), FL_DONT_USE (optional), FL_KEEP (modules built as blocks with the
+#   ports of the text, optional), FL_BOXES (modules read as black boxes, optional)
 
 proc env_or {name default} {
   if {[info exists ::env($name)] && $::env($name) ne ""} {
@@ -43,6 +44,11 @@ proc read_list {path} {
   return [list $files $incdirs]
 }
 
+# the report reader finds each report by this line
+proc section {name} {
+  puts "#### $name"
+}
+
 set top [need FL_TOP]
 set build [need FL_BUILD]
 set out [need FL_OUT]
@@ -63,13 +69,32 @@ set args [list -top $top -parameter BUILD=$build -define FL_SYNTH_MACROS=1]
 foreach dir $incdirs {
   lappend args -include $dir
 }
+foreach module [env_or FL_BOXES ""] {
+  lappend args -blackbox $module
+}
 read_rtl {*}$args {*}$files
 
 set_design_rules -same_polarity
+# Kept modules are built apart, so that nothing crosses their borders, as in a layout unit by
+# unit, and the estimate gives each its own paths.
+set kept [env_or FL_KEEP ""]
+if {$kept ne ""} {
+  set_keep_hierarchy -ports {*}$kept
+}
 link_design $top
 read_sdc $sdc
 
 synthesize
+
+section results
 report_results
+section estimate
+report_estimate -path_count 4
+
+section memories
 report_memories
+section cells
+report_cell_usage
+section end
+
 write_verilog $out

@@ -1,0 +1,271 @@
+#!/usr/bin/env python3
+"""Read the logs of tools/synth.tcl, print the synthesis figures and fail on negative slack.
+
+Every line of a report section must parse, and every section must be there; anything else
+fails the run, so that a changed report format is never read as a pass.
+"""
+
+import argparse
+import re
+import sys
+
+MACRO_PATTERN = re.compile(r"^(fakeram|fakeregfile)")
+REGISTER_PATTERN = re.compile(r"^(DFF|ASYNC_DFF|SDF|DHLx|DLLx)")
+
+ESTIMATE_NOTE = re.compile(
+    r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); the clock of ([\d.]+) ps is "
+    r"(?:met with ([\d.]+) ps to spare|missed by ([\d.]+) ps)")
+PATH_LINE = re.compile(
+    r"^Path from (\S+) to (\S+?)( over borders.*)?: starts at ([-\d.]+), arrives at ([-\d.]+), "
+    r"is needed at ([-\d.]+), slack ([-\d.]+)$")
+
+# lines of each section that carry no figure but are known
+KNOWN_LINES = {
+    "results": [
+        r"^(cells|registers) \d+$",
+        r"^area [\d.]+$",
+        r"^(worst slack|total negative slack) ([-\d.]+|none)$",
+        r"^slacks are by ideal clocks",
+        r"^cpu [\d.]+ s$",
+        r"^peak memory \d+ [KMG]B$",
+    ],
+    "estimate": [
+        r"^Module \S+: period [\d.]+, of which the aim leaves [\d.]+ unused$",
+        r"^Figures \(ps, fF\): ",
+        r"^Times count from the edge at the registers\.",
+        r"^Cells have no names here",
+        r"^\s+arrival\s+load\s+slew\s+pins\s+cell$",
+        r"^\s+[-\d.]+\s+[-\d.]+\s+[-\d.]+\s+\d+\s+\S+ \(.*\)$",
+        r"^Operators that were built whole",
+        r"^\s+[\d.]+\s+[-\d.]+\s+[-\d.]+\s+\d+ bits, ",
+    ],
+    "memories": [r"^\S+ \S+: \d+ x \d+ = \d+ bits, \d+ read and \d+ write ports$",
+                 r"^no memories"],
+    "cells": [
+        r"^=== .* ===$",
+        r"^\s+\d+\s+- port( bits|s)$",
+        r"^\s+\d+\s+[\d.]+\s+\S+$",
+        r"^\s+Chip area for (top )?module '\\?\S+': [\d.]+$",
+        r"^\s+of which used for sequential elements: [\d.]+ \([\d.]+%\)$",
+        r"^\s+\S+\s+\d+$",
+    ],
+}
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_log(path):
+    try:
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            lines = handle.read().splitlines()
+    except OSError as error:
+        raise ReportError(f"{path}: {error}") from error
+
+    sections = {"head": []}
+    current = "head"
+    for line in lines:
+        match = re.match(r"^#### (\w+)$", line)
+        if match:
+            current = match.group(1)
+            sections[current] = []
+        else:
+            sections[current].append(line)
+    return lines, sections
+
+
+def need_sections(path, sections, names):
+    missing = [name for name in names if name not in sections]
+    if missing:
+        raise ReportError(f"{path}: missing report sections: {' '.join(missing)}")
+
+
+def check_lines(path, name, lines, parsers):
+    known = [re.compile(pattern) for pattern in KNOWN_LINES[name]]
+    for line in lines:
+        if not line.strip():
+            continue
+        if any(parser.match(line) for parser in parsers):
+            continue
+        if any(pattern.match(line) for pattern in known):
+            continue
+        raise ReportError(f"{path}: unparsed line in section {name}: {line[:160]}")
+
+
+def estimate_figures(path, lines):
+    for line in lines:
+        match = ESTIMATE_NOTE.search(line)
+        if match:
+            cells, registers, area, period, spare, missed = match.groups()
+            slack = float(spare) if spare is not None else -float(missed)
+            return {"cells": int(cells), "registers": int(registers), "area": float(area),
+                    "period": float(period), "slack": slack}
+    raise ReportError(f"{path}: no estimate of the layout (FLOW-040)")
+
+
+def estimate_paths(path, sections):
+    check_lines(path, "estimate", sections["estimate"], [PATH_LINE])
+    paths = []
+    module = None
+    for line in sections["estimate"]:
+        match = re.match(r"^Module (\S+):", line)
+        if match:
+            module = module_name(match.group(1))
+        match = PATH_LINE.match(line)
+        if match:
+            if module is None:
+                raise ReportError(f"{path}: a path of the estimate stands before any module")
+            start, end, borders, _, arrival, needed, slack = match.groups()
+            paths.append({"module": module, "start": start, "end": end, "slack": float(slack),
+                          "arrival": float(arrival), "needed": float(needed)})
+    return sorted(paths, key=lambda path: path["slack"])
+
+
+def cell_usage(path, sections):
+    check_lines(path, "cells", sections["cells"], [])
+    modules = {}
+    current = None
+    for line in sections["cells"]:
+        match = re.match(r"^=== (.*) ===$", line)
+        if match:
+            current = match.group(1)
+            modules[current] = {"cells": None, "area": None, "types": {}}
+            continue
+        match = re.match(r"^\s+(\d+)\s+([\d.]+)\s+(\S+)$", line)
+        if match and current is not None:
+            count, area, name = int(match.group(1)), float(match.group(2)), match.group(3)
+            if name == "cells":
+                modules[current]["cells"] = count
+                modules[current]["area"] = area
+            else:
+                modules[current]["types"][name] = count
+    if not modules:
+        raise ReportError(f"{path}: the cell report is empty")
+    return modules
+
+
+def totals(path, sections, top):
+    modules = cell_usage(path, sections)
+    whole = modules.get("design hierarchy") or modules.get(top)
+    if whole is None or whole["cells"] is None:
+        raise ReportError(f"{path}: no cell count of {top}")
+    macros = {name: count for name, count in whole["types"].items() if MACRO_PATTERN.match(name)}
+    registers = sum(count for name, count in whole["types"].items() if REGISTER_PATTERN.match(name))
+    return modules, whole, macros, registers
+
+
+def module_name(name):
+    """fl_tag__a51c56f0$1 is a variant of fl_tag."""
+    return re.sub(r"(__[0-9a-f]+)?(\$\w+)?$", "", name)
+
+
+def latest_path(path, lines):
+    for line in lines:
+        match = re.search(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)( over borders \((\d+)\))?[;, ]", line)
+        if match:
+            return match.group(1), match.group(2), int(match.group(4) or 0)
+    raise ReportError(f"{path}: no latest path (FLOW-046)")
+
+
+def print_paths(paths, count):
+    print("worst paths by the estimate, slack in ps, module, start and end:")
+    for path in paths[:count]:
+        print(f"  {path['slack']:9.1f}  {path['module']:9s} {path['start']} -> {path['end']}")
+
+
+def check_slice(args):
+    units = args.units.split()
+    lines, sections = read_log(args.slice)
+    need_sections(args.slice, sections, ["results", "estimate", "memories", "cells", "end"])
+    check_lines(args.slice, "results", sections["results"], [])
+    check_lines(args.slice, "memories", sections["memories"], [])
+    estimate = estimate_figures(args.slice, lines)
+    latest = latest_path(args.slice, lines)
+    paths = estimate_paths(args.slice, sections)
+    _, slice_total, slice_macros, slice_registers = totals(args.slice, sections, "fl_slice")
+    worst = {}
+    for path in paths:
+        worst.setdefault(path["module"], path)
+    missing = [unit for unit in units + ["fl_slice"] if unit not in worst]
+    if missing:
+        raise ReportError(f"{args.slice}: the estimate shows no path of {' '.join(missing)}")
+
+    top_lines, top_sections = read_log(args.top)
+    need_sections(args.top, top_sections, ["results", "estimate", "cells", "end"])
+    check_lines(args.top, "results", top_sections["results"], [])
+    top_estimate = estimate_figures(args.top, top_lines)
+    estimate_paths(args.top, top_sections)
+    _, top_total, top_macros, top_registers = totals(args.top, top_sections, "fl_top")
+    # the slices are boxes in the top run, one cell each
+    top_cells = top_total["cells"] - top_total["types"].get("fl_slice", 0)
+
+    slices = args.slices
+    print(f"slice: {slice_total['cells']} cells, area {slice_total['area']:.1f} um2, "
+          f"{slice_registers} flops, slack {estimate['slack']:.1f} ps by the estimate")
+    print("slice macros: " + ", ".join(f"{count} {name}" for name, count in sorted(slice_macros.items())))
+    print(f"top outside the slices: {top_cells} cells, area {top_total['area']:.1f} um2, "
+          f"{top_registers} flops, slack {top_estimate['slack']:.1f} ps by the estimate")
+    print(f"whole build, {slices} slices: {top_cells + slices * slice_total['cells']} cells, "
+          f"area {top_total['area'] + slices * slice_total['area']:.1f} um2, "
+          f"{top_registers + slices * slice_registers} flops")
+    print("whole build macros: " + ", ".join(
+        f"{count * slices + top_macros.get(name, 0)} {name}" for name, count in sorted(slice_macros.items())))
+
+    print("worst slack of each unit by the estimate, ps (fl_slice: wires between the units):")
+    for unit in units + ["fl_slice"]:
+        path = worst[unit]
+        print(f"  {unit:9s} {path['slack']:9.1f}  {path['start']} -> {path['end']}")
+    start, end, borders = latest
+    print(f"latest path of the whole slice: {start} -> {end}, over {borders} unit borders")
+    print_paths(paths, 10)
+
+    failing = [unit for unit in units + ["fl_slice"] if worst[unit]["slack"] < 0]
+    if top_estimate["slack"] < 0:
+        failing.append("fl_top")
+    if estimate["slack"] < 0 or failing:
+        print(f"synthesis FAILED: negative slack by the estimate in: {' '.join(failing) or 'fl_slice'}")
+        return 1
+    print("synthesis: every unit meets the clock by the estimate")
+    return 0
+
+
+def check_unit(args):
+    lines, sections = read_log(args.unit)
+    need_sections(args.unit, sections, ["results", "estimate", "memories", "cells", "end"])
+    check_lines(args.unit, "results", sections["results"], [])
+    check_lines(args.unit, "memories", sections["memories"], [])
+    estimate = estimate_figures(args.unit, lines)
+    paths = estimate_paths(args.unit, sections)
+    print(f"{estimate['cells']} cells, {estimate['registers']} registers, area {estimate['area']:.1f} um2, "
+          f"slack {estimate['slack']:.1f} ps by the estimate")
+    start, end, borders = latest_path(args.unit, lines)
+    print(f"latest path: {start} -> {end}")
+    print_paths(paths, 10)
+    if estimate["slack"] < 0:
+        print("synthesis FAILED: negative slack by the estimate")
+        return 1
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--slice", help="log of the slice run")
+    parser.add_argument("--top", help="log of the top run, slices as boxes")
+    parser.add_argument("--slices", type=int, default=1, help="slices in the build")
+    parser.add_argument("--units", default="", help="unit modules of the slice")
+    parser.add_argument("--unit", help="log of a run of one unit")
+    args = parser.parse_args()
+    try:
+        if args.unit:
+            return check_unit(args)
+        if not (args.slice and args.top):
+            parser.error("give --slice and --top, or --unit")
+        return check_slice(args)
+    except ReportError as error:
+        print(f"synthesis report: {error}")
+        return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
