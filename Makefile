@@ -18,6 +18,7 @@ include tools/flow.mk
 
 TOP := fl_top
 RTL_LIST := rtl/fl_rtl.f
+MACRO_LIST := rtl/fl_macros.f
 CHK_LIST := rtl/fl_chk.f
 LINT_WAIVERS := rtl/fl_lint.vlt
 
@@ -67,6 +68,9 @@ lint-lists:
 	done; \
 	for file in $(wildcard rtl/chk/*.sv); do \
 	  grep -qx "$${file#rtl/}" $(CHK_LIST) || { echo "$$file is not in $(CHK_LIST)"; missing=1; }; \
+	done; \
+	for file in $(wildcard rtl/macros/*.v); do \
+	  grep -qx "$${file#rtl/}" $(MACRO_LIST) || { echo "$$file is not in $(MACRO_LIST)"; missing=1; }; \
 	done; \
 	exit $$missing
 
@@ -220,7 +224,9 @@ coverage:
 	[ $$failed -eq 0 ] || echo "coverage $(BUILD): FAILED"; \
 	exit $$failed
 
-synth pnr:
+include syn/synth.mk
+
+pnr:
 	@echo "$@: not built yet"; exit 1
 
 # proofs at the formal build, each one must end PASS

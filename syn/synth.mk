@@ -1,0 +1,78 @@
+# synthesis of the slice and the top at the slow corner, and the macro simulation
+# make synth BUILD=large|small, make synth-unit UNIT=fl_mnt BUILD=large, make test-macros BUILD=small
+
+SYNTH_SDC := syn/fl.sdc
+SYNTH_DIR := $(OUT)/synth/$(BUILD)
+SYNTH_THREADS ?= 4
+
+# asap7 RVT cells at the slow corner, then the macros, whose Liberty files are in ns
+SYNTH_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CELL_LIBS = \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYNTH_MACROS := fakeram7_64x256 fakeram7_128x64 fakeram7_256x256 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+SYNTH_LIBS = $(SYNTH_CELL_LIBS) $(SYNTH_MACROS:%=$(SYNTH_LIB_DIR)/%.lib)
+
+# fractional drive strengths, scan and clock gate cells stay out, as in the layout flow
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# units of the slice, built as blocks so that each gets its own slack
+SYNTH_UNITS := fl_axs fl_tag fl_dat fl_msh fl_wbb fl_mem fl_pfe fl_thr fl_qos fl_mnt fl_csr
+SLICE_COUNT_large := 8
+SLICE_COUNT_small := 2
+SLICE_COUNT_formal := 1
+
+# $(call synth_run,TOP,KEPT_MODULES,BOXED_MODULES,LOG)
+define synth_run
+	@mkdir -p $(dir $(4))
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@echo "synthesis of $(1), build $(BUILD): log in $(4)"
+	@FL_TOP=$(1) FL_BUILD=$(BUILD_NUM) FL_FILELIST=$(RTL_LIST) FL_SDC=$(SYNTH_SDC) \
+	  FL_LIBS="$(SYNTH_LIBS)" FL_DONT_USE="$(SYNTH_DONT_USE)" FL_THREADS=$(SYNTH_THREADS) \
+	  FL_KEEP="$(2)" FL_BOXES="$(3)" FL_OUT=$(basename $(4)).v \
+	  $(synth_cmd) > $(4) 2>&1 || { tail -20 $(4); echo "synthesis of $(1) failed, see $(4)"; exit 1; }
+endef
+
+.PHONY: synth synth-slice synth-top synth-unit test-macros
+
+# the slice is built once with its units as blocks, then the top with the slices as boxes
+synth:
+	$(call synth_run,fl_slice,$(SYNTH_UNITS),,$(SYNTH_DIR)/fl_slice.log)
+	$(call synth_run,fl_top,,fl_slice,$(SYNTH_DIR)/fl_top.log)
+	@$(synth_check_cmd) --slice $(SYNTH_DIR)/fl_slice.log --top $(SYNTH_DIR)/fl_top.log \
+	  --slices $(SLICE_COUNT_$(BUILD)) --units "$(SYNTH_UNITS)" > $(SYNTH_DIR)/summary.txt; \
+	  status=$$?; cat $(SYNTH_DIR)/summary.txt; exit $$status
+
+UNIT ?= fl_slice
+
+synth-unit:
+	@test -f rtl/$(UNIT).v || { echo "synth-unit: no module file rtl/$(UNIT).v"; exit 1; }
+	$(call synth_run,$(UNIT),,,$(SYNTH_DIR)/unit/$(UNIT).log)
+	@$(synth_check_cmd) --unit $(SYNTH_DIR)/unit/$(UNIT).log > $(SYNTH_DIR)/unit/$(UNIT).txt; \
+	  status=$$?; cat $(SYNTH_DIR)/unit/$(UNIT).txt; exit $$status
+
+# the wrappers' macro branch in simulation: the library unit test and a few top-level tests
+MACRO_TESTS ?= smoke bursts random_traffic
+MACRO_SIM_ARGS = +define+FL_SYNTH_MACROS=1 -F $(MACRO_LIST)
+MACRO_RESULTS := $(OUT_BUILD)/macros/unit-lib.result $(MACRO_TESTS:%=$(OUT_BUILD)/macros/%.result)
+
+$(OUT_BUILD)/macros/unit-lib.result: FORCE
+	$(call run_sim,dv/unit/lib/files.f,tb_lib,$(MACRO_SIM_ARGS),macros unit lib)
+
+$(OUT_BUILD)/macros/%.result: FORCE
+	$(call run_sim,$(TB_LIST),$(TB_TOP),$(call test_args,$*) $(MACRO_SIM_ARGS),macros test $*)
+
+# known issues are named macros/<test>, or macros/unit-lib
+test-macros: $(MACRO_RESULTS)
+	@failed=0; \
+	for result in $(MACRO_RESULTS); do \
+	  name=macros/$$(basename $$result .result); \
+	  if [ "$$(cat $$result)" = PASS ]; then :; \
+	  elif echo " $(KNOWN) " | grep -q " $$name "; then echo "known issue: $$name"; \
+	  else echo "failed: $$name"; failed=1; fi; \
+	done; \
+	exit $$failed
