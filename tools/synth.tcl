@@ -2,7 +2,8 @@
 #   FL_TOP, FL_BUILD (0 large, 1 small, 2 formal), FL_FILELIST, FL_SDC, FL_LIBS (cells first,
 #   macros last, because the first Liberty file sets the time unit), FL_OUT (netlist),
 #   FL_THREADS (optional), FL_DONT_USE (optional), FL_KEEP (modules built as blocks with the
-#   ports of the text, optional), FL_BOXES (modules read as black boxes, optional)
+#   ports of the text, optional), FL_BOXES (modules read as black boxes, optional),
+#   FL_STAGES (folder for the inner stages that guide an equivalence check, optional)
 
 proc env_or {name default} {
   if {[info exists ::env($name)] && $::env($name) ne ""} {
@@ -84,7 +85,12 @@ if {$kept ne ""} {
 link_design $top
 read_sdc $sdc
 
-synthesize
+set stages [env_or FL_STAGES ""]
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 section results
 report_results
