@@ -26,14 +26,14 @@ SLICE_COUNT_large := 8
 SLICE_COUNT_small := 2
 SLICE_COUNT_formal := 1
 
-# $(call synth_run,TOP,KEPT_MODULES,BOXED_MODULES,LOG)
+# $(call synth_run,TOP,KEPT_MODULES,BOXED_MODULES,LOG,STAGES_DIR)
 define synth_run
 	@mkdir -p $(dir $(4))
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@echo "synthesis of $(1), build $(BUILD): log in $(4)"
 	@FL_TOP=$(1) FL_BUILD=$(BUILD_NUM) FL_FILELIST=$(RTL_LIST) FL_SDC=$(SYNTH_SDC) \
 	  FL_LIBS="$(SYNTH_LIBS)" FL_DONT_USE="$(SYNTH_DONT_USE)" FL_THREADS=$(SYNTH_THREADS) \
-	  FL_KEEP="$(2)" FL_BOXES="$(3)" FL_OUT=$(basename $(4)).v \
+	  FL_KEEP="$(2)" FL_BOXES="$(3)" FL_STAGES="$(5)" FL_OUT=$(basename $(4)).v \
 	  $(synth_cmd) > $(4) 2>&1 || { tail -20 $(4); echo "synthesis of $(1) failed, see $(4)"; exit 1; }
 endef
 
@@ -47,11 +47,15 @@ synth:
 	  --slices $(SLICE_COUNT_$(BUILD)) --units "$(SYNTH_UNITS)" > $(SYNTH_DIR)/summary.txt; \
 	  status=$$?; cat $(SYNTH_DIR)/summary.txt; exit $$status
 
+# one module alone, flat, with the stages beside its netlist for the equivalence check
 UNIT ?= fl_slice
+SYNTH_UNIT_NETLIST = $(SYNTH_DIR)/unit/$(UNIT).v
+SYNTH_UNIT_STAGES = $(SYNTH_DIR)/unit/$(UNIT)-stages
 
 synth-unit:
 	@test -f rtl/$(UNIT).v || { echo "synth-unit: no module file rtl/$(UNIT).v"; exit 1; }
-	$(call synth_run,$(UNIT),,,$(SYNTH_DIR)/unit/$(UNIT).log)
+	@rm -rf $(SYNTH_UNIT_STAGES)
+	$(call synth_run,$(UNIT),,,$(SYNTH_DIR)/unit/$(UNIT).log,$(abspath $(SYNTH_UNIT_STAGES)))
 	@$(synth_check_cmd) --unit $(SYNTH_DIR)/unit/$(UNIT).log > $(SYNTH_DIR)/unit/$(UNIT).txt; \
 	  status=$$?; cat $(SYNTH_DIR)/unit/$(UNIT).txt; exit $$status
 
