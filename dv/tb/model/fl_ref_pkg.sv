@@ -42,6 +42,31 @@ package fl_ref_pkg;
   localparam int TE_LFSR = 9;
   localparam int TE_N = 10;
 
+  // error log codes
+  localparam int LOG_TAG_CE = 0;
+  localparam int LOG_TAG_UE = 1;
+  localparam int LOG_DATA_CE = 2;
+  localparam int LOG_DATA_UE = 3;
+  localparam int LOG_POISON_WB = 4;
+  localparam int LOG_MEM_WRITE = 5;
+  localparam int LOG_RSTATE = 6;
+  localparam int LOG_FILL = 7;
+
+  // INT_STATUS bits
+  localparam int INT_CE = 0;
+  localparam int INT_UE = 1;
+  localparam int INT_FILL = 2;
+  localparam int INT_WRITE = 3;
+  localparam int INT_POISON = 4;
+  localparam int INT_MAINT = 5;
+  localparam int INT_MISROUTE = 6;
+
+  // cycles between an error's commit or memory handshake and its log entry
+  localparam int LOG_SKEW = 24;
+
+  // poisoned-address queue depth
+  localparam int PQ_DEPTH = 8;
+
   typedef struct {
     int kind;
     longint cycle;
@@ -308,6 +333,27 @@ package fl_ref_pkg;
     fl_miss miss;
   endclass
 
+  // a memory write the model expects, with exact or with minimum strobes
+  class fl_wb_exp;
+    line_t data;
+    strb_t unknown;
+    strb_t strb;
+    bit exact;
+    bit [7:0] poison;
+    longint cycle;
+    string cause;
+  endclass
+
+  // one error log record, which may be uncertain
+  class fl_err_rec;
+    longint cycle;
+    int code;
+    int set;
+    bit [15:0] ways;
+    la_t addr;
+    bit certain;
+  endclass
+
   class fl_line;
     la_t la;
     line_t base;
@@ -321,6 +367,7 @@ package fl_ref_pkg;
     fl_miss miss;
     int wb_pushed;
     int wb_sent;
+    fl_wb_exp wb_exp[$];
 
     function new(la_t la);
       this.la = la;
@@ -389,6 +436,10 @@ package fl_ref_pkg;
     bit prefetched[];
     bit lost[];
     bit [7:0] poison[];
+    bit [7:0] ce_words[];
+    bit [7:0] ce_maybe[];
+    bit [15:0] tag_ce;
+    bit [15:0] lost_logged;
     fl_miss fill[];
     longint born[];
     // candidate RRPV vectors, two bits per way
@@ -406,6 +457,8 @@ package fl_ref_pkg;
       prefetched = new[ways];
       lost = new[ways];
       poison = new[ways];
+      ce_words = new[ways];
+      ce_maybe = new[ways];
       fill = new[ways];
       born = new[ways];
       rrpv.push_back('1);
@@ -419,6 +472,18 @@ package fl_ref_pkg;
     function bit any_lost();
       for (int w = 0; w < ways; w++) if (lost[w]) return 1;
       return 0;
+    endfunction
+
+    function bit [15:0] lost_mask();
+      bit [15:0] m = 0;
+      for (int w = 0; w < ways; w++) m[w] = lost[w];
+      return m;
+    endfunction
+
+    function void clear_data_errors(int w);
+      poison[w] = 0;
+      ce_words[w] = 0;
+      ce_maybe[w] = 0;
     endfunction
 
     function void set_rrpv(int w, int v);
@@ -495,10 +560,16 @@ package fl_ref_pkg;
 
   class fl_thr_state;
     int cnt[5];
+    int maybe[5];
+    longint loose_until;
     int level;
     int prev;
     int max;
+    int raw;
+    bit raw_known;
     int closes;
+    int phases;
+    longint last_close;
   endclass
 
   class fl_thr_exp;
@@ -616,9 +687,37 @@ package fl_ref_pkg;
     int pf_pre_way;
     bit pf_pre_prefetched;
 
-    // allocation records, kept when a test asks for them
+    // allocation and commit records, kept when a test asks for them
     bit log_allocs;
     alloc_rec_t alloc_log[$];
+    bit log_commits;
+    fl_mon_ev commit_log[$];
+
+    // memory contents for lines the model has not seen yet, after a reset
+    line_t preset[la_t];
+    longint mem_writes_checked;
+
+    // counts that a STAT_CLEAR still in flight may have removed
+    longint stat_maybe[][][6];
+    longint stat_loose_until;
+
+    // error log, poisoned-address queue and interrupts
+    longint err_ce_lo[];
+    longint err_ce_hi[];
+    longint err_ue_lo[];
+    longint err_ue_hi[];
+    fl_err_rec err_recs[][$];
+    int err_over_base[];
+    la_t pq[][$];
+    bit pq_over[];
+    int int_lo[7];
+    int int_hi[7];
+    longint int_last[7];
+    bit [6:0] int_enable;
+    // MAINT_DONE: 0 clear, 1 set once the running operation ends, 2 set
+    int maint_int;
+    bit maint_running;
+    bit err_loose;
 
     function new(int build);
       cfg = new(build);
@@ -639,6 +738,16 @@ package fl_ref_pkg;
       mon_ev = new[cfg.slices];
       model_ev_part = new[cfg.slices];
       mon_ev_part = new[cfg.slices];
+      stat_maybe = new[cfg.slices];
+      err_ce_lo = new[cfg.slices];
+      err_ce_hi = new[cfg.slices];
+      err_ue_lo = new[cfg.slices];
+      err_ue_hi = new[cfg.slices];
+      err_recs = new[cfg.slices];
+      err_over_base = new[cfg.slices];
+      pq = new[cfg.slices];
+      pq_over = new[cfg.slices];
+      for (int s = 0; s < cfg.slices; s++) stat_maybe[s] = new[cfg.parts];
       for (int s = 0; s < cfg.slices; s++) begin
         lfsr[s][0] = new;
         lfsr[s][1] = new;
@@ -764,9 +873,40 @@ package fl_ref_pkg;
           end
         return;
       end
+      if (a >= 16'h8000) begin
+        int s = (a - 16'h8000) >> 12;
+        bit [31:0] c = data & m;
+        if (s >= cfg.slices) return;
+        case (a & 16'h0FFF)
+          16'h014: begin
+            if (c[0]) begin
+              fl_err_rec keep[$];
+              for (int i = 0; i < err_recs[s].size(); i++)
+              if (now - err_recs[s][i].cycle <= LOG_SKEW) begin
+                err_recs[s][i].certain = 0;
+                keep.push_back(err_recs[s][i]);
+              end
+              err_recs[s] = keep;
+              err_over_base[s] = 0;
+            end else if (c[1]) err_over_base[s] = err_recs[s].size();
+          end
+          16'h028: if (c[8]) pq_over[s] = 0;
+          default: ;
+        endcase
+        return;
+      end
       case (a)
         16'h010: if (data[0] && strb[0]) clear_stats();
         16'h020: if (strb[0]) start_maint(data & m);
+        16'h040:
+        for (int b = 0; b < 7; b++)
+        if (data[b] && strb[0]) begin
+          int_lo[b] = 0;
+          int_hi[b] = (now - int_last[b] <= LOG_SKEW) ? 1 : 0;
+          if (b == INT_MAINT) maint_int = maint_running ? 1 : 0;
+        end
+        16'h044: if (strb[0]) int_enable = data[6:0];
+        16'h050: if ((data & m & 32'hFF_FFFF) != 0) err_loose = 1;
         16'h024: maint_lo = (maint_lo & ~m) | (data & m);
         16'h028: maint_hi = (maint_hi & ~m) | (data & m);
         16'h02C: maint_size = (maint_size & ~m) | (data & m);
@@ -787,9 +927,25 @@ package fl_ref_pkg;
       endcase
     endfunction
 
+    // commits in the register window after the clear may still be counted
     function void clear_stats();
-      for (int s = 0; s < cfg.slices; s++)
-      for (int p = 0; p < cfg.parts; p++) for (int k = 0; k < 5; k++) stat[s][p][k] = 0;
+      for (int s = 0; s < cfg.slices; s++) begin
+        for (int p = 0; p < cfg.parts; p++)
+        for (int k = 0; k < 5; k++) begin
+          stat[s][p][k] = 0;
+          stat_maybe[s][p][k] = 0;
+        end
+        err_ce_hi[s] -= err_ce_lo[s];
+        err_ue_hi[s] -= err_ue_lo[s];
+        err_ce_lo[s] = 0;
+        err_ue_lo[s] = 0;
+      end
+      stat_loose_until = now + 1 + REG_WINDOW + SLACK;
+    endfunction
+
+    function void stat_add(int slice, int part, int k);
+      stat[slice][part][k]++;
+      if (now < stat_loose_until) stat_maybe[slice][part][k]++;
     endfunction
 
     function void start_maint(bit [31:0] cmd);
@@ -808,26 +964,29 @@ package fl_ref_pkg;
       maint_end = (longint'(base) + n > longint'(la_t'(1) << cfg.la_w)) ? (la_t'(1) << cfg.la_w) : base + la_t'(n);
       maint_start = now;
       maint_active = 1;
+      maint_running = 1;
+      if (maint_int == 0) maint_int = 1;
       if (op[3:2] == 2'd0) pf_maint_range();
     endfunction
 
-    function bit maint_covers(fl_set st, int w);
+    function bit maint_covers(fl_set st, int set, int w);
       if (!st.valid[w] || st.lost[w]) return 0;
       case (maint_op[3:2])
         2'd0: return st.la[w] >= maint_first && st.la[w] < maint_end;
+        2'd1: return set == maint_set && w == maint_way;
         2'd2: return st.owner[w] == maint_part;
-        default: return 0;
+        default: return 1;
       endcase
     endfunction
 
     // lines an invalidating range or partition operation must have removed,
     // checked when the next command starts, since firmware waits for DONE
     function void check_maint_done();
-      if (!maint_active || maint_op[1] != 1'b1 || maint_op[3:2] == 2'd1 || maint_op[3:2] == 2'd3) return;
+      if (!maint_active || maint_op[1] != 1'b1) return;
       foreach (sets[k]) begin
         fl_set st = sets[k];
         for (int w = 0; w < st.ways; w++)
-        if (maint_covers(st, w) && st.fill[w] == null && st.born[w] < maint_start)
+        if (maint_covers(st, k % cfg.sets, w) && st.fill[w] == null && st.born[w] < maint_start)
           error($sformatf(
                 "line 0x%0h (slice %0d set %0d way %0d) still valid after maintenance op 0x%0h",
                 st.la[w],
@@ -846,6 +1005,7 @@ package fl_ref_pkg;
       foreach (streams[s, k]) streams[s][k].valid = 0;
       pf_pages.delete();
       reset_regs();
+      reset_errors();
       for (int s = 0; s < cfg.slices; s++) begin
         lfsr[s][0].load(seed_reg[15:0]);
         lfsr[s][1].load(seed_reg[31:16]);
@@ -857,8 +1017,15 @@ package fl_ref_pkg;
           thr[s][p].prev = 0;
           thr[s][p].max = 0;
           thr[s][p].closes = 0;
+          thr[s][p].phases = 0;
+          thr[s][p].last_close = -1;
+          thr[s][p].maybe = '{default: 0};
+          thr[s][p].loose_until = 0;
+          thr[s][p].raw = 0;
+          thr[s][p].raw_known = 1;
           thr_discard[s][p] = 0;
           for (int k = 0; k < 6; k++) stat[s][p][k] = 0;
+          for (int k = 0; k < 6; k++) stat_maybe[s][p][k] = 0;
           occupancy[s][p]  = 0;
           tok_anchor[s][p] = release_cycle;
           tok_window[s][p] = -1;
@@ -886,6 +1053,7 @@ package fl_ref_pkg;
         l.miss = null;
         l.wb_pushed = 0;
         l.wb_sent = 0;
+        l.wb_exp.delete();
         foreach (l.vers[i]) l.vers[i].pinned = 0;
       end
       reset_state();
@@ -901,8 +1069,26 @@ package fl_ref_pkg;
     // lines
 
     function fl_line line(la_t la);
-      if (!lines.exists(la)) lines[la] = new(la);
+      if (!lines.exists(la)) begin
+        lines[la] = new(la);
+        if (preset.exists(la)) lines[la].base = preset[la];
+      end
       return lines[la];
+    endfunction
+
+    // the line's value now, with the bytes the model cannot know
+    function void line_value(la_t la, output line_t d, output strb_t unknown);
+      if (lines.exists(la)) lines[la].value_at(lines[la].head(), d, unknown);
+      else begin
+        d = preset.exists(la) ? preset[la] : fl_mem_init_line(la);
+        unknown = 0;
+      end
+    endfunction
+
+    // a line that a write, a reset or a memory error may have changed
+    function bit line_written(la_t la);
+      if (preset.exists(la)) return 1;
+      return lines.exists(la) && lines[la].head() > 0;
     endfunction
 
     function void make_unknown(la_t la, strb_t s = '1);
@@ -1024,7 +1210,10 @@ package fl_ref_pkg;
 
     function void tag_error(int slice, int set, int way, int bits);
       fl_set st = get_set(slice, set);
+      if (bits == 1 && !st.lost[way]) st.tag_ce[way] = 1'b1;
       if (bits < 2) return;
+      st.lost_logged[way] = 1'b0;
+      st.tag_ce[way] = 1'b0;
       if (st.valid[way] && !st.lost[way] && (st.dirty[way] || st.dirty_unknown[way])) make_unknown(st.la[way]);
       st.lost[way] = 1;
       st.fill[way] = null;
@@ -1033,8 +1222,417 @@ package fl_ref_pkg;
     function void data_error(int slice, la_t line_addr, int word, int bits);
       fl_set st = get_set(slice, cfg.set_of(line_addr));
       int w = st.find(line_addr);
-      if (bits < 2 || w < 0) return;
+      if (w < 0) return;
+      if (bits == 1) st.ce_words[w][word] = 1'b1;
+      if (bits < 2) return;
       st.poison[w][word] = 1'b1;
+      st.ce_words[w][word] = 1'b0;
+    endfunction
+
+    // memory writes
+
+    function void expect_write(la_t la, line_t d, strb_t unknown, strb_t strb, bit exact, bit [7:0] poison,
+                               string cause);
+      fl_wb_exp x = new;
+      x.data = d;
+      x.unknown = unknown;
+      x.strb = strb;
+      x.exact = exact;
+      x.poison = poison;
+      x.cycle = now;
+      x.cause = cause;
+      line(la).wb_exp.push_back(x);
+    endfunction
+
+    function bit write_matches(fl_wb_exp x, line_t d, strb_t strb, output string why);
+      why = "";
+      if (x.exact ? (strb != x.strb) : ((strb & x.strb) != x.strb)) begin
+        why = $sformatf("strobes 0x%016h, expected %s0x%016h", strb, x.exact ? "" : "at least ", x.strb);
+        return 0;
+      end
+      for (int b = 0; b < 64; b++)
+      if (strb[b] && !x.unknown[b] && d[b*8+:8] != x.data[b*8+:8]) begin
+        why = $sformatf("byte %0d is 0x%02h, expected 0x%02h", b, d[b*8+:8], x.data[b*8+:8]);
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    // a write whose AW and W have both reached memory, where an older expected
+    // write that it passes was taken over from the write-back buffer by a miss
+    function void mem_write(int slice, la_t la, line_t d, strb_t strb, longint cycle);
+      fl_line l;
+      fl_wb_exp x;
+      string why;
+      string first;
+      int found = -1;
+      la &= cfg.la_mask();
+      l = line(la);
+      mem_writes_checked++;
+      if (l.wb_exp.size() == 0) begin
+        error($sformatf("slice %0d cycle %0d: memory write of line 0x%0h, which the model holds no write-back for",
+                        slice, cycle, la));
+        return;
+      end
+      foreach (l.wb_exp[i]) begin
+        if (write_matches(l.wb_exp[i], d, strb, why)) begin
+          found = i;
+          break;
+        end
+        if (i == 0) first = why;
+      end
+      if (found < 0) begin
+        x = l.wb_exp.pop_front();
+        error($sformatf("slice %0d cycle %0d: memory write of line 0x%0h matches none of %0d expected, oldest (%s at cycle %0d): %s",
+                        slice, cycle, la, l.wb_exp.size() + 1, x.cause, x.cycle, first));
+        return;
+      end
+      repeat (found) void'(l.wb_exp.pop_front());
+      x = l.wb_exp.pop_front();
+      if (x.poison != 0) poison_push(slice, la, cycle);
+    endfunction
+
+    // error log
+
+    function void reset_errors();
+      for (int s = 0; s < cfg.slices; s++) begin
+        err_ce_lo[s] = 0;
+        err_ce_hi[s] = 0;
+        err_ue_lo[s] = 0;
+        err_ue_hi[s] = 0;
+        err_recs[s].delete();
+        err_over_base[s] = 0;
+        pq[s].delete();
+        pq_over[s] = 0;
+      end
+      int_lo = '{default: 0};
+      int_hi = '{default: 0};
+      int_last = '{default: -1000};
+      int_enable = 7'h0A;
+      maint_int = 0;
+      maint_running = 0;
+      err_loose = 0;
+    endfunction
+
+    function void raise_int(int b, bit certain, longint cycle);
+      int_hi[b]++;
+      if (certain) int_lo[b]++;
+      int_last[b] = cycle;
+    endfunction
+
+    // ce and ue are the certain counts and ce_extra and ue_extra what may come
+    // on top, while certain tells whether the record itself is certain
+    function void log_error(int slice, int code, int set, bit [15:0] ways, la_t addr, int ce, int ue, int ce_extra,
+                            int ue_extra, bit certain, longint cycle);
+      fl_err_rec r = new;
+      bit rec_certain = certain;
+      err_ce_lo[slice] += ce;
+      err_ue_lo[slice] += ue;
+      err_ce_hi[slice] += ce + ce_extra;
+      err_ue_hi[slice] += ue + ue_extra;
+
+      // a data bank adds a report to its pending record, so one close behind may not be a record of its own
+      if (code == LOG_DATA_CE || code == LOG_DATA_UE)
+        for (int i = 0; i < err_recs[slice].size(); i++)
+        if ((err_recs[slice][i].code == LOG_DATA_CE || err_recs[slice][i].code == LOG_DATA_UE) &&
+            (err_recs[slice][i].set & 3) == (set & 3) && cycle - err_recs[slice][i].cycle <= LOG_SKEW)
+          rec_certain = 0;
+      r.cycle = cycle;
+      r.code = code;
+      r.set = set;
+      r.ways = ways;
+      r.addr = addr;
+      r.certain = rec_certain;
+      err_recs[slice].push_back(r);
+
+      case (code)
+        LOG_TAG_CE, LOG_DATA_CE, LOG_RSTATE: raise_int(INT_CE, certain, cycle);
+        LOG_TAG_UE, LOG_DATA_UE, LOG_POISON_WB: raise_int(INT_UE, certain, cycle);
+        LOG_FILL: raise_int(INT_FILL, certain, cycle);
+        LOG_MEM_WRITE: raise_int(INT_WRITE, certain, cycle);
+        default: ;
+      endcase
+      if (code == LOG_TAG_UE && ce + ce_extra > 0) raise_int(INT_CE, 0, cycle);
+      if (code == LOG_DATA_UE && ce + ce_extra > 0) raise_int(INT_CE, 0, cycle);
+    endfunction
+
+    function void poison_push(int slice, la_t la, longint cycle);
+      log_error(slice, LOG_POISON_WB, 0, 0, la, 0, 1, 0, 0, 1, cycle);
+      if (pq[slice].size() < PQ_DEPTH) pq[slice].push_back(la);
+      else pq_over[slice] = 1;
+      raise_int(INT_POISON, 1, cycle);
+    endfunction
+
+    // every commit reads its tag row, so a lost way is logged at least once and
+    // maybe again at every later commit, and a correctable way until a commit
+    // that is not refused rewrites the row
+    function void tag_detect(int slice, int set, bit refused, longint cycle);
+      fl_set st;
+      bit [15:0] lost;
+      bit [15:0] fresh;
+      int ce;
+      if (slice < 0 || slice >= cfg.slices || set < 0 || set >= cfg.sets) return;
+      st = get_set(slice, set);
+      lost = st.lost_mask();
+      if (lost == 0 && st.tag_ce == 0) return;
+      fresh = refused ? 16'h0 : (lost & ~st.lost_logged);
+      ce = $countones(st.tag_ce);
+      if (lost != 0) begin
+        log_error(slice, LOG_TAG_UE, set, lost, 0, refused ? 0 : ce, $countones(fresh), refused ? ce : 0,
+                  $countones(lost & ~fresh), fresh != 0, cycle);
+        if (!refused && ce > 0) raise_int(INT_CE, 1, cycle);
+      end else log_error(slice, LOG_TAG_CE, set, st.tag_ce, 0, refused ? 0 : ce, 0, refused ? ce : 0, 0, !refused,
+                         cycle);
+      if (!refused) begin
+        st.lost_logged |= lost;
+        st.tag_ce = 0;
+      end
+    endfunction
+
+    // a correctable word is corrected by a later read-correct-write, so reads
+    // of the row until then may log it again
+    function void data_read(int slice, int set, int w, la_t la, bit victim, longint cycle);
+      fl_set st = get_set(slice, set);
+      int ue = $countones(st.poison[w]);
+      int ce = $countones(st.ce_words[w]);
+      int ce_maybe = $countones(st.ce_maybe[w] & ~st.ce_words[w]);
+      bit [15:0] way = 16'h1 << w;
+      if (victim) begin
+        // poison of a victim is reported when its write-back is sent
+        if (ce + ce_maybe > 0) log_error(slice, LOG_DATA_CE, set, way, la, 0, 0, ce + ce_maybe, 0, 0, cycle);
+      end else if (ue > 0) log_error(slice, LOG_DATA_UE, set, way, la, 0, 1, ce + ce_maybe, ue - 1, 1, cycle);
+      else if (ce > 0) log_error(slice, LOG_DATA_CE, set, way, la, 1, 0, ce - 1 + ce_maybe, 0, 1, cycle);
+      else if (ce_maybe > 0) log_error(slice, LOG_DATA_CE, set, way, la, 0, 0, ce_maybe, 0, 0, cycle);
+      st.ce_maybe[w] |= st.ce_words[w];
+      st.ce_words[w] = 0;
+    endfunction
+
+    function void misroute(longint cycle);
+      raise_int(INT_MISROUTE, 1, cycle);
+    endfunction
+
+    // steps after DONE are scrub steps, which change nothing
+    function void maint_done_seen();
+      check_maint_done();
+      maint_active = 0;
+      maint_running = 0;
+      if (maint_int == 1) maint_int = 2;
+    endfunction
+
+    function bit int_expected(int b, output bit known);
+      known = 1;
+      if (b == INT_MAINT) begin
+        known = (maint_int != 1);
+        return maint_int != 0;
+      end
+      if (err_loose && b <= INT_POISON) known = (int_lo[b] > 0);
+      else known = (int_lo[b] > 0) || (int_hi[b] == 0);
+      return int_lo[b] > 0;
+    endfunction
+
+    // INT_STATUS as read, and the interrupt outputs some cycles later
+    function void check_int_status(bit [31:0] v, bit irq_error, bit irq_maint, string where);
+      string names[7] = '{"CE", "UE", "FILL_ERR", "WRITE_ERR", "POISON", "MAINT_DONE", "MISROUTE"};
+      bit [6:0] st = v[6:0];
+      if (v[31:7] != 0) error($sformatf("%s: INT_STATUS 0x%08h has reserved bits set", where, v));
+      for (int b = 0; b < 7; b++) begin
+        bit known;
+        bit want = int_expected(b, known);
+        if (known && st[b] != want)
+          error($sformatf("%s: INT_STATUS.%s is %0b, expected %0b (%0d certain and %0d possible events since the last clear)",
+                          where, names[b], st[b], want, int_lo[b], int_hi[b]));
+      end
+      if (irq_error != |(st & int_enable & 7'h5F))
+        error($sformatf("%s: irq_error %0b with INT_STATUS 0x%02h and INT_ENABLE 0x%02h", where, irq_error, st,
+                        int_enable));
+      if (irq_maint != (st[INT_MAINT] & int_enable[INT_MAINT]))
+        error($sformatf("%s: irq_maint %0b with INT_STATUS 0x%02h and INT_ENABLE 0x%02h", where, irq_maint, st,
+                        int_enable));
+    endfunction
+
+    function bit rec_fits(fl_err_rec r, int code, int set, int way, la_t addr);
+      bit has_set = (r.code <= LOG_DATA_UE) || r.code == LOG_RSTATE;
+      bit has_way = (r.code <= LOG_DATA_UE);
+      bit has_addr = (r.code >= LOG_DATA_CE && r.code != LOG_RSTATE);
+      if (code != r.code) return 0;
+      if (set != (has_set ? r.set : 0)) return 0;
+      if (has_way ? !r.ways[way] : (way != 0)) return 0;
+      if (addr != (has_addr ? r.addr : 0)) return 0;
+      return 1;
+    endfunction
+
+    function string rec_str(fl_err_rec r);
+      return $sformatf("type %0d set %0d ways 0x%0h line 0x%0h at cycle %0d%s", r.code, r.set, r.ways, r.addr,
+                       r.cycle, r.certain ? "" : " (possible)");
+    endfunction
+
+    // ERR_COUNT, ERR_INFO with ERR_ADDR, and PQ_STATUS of one slice
+    function void check_slice_errors(int s, bit [31:0] count, bit [31:0] info, bit [31:0] addr_lo,
+                                     bit [31:0] addr_hi, bit [31:0] pq_status, string where);
+      longint ce_hi = err_loose ? 32'hFFFF : err_ce_hi[s];
+      longint ue_hi = err_loose ? 32'hFFFF : err_ue_hi[s];
+      longint ce_lo = (err_ce_lo[s] > 16'hFFFF) ? 16'hFFFF : err_ce_lo[s];
+      longint ue_lo = (err_ue_lo[s] > 16'hFFFF) ? 16'hFFFF : err_ue_lo[s];
+      int certain = 0;
+      int possible = 0;
+      longint first = -1;
+      bit valid = info[0];
+      bit over = info[1];
+      int code = int'(info[6:4]);
+      int way = int'(info[11:8]);
+      int set = int'(info[27:16]);
+      la_t addr = la_t'({addr_hi[15:0], addr_lo[31:6]}) & cfg.la_mask();
+      string tag = $sformatf("%s: slice %0d", where, s);
+      if (ce_hi > 16'hFFFF) ce_hi = 16'hFFFF;
+      if (ue_hi > 16'hFFFF) ue_hi = 16'hFFFF;
+      if (count[15:0] < ce_lo || count[15:0] > ce_hi)
+        error($sformatf("%s ERR_COUNT.CE is %0d, model expects %0d to %0d", tag, count[15:0], ce_lo, ce_hi));
+      if (count[31:16] < ue_lo || count[31:16] > ue_hi)
+        error($sformatf("%s ERR_COUNT.UE is %0d, model expects %0d to %0d", tag, count[31:16], ue_lo, ue_hi));
+
+      for (int i = 0; i < err_recs[s].size(); i++) begin
+        if (err_recs[s][i].certain) begin
+          certain++;
+          if (first < 0) first = err_recs[s][i].cycle;
+        end else possible++;
+      end
+      if (certain > 0 && !valid)
+        error($sformatf("%s ERR_INFO.VALID is 0, model expects the capture of %s", tag, rec_str(err_recs[s][0])));
+      if (valid && certain + possible == 0 && !err_loose)
+        error($sformatf("%s ERR_INFO.VALID is 1 (type %0d set %0d way %0d line 0x%0h), model expects no error",
+                        tag, code, set, way, addr));
+      if (valid && certain + possible > 0) begin
+        bit fits = 0;
+        for (int i = 0; i < err_recs[s].size(); i++)
+        if ((first < 0 || err_recs[s][i].cycle <= first + LOG_SKEW) && rec_fits(err_recs[s][i], code, set, way, addr))
+          fits = 1;
+        if (!fits && !err_loose)
+          error($sformatf("%s ERR_INFO captures type %0d set %0d way %0d line 0x%0h, model expects %s%s", tag, code,
+                          set, way, addr, rec_str(err_recs[s][0]),
+                          (err_recs[s].size() > 1) ? $sformatf(" or one of %0d later records", err_recs[s].size() - 1) : ""));
+      end
+      if (info[31:28] != 0 || info[15:12] != 0 || info[7] != 0 || info[3:2] != 0)
+        error($sformatf("%s ERR_INFO 0x%08h has reserved bits set", tag, info));
+
+      // a record after the capture or a second one in its cycle sets OVERFLOW,
+      // and after OVERFLOW alone was cleared one more record sets it
+      begin
+        int need = (err_over_base[s] > 0) ? 1 : 2;
+        certain = 0;
+        possible = 0;
+        for (int i = err_over_base[s]; i < err_recs[s].size(); i++)
+        if (err_recs[s][i].certain) certain++;
+        else possible++;
+        if (certain >= need && !over)
+          error($sformatf("%s ERR_INFO.OVERFLOW is 0 after %0d records", tag, certain));
+        if (over && certain + possible < need && !err_loose)
+          error($sformatf("%s ERR_INFO.OVERFLOW is 1, model expects %s", tag,
+                          need == 2 ? "at most one record" : "no record since OVERFLOW was cleared"));
+      end
+
+      if (int'(pq_status[3:0]) != pq[s].size())
+        error($sformatf("%s PQ_STATUS.COUNT is %0d, model expects %0d", tag, pq_status[3:0], pq[s].size()));
+      if (pq_status[8] != pq_over[s])
+        error($sformatf("%s PQ_STATUS.OVERFLOW is %0b, model expects %0b", tag, pq_status[8], pq_over[s]));
+    endfunction
+
+    // the order of pushes close together is free, so the popped entries are
+    // compared as a set
+    function string error_summary();
+      longint ce = 0;
+      longint ue = 0;
+      int records = 0;
+      for (int s = 0; s < cfg.slices; s++) begin
+        ce += err_ce_lo[s];
+        ue += err_ue_lo[s];
+        records += err_recs[s].size();
+      end
+      return $sformatf("%0d correctable and %0d uncorrectable events certain, %0d records since the last capture clear",
+                       ce, ue, records);
+    endfunction
+
+    function void check_popped(int s, la_t popped[$], string where);
+      la_t want[$] = pq[s];
+      foreach (popped[i]) begin
+        int k = -1;
+        foreach (want[j])
+        if (want[j] == popped[i]) begin
+          k = j;
+          break;
+        end
+        if (k < 0) error($sformatf("%s: slice %0d popped line 0x%0h from the poisoned-address queue, model holds %0d other lines",
+                                   where, s, popped[i], want.size()));
+        else want.delete(k);
+      end
+      foreach (want[j])
+      error($sformatf("%s: slice %0d poisoned-address queue lacks line 0x%0h", where, s, want[j]));
+      pq[s].delete();
+    endfunction
+
+    // registers
+
+    // predicted range of a partition register of a slice, and a second range
+    // for the upper field of a register with two
+    function void reg_range(int s, int p, int offset, output longint lo, output longint hi, output longint lo2,
+                            output longint hi2, output bit known);
+      fl_thr_state t = thr[s][p];
+      known = 1;
+      lo2 = 0;
+      hi2 = 0;
+      case (offset)
+        'h00, 'h04, 'h08, 'h0C, 'h10: begin
+          int k = offset / 4;
+          hi = stat[s][p][k];
+          lo = hi - stat_maybe[s][p][k];
+        end
+        'h14: begin
+          lo = occupancy[s][p];
+          hi = lo;
+        end
+        'h18: begin
+          lo = t.level;
+          hi = t.level;
+          lo2 = t.closes & 16'hFFFF;
+          hi2 = lo2;
+        end
+        'h1C: begin
+          lo = t.prev;
+          hi = t.prev;
+          lo2 = t.max;
+          hi2 = t.max;
+        end
+        'h20: begin
+          lo = t.raw;
+          hi = t.raw;
+          known = t.raw_known;
+        end
+        'h24: begin
+          hi = t.cnt[0];
+          lo = hi - t.maybe[0];
+          hi2 = t.cnt[1];
+          lo2 = hi2 - t.maybe[1];
+        end
+        'h28: begin
+          hi = t.cnt[2];
+          lo = hi - t.maybe[2];
+        end
+        'h2C: begin
+          hi = t.cnt[3];
+          lo = hi - t.maybe[3];
+          hi2 = t.cnt[4];
+          lo2 = hi2 - t.maybe[4];
+        end
+        default: known = 0;
+      endcase
+    endfunction
+
+    // every pending interval close is decided and its result is due
+    function bit throttle_settled();
+      for (int s = 0; s < cfg.slices; s++) begin
+        thr_flush(s, now + 1);
+        for (int i = 0; i < thr_exp[s].size(); i++) if (thr_exp[s][i].policy != 1 && now - thr_exp[s][i].cycle <= 28 * cfg.parts + SLACK) return 0;
+      end
+      return 1;
     endfunction
 
     // dispatch
@@ -1059,6 +1657,8 @@ package fl_ref_pkg;
     function void mem_event(fl_mon_ev e);
       fl_line l = line(e.addr);
       mem_events++;
+      if (e.kind == EV_MEM_R && (e.resp == R_SLVERR || e.resp == R_DECERR))
+        log_error(e.slice, LOG_FILL, 0, 0, e.addr, 0, 1, 0, 0, 1, e.cycle);
       case (e.kind)
         EV_MEM_AR: if (l.miss != null && !l.miss.r_seen) l.miss.ar_seen = 1;
         EV_MEM_R:
@@ -1069,7 +1669,11 @@ package fl_ref_pkg;
           else l.miss.status = 1;
         end
         EV_MEM_AW: l.wb_sent++;
-        EV_MEM_B:  if (e.resp == R_SLVERR || e.resp == R_DECERR) make_unknown(e.addr);
+        EV_MEM_B:
+        if (e.resp == R_SLVERR || e.resp == R_DECERR) begin
+          make_unknown(e.addr);
+          log_error(e.slice, LOG_MEM_WRITE, 0, 0, e.addr, 0, 1, 0, 0, 1, e.cycle);
+        end
         default:   ;
       endcase
     endfunction
@@ -1187,8 +1791,10 @@ package fl_ref_pkg;
         return;
       end
       commits++;
+      if (log_commits) commit_log.push_back(e);
       if (e.out == MOUT_REFUSE) begin
         refusals++;
+        tag_detect(e.slice, e.set, 1, e.cycle);
         return;
       end
       e.addr &= cfg.la_mask();
@@ -1207,6 +1813,7 @@ package fl_ref_pkg;
       end
       if ((set & 1) != e.pipe) error($sformatf("%s: set %0d committed in pipe %0d", where(e), set, e.pipe));
       st = get_set(e.slice, set);
+      tag_detect(e.slice, set, 0, e.cycle);
       take_busy(e, st);
       if (pf_quiet) pf_before(e, st);
       case (e.src)
@@ -1226,7 +1833,10 @@ package fl_ref_pkg;
     endfunction
 
     function void thr_add(int slice, int part, int k);
-      if (thr[slice][part].cnt[k] < 16'hFFFF) thr[slice][part].cnt[k]++;
+      if (thr[slice][part].cnt[k] < 16'hFFFF) begin
+        thr[slice][part].cnt[k]++;
+        if (now < thr[slice][part].loose_until) thr[slice][part].maybe[k]++;
+      end
     endfunction
 
     function void demand(fl_mon_ev e, fl_set st);
@@ -1261,6 +1871,12 @@ package fl_ref_pkg;
           return;
         end
         if (e.way != w) error($sformatf("%s: hit in way %0d, expected way %0d", where(e), e.way, w));
+        if (!b && st.fill[w] == null && !(wr && full)) data_read(e.slice, e.set, w, e.addr, 0, e.cycle);
+        // a partial write rewrites the corrected row, a full one overwrites it
+        if (wr && !b) begin
+          st.ce_words[w] = 0;
+          st.ce_maybe[w] = 0;
+        end
         do_hit(e, st, w);
         if (wr) apply_write(e, l, wq, (st.fill[w] != null) ? st.fill[w] : null, 0);
         if (wr && full) st.poison[w] = 0;
@@ -1301,8 +1917,13 @@ package fl_ref_pkg;
           return;
         end
         count_miss(e);
-        if (wr) apply_write(e, l, wq, l.miss, 0);
-        else add_read(e, l, 2, l.miss);
+        if (wr) begin
+          line_t d;
+          strb_t unknown;
+          apply_write(e, l, wq, l.miss, 0);
+          l.value_at(l.head(), d, unknown);
+          expect_write(e.addr, d, unknown, (wq != null) ? wq.strb : '0, 0, 0, "write joined to a no-allocate read");
+        end else add_read(e, l, 2, l.miss);
         return;
       end
 
@@ -1316,6 +1937,8 @@ package fl_ref_pkg;
         if (wr) begin
           apply_write(e, l, wq, null, 0);
           l.wb_pushed++;
+          if (wq != null) expect_write(e.addr, wq.data, 0, wq.strb, 1, 0, "no-allocate write");
+          else expect_write(e.addr, '0, '1, 0, 0, 0, "no-allocate write the model was not told of");
         end else begin
           fl_miss m = new_miss(e, l, -1, 0);
           add_read(e, l, 2, m);
@@ -1355,19 +1978,19 @@ package fl_ref_pkg;
     endfunction
 
     function void count_miss(fl_mon_ev e);
-      stat[e.slice][e.part][1]++;
+      stat_add(e.slice, e.part, 1);
       count_event(e.slice, e.part, TE_MISS);
     endfunction
 
     function void do_hit(fl_mon_ev e, fl_set st, int w);
       st.set_rrpv(w, 0);
       st.accessed[w] = 1;
-      stat[e.slice][e.part][0]++;
+      stat_add(e.slice, e.part, 0);
       count_event(e.slice, e.part, TE_HIT);
       thr_add(e.slice, e.part, 1);
       if (st.prefetched[w]) begin
         st.prefetched[w] = 0;
-        stat[e.slice][st.owner[w]][3]++;
+        stat_add(e.slice, st.owner[w], 3);
         count_event(e.slice, -1, TE_PF_USED);
         thr_add(e.slice, st.owner[w], 4);
       end
@@ -1473,7 +2096,7 @@ package fl_ref_pkg;
           count_event(e.slice, -1, TE_VTOUCHED);
         end
         if (st.prefetched[v]) begin
-          stat[e.slice][o][4]++;
+          stat_add(e.slice, o, 4);
           count_event(e.slice, -1, TE_VUNUSED);
         end
         count_event(e.slice, -1, TE_EVICT);
@@ -1483,7 +2106,10 @@ package fl_ref_pkg;
           fl_line vl = line(st.la[v]);
           vl.wb_pushed--;
         end
-        if (dirty) write_back(st, v);
+        if (dirty) begin
+          data_read(e.slice, e.set, v, st.la[v], 1, e.cycle);
+          write_back(st, v, "eviction");
+        end
       end
 
       // install
@@ -1498,7 +2124,7 @@ package fl_ref_pkg;
       st.prefetched[v] = prefetch;
       st.dirty[v] = 0;
       st.dirty_unknown[v] = l.wb_pushed > l.wb_sent && e.out == MOUT_ALLOC;
-      st.poison[v] = 0;
+      st.clear_data_errors(v);
       st.lost[v] = 0;
       st.fill[v] = null;
       st.born[v] = e.cycle;
@@ -1508,12 +2134,16 @@ package fl_ref_pkg;
       return 1;
     endfunction
 
-    function void write_back(fl_set st, int w);
+    function void write_back(fl_set st, int w, string cause);
       fl_line l = line(st.la[w]);
       strb_t  s = 0;
+      line_t  d;
+      strb_t  unknown;
       l.wb_pushed++;
       for (int k = 0; k < 8; k++) if (st.poison[w][k]) s[k*8+:8] = 8'hFF;
       if (s != 0) make_unknown(st.la[w], s);
+      l.value_at(l.head(), d, unknown);
+      expect_write(st.la[w], d, unknown, '1, 1, st.poison[w], cause);
     endfunction
 
     function bit adoption(fl_mon_ev e, fl_set st, int v, bit prefetch, part_cfg_t kv[$]);
@@ -1586,7 +2216,7 @@ package fl_ref_pkg;
       if (!allocate(e, st, 1)) return;
       st.fill[e.way] = new_miss(e, l, e.way, 1);
       thr_add(e.slice, e.part, 3);
-      stat[e.slice][e.part][2]++;
+      stat_add(e.slice, e.part, 2);
       count_event(e.slice, e.part, TE_PF_ISSUE);
       take_token(e);
     endfunction
@@ -1623,7 +2253,7 @@ package fl_ref_pkg;
       st.fill[w] = null;
       st.dirty[w] = 0;
       st.dirty_unknown[w] = 0;
-      st.poison[w] = 0;
+      st.clear_data_errors(w);
     endfunction
 
     function void maint_step(fl_mon_ev e, fl_set st, int set);
@@ -1694,7 +2324,10 @@ package fl_ref_pkg;
         st.retained[w] = 0;
         return;
       end
-      if (act[0] && st.dirty[w]) write_back(st, w);
+      if (act[0] && st.dirty[w]) begin
+        data_read(e.slice, set, w, st.la[w], 1, e.cycle);
+        write_back(st, w, "maintenance clean");
+      end
       else if (act == 2 && st.dirty[w]) make_unknown(st.la[w]);
       st.dirty[w] = 0;
       if (act[1]) invalidate(e.slice, st, w);
@@ -1748,9 +2381,12 @@ package fl_ref_pkg;
       for (int s = 0; s < cfg.slices; s++) begin
         fl_thr_exp keep[$];
         thr[s][p].cnt   = '{default: 0};
+        thr[s][p].maybe = '{default: 0};
+        thr[s][p].loose_until = now + 1 + REG_WINDOW + SLACK;
         thr[s][p].level = c.level;
         thr[s][p].prev  = 0;
         thr[s][p].max   = 0;
+        thr[s][p].raw_known = 0;
         for (int i = 0; i < thr_exp[s].size(); i++)
         if (thr_exp[s][i].part == p) thr_discard[s][p]++;
         else keep.push_back(thr_exp[s][i]);
@@ -1778,7 +2414,10 @@ package fl_ref_pkg;
       int i = t.cnt[3];
       int u = t.cnt[4];
       t.cnt = '{default: 0};
+      t.maybe = '{default: 0};
       t.closes++;
+      t.last_close = cycle;
+      t.raw_known = 0;
       x.part   = p;
       x.policy = c.policy;
       x.cycle  = cycle;
@@ -1794,8 +2433,11 @@ package fl_ref_pkg;
           avg = (raw + t.prev) >> 1;
           x.raw = int'(raw);
           x.avg = int'(avg);
+          t.raw = int'(raw);
+          t.raw_known = 1;
           x.phase = (avg * 100 <= longint'(t.max) * c.phase);
           if (x.phase) begin
+            t.phases++;
             t.level = (t.level < 5) ? t.level + 1 : 5;
             t.prev  = int'(raw);
             t.max   = int'(raw);
@@ -2088,6 +2730,14 @@ package fl_ref_pkg;
 
     function int closes(int slice, int part);
       return thr[slice][part].closes;
+    endfunction
+
+    function int phase_count(int slice, int part);
+      return thr[slice][part].phases;
+    endfunction
+
+    function longint last_close(int slice, int part);
+      return thr[slice][part].last_close;
     endfunction
 
     // end of test

@@ -579,6 +579,195 @@ module tb_model;
     check(m.errors() == 0, $sformatf("maint: %0d model errors", m.errors()));
   endtask
 
+
+  // eviction and no-allocate memory writes
+
+  function automatic line_t random_line();
+    line_t d;
+    for (int i = 0; i < 16; i++) d[i*32+:32] = $urandom;
+    return d;
+  endfunction
+
+  task automatic t_mem_writes();
+    int s = 50;
+    la_t a;
+    la_t b;
+    la_t c;
+    line_t d;
+    line_t v;
+    strb_t unknown;
+    int e0;
+    fresh(1);
+    part_reg(0, 'h00, 32'h01);
+    part_reg(1, 'h00, 32'h00);
+    settle();
+    a = line_in(0, s);
+    b = line_in(0, s);
+    c = line_in(0, s + 1);
+
+    // one way, so each full write evicts the dirty line before it
+    full_write(a, 0, 0);
+    m.line_value(a, v, unknown);
+    full_write(b, 0, 0, 1, a, 0, 1);
+    e0 = m.errors();
+    m.mem_write(0, a, v, '1, cyc);
+    check(m.errors() == e0, "memory: eviction write-back with the line's value rejected");
+    check(unknown == 0, "memory: written line has unknown bytes");
+    full_write(a, 0, 0, 1, b, 0, 1);
+    m.line_value(b, v, unknown);
+    v[7:0] = ~v[7:0];
+    e0 = m.errors();
+    m.mem_write(0, b, v, '1, cyc);
+    check(m.errors() == e0 + 1, "memory: corrupted write-back byte not flagged");
+    e0 = m.errors();
+    m.mem_write(0, b, v, '1, cyc);
+    check(m.errors() == e0 + 1, "memory: write with no write-back pending not flagged");
+
+    // a no-allocate write carries exactly its own strobes
+    d = random_line();
+    m.write_issued(0, c, d, 64'hFF00, 1);
+    post_commit(MSRC_WRITE, MOUT_NOALLOC, c, 1, 0);
+    e0 = m.errors();
+    m.mem_write(0, c, d, 64'hFFFF, cyc);
+    check(m.errors() == e0 + 1, "memory: no-allocate write with extra strobes not flagged");
+    m.write_issued(0, c, d, 64'hFF00, 1);
+    post_commit(MSRC_WRITE, MOUT_NOALLOC, c, 1, 0);
+    v = ~d;
+    v[127:64] = d[127:64];
+    e0 = m.errors();
+    m.mem_write(0, c, v, 64'hFF00, cyc);
+    check(m.errors() == e0, "memory: no-allocate write with its own bytes rejected");
+  endtask
+
+  // error log, poisoned-address queue and interrupts
+
+  function automatic bit [31:0] info(int code, int set, int way, bit over = 0);
+    return (32'(set) << 16) | (32'(way) << 8) | (32'(code) << 4) | (32'(over) << 1) | 32'h1;
+  endfunction
+
+  function automatic bit slice_errors_flagged(bit [31:0] count, bit [31:0] inf, la_t addr, bit [31:0] pq_status);
+    int e0 = m.errors();
+    m.check_slice_errors(0, count, inf, 32'(addr << 6), 32'(addr >> 26), pq_status, "unit");
+    return m.errors() != e0;
+  endfunction
+
+  task automatic t_errors();
+    int s = 60;
+    la_t a;
+    la_t b;
+    la_t x;
+    string msg;
+    int e0;
+    fresh(1);
+    settle();
+    a = line_in(0, s);
+    b = line_in(0, s);
+
+    // a lost way is logged at the first commit of its set, and maybe again
+    full_write(a, 0, 0);
+    m.tag_error(0, s, 0, 2);
+    m.read_issued(0, b, 0);
+    post_commit(MSRC_READ, MOUT_ERROR, b, 0, 0);
+    check(!slice_errors_flagged({16'd1, 16'd0}, info(LOG_TAG_UE, s, 0), 0, 0), "errors: lost way log rejected");
+    check(slice_errors_flagged({16'd0, 16'd0}, info(LOG_TAG_UE, s, 0), 0, 0), "errors: missing UE count accepted");
+    check(slice_errors_flagged({16'd1, 16'd0}, 0, 0, 0), "errors: ERR_INFO not valid accepted");
+    check(slice_errors_flagged({16'd1, 16'd0}, info(LOG_TAG_CE, s, 0), 0, 0), "errors: wrong type accepted");
+    check(slice_errors_flagged({16'd1, 16'd0}, info(LOG_TAG_UE, s, 1), 0, 0), "errors: wrong way accepted");
+    check(slice_errors_flagged({16'd1, 16'd0}, info(LOG_TAG_UE, s, 0), 0, 32'h1), "errors: queue entry accepted");
+    m.read_issued(0, b, 0);
+    post_commit(MSRC_READ, MOUT_ERROR, b, 0, 0);
+    check(!slice_errors_flagged({16'd2, 16'd0}, info(LOG_TAG_UE, s, 0, 1), 0, 0), "errors: repeated log rejected");
+    check(!slice_errors_flagged({16'd1, 16'd0}, info(LOG_TAG_UE, s, 0), 0, 0), "errors: single log rejected");
+    check(slice_errors_flagged({16'd3, 16'd0}, info(LOG_TAG_UE, s, 0, 1), 0, 0), "errors: third log accepted");
+    e0 = m.errors();
+    m.check_int_status(32'h2, 1, 0, "unit");
+    check(m.errors() == e0, "errors: INT_STATUS.UE with irq_error rejected");
+    m.check_int_status(32'h0, 0, 0, "unit");
+    check(m.errors() == e0 + 1, "errors: INT_STATUS without UE accepted");
+    m.check_int_status(32'h2, 0, 0, "unit");
+    check(m.errors() == e0 + 2, "errors: irq_error low accepted");
+
+    // a poisoned read is logged with the line, a dirty poisoned victim is queued at its write
+    fresh(1);
+    part_reg(0, 'h00, 32'h01);
+    settle();
+    x = line_in(0, s);
+    a = line_in(0, s);
+    full_write(x, 0, 0);
+    m.data_error(0, x, 2, 2);
+    m.read_issued(0, x, 0);
+    post_commit(MSRC_READ, MOUT_HIT, x, 0, 0);
+    check(m.check_read(0, x, 'x, R_SLVERR, msg), {"errors: poisoned read not SLVERR: ", msg});
+    check(!slice_errors_flagged({16'd1, 16'd0}, info(LOG_DATA_UE, s, 0), x, 0), "errors: data UE log rejected");
+    check(slice_errors_flagged({16'd1, 16'd0}, info(LOG_DATA_UE, s, 0), a, 0), "errors: wrong line accepted");
+    full_write(a, 0, 0, 1, x, 0, 1);
+    begin
+      line_t v;
+      strb_t unknown;
+      la_t popped[$];
+      m.line_value(x, v, unknown);
+      check(unknown == 64'hFF << 16, "errors: poisoned word not unknown");
+      m.mem_write(0, x, v, '1, cyc);
+      check(!slice_errors_flagged({16'd2, 16'd0}, info(LOG_DATA_UE, s, 0, 1), x, 1), "errors: queue push rejected");
+      check(slice_errors_flagged({16'd2, 16'd0}, info(LOG_DATA_UE, s, 0, 1), x, 0), "errors: lost push accepted");
+      e0 = m.errors();
+      popped.push_back(a);
+      m.check_popped(0, popped, "unit");
+      check(m.errors() == e0 + 2, "errors: wrong queue entry accepted");
+    end
+
+    // a fill error, then the counters after STAT_CLEAR
+    fresh(1);
+    settle();
+    x = line_in(0, s);
+    m.read_issued(0, x, 0);
+    post_commit(MSRC_READ, MOUT_ALLOC, x, 0, 0);
+    post_mem(EV_MEM_AR, x);
+    post_mem(EV_MEM_R, x, R_DECERR);
+    check(!slice_errors_flagged({16'd1, 16'd0}, info(LOG_FILL, 0, 0) & ~32'h0FFF_0F00, x, 0),
+          "errors: fill error log rejected");
+    check(slice_errors_flagged({16'd1, 16'd0}, info(LOG_FILL, s, 0), x, 0), "errors: set of a fill error accepted");
+    e0 = m.errors();
+    m.check_int_status(32'h4, 0, 0, "unit");
+    check(m.errors() == e0, "errors: FILL_ERR rejected");
+    m.apb_write(16'h040, 32'h4);
+    m.check_int_status(32'h0, 0, 0, "unit");
+    check(m.errors() == e0, "errors: FILL_ERR cleared rejected");
+    m.apb_write(16'h010, 32'h1);
+    check(!slice_errors_flagged(0, info(LOG_FILL, 0, 0) & ~32'h0FFF_0F00, x, 0), "errors: cleared count rejected");
+  endtask
+
+  // register ranges around STAT_CLEAR
+
+  task automatic t_stat_clear();
+    la_t x;
+    longint lo;
+    longint hi;
+    longint lo2;
+    longint hi2;
+    bit known;
+    fresh(1);
+    settle();
+    x = line_in(0, 70);
+    full_write(x, 0, 0);
+    m.read_issued(0, x, 0);
+    post_commit(MSRC_READ, MOUT_HIT, x, 0, 0);
+    m.reg_range(0, 0, 'h00, lo, hi, lo2, hi2, known);
+    check(lo == 1 && hi == 1, $sformatf("stat: HIT %0d to %0d after one hit", lo, hi));
+    m.apb_write(16'h010, 32'h1);
+    m.read_issued(0, x, 0);
+    post_commit(MSRC_READ, MOUT_HIT, x, 0, 0);
+    m.reg_range(0, 0, 'h00, lo, hi, lo2, hi2, known);
+    check(lo == 0 && hi == 1, $sformatf("stat: HIT %0d to %0d for a hit inside the clear window", lo, hi));
+    settle();
+    m.read_issued(0, x, 0);
+    post_commit(MSRC_READ, MOUT_HIT, x, 0, 0);
+    m.reg_range(0, 0, 'h00, lo, hi, lo2, hi2, known);
+    check(lo == 1 && hi == 2, $sformatf("stat: HIT %0d to %0d after the clear window", lo, hi));
+    m.reg_range(0, 0, 'h14, lo, hi, lo2, hi2, known);
+    check(lo == 1 && hi == 1, $sformatf("stat: OCCUPANCY %0d", lo));
+  endtask
+
   initial begin
     t_srrip();
     t_retain();
@@ -589,6 +778,9 @@ module tb_model;
     t_busy_wbb(`FL_BUILD, 1);
     t_data();
     t_lost_and_maint();
+    t_mem_writes();
+    t_errors();
+    t_stat_clear();
     $display("%0d checks, %0d failed", checks, fails);
     if (fails == 0) $display("TEST PASSED");
     else begin
