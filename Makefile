@@ -49,8 +49,8 @@ TEST_RESULTS := $(TESTS:%=$(OUT_BUILD)/test/%.result)
 KNOWN_LIST := dv/known_issues.list
 KNOWN := $(shell test -f $(KNOWN_LIST) && sed -e 's/\#.*//' $(KNOWN_LIST) | awk '$$1 == "$(BUILD)" || $$1 == "all" {print $$2}')
 
-.PHONY: all lint lint-lists elab test tools-check model coverage formal mutants synth pnr clean FORCE
-.PHONY: $(UNITS:%=unit-%) $(TESTS:%=test-%)
+.PHONY: all lint lint-lists elab test tools-check model coverage coverage-build formal mutants synth pnr clean FORCE
+.PHONY: $(UNITS:%=unit-%) $(TESTS:%=test-%) $(TESTS:%=cov-%)
 
 all: lint test elab
 
@@ -138,7 +138,9 @@ $(OUT_BUILD)/unit/%.result: FORCE
 	$(call run_sim,dv/unit/$*/files.f,tb_$*,,unit $*)
 
 # tests named random_init* start from a random two-state state of the design
-test_args = +TEST=$(1) $(if $(filter random_init%,$(1)),$(SIM_RANDOM_INIT))
+# SIM_ARGS adds plusargs to a top-level test, such as +trace or +lines=N
+SIM_ARGS ?=
+test_args = +TEST=$(1) $(if $(filter random_init%,$(1)),$(SIM_RANDOM_INIT)) $(SIM_ARGS)
 
 $(OUT_BUILD)/test/%.result: FORCE
 	$(call run_sim,$(TB_LIST),$(TB_TOP),$(call test_args,$*),test $*)
@@ -199,6 +201,17 @@ $(COV_DIR)/run/%.result: FORCE
 	else result=PASS; fi; \
 	echo "$$result" > $@; \
 	echo "$$result  coverage $*  $$log"
+
+# the instrumented testbench alone, for a look at one test
+coverage-build:
+	@rm -rf $(COV_OBJ) && mkdir -p $(COV_DIR)
+	@MAKEFLAGS= $(call cov_build_cmd,$(TB_LIST),$(TB_TOP),$(BUILD_NUM),$(COV_OBJ)) > $(COV_DIR)/build.log 2>&1 || \
+	  { echo "coverage $(BUILD): build failed, see $(COV_DIR)/build.log"; exit 1; }
+	@echo "coverage $(BUILD): $(COV_OBJ)/V$(TB_TOP) built"
+
+# one test on that testbench
+$(TESTS:%=cov-%): cov-%: $(COV_DIR)/run/%.result
+	@[ "$$(cat $<)" = PASS ]
 
 coverage:
 	@for tool in $(COV_COMMANDS) python3; do \
