@@ -49,7 +49,7 @@ class fl_apb_master;
     vif.penable <= 1'b0;
     transfers++;
     busy = 0;
-    if (write) env.model.apb_write(addr, wdata);
+    if (write) env.model.apb_write(addr, wdata, strb, err);
   endtask
 
   task write(bit [15:0] addr, bit [31:0] data, output bit err, input bit [3:0] strb = 4'hF);

@@ -47,6 +47,11 @@ localparam bit [15:0] CNT_PF_USED = 16'h0C;
 localparam bit [15:0] CNT_EVICT_UNUSED = 16'h10;
 localparam bit [15:0] CNT_OCCUPANCY = 16'h14;
 localparam bit [15:0] CNT_THR_LEVEL = 16'h18;
+localparam bit [15:0] CNT_THR_AVG = 16'h1C;
+localparam bit [15:0] CNT_THR_RAW = 16'h20;
+localparam bit [15:0] CNT_THR_CNT0 = 16'h24;
+localparam bit [15:0] CNT_THR_CNT1 = 16'h28;
+localparam bit [15:0] CNT_THR_CNT2 = 16'h2C;
 
 localparam bit [3:0] MOP_CLEAN_RANGE = 4'h1;
 localparam bit [3:0] MOP_INV_RANGE = 4'h2;

@@ -7,6 +7,11 @@ class fl_env;
 
   int errors;
   int max_messages = 30;
+
+  // end-of-test checks a test may leave out, each set to its reason
+  string skip_register_check;
+  string skip_memory_check;
+  string skip_error_check;
   longint rst_release;
   bit started;
   bit trace;
@@ -191,21 +196,163 @@ class fl_env;
       apb.rd(REG_MAINT_STATUS, status);
     end while (status[0] !== 1'b1 && cycle - t0 < timeout);
     if (status[0] !== 1'b1) error($sformatf("maintenance op 0x%0h not done after %0d cycles", op, timeout));
+    else model.maint_done_seen();
   endtask
 
   // a fresh model after a reset; the errors of the old one still count
   int retired_model_errors;
 
+  // after a reset memory holds every line's value, so the new model starts from it
   function void replace_model();
     model.report();
     retired_model_errors += model.errors();
     model = new(cfg.build);
+    foreach (mem[s]) foreach (mem[s].img[la]) model.preset[la] = mem[s].img[la];
   endfunction
 
-  // result line; the last line printed by every test
+  // prefetch streams run on after the last demand request
+  task wait_commits_quiet(int quiet = 200, int timeout = 200000);
+    longint c;
+    longint t0 = cycle;
+    do begin
+      c = model.commits;
+      tick(quiet);
+    end while (model.commits != c && cycle - t0 < timeout);
+    if (model.commits != c) error($sformatf("commits still arrive %0d cycles after the traffic ended", timeout));
+  endtask
+
+  // interval results are due within 28 cycles per partition of their close
+  task check_registers(string where);
+    bit [15:0] offsets[] = '{CNT_HIT, CNT_MISS, CNT_PF_ISSUED, CNT_PF_USED, CNT_EVICT_UNUSED, CNT_OCCUPANCY,
+                             CNT_THR_LEVEL, CNT_THR_AVG, CNT_THR_RAW, CNT_THR_CNT0, CNT_THR_CNT1, CNT_THR_CNT2};
+    string names[] = '{"HIT", "MISS", "PF_ISSUED", "PF_USED", "EVICT_UNUSED", "OCCUPANCY", "THR_LEVEL", "THR_AVG",
+                       "THR_RAW", "THR_CNT0", "THR_CNT1", "THR_CNT2"};
+    int mismatches = 0;
+    wait_commits_quiet();
+    tick(28 * cfg.parts + 16);
+    if (!model.throttle_settled()) error($sformatf("%s: interval results still pending", where));
+    for (int s = 0; s < cfg.slices; s++)
+      for (int p = 0; p < cfg.parts; p++)
+        foreach (offsets[i]) begin
+          bit [31:0] v;
+          longint lo;
+          longint hi;
+          longint lo2;
+          longint hi2;
+          bit known;
+          bit ok = 1;
+          apb.rd(cnt_reg(s, p, offsets[i]), v);
+          model.reg_range(s, p, offsets[i], lo, hi, lo2, hi2, known);
+          case (offsets[i])
+            CNT_HIT, CNT_MISS, CNT_PF_ISSUED, CNT_PF_USED, CNT_EVICT_UNUSED:
+              ok = (32'(hi) - v) <= 32'(hi - lo);
+            CNT_OCCUPANCY: ok = v == 32'(16'(lo));
+            CNT_THR_LEVEL: ok = v == {16'(lo2), 13'h0, 3'(lo)};
+            CNT_THR_AVG: ok = v == {16'(lo2), 16'(lo)};
+            CNT_THR_RAW: ok = !known || v == 32'(16'(lo));
+            CNT_THR_CNT1: ok = v[31:16] == 0 && v[15:0] >= lo && v[15:0] <= hi;
+            default: ok = v[15:0] >= lo && v[15:0] <= hi && v[31:16] >= lo2 && v[31:16] <= hi2;
+          endcase
+          if (!ok) begin
+            mismatches++;
+            error($sformatf("%s: slice %0d partition %0d %s reads 0x%08h, model expects %s", where, s, p, names[i],
+                            v, (lo == hi && lo2 == hi2) ? $sformatf("0x%0h and 0x%0h", lo, lo2) :
+                            $sformatf("%0d to %0d and %0d to %0d", lo, hi, lo2, hi2)));
+          end
+        end
+    note($sformatf("%s: %0d partition registers compared, %0d differ", where, cfg.slices * cfg.parts * offsets.size(),
+                   mismatches));
+  endtask
+
+  // the poisoned-address queues are emptied when pop is set
+  task check_errors(string where, bit pop = 1);
+    bit [31:0] v[5];
+    bit [15:0] regs[5] = '{SREG_ERR_COUNT, SREG_ERR_INFO, SREG_ERR_ADDR_LO, SREG_ERR_ADDR_HI, SREG_PQ_STATUS};
+    bit irq_error;
+    bit irq_maint;
+    wait_commits_quiet();
+    tick(2 * LOG_SKEW);
+    for (int s = 0; s < cfg.slices; s++) begin
+      foreach (regs[i]) apb.rd(slice_reg(s, regs[i]), v[i]);
+      model.check_slice_errors(s, v[0], v[1], v[2], v[3], v[4], where);
+      if (pop) begin
+        la_t popped[$];
+        bit [31:0] head;
+        bit [31:0] entry;
+        for (int k = 0; k <= PQ_DEPTH; k++) begin
+          apb.rd(slice_reg(s, SREG_PQ_HEAD_HI), head);
+          if (!head[31]) break;
+          apb.rd(slice_reg(s, SREG_PQ_POP), entry);
+          if (!entry[0]) error($sformatf("%s: slice %0d PQ_POP not valid with PQ_HEAD_HI valid", where, s));
+          popped.push_back(la_t'({head[15:0], entry[31:6]}));
+        end
+        apb.rd(slice_reg(s, SREG_PQ_POP), entry);
+        if (entry != 0) error($sformatf("%s: slice %0d PQ_POP of an empty queue reads 0x%08h", where, s, entry));
+        model.check_popped(s, popped, where);
+      end
+    end
+    apb.rd(REG_INT_STATUS, v[0]);
+    tick(3);
+    irq_error = apb_vif.irq_error;
+    irq_maint = apb_vif.irq_maint;
+    model.check_int_status(v[0], irq_error, irq_maint, where);
+    note($sformatf("%s: error registers of %0d slices and INT_STATUS 0x%02h compared, %s", where, cfg.slices, v[0],
+                   model.error_summary()));
+  endtask
+
+  // flush every line to memory, then every memory image against the model's
+  // value of every line that was ever written
+  task check_memory(string where);
+    bit seen[addr_t];
+    int lines = 0;
+    int differ = 0;
+    maint(MOP_FLUSH_ALL);
+    tick(8);
+    foreach (mem[s])
+      if (mem[s].wr_id.num() != 0) error($sformatf("%s: memory %0d has %0d writes outstanding at DONE of a flush", where,
+                                                   s, mem[s].wr_id.num()));
+    foreach (model.lines[la]) if (model.line_written(la)) seen[la] = 1;
+    foreach (model.preset[la]) seen[la] = 1;
+    foreach (mem[s])
+      foreach (mem[s].img[la]) begin
+        seen[la] = 1;
+        if (cfg.slice_of(la << 6) != s) error($sformatf("%s: line 0x%0h was written to memory %0d", where, la, s));
+      end
+    foreach (seen[la]) begin
+      line_t want;
+      line_t have;
+      strb_t unknown;
+      int s = cfg.slice_of(la << 6);
+      model.line_value(la, want, unknown);
+      have = mem[s].peek(la);
+      lines++;
+      for (int b = 0; b < 64; b++)
+        if (!unknown[b] && want[b*8+:8] != have[b*8+:8]) begin
+          differ++;
+          error($sformatf("%s: memory line 0x%0h byte %0d is 0x%02h, model expects 0x%02h after the flush", where, la,
+                          b, have[b*8+:8], want[b*8+:8]));
+          break;
+        end
+    end
+    note($sformatf("%s: %0d written lines compared with memory after a flush, %0d differ, %0d memory writes checked",
+                   where, lines, differ, model.mem_writes_checked));
+  endtask
+
+  // result line, the last line printed by every test; the checks before it get
+  // their own cycle budget, because a flush walks every set
   task finish();
     int model_errors;
     int chk_errors;
+    longint budget = 400000 + 8 * cfg.sets * cfg.ways;
+    if (max_cycles != 0 && max_cycles < cycle + budget) max_cycles = cycle + budget;
+    if (skip_register_check == "") check_registers("end of test");
+    else note($sformatf("register check left out: %s", skip_register_check));
+    if (skip_memory_check == "") begin
+      check_memory("end of test");
+      if (skip_register_check == "") check_registers("after the final flush");
+    end else note($sformatf("memory check left out: %s", skip_memory_check));
+    if (skip_error_check == "") check_errors("end of test");
+    else note($sformatf("error check left out: %s", skip_error_check));
     model.report();
     model_errors = model.errors() + retired_model_errors;
     chk_errors = fl_chk_pkg::chk_errors;

@@ -179,6 +179,7 @@ class fl_axi_master;
       env.error($sformatf("slice %0d: RLAST %0b on beat %0d of %s", slice, last, beat, b.describe()));
     b.beats_done++;
     if (!b.cached()) begin
+      if (b.misrouted && beat == 0) env.model.misroute(cycle);
       if (resp != b.bypass_resp())
         env.error($sformatf("slice %0d: beat %0d resp %0d, expected %0d, %s%s", slice, beat, resp,
                             b.bypass_resp(), b.misrouted ? "misrouted " : "", b.describe()));
@@ -327,6 +328,7 @@ class fl_axi_master;
     b.bresp = resp;
     if (resp == EXOKAY) env.error($sformatf("slice %0d: EXOKAY on B, %s", slice, b.describe()));
     if (!b.cached()) begin
+      if (b.misrouted) env.model.misroute(cycle);
       if (resp != b.bypass_resp())
         env.error($sformatf("slice %0d: B resp %0d, expected %0d, %s", slice, resp, b.bypass_resp(), b.describe()));
     end else begin

@@ -183,6 +183,7 @@ class fl_mem_slave;
         if (aw_q[i].data.size() == aw_q[i].len + 1) begin
           fl_mem_txn t = aw_q[i];
           aw_q.delete(i);
+          env.model.mem_write(slice, t.addr >> 6, t.data[0], t.strb[0], cycle);
           t.due = (t.due > cycle + 1) ? t.due : cycle + 1;
           wr_done_q.push_back(t);
         end
