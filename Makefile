@@ -15,6 +15,7 @@ endif
 BUILD_NUM := $(BUILD_NUM_$(BUILD))
 
 include tools/flow.mk
+include tools/pnr.mk
 
 TOP := fl_top
 RTL_LIST := rtl/fl_rtl.f
@@ -49,6 +50,7 @@ TEST_RESULTS := $(TESTS:%=$(OUT_BUILD)/test/%.result)
 KNOWN_LIST := dv/known_issues.list
 KNOWN := $(shell test -f $(KNOWN_LIST) && sed -e 's/\#.*//' $(KNOWN_LIST) | awk '$$1 == "$(BUILD)" || $$1 == "all" {print $$2}')
 
+.PHONY: pnr-unit pnr-report equiv gls gls-reset
 .PHONY: all lint lint-lists elab test tools-check model coverage coverage-build formal mutants synth pnr clean FORCE
 .PHONY: $(UNITS:%=unit-%) $(TESTS:%=test-%) $(TESTS:%=cov-%)
 
@@ -239,8 +241,119 @@ coverage:
 
 include syn/synth.mk
 
-pnr:
-	@echo "$@: not built yet"; exit 1
+# layout of the slice unit by unit, each unit from pnr/config.mk and the synthesis constraints
+# the units whose RAMs are macros in the small build are laid out there, the others in the formal build
+PNR_LAYOUTS := fl_qos.formal fl_thr.formal fl_pfe.formal fl_mnt.formal fl_csr.formal fl_mem.formal \
+  fl_wbb.formal fl_msh.formal fl_axs.formal fl_tag.small fl_dat_bank.small fl_axs_rob.small
+PNR_OUT := $(OUT)/pnr
+PNR_CONFIG := pnr/config.mk
+PNR_COMMIT := $(shell git describe --always --dirty=+ 2> /dev/null || echo unknown)
+PNR_RESULTS := $(PNR_LAYOUTS:%=$(PNR_OUT)/%/layout.info)
+PNR_UNIT ?=
+
+layout_unit = $(basename $(1))
+layout_build = $(patsubst .%,%,$(suffix $(1)))
+layout_netlist = $(OUT)/synth/$(call layout_build,$(1))/unit/$(call layout_unit,$(1)).v
+layout_routed = $(PNR_OUT)/$(1)/results/asap7/$(call layout_unit,$(1))/base/6_final.v
+
+# layout.info records unit, build, commit and the exit of the flow, which the report reads
+$(PNR_OUT)/%/layout.info: FORCE
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@echo "pnr $*: synthesis and layout, logs in $(@D)"
+	@if $(MAKE) --no-print-directory synth-unit UNIT=$(call layout_unit,$*) BUILD=$(call layout_build,$*) \
+	    > $(@D)/synth.log 2>&1; then \
+	  $(call pnr_flow_cmd,$(PNR_CONFIG),$(@D),$(call layout_unit,$*),$(call layout_netlist,$*)) > $(@D)/flow.log 2>&1; \
+	  status=$$?; \
+	else \
+	  status=synthesis-failed; \
+	fi; \
+	printf 'unit %s\nbuild %s\ncommit %s\nflow_exit %s\n' $(call layout_unit,$*) $(call layout_build,$*) \
+	  $(PNR_COMMIT) $$status > $@
+
+pnr: $(PNR_RESULTS)
+	@$(call pnr_report_cmd,$(PNR_RESULTS:%/layout.info=%))
+
+# one unit of the list, PNR_UNIT=<module>
+pnr-unit:
+	@test -n "$(filter $(PNR_UNIT).%,$(PNR_LAYOUTS))" || \
+	  { echo "pnr-unit: PNR_UNIT must be one of $(basename $(PNR_LAYOUTS))"; exit 1; }
+	@$(MAKE) --no-print-directory $(PNR_OUT)/$(filter $(PNR_UNIT).%,$(PNR_LAYOUTS))/layout.info
+	@$(call pnr_report_cmd,$(PNR_OUT)/$(filter $(PNR_UNIT).%,$(PNR_LAYOUTS)))
+
+# the table of the layouts on disk, without running them
+pnr-report:
+	@$(call pnr_report_cmd,$(PNR_RESULTS:%/layout.info=%))
+
+# every routed netlist against its rtl
+EQUIV_RESULTS := $(PNR_LAYOUTS:%=$(PNR_OUT)/%/equiv/result)
+
+$(PNR_OUT)/%/equiv/result: FORCE
+	@rm -rf $(@D) && mkdir -p $(@D)/in
+	@unit=$(call layout_unit,$*); \
+	libs="$(PNR_CELL_LIBS) $(call pnr_macro_libs,$(call layout_routed,$*))"; \
+	if [ ! -f $(call layout_routed,$*) ]; then \
+	  result="FAIL (no routed netlist)"; \
+	elif ! cp $(call layout_routed,$*) $(@D)/in/net.v || \
+	  ! $(call equiv_ref_cmd,$$unit,$(BUILD_NUM_$(call layout_build,$*)),$(RTL_LIST),$$libs,$(@D)/in/ref.v) \
+	  > $(@D)/ref.log 2>&1; then \
+	  result="FAIL (no reference, see $(@D)/ref.log)"; \
+	elif ! $(call equiv_job_cmd,$$unit,$(@D)/in/ref.v.findings,$$libs) > $(@D)/job.yaml; then \
+	  result="FAIL (no job)"; \
+	else \
+	  ( $(call equiv_run_cmd,$(@D)) ) > $(@D)/run.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q -E '$(EQUIV_PASS_PATTERN)' $(@D)/run.log; then \
+	    result="PASS ($$(grep -h '^golden_x' $(@D)/job.yaml))"; \
+	  else \
+	    result="FAIL (exit $$rc)"; \
+	  fi; \
+	fi; \
+	echo "$$result" > $@; \
+	echo "$$result  equiv $*  $(@D)/run.log"
+
+equiv: $(EQUIV_RESULTS)
+	@failed=0; for result in $^; do grep -q '^PASS' $$result || failed=1; done; exit $$failed
+
+# netlist simulation of the synthesized top, from unknown values
+# the netlist takes the testbench without the rtl lists, and FL_NETLIST leaves out the binds into rtl modules
+GLS_OUT := $(OUT)/gls/$(BUILD)
+GLS_NETLIST := $(OUT)/synth/$(BUILD)/unit/$(TOP).v
+GLS_RESET_TB := dv/gls/tb_gls_reset.sv
+
+$(GLS_OUT)/netlist.done: FORCE
+	@mkdir -p $(@D)
+	@$(MAKE) --no-print-directory synth-unit UNIT=$(TOP) BUILD=$(BUILD) > $(@D)/synth.log 2>&1 || \
+	  { echo "gls: synthesis failed, see $(@D)/synth.log"; exit 1; }
+	@touch $@
+
+$(GLS_OUT)/smoke.f: $(GLS_OUT)/netlist.done
+	@{ echo $(abspath $(GLS_NETLIST)); for model in $(GLS_CELL_MODELS); do echo $$model; done; \
+	  awk -v dir=$(CURDIR)/$(dir $(TB_LIST)) '/^ *(#|\/\/|$$)/ || /rtl\/fl_(rtl|chk)\.f/ {next} \
+	    /^-F / {print "-F " dir $$2; next} /^\+incdir\+/ {print "+incdir+" dir substr($$0, 9); next} {print dir $$0}' \
+	    $(TB_LIST); } > $@
+
+$(GLS_OUT)/reset.f: $(GLS_OUT)/netlist.done
+	@{ echo $(abspath $(GLS_NETLIST)); for model in $(GLS_CELL_MODELS); do echo $$model; done; \
+	  echo $(CURDIR)/$(GLS_RESET_TB); echo +incdir+$(CURDIR)/rtl/include; } > $@
+
+# one netlist run: exit 0, TEST PASSED and no failure line
+# $(call run_gls,FILELIST,TOP,EXTRA_ARGS,LABEL)
+define run_gls
+	@log=$(basename $(1)).log; \
+	timeout $(SIM_TIMEOUT) $(call gls_cmd,$(1),$(2),$(SEED),$(BUILD_NUM),$(3)) > $$log 2>&1; rc=$$?; \
+	if [ $$rc -eq 124 ]; then result="FAIL (timeout after $(SIM_TIMEOUT) s)"; \
+	elif [ $$rc -ne 0 ]; then result="FAIL (exit $$rc)"; \
+	elif grep -q -E '$(SIM_FAIL_PATTERN)' $$log; then result="FAIL (error in log)"; \
+	elif ! grep -q '^TEST PASSED' $$log; then result="FAIL (no TEST PASSED)"; \
+	else result=PASS; fi; \
+	echo "$$result  $(4)  $$log"; \
+	[ "$$result" = PASS ]
+endef
+
+gls: $(GLS_OUT)/smoke.f
+	$(call run_gls,$<,$(TB_TOP),+TEST=smoke,netlist smoke)
+
+gls-reset: $(GLS_OUT)/reset.f
+	$(call run_gls,$<,tb_gls_reset,,netlist reset)
 
 # proofs at the formal build, each one must end PASS
 formal:

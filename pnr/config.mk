@@ -1,0 +1,41 @@
+# one unit of the slice per layout; the Makefile passes PNR_UNIT (top module) and PNR_NETLIST
+PNR_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_DIR)/../syn/fl.sdc
+
+# macros that the netlist instantiates
+PNR_MACROS := $(sort $(shell grep -o -E '\<fake(ram7|regfile)_[0-9]+x[0-9]+\>' $(PNR_NETLIST)))
+export ADDITIONAL_LEFS = $(PNR_MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
+export ADDITIONAL_LIBS = $(PNR_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# slow corner for the steps, both corners for timing
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+PNR_UTILIZATION_fl_dat_bank = 25
+PNR_UTILIZATION_fl_tag = 35
+PNR_UTILIZATION_fl_axs_rob = 40
+export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),50)
+export PLACE_DENSITY = 0.60
+
+# repair every failing end, not a share of them
+export TNS_END_PERCENT = 100
+
+# the constraints cut recovery and removal at the asynchronous clears until the reset net is
+# buffered, so the cut is lifted after the first repair in placement and from there on
+export POST_RESIZE_TCL = $(PNR_DIR)/reset_timed.tcl
+export PRE_DETAIL_PLACE_TCL = $(PNR_DIR)/reset_timed.tcl
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_DIR)/reset_timed.tcl
+export PRE_CTS_TCL = $(PNR_DIR)/reset_timed.tcl
+
+# sign-off figures per corner
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
