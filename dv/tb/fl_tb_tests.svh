@@ -1151,94 +1151,159 @@ class fl_tests;
     env.drain();
   endtask
 
+  // Fills the memory write tracker with no-allocate writes of the given
+  // partition, whose B comes back only after `hold` cycles, and leaves two more
+  // entries behind them. The first of those sits in the send offer, which
+  // fl_mem cannot take while the tracker is full, so every later entry stays
+  // unsent and live in the buffer until the first B. t_free is the earliest
+  // cycle at which a B may arrive.
+  task automatic block_write_port(int s, int part, int hold, output longint t_free);
+    longint t0 = cycle;
+    fl_burst last;
+    env.mem[s].lat_min = hold;
+    env.mem[s].lat_max = hold;
+    env.mem[s].aw_pct = 100;
+    for (int k = 0; k < cfg.mwrs + 2; k++) last = full_write(cfg.rand_line(s), 12'h6E0, part);
+    env.wait_done(last, 2000);
+    while (env.mem[s].wr_id.num() < cfg.mwrs && cycle - t0 < 2000) env.tick();
+    t_free = t0 + hold;
+    if (env.mem[s].wr_id.num() < cfg.mwrs)
+      env.error($sformatf("slice %0d: %0d of %0d memory writes outstanding, the write tracker did not fill", s,
+                          env.mem[s].wr_id.num(), cfg.mwrs));
+    env.mem[s].lat_min = 100;
+    env.mem[s].lat_max = 100;
+  endtask
+
+  // every write of slice s has its B
+  task automatic wait_writes_done(int s, int timeout);
+    longint t0 = cycle;
+    while ((env.mem[s].wr_id.num() != 0 || env.mem[s].aw_q.size() != 0 || env.mem[s].wr_done_q.size() != 0) &&
+           cycle - t0 < timeout)
+      env.tick();
+    if (env.mem[s].wr_id.num() != 0)
+      env.error($sformatf("memory %0d: %0d writes still outstanding after %0d cycles", s, env.mem[s].wr_id.num(),
+                          timeout));
+  endtask
+
   // line protocol models, P2: a buffer entry cancelled by ownership transfer wakes nobody
   task t_p2();
-    int bound = 500;
+    int bound = 400;
+    int hold = 3000;
     int taken = 0;
     int rounds = 0;
+    int per_slice = (cfg.slices > 2) ? 1 : 3;
+    bit [31:0] all_ways = (cfg.ways == 16) ? 32'hFFFF : (32'h1 << cfg.ways) - 1;
     env.set_memory(100, 100, 100);
-    env.part_write(1, PREG_WAYS, 32'h0);
+    env.part_write(0, PREG_WAYS, all_ways & ~32'h1);
+    env.part_write(1, PREG_WAYS, 32'h1);
     env.part_write(1, PREG_WB_MAX, 1);
+    env.part_write(2, PREG_WAYS, 32'h0);
     all_pf_fixed(0);
     settle();
     start_aw_watch();
+    start_ar_watch();
     for (int s = 0; s < cfg.slices; s++)
-      for (int d = 0; d <= 12; d++) begin
-        addr_t x = cfg.rand_line(s);
-        addr_t y = cfg.rand_line(s);
-        fl_burst wx1;
+      for (int round = 0; round < per_slice; round++) begin
+        int st = $urandom_range(cfg.sets - 1);
+        addr_t x = cfg.line_in_set(s, st);
+        addr_t z = cfg.line_in_set(s, st);
+        addr_t y = cfg.line_in_set(s, st);
+        int d = $urandom_range(40);
+        fl_burst w;
         fl_burst wy;
-        fl_burst wx0;
+        fl_burst rx;
         fl_burst r;
-        fl_burst parked;
-        bit y_early;
-        hold_memory(s, parked);
-        wx1 = env.write(x, 0, 6, INCR, 12'h710, 1);
-        env.wait_done(wx1, 2000);
-        wy = env.write(y, 0, 6, INCR, 12'h711, 1);
+        longint t_free;
+        bit reached;
+
+        // x, dirty in partition 1's way, is evicted by z into the buffer
+        // while the write port is blocked, which takes the partition's only
+        // write-back room
+        w = full_write(x, 12'h710, 1);
+        env.wait_done(w, 2000);
+        block_write_port(s, 2, hold, t_free);
+        w = full_write(z, 12'h711, 1);
+        env.wait_done(w, 2000);
+
+        // y would evict dirty z, so it is refused on the write-back room
+        wy = env.write(y, 0, 6, INCR, 12'h712, 1);
         wy.wstrb[0] = 64'h00FF_FF00_0000_0000;
         wy.compute();
+        wy.expect_resp = OKAY;
+        while (wy.t_addr == 0 && cycle < t_free) env.tick();
         env.tick(d);
-        wx0 = env.write(x, 0, 6, INCR, 12'h712, 0);
-        env.wait_done(wx0, 2000);
 
-        // memory takes no write in this window
-        env.tick(bound);
-        y_early = wy.done;
-        if (wy.done && wy.t_done < wx0.t_addr)
+        // partition 0 takes x over from the buffer, which must free the room
+        rx = env.read(x, 0, 6, INCR, 12'h713, 0);
+        rx.expect_resp = OKAY;
+        env.wait_done(rx, 2000);
+        while (!wy.done && cycle < rx.t_done + bound && cycle < t_free) env.tick();
+        // y was refused when its fill read left only after x's takeover
+        reached = rx.done && rx.t_done < t_free && wy.t_addr != 0 && wy.t_addr < rx.t_addr && ar_count(x) == 0 &&
+            aw_count(x) == 0 && (!mem_ar_cycle.exists(y >> 6) || mem_ar_cycle[y>>6] > rx.t_addr);
+        if (wy.done && wy.t_done < rx.t_addr)
           env.error($sformatf("slice %0d: partition 1 had two write-backs in flight with WB_MAX 1 (0x%0h, 0x%0h)", s,
-                              x, y));
-        release_memory(s);
-        env.wait_done(wy, 5000);
-        while (aw_count(y) == 0 && cycle - wy.t_done < 2000) env.tick();
-        wait_mem_quiet(s);
-        rounds++;
-
-        // x never written means partition 0 took its entry over, and that
-        // must free partition 1's quota without any memory traffic
-        if (aw_count(x) == 0) begin
+                              x, z));
+        if (reached) begin
           taken++;
-          if (!y_early)
+          if (!wy.done)
             env.error($sformatf(
-                "slice %0d: x 0x%0h was taken over with memory writes held, and partition 1's write of 0x%0h still waited %0d cycles later",
+                "slice %0d: x 0x%0h was taken over with the write port blocked, and partition 1's write of 0x%0h still waited %0d cycles later",
                 s, x, y, bound));
         end
-        if (aw_count(y) != 1)
-          env.error($sformatf("slice %0d: memory got %0d writes of 0x%0h, expected one", s, aw_count(y), y));
-        if (env.mem[s].peek(y >> 6) != model_line(y))
-          env.error($sformatf("slice %0d: memory line 0x%0h does not hold partition 1's bytes", s, y));
-        r = env.read(x, 0, 6, INCR, 12'h713, 0);
+        env.note($sformatf("review_p2: slice %0d round %0d, delay %0d: %s, write of y %s", s, round, d,
+                           reached ? "x taken over unsent" : "x not taken over unsent",
+                           wy.done ? $sformatf("done %0d cycles after the takeover", wy.t_done - rx.t_done) :
+                                     "still waiting"));
+
+        // z reaches memory once, x never from partition 1's entry
+        env.wait_done(wy, hold + 3000);
+        wait_writes_done(s, hold + 3000);
+        rounds++;
+        if (aw_count(z) != 1)
+          env.error($sformatf("slice %0d: memory got %0d writes of 0x%0h, expected one", s, aw_count(z), z));
+        else if (env.mem[s].peek(z >> 6) != model_line(z))
+          env.error($sformatf("slice %0d: memory line 0x%0h does not hold partition 1's data", s, z));
+        if (reached && aw_count(x) != 0)
+          env.error($sformatf("slice %0d: x 0x%0h reached memory after partition 0 took it over", s, x));
+        r = env.read(x, 0, 6, INCR, 12'h714, 1);
         r.expect_resp = OKAY;
-        r = env.read(y, 0, 6, INCR, 12'h714, 1);
+        r = env.read(y, 0, 6, INCR, 12'h715, 0);
         r.expect_resp = OKAY;
         env.drain();
       end
-    env.note($sformatf("review_p2: x's entry was taken over in %0d of %0d rounds", taken, rounds));
-    if (taken == 0) env.error("x's entry was always sent before partition 0's write, so the case was not reached");
+    env.note($sformatf("review_p2: x's entry was taken over unsent in %0d of %0d rounds", taken, rounds));
+    if (taken == 0)
+      env.error("x's entry was never taken over unsent while partition 1's write waited on its room, so the case was not reached");
   endtask
 
   // line protocol models, P3: clean-invalidate can report done while memory is stale
   task t_p3();
     bit [31:0] status;
-    int from_buffer = 0;
+    int hold = 2000;
+    int found_held = 0;
     int rounds = 0;
+    int per_slice = (cfg.slices > 2) ? 2 : 6;
     env.set_memory(60, 60, 100);
     env.part_write(1, PREG_WAYS, 32'h0);
+    env.part_write(2, PREG_WAYS, 32'h0);
     all_pf_fixed(0);
     settle();
     start_aw_watch();
     for (int s = 0; s < cfg.slices; s++)
-      for (int k = 0; k <= 30; k += 2) begin
+      for (int round = 0; round < per_slice; round++) begin
         addr_t x = cfg.rand_line(s);
         addr_t base = x & ~48'hFF;
+        int k = 20 * round;
         fl_burst w;
         fl_burst r;
         longint t_cmd = 0;
-        longint t_read = 0;
-        longint t_release = 0;
-        fl_burst parked;
-        hold_memory(s, parked);
-        w = env.write(x, 0, 6, INCR, 12'h720, 1);
+        longint t_done = 0;
+        longint t_free;
+
+        // x waits unsent in the buffer behind a full write tracker
+        block_write_port(s, 2, hold, t_free);
+        w = full_write(x, 12'h720, 1);
         env.wait_done(w, 2000);
         env.apb.wr(REG_MAINT_ADDR_LO, 32'(base) & 32'hFFFF_FFC0);
         env.apb.wr(REG_MAINT_ADDR_HI, 32'(base >> 32));
@@ -1246,38 +1311,45 @@ class fl_tests;
         fork
           begin
             longint t0;
-            env.tick(6);
             env.apb.wr(REG_MAINT_CMD, 32'(MOP_CINV_RANGE));
             t_cmd = cycle;
             t0 = cycle;
             do env.apb.rd(REG_MAINT_STATUS, status); while (status[0] !== 1'b1 && cycle - t0 < 20000);
+            t_done = cycle;
             if (status[0] !== 1'b1) env.error($sformatf("slice %0d: clean-invalidate not done", s));
           end
           begin
+            // an allocating read of x after the walk has passed it
+            while (t_cmd == 0) env.tick();
             env.tick(k);
             r = env.read(x, 0, 6, INCR, 12'h721, 0);
             r.expect_resp = OKAY;
-            t_read = cycle;
-            env.tick(200);
-            t_release = cycle;
-            release_memory(s);
+            while (r.t_addr == 0) env.tick();
           end
         join
 
-        // memory must hold x at DONE
-        if (env.mem[s].wr_line.exists(x >> 6) && env.mem[s].wr_line[x>>6] > 0)
-          env.error($sformatf("slice %0d: MAINT DONE with the write of 0x%0h outstanding at memory", s, x));
+        // memory holds x at DONE, and nothing written before DONE is still outstanding
+        if (env.mem[s].wr_id.num() != 0)
+          env.error($sformatf("slice %0d: MAINT DONE with %0d memory writes outstanding", s, env.mem[s].wr_id.num()));
         if (env.mem[s].peek(x >> 6) != model_line(x))
           env.error($sformatf(
-              "slice %0d: MAINT DONE with memory line 0x%0h stale, read issued %0d cycles from the command (%0d memory writes of it)",
-              s, x, t_read - t_cmd, aw_count(x)));
-        rounds++;
-        if (r.done && r.t_done < t_release) from_buffer++;
+              "slice %0d: MAINT DONE with memory line 0x%0h stale, read issued %0d cycles after the command (%0d memory writes of it)",
+              s, x, r.t_addr - t_cmd, aw_count(x)));
         env.wait_done(r, 5000);
+        rounds++;
+
+        // the read met the walked entry when it came after the command and
+        // was answered only after x's write had left for memory
+        if (r.done && r.t_addr > t_cmd && mem_aw_cycle.exists(x >> 6) && mem_aw_cycle[x>>6] > r.t_addr &&
+            r.t_done > mem_aw_cycle[x>>6])
+          found_held++;
+        env.note($sformatf("review_p3: slice %0d round %0d, read %0d cycles after the command and answered at %0d, x written at %0d, DONE at %0d",
+                           s, round, r.t_addr - t_cmd, r.t_done - t_cmd,
+                           mem_aw_cycle.exists(x >> 6) ? mem_aw_cycle[x>>6] - t_cmd : -1, t_done - t_cmd));
         env.drain();
       end
-    env.note($sformatf("review_p3: the read of x was served from the buffer in %0d of %0d rounds", from_buffer, rounds));
-    if (from_buffer == 0) env.error("no read of x found its unsent write-back, so the case was not reached");
+    env.note($sformatf("review_p3: the read of x found its unsent, walked entry in %0d of %0d rounds", found_held, rounds));
+    if (found_held == 0) env.error("no read of x met its write-back unsent after the walk had passed it, so the case was not reached");
   endtask
 
   // warms a working set of hits in partition 0
@@ -2434,6 +2506,7 @@ class fl_tests;
 
   // memory AR handshakes by line address, seen at the memory ports
   int mem_ar_count[addr_t];
+  longint mem_ar_cycle[addr_t];
   bit mem_ar_watched;
 
   task watch_mem_ar(int s);
@@ -2442,6 +2515,7 @@ class fl_tests;
       if (env.mem[s].vif.rst_n === 1'b1 && env.mem[s].vif.arvalid === 1'b1 && env.mem[s].vif.arready === 1'b1) begin
         addr_t la = addr_t'(env.mem[s].vif.araddr) >> 6;
         mem_ar_count[la] = mem_ar_count.exists(la) ? mem_ar_count[la] + 1 : 1;
+        mem_ar_cycle[la] = cycle;
       end
     end
   endtask
