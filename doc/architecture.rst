@@ -182,6 +182,21 @@ Stage  Work
        later.
 =====  ========================================================================
 
+``fl_tag`` holds the tag banks, the replacement-state array, the stage-2
+lookups and the tag write buffer, and places one module per stage around them.
+
+================  ============================================================
+Module            Contents
+================  ============================================================
+``fl_tag_s1``     Set hashes, blocking test, ``fl_tag_arb``, request record
+``fl_tag_ctl``    Initialization, skid register, valid bits, request records
+                  and event history of stages 2 to 5, advance and hold
+``fl_tag_s3``     Stall capture, SECDED decode, compare, parity check
+``fl_tag_s4``     Stage-4 registers, ``fl_tag_dec``, data-bank read
+``fl_tag_s5``     Stage-5 registers, commit, row encode, owner commands,
+                  answers, events and the commit monitor
+================  ============================================================
+
 Arbitration order is demand first, then fill-side updates, maintenance and
 prefetch probes. Reads and writes alternate when both are ready. A source that
 has been valid and not granted for 32 cycles becomes urgent and is granted

@@ -12,9 +12,14 @@ fl_axs_wr.v
 fl_axs_rob.v
 fl_axs.v
 fl_tag_arb.v
+fl_tag_victim.v
 fl_tag_dec.v
 fl_tag_twb.v
-fl_tag_victim.v
+fl_tag_s1.v
+fl_tag_ctl.v
+fl_tag_s3.v
+fl_tag_s4.v
+fl_tag_s5.v
 fl_tag.v
 fl_dat_fifo.v
 fl_dat_bank.v

@@ -174,6 +174,7 @@ module fl_tag (
 
   `include "fl_params.vh"
   `include "fl_defs.vh"
+  `include "fl_tag_req.vh"
 
   input wire clk;
   input wire rst_n;
@@ -346,10 +347,7 @@ module fl_tag (
   input wire [PARTS*2-1:0] qos_ret_mode;
   input wire [PARTS-1:0] qos_pf_near;
   input wire [PARTS*2-1:0] qos_mshr_room;
-  // adoption reads the feedback taps and bit 0 only
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [15:0] qos_lfsr;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire tag_lfsr_step;
 
   // commit events
@@ -392,191 +390,93 @@ module fl_tag (
   output wire [ROB_W-1:0] tag_mon_rob;
   output wire [WDB_W-1:0] tag_mon_wdb;
 
-
-
-  // request record carried down the pipe
-  localparam integer R_SRC = 0;
-  localparam integer R_ADDR = R_SRC + MSRC_W;
-  localparam integer R_SET = R_ADDR + LA_W;
-  localparam integer R_PART = R_SET + SET_W;
-  localparam integer R_ROB = R_PART + PART_W;
-  localparam integer R_WDB = R_ROB + ROB_W;
-  localparam integer R_WFULL = R_WDB + WDB_W;
-  localparam integer R_MOP = R_WFULL + 1;
-  localparam integer R_MWAY = R_MOP + MOP_W;
-  localparam integer R_MPART = R_MWAY + WAY_W;
-  localparam integer R_MONLY = R_MPART + PART_W;
-  localparam integer REQ_W = R_MONLY + 1;
-
-  // arbitration sources
-  localparam integer SRCS = 5;
-  localparam integer SRC_RD = 0;
-  localparam integer SRC_WR = 1;
-  localparam integer SRC_FUPD = 2;
-  localparam integer SRC_MNT = 3;
-  localparam integer SRC_PRB = 4;
-
-  // arrays
-  localparam integer TROW_BITS = WAYS * TCODE_W;
   localparam integer TAG_DEPTH = (TBANK_ROWS < 2) ? 2 : TBANK_ROWS;
   localparam integer TADDR_W = $clog2(TAG_DEPTH);
-  localparam integer RS_BITS = WAYS * RWAY_W;
-  localparam integer TP_RETAINED = TAG_W + PART_W + 1;
-  localparam [RWAY_W-1:0] RS_WAY_RESET = {2'd3, 1'b0, 1'b0};
-  localparam [TCHK_W-1:0] TCHK_LOST = {{(TCHK_W - 2) {1'b0}}, 2'b11};
 
-  // stage-3 inputs that must survive a stall
-  localparam integer CAP_W = TROW_BITS + RROW_W + 1 + MSHR_W + 3 + WAYS + 1 + WBB_W + 1 + DATA_W + STRB_W;
-
-  // lfsr taps of the adoption sequence
-  localparam integer LFSR_T0 = 15;
-  localparam integer LFSR_T1 = 13;
-  localparam integer LFSR_T2 = 12;
-  localparam integer LFSR_T3 = 10;
-
-  genvar w;
   genvar k;
 
-  // initialization
+  // pipe state
+  wire tag_init_busy_q;
+  wire tag_init_done_q;
+  wire [RSROW_W-1:0] tag_init_idx_q;
+  wire tag_adv;
+  wire tag_hold_s5;
+  wire tag_leave_s5;
+  wire tag_drd_stall_s4;
+  wire [WAKE_W-1:0] tag_evt;
+  wire tag_skid_valid_q;
+  wire [REQ_W-1:0] tag_skid_req_q;
+  wire tag_valid_s2;
+  wire tag_fresh_s2;
+  wire [REQ_W-1:0] tag_req_s2;
+  wire tag_held_s3;
+  wire tag_valid_s3;
+  wire [REQ_W-1:0] tag_req_s3;
+  wire tag_valid_s4;
+  wire [REQ_W-1:0] tag_req_s4;
+  wire tag_valid_s5;
+  wire [REQ_W-1:0] tag_req_s5;
+  wire [WAKE_W-1:0] tag_saw_s5;
 
-  reg tag_init_busy_q;
-  reg tag_init_done_q;
-  reg [RSROW_W-1:0] tag_init_idx_q;
-  wire tag_init_last = (tag_init_idx_q == RSTATE_ROWS[RSROW_W-1:0] - 1'b1);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_init_busy_q <= 1'b0;
-      tag_init_done_q <= 1'b0;
-      tag_init_idx_q  <= {RSROW_W{1'b0}};
-    end else if (mnt_init_start) begin
-      tag_init_busy_q <= 1'b1;
-      tag_init_done_q <= 1'b0;
-      tag_init_idx_q  <= {RSROW_W{1'b0}};
-    end else if (tag_init_busy_q) begin
-      tag_init_idx_q <= tag_init_idx_q + 1'b1;
-      if (tag_init_last) begin
-        tag_init_busy_q <= 1'b0;
-        tag_init_done_q <= 1'b1;
-      end
-    end
-  end
-
-  assign tag_init_done = tag_init_done_q;
-
-  // stage 1: set of every source, blocking, arbitration
-
-  wire [SET_W-1:0] tag_rd_set_s1;
-  wire [SET_W-1:0] tag_wr_set_s1;
-  wire [SET_W-1:0] tag_prb_set_s1;
-  wire [SET_W-1:0] tag_mnt_hash_s1;
-  wire [SET_W-1:0] tag_mnt_set_s1;
-  wire tag_mnt_by_addr_s1;
-
-  fl_set_hash #(
-      .BUILD(BUILD)
-  ) u_rd_hash (
-      .line_addr(axs_rd_addr),
-      .set(tag_rd_set_s1)
-  );
-
-  fl_set_hash #(
-      .BUILD(BUILD)
-  ) u_wr_hash (
-      .line_addr(axs_wr_addr),
-      .set(tag_wr_set_s1)
-  );
-
-  fl_set_hash #(
-      .BUILD(BUILD)
-  ) u_prb_hash (
-      .line_addr(pfe_prb_addr),
-      .set(tag_prb_set_s1)
-  );
-
-  fl_set_hash #(
-      .BUILD(BUILD)
-  ) u_mnt_hash (
-      .line_addr(mnt_req_addr),
-      .set(tag_mnt_hash_s1)
-  );
-
-  assign tag_mnt_by_addr_s1 = (mnt_req_op == MOP_CLEAN_ADDR) | (mnt_req_op == MOP_INV_ADDR) |
-      (mnt_req_op == MOP_CINV_ADDR);
-  assign tag_mnt_set_s1 = tag_mnt_by_addr_s1 ? tag_mnt_hash_s1 : mnt_req_set;
-
-  // data scrub way, one per scrub step, moved on after the last set of this pipe
-  reg [WAY_W-1:0] tag_scrub_way_q;
-  wire tag_mnt_scrub_s1 = (mnt_req_op == MOP_SCRUB_SET);
-
-  // pipeline state referenced by the blocking test
-  reg tag_skid_valid_q;
-  reg [REQ_W-1:0] tag_skid_req_q;
-  reg tag_valid_s2;
-  reg tag_fresh_s2;
-  reg tag_held_s3;
-  reg tag_valid_s3;
-  reg tag_valid_s4;
-  reg tag_valid_s5;
-  reg [REQ_W-1:0] tag_req_s2;
-  reg [REQ_W-1:0] tag_req_s3;
-  reg [REQ_W-1:0] tag_req_s4;
-  // stage 5 reads only the op of the maintenance fields
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [REQ_W-1:0] tag_req_s5;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // tag write buffer
   wire [1:0] tag_twb_entry_valid;
   wire [2*SET_W-1:0] tag_twb_entry_set;
   wire tag_twb_force;
   wire tag_twb_room;
+  wire tag_twb_push;
+  wire [TROW_BITS-1:0] tag_row_new_s5;
 
-  wire [SRCS-1:0] tag_src_valid_s1 = {
-    pfe_prb_valid, mnt_req_valid, msh_fupd_valid, axs_wr_valid, axs_rd_valid
-  };
-  wire [SRCS*SET_W-1:0] tag_src_set_s1 = {
-    tag_prb_set_s1, tag_mnt_set_s1, msh_fupd_set, tag_wr_set_s1, tag_rd_set_s1
-  };
-  wire [SRCS-1:0] tag_src_pipe_s1;
-  wire [SRCS-1:0] tag_src_twb_s1;
+  // stage 1: set of every source, blocking, arbitration
 
-  generate
-    for (k = 0; k < SRCS; k = k + 1) begin : g_block
-      wire [SET_W-1:0] tag_set = tag_src_set_s1[k*SET_W+:SET_W];
-      assign tag_src_pipe_s1[k] =
-          (tag_skid_valid_q & (tag_skid_req_q[R_SET+:SET_W] == tag_set)) |
-          (tag_valid_s2 & (tag_req_s2[R_SET+:SET_W] == tag_set)) |
-          (tag_valid_s3 & (tag_req_s3[R_SET+:SET_W] == tag_set)) |
-          (tag_valid_s4 & (tag_req_s4[R_SET+:SET_W] == tag_set)) |
-          (tag_valid_s5 & (tag_req_s5[R_SET+:SET_W] == tag_set));
-      assign tag_src_twb_s1[k] =
-          (tag_twb_entry_valid[0] & (tag_twb_entry_set[0+:SET_W] == tag_set)) |
-          (tag_twb_entry_valid[1] & (tag_twb_entry_set[SET_W+:SET_W] == tag_set));
-    end
-  endgenerate
-
-  // a buffered tag write that holds up a request, or has waited too long, gets an idle stage 2
-  wire tag_bubble_s1 = tag_twb_force | (|(tag_src_valid_s1 & tag_src_twb_s1));
-  wire tag_arb_enable_s1 = tag_init_done_q & ~tag_init_busy_q & ~tag_skid_valid_q & ~tag_bubble_s1;
   wire [SRCS-1:0] tag_grant_s1;
+  wire [REQ_W-1:0] tag_req_s1;
 
-  fl_tag_arb #(
+  fl_tag_s1 #(
       .BUILD(BUILD)
-  ) u_arb (
+  ) u_s1 (
       .clk(clk),
       .rst_n(rst_n),
-      .arb_valid(tag_src_valid_s1),
-      .arb_blocked(tag_src_pipe_s1 | tag_src_twb_s1),
-      .arb_enable(tag_arb_enable_s1),
-      .arb_grant(tag_grant_s1)
+      .axs_rd_valid(axs_rd_valid),
+      .axs_rd_addr(axs_rd_addr),
+      .axs_rd_part(axs_rd_part),
+      .axs_rd_rob(axs_rd_rob),
+      .axs_wr_valid(axs_wr_valid),
+      .axs_wr_addr(axs_wr_addr),
+      .axs_wr_part(axs_wr_part),
+      .axs_wr_wdb(axs_wr_wdb),
+      .axs_wr_full(axs_wr_full),
+      .msh_fupd_valid(msh_fupd_valid),
+      .msh_fupd_set(msh_fupd_set),
+      .msh_fupd_way(msh_fupd_way),
+      .msh_fupd_addr(msh_fupd_addr),
+      .mnt_req_valid(mnt_req_valid),
+      .mnt_req_op(mnt_req_op),
+      .mnt_req_addr(mnt_req_addr),
+      .mnt_req_set(mnt_req_set),
+      .mnt_req_way(mnt_req_way),
+      .mnt_req_part(mnt_req_part),
+      .mnt_req_part_only(mnt_req_part_only),
+      .pfe_prb_valid(pfe_prb_valid),
+      .pfe_prb_addr(pfe_prb_addr),
+      .pfe_prb_part(pfe_prb_part),
+      .tag_init_busy_q(tag_init_busy_q),
+      .tag_init_done_q(tag_init_done_q),
+      .tag_skid_valid_q(tag_skid_valid_q),
+      .tag_skid_req_q(tag_skid_req_q),
+      .tag_valid_s2(tag_valid_s2),
+      .tag_req_s2(tag_req_s2),
+      .tag_valid_s3(tag_valid_s3),
+      .tag_req_s3(tag_req_s3),
+      .tag_valid_s4(tag_valid_s4),
+      .tag_req_s4(tag_req_s4),
+      .tag_valid_s5(tag_valid_s5),
+      .tag_req_s5(tag_req_s5),
+      .tag_twb_entry_valid(tag_twb_entry_valid),
+      .tag_twb_entry_set(tag_twb_entry_set),
+      .tag_twb_force(tag_twb_force),
+      .tag_grant_s1(tag_grant_s1),
+      .tag_req_s1(tag_req_s1)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_scrub_way_q <= {WAY_W{1'b0}};
-    end else if (tag_grant_s1[SRC_MNT] && tag_mnt_scrub_s1 && (&mnt_req_set[SET_W-1:1])) begin
-      tag_scrub_way_q <= tag_scrub_way_q + 1'b1;
-    end
-  end
 
   assign tag_rd_ready   = tag_grant_s1[SRC_RD];
   assign tag_wr_ready   = tag_grant_s1[SRC_WR];
@@ -584,93 +484,42 @@ module fl_tag (
   assign tag_mreq_ready = tag_grant_s1[SRC_MNT];
   assign tag_prb_ready  = tag_grant_s1[SRC_PRB];
 
-  // granted request
-  reg [REQ_W-1:0] tag_req_s1;
-  always @(*) begin
-    tag_req_s1 = {REQ_W{1'b0}};
-    if (tag_grant_s1[SRC_RD]) begin
-      tag_req_s1[R_SRC+:MSRC_W]  = MSRC_READ;
-      tag_req_s1[R_ADDR+:LA_W]   = axs_rd_addr;
-      tag_req_s1[R_SET+:SET_W]   = tag_rd_set_s1;
-      tag_req_s1[R_PART+:PART_W] = axs_rd_part;
-      tag_req_s1[R_ROB+:ROB_W]   = axs_rd_rob;
-    end else if (tag_grant_s1[SRC_WR]) begin
-      tag_req_s1[R_SRC+:MSRC_W] = MSRC_WRITE;
-      tag_req_s1[R_ADDR+:LA_W] = axs_wr_addr;
-      tag_req_s1[R_SET+:SET_W] = tag_wr_set_s1;
-      tag_req_s1[R_PART+:PART_W] = axs_wr_part;
-      tag_req_s1[R_WDB+:WDB_W] = axs_wr_wdb;
-      tag_req_s1[R_WFULL] = axs_wr_full;
-    end else if (tag_grant_s1[SRC_FUPD]) begin
-      tag_req_s1[R_SRC+:MSRC_W] = MSRC_FILLUPD;
-      tag_req_s1[R_ADDR+:LA_W]  = msh_fupd_addr;
-      tag_req_s1[R_SET+:SET_W]  = msh_fupd_set;
-      tag_req_s1[R_MWAY+:WAY_W] = msh_fupd_way;
-    end else if (tag_grant_s1[SRC_MNT]) begin
-      tag_req_s1[R_SRC+:MSRC_W] = MSRC_MAINT;
-      tag_req_s1[R_ADDR+:LA_W] = mnt_req_addr;
-      tag_req_s1[R_SET+:SET_W] = tag_mnt_set_s1;
-      tag_req_s1[R_PART+:PART_W] = mnt_req_part;
-      tag_req_s1[R_MOP+:MOP_W] = mnt_req_op;
-      tag_req_s1[R_MWAY+:WAY_W] = tag_mnt_scrub_s1 ? tag_scrub_way_q : mnt_req_way;
-      tag_req_s1[R_MPART+:PART_W] = mnt_req_part;
-      tag_req_s1[R_MONLY] = mnt_req_part_only;
-    end else if (tag_grant_s1[SRC_PRB]) begin
-      tag_req_s1[R_SRC+:MSRC_W]  = MSRC_PREFETCH;
-      tag_req_s1[R_ADDR+:LA_W]   = pfe_prb_addr;
-      tag_req_s1[R_SET+:SET_W]   = tag_prb_set_s1;
-      tag_req_s1[R_PART+:PART_W] = pfe_prb_part;
-    end
-  end
+  // initialization and pipeline control
 
-  // pipeline control
+  fl_tag_ctl #(
+      .BUILD(BUILD)
+  ) u_ctl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mnt_init_start(mnt_init_start),
+      .msh_free_evt(msh_free_evt),
+      .wbb_free_evt(wbb_free_evt),
+      .tag_grant_s1(tag_grant_s1),
+      .tag_req_s1(tag_req_s1),
+      .tag_leave_s5(tag_leave_s5),
+      .tag_drd_stall_s4(tag_drd_stall_s4),
+      .tag_init_busy_q(tag_init_busy_q),
+      .tag_init_done_q(tag_init_done_q),
+      .tag_init_idx_q(tag_init_idx_q),
+      .tag_adv(tag_adv),
+      .tag_hold_s5(tag_hold_s5),
+      .tag_evt(tag_evt),
+      .tag_skid_valid_q(tag_skid_valid_q),
+      .tag_skid_req_q(tag_skid_req_q),
+      .tag_valid_s2(tag_valid_s2),
+      .tag_fresh_s2(tag_fresh_s2),
+      .tag_req_s2(tag_req_s2),
+      .tag_held_s3(tag_held_s3),
+      .tag_valid_s3(tag_valid_s3),
+      .tag_req_s3(tag_req_s3),
+      .tag_valid_s4(tag_valid_s4),
+      .tag_req_s4(tag_req_s4),
+      .tag_valid_s5(tag_valid_s5),
+      .tag_req_s5(tag_req_s5),
+      .tag_saw_s5(tag_saw_s5)
+  );
 
-  wire tag_leave_s5;
-  wire tag_hold_s5 = tag_valid_s5 & ~tag_leave_s5;
-  wire tag_drd_stall_s4;
-  wire tag_adv = ~tag_hold_s5 & ~tag_drd_stall_s4;
-  wire [WAKE_W-1:0] tag_evt = {wbb_free_evt, msh_free_evt};
-  reg [WAKE_W-1:0] tag_saw_s2;
-  reg [WAKE_W-1:0] tag_saw_s3;
-  reg [WAKE_W-1:0] tag_saw_s4;
-  reg [WAKE_W-1:0] tag_saw_s5;
-  wire tag_grant_any_s1 = |tag_grant_s1;
-
-  // a grant made while stage 2 is held waits in the skid register, so ready never sees owner naks
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_skid_valid_q <= 1'b0;
-      tag_skid_req_q <= {REQ_W{1'b0}};
-      tag_valid_s2 <= 1'b0;
-      tag_fresh_s2 <= 1'b0;
-      tag_held_s3 <= 1'b0;
-      tag_req_s2 <= {REQ_W{1'b0}};
-      tag_saw_s2 <= {WAKE_W{1'b0}};
-      tag_valid_s3 <= 1'b0;
-      tag_req_s3 <= {REQ_W{1'b0}};
-      tag_saw_s3 <= {WAKE_W{1'b0}};
-    end else begin
-      if (tag_adv) begin
-        tag_fresh_s2 <= 1'b1;
-        tag_held_s3 <= ~tag_fresh_s2;
-        tag_valid_s2 <= tag_skid_valid_q | tag_grant_any_s1;
-        tag_req_s2 <= tag_skid_valid_q ? tag_skid_req_q : tag_req_s1;
-        tag_saw_s2 <= {WAKE_W{1'b0}};
-        tag_skid_valid_q <= 1'b0;
-        tag_valid_s3 <= tag_valid_s2;
-        tag_req_s3 <= tag_req_s2;
-        tag_saw_s3 <= tag_saw_s2 | tag_evt;
-      end else begin
-        tag_fresh_s2 <= 1'b0;
-        if (tag_grant_any_s1) begin
-          tag_skid_valid_q <= 1'b1;
-          tag_skid_req_q   <= tag_req_s1;
-        end
-        tag_saw_s2 <= tag_saw_s2 | tag_evt;
-        tag_saw_s3 <= tag_saw_s3 | tag_evt;
-      end
-    end
-  end
+  assign tag_init_done = tag_init_done_q;
 
   // stage 2: array reads and lookups
 
@@ -784,49 +633,18 @@ module fl_tag (
     end
   end
 
+
   // stage 3: capture on stall, secded, compare, parity
 
-  reg tag_cap_valid_q;
-  reg [CAP_W-1:0] tag_cap_q;
-  wire [CAP_W-1:0] tag_live_s3 = {
-    tag_held_s3 ? tag_hold_row_q :
-        tag_req_s3[R_SET+1] ? tag_bank_rdata[TROW_BITS+:TROW_BITS] : tag_bank_rdata[0+:TROW_BITS],
-    tag_rs_rdata,
-    msh_mlk_hit,
-    msh_mlk_idx,
-    msh_mlk_filling,
-    msh_mlk_has_read,
-    msh_mlk_tgt_full,
-    msh_mlk_busy,
-    wbb_blk_hit,
-    wbb_blk_idx,
-    wbb_blk_full,
-    axs_wdb_rd_data,
-    axs_wdb_rd_strb
-  };
-  wire [CAP_W-1:0] tag_in_s3 = tag_cap_valid_q ? tag_cap_q : tag_live_s3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_cap_valid_q <= 1'b0;
-    end else begin
-      tag_cap_valid_q <= tag_valid_s3 & ~tag_adv;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tag_valid_s3 && !tag_adv && !tag_cap_valid_q) begin
-      tag_cap_q <= tag_live_s3;
-    end
-  end
-
-  wire [TROW_BITS-1:0] tag_row_s3;
-  wire [RROW_W-1:0] tag_rs_raw_s3;
+  wire [WAYS*TENT_W-1:0] tag_payload_s3;
+  wire [WAYS-1:0] tag_ce_s3;
+  wire [WAYS-1:0] tag_ue_s3;
+  wire [WAYS-1:0] tag_hit_s3;
+  wire [RS_BITS-1:0] tag_rs_s3;
+  wire tag_perr_s3;
   wire tag_mhit_s3;
   wire [MSHR_W-1:0] tag_midx_s3;
-  wire tag_mfill_s3;
-  wire tag_mhas_read_s3;
-  wire tag_mfull_s3;
+  wire tag_mblock_s3;
   wire [WAYS-1:0] tag_busy_s3;
   wire tag_whit_s3;
   wire [WBB_W-1:0] tag_widx_s3;
@@ -834,107 +652,49 @@ module fl_tag (
   wire [DATA_W-1:0] tag_wdata_s3;
   wire [STRB_W-1:0] tag_wstrb_s3;
 
-  assign {tag_row_s3, tag_rs_raw_s3, tag_mhit_s3, tag_midx_s3, tag_mfill_s3, tag_mhas_read_s3,
-          tag_mfull_s3, tag_busy_s3, tag_whit_s3, tag_widx_s3, tag_wentry_full_s3,
-          tag_wdata_s3, tag_wstrb_s3} = tag_in_s3;
-
-  wire [WAYS*TENT_W-1:0] tag_payload_s3;
-  wire [WAYS-1:0] tag_ce_s3;
-  wire [WAYS-1:0] tag_ue_s3;
-  wire [WAYS-1:0] tag_hit_s3;
-  wire [TAG_W-1:0] tag_tag_s3 = tag_req_s3[R_ADDR+SET_W+:TAG_W];
-
-  generate
-    for (w = 0; w < WAYS; w = w + 1) begin : g_dec
-      wire [TCODE_W-1:0] tag_code = tag_row_s3[w*TCODE_W+:TCODE_W];
-      wire [ TENT_W-1:0] tag_fixed;
-
-      fl_ecc_dec #(
-          .DW(TENT_W),
-          .CW(TCHK_W)
-      ) u_ecc (
-          .data(tag_code[TENT_W-1:0]),
-          .check(tag_code[TCODE_W-1:TENT_W]),
-          .data_out(tag_fixed),
-          .err_ce(tag_ce_s3[w]),
-          .err_ue(tag_ue_s3[w])
-      );
-
-      assign tag_payload_s3[w*TENT_W+:TENT_W] = tag_fixed;
-      assign tag_hit_s3[w] = tag_fixed[TENT_W-1] & ~tag_ue_s3[w] & (tag_fixed[TAG_W-1:0] == tag_tag_s3);
-    end
-  endgenerate
-
-  // replacement-state parity, reset to distant on error
-  wire tag_perr_s3 = ^tag_rs_raw_s3;
-  wire [RS_BITS-1:0] tag_rs_s3 = tag_perr_s3 ? {WAYS{RS_WAY_RESET}} : tag_rs_raw_s3[RS_BITS-1:0];
-
-  // stage-3 mshr answers that already rule out a merge
-  wire tag_mblock_s3 = tag_mhit_s3 & (tag_mfill_s3 | tag_mfull_s3 |
-      ((tag_req_s3[R_SRC+:MSRC_W] == MSRC_WRITE) & tag_mhas_read_s3));
-
-  // stage 4 registers
-
-  reg [WAYS*TENT_W-1:0] tag_payload_s4;
-  reg [WAYS-1:0] tag_ce_s4;
-  reg [WAYS-1:0] tag_ue_s4;
-  reg [WAYS-1:0] tag_hit_s4;
-  reg [RS_BITS-1:0] tag_rs_s4;
-  reg tag_perr_s4;
-  reg tag_mhit_s4;
-  reg [MSHR_W-1:0] tag_midx_s4;
-  reg tag_mblock_s4;
-  reg [WAYS-1:0] tag_busy_s4;
-  reg tag_whit_s4;
-  reg [WBB_W-1:0] tag_widx_s4;
-  reg tag_wentry_full_s4;
-  reg [DATA_W-1:0] tag_wdata_s4;
-  reg [STRB_W-1:0] tag_wstrb_s4;
-  reg tag_drd_done_s4;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_valid_s4 <= 1'b0;
-      tag_req_s4 <= {REQ_W{1'b0}};
-      tag_saw_s4 <= {WAKE_W{1'b0}};
-      tag_drd_done_s4 <= 1'b0;
-    end else if (tag_adv) begin
-      tag_valid_s4 <= tag_valid_s3;
-      tag_req_s4 <= tag_req_s3;
-      tag_saw_s4 <= tag_saw_s3 | tag_evt;
-      tag_drd_done_s4 <= 1'b0;
-    end else begin
-      tag_saw_s4 <= tag_saw_s4 | tag_evt;
-      if (tag_drd_valid && dat_drd_ready) begin
-        tag_drd_done_s4 <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tag_adv) begin
-      tag_payload_s4 <= tag_payload_s3;
-      tag_ce_s4 <= tag_ce_s3;
-      tag_ue_s4 <= tag_ue_s3;
-      tag_hit_s4 <= tag_hit_s3;
-      tag_rs_s4 <= tag_rs_s3;
-      tag_perr_s4 <= tag_perr_s3;
-      tag_mhit_s4 <= tag_mhit_s3;
-      tag_midx_s4 <= tag_midx_s3;
-      tag_mblock_s4 <= tag_mblock_s3;
-      tag_busy_s4 <= tag_busy_s3;
-      tag_whit_s4 <= tag_whit_s3;
-      tag_widx_s4 <= tag_widx_s3;
-      tag_wentry_full_s4 <= tag_wentry_full_s3;
-      tag_wdata_s4 <= tag_wdata_s3;
-      tag_wstrb_s4 <= tag_wstrb_s3;
-    end
-  end
+  fl_tag_s3 #(
+      .BUILD(BUILD)
+  ) u_s3 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tag_adv(tag_adv),
+      .tag_valid_s3(tag_valid_s3),
+      .tag_held_s3(tag_held_s3),
+      .tag_req_s3(tag_req_s3),
+      .tag_bank_rdata(tag_bank_rdata),
+      .tag_hold_row_q(tag_hold_row_q),
+      .tag_rs_rdata(tag_rs_rdata),
+      .msh_mlk_hit(msh_mlk_hit),
+      .msh_mlk_idx(msh_mlk_idx),
+      .msh_mlk_filling(msh_mlk_filling),
+      .msh_mlk_has_read(msh_mlk_has_read),
+      .msh_mlk_tgt_full(msh_mlk_tgt_full),
+      .msh_mlk_busy(msh_mlk_busy),
+      .wbb_blk_hit(wbb_blk_hit),
+      .wbb_blk_idx(wbb_blk_idx),
+      .wbb_blk_full(wbb_blk_full),
+      .axs_wdb_rd_data(axs_wdb_rd_data),
+      .axs_wdb_rd_strb(axs_wdb_rd_strb),
+      .tag_payload_s3(tag_payload_s3),
+      .tag_ce_s3(tag_ce_s3),
+      .tag_ue_s3(tag_ue_s3),
+      .tag_hit_s3(tag_hit_s3),
+      .tag_rs_s3(tag_rs_s3),
+      .tag_perr_s3(tag_perr_s3),
+      .tag_mhit_s3(tag_mhit_s3),
+      .tag_midx_s3(tag_midx_s3),
+      .tag_mblock_s3(tag_mblock_s3),
+      .tag_busy_s3(tag_busy_s3),
+      .tag_whit_s3(tag_whit_s3),
+      .tag_widx_s3(tag_widx_s3),
+      .tag_wentry_full_s3(tag_wentry_full_s3),
+      .tag_wdata_s3(tag_wdata_s3),
+      .tag_wstrb_s3(tag_wstrb_s3)
+  );
 
   // stage 4: decision and victim
 
   wire [MOUT_W-1:0] tag_out_s4;
-  wire tag_refuse_s4;
   wire [WAKE_W-1:0] tag_wake_s4;
   wire tag_slverr_s4;
   wire tag_mcmd_v_s4;
@@ -956,7 +716,6 @@ module fl_tag (
   wire tag_rs_we_s4;
   wire [RS_BITS-1:0] tag_rs_new_s4;
   wire tag_adopt_cand_s4;
-  wire tag_drd_s4;
   wire [9:0] tag_ev_s4;
   wire [PART_W-1:0] tag_ev_vpart_s4;
   wire tag_mon_vvalid_s4;
@@ -971,308 +730,271 @@ module fl_tag (
   wire tag_trig_s4;
   wire tag_prb_alloc_s4;
   wire tag_mans_retry_s4;
+  wire tag_merge_block_s4;
+  wire tag_refused_s4;
+  wire tag_keep_s4;
+  wire [MSHR_W-1:0] tag_midx_s4;
+  wire [WAYS-1:0] tag_busy_s4;
+  wire [WBB_W-1:0] tag_widx_s4;
+  wire [DATA_W-1:0] tag_wdata_s4;
+  wire [STRB_W-1:0] tag_wstrb_s4;
 
-  fl_tag_dec #(
+  fl_tag_s4 #(
       .BUILD(BUILD)
-  ) u_dec (
-      .dec_src(tag_req_s4[R_SRC+:MSRC_W]),
-      .dec_addr(tag_req_s4[R_ADDR+:LA_W]),
-      .dec_set(tag_req_s4[R_SET+:SET_W]),
-      .dec_part(tag_req_s4[R_PART+:PART_W]),
-      .dec_wfull(tag_req_s4[R_WFULL]),
-      .dec_mop(tag_req_s4[R_MOP+:MOP_W]),
-      .dec_mway(tag_req_s4[R_MWAY+:WAY_W]),
-      .dec_mpart(tag_req_s4[R_MPART+:PART_W]),
-      .dec_mpart_only(tag_req_s4[R_MONLY]),
-      .dec_payload(tag_payload_s4),
-      .dec_ue(tag_ue_s4),
-      .dec_ce(tag_ce_s4),
-      .dec_hit(tag_hit_s4),
-      .dec_rstate(tag_rs_s4),
-      .dec_perr(tag_perr_s4),
-      .dec_mhit(tag_mhit_s4),
-      .dec_busy(tag_busy_s4),
-      .dec_whit(tag_whit_s4),
-      .dec_wfull_entry(tag_wentry_full_s4),
+  ) u_s4 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tag_adv(tag_adv),
+      .tag_valid_s4(tag_valid_s4),
+      .tag_req_s4(tag_req_s4),
+      .tag_payload_s3(tag_payload_s3),
+      .tag_ce_s3(tag_ce_s3),
+      .tag_ue_s3(tag_ue_s3),
+      .tag_hit_s3(tag_hit_s3),
+      .tag_rs_s3(tag_rs_s3),
+      .tag_perr_s3(tag_perr_s3),
+      .tag_mhit_s3(tag_mhit_s3),
+      .tag_midx_s3(tag_midx_s3),
+      .tag_mblock_s3(tag_mblock_s3),
+      .tag_busy_s3(tag_busy_s3),
+      .tag_whit_s3(tag_whit_s3),
+      .tag_widx_s3(tag_widx_s3),
+      .tag_wentry_full_s3(tag_wentry_full_s3),
+      .tag_wdata_s3(tag_wdata_s3),
+      .tag_wstrb_s3(tag_wstrb_s3),
       .qos_way_mask(qos_way_mask),
       .qos_ret_quota(qos_ret_quota),
       .qos_pf_near(qos_pf_near),
-      .dec_out(tag_out_s4),
-      .dec_refuse(tag_refuse_s4),
-      .dec_wake(tag_wake_s4),
-      .dec_slverr(tag_slverr_s4),
-      .dec_mcmd_valid(tag_mcmd_v_s4),
-      .dec_mcmd_op(tag_mcmd_op_s4),
-      .dec_mcmd_noalloc(tag_noalloc_s4),
-      .dec_mcmd_prefetch(tag_prefetch_s4),
-      .dec_mcmd_from_wbb(tag_from_wbb_s4),
-      .dec_bcmd_valid(tag_bcmd_v_s4),
-      .dec_bcmd_op(tag_bcmd_op_s4),
-      .dec_bcmd_addr(tag_bcmd_addr_s4),
-      .dec_bcmd_part(tag_bcmd_part_s4),
-      .dec_dop_valid(tag_dop_v_s4),
-      .dec_dop_rd(tag_dop_rd_s4),
-      .dec_dop_wr(tag_dop_wr_s4),
-      .dec_way(tag_way_s4),
-      .dec_tag_we(tag_tag_we_s4),
-      .dec_payload_new(tag_payload_new_s4),
-      .dec_lost_keep(tag_lost_keep_s4),
-      .dec_rs_we(tag_rs_we_s4),
-      .dec_rstate_new(tag_rs_new_s4),
-      .dec_adopt_cand(tag_adopt_cand_s4),
-      .dec_drd(tag_drd_s4),
-      .dec_ev_hit(tag_ev_s4[0]),
-      .dec_ev_miss(tag_ev_s4[1]),
-      .dec_ev_pf_issue(tag_ev_s4[2]),
-      .dec_ev_pf_used(tag_ev_s4[3]),
-      .dec_ev_alloc(tag_ev_s4[4]),
-      .dec_ev_evict(tag_ev_s4[5]),
-      .dec_ev_vpart(tag_ev_vpart_s4),
-      .dec_ev_vtouched(tag_ev_s4[6]),
-      .dec_ev_vunused(tag_ev_s4[7]),
-      .dec_ev_inval(tag_ev_s4[8]),
-      .dec_ev_release(tag_ev_s4[9]),
-      .dec_mon_vvalid(tag_mon_vvalid_s4),
-      .dec_mon_vaddr(tag_mon_vaddr_s4),
-      .dec_mon_vdirty(tag_mon_vdirty_s4),
-      .dec_err_valid(tag_err_valid_s4),
-      .dec_err_code(tag_err_code_s4),
-      .dec_err_way(tag_err_way_s4),
-      .dec_err_ce_cnt(tag_err_ce_cnt_s4),
-      .dec_err_ue_cnt(tag_err_ue_cnt_s4),
-      .dec_trig(tag_trig_s4),
-      .dec_prb_alloc(tag_prb_alloc_s4),
-      .dec_mans_retry(tag_mans_retry_s4),
-      .dec_promote(tag_promote_s4)
+      .tag_drd_valid(tag_drd_valid),
+      .dat_drd_ready(dat_drd_ready),
+      .tag_drd_bank(tag_drd_bank),
+      .tag_drd_row(tag_drd_row),
+      .tag_drd_rob(tag_drd_rob),
+      .tag_drd_addr(tag_drd_addr),
+      .tag_drd_stall_s4(tag_drd_stall_s4),
+      .tag_out_s4(tag_out_s4),
+      .tag_wake_s4(tag_wake_s4),
+      .tag_slverr_s4(tag_slverr_s4),
+      .tag_mcmd_v_s4(tag_mcmd_v_s4),
+      .tag_mcmd_op_s4(tag_mcmd_op_s4),
+      .tag_noalloc_s4(tag_noalloc_s4),
+      .tag_prefetch_s4(tag_prefetch_s4),
+      .tag_from_wbb_s4(tag_from_wbb_s4),
+      .tag_bcmd_v_s4(tag_bcmd_v_s4),
+      .tag_bcmd_op_s4(tag_bcmd_op_s4),
+      .tag_bcmd_addr_s4(tag_bcmd_addr_s4),
+      .tag_bcmd_part_s4(tag_bcmd_part_s4),
+      .tag_dop_v_s4(tag_dop_v_s4),
+      .tag_dop_rd_s4(tag_dop_rd_s4),
+      .tag_dop_wr_s4(tag_dop_wr_s4),
+      .tag_way_s4(tag_way_s4),
+      .tag_tag_we_s4(tag_tag_we_s4),
+      .tag_payload_new_s4(tag_payload_new_s4),
+      .tag_lost_keep_s4(tag_lost_keep_s4),
+      .tag_rs_we_s4(tag_rs_we_s4),
+      .tag_rs_new_s4(tag_rs_new_s4),
+      .tag_adopt_cand_s4(tag_adopt_cand_s4),
+      .tag_ev_s4(tag_ev_s4),
+      .tag_ev_vpart_s4(tag_ev_vpart_s4),
+      .tag_mon_vvalid_s4(tag_mon_vvalid_s4),
+      .tag_mon_vaddr_s4(tag_mon_vaddr_s4),
+      .tag_mon_vdirty_s4(tag_mon_vdirty_s4),
+      .tag_err_valid_s4(tag_err_valid_s4),
+      .tag_err_code_s4(tag_err_code_s4),
+      .tag_err_way_s4(tag_err_way_s4),
+      .tag_err_ce_cnt_s4(tag_err_ce_cnt_s4),
+      .tag_err_ue_cnt_s4(tag_err_ue_cnt_s4),
+      .tag_promote_s4(tag_promote_s4),
+      .tag_trig_s4(tag_trig_s4),
+      .tag_prb_alloc_s4(tag_prb_alloc_s4),
+      .tag_mans_retry_s4(tag_mans_retry_s4),
+      .tag_merge_block_s4(tag_merge_block_s4),
+      .tag_refused_s4(tag_refused_s4),
+      .tag_keep_s4(tag_keep_s4),
+      .tag_midx_s4(tag_midx_s4),
+      .tag_busy_s4(tag_busy_s4),
+      .tag_widx_s4(tag_widx_s4),
+      .tag_wdata_s4(tag_wdata_s4),
+      .tag_wstrb_s4(tag_wstrb_s4)
   );
 
-  // a merge the mshr lookup already rules out is refused here
-  wire tag_merge_block_s4 = tag_mblock_s4 & tag_mcmd_v_s4 & (tag_mcmd_op_s4 == MCMD_MERGE);
-  wire tag_refused_s4 = tag_refuse_s4 | tag_merge_block_s4;
-  wire tag_keep_s4 = ~tag_refused_s4 & ~tag_mans_retry_s4;
+  // stage 5: commit, answers, events and the monitor
 
-  // read hit goes to the data bank from here
-  assign tag_drd_valid = tag_valid_s4 & tag_drd_s4 & ~tag_drd_done_s4;
-  assign tag_drd_stall_s4 = tag_drd_valid & ~dat_drd_ready;
-  assign tag_drd_bank = tag_req_s4[R_SET+1];
-  assign tag_drd_rob = tag_req_s4[R_ROB+:ROB_W];
-  assign tag_drd_addr = tag_req_s4[R_ADDR+:LA_W];
+  fl_tag_s5 #(
+      .BUILD(BUILD)
+  ) u_s5 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tag_hold_s5(tag_hold_s5),
+      .tag_valid_s5(tag_valid_s5),
+      .tag_req_s5(tag_req_s5),
+      .tag_saw_s5(tag_saw_s5),
+      .tag_evt(tag_evt),
+      .tag_req_s4(tag_req_s4),
+      .tag_out_s4(tag_out_s4),
+      .tag_wake_s4(tag_wake_s4),
+      .tag_slverr_s4(tag_slverr_s4),
+      .tag_mcmd_v_s4(tag_mcmd_v_s4),
+      .tag_mcmd_op_s4(tag_mcmd_op_s4),
+      .tag_noalloc_s4(tag_noalloc_s4),
+      .tag_prefetch_s4(tag_prefetch_s4),
+      .tag_from_wbb_s4(tag_from_wbb_s4),
+      .tag_bcmd_v_s4(tag_bcmd_v_s4),
+      .tag_bcmd_op_s4(tag_bcmd_op_s4),
+      .tag_bcmd_addr_s4(tag_bcmd_addr_s4),
+      .tag_bcmd_part_s4(tag_bcmd_part_s4),
+      .tag_dop_v_s4(tag_dop_v_s4),
+      .tag_dop_rd_s4(tag_dop_rd_s4),
+      .tag_dop_wr_s4(tag_dop_wr_s4),
+      .tag_way_s4(tag_way_s4),
+      .tag_tag_we_s4(tag_tag_we_s4),
+      .tag_payload_new_s4(tag_payload_new_s4),
+      .tag_lost_keep_s4(tag_lost_keep_s4),
+      .tag_rs_we_s4(tag_rs_we_s4),
+      .tag_rs_new_s4(tag_rs_new_s4),
+      .tag_adopt_cand_s4(tag_adopt_cand_s4),
+      .tag_ev_s4(tag_ev_s4),
+      .tag_ev_vpart_s4(tag_ev_vpart_s4),
+      .tag_mon_vvalid_s4(tag_mon_vvalid_s4),
+      .tag_mon_vaddr_s4(tag_mon_vaddr_s4),
+      .tag_mon_vdirty_s4(tag_mon_vdirty_s4),
+      .tag_err_valid_s4(tag_err_valid_s4),
+      .tag_err_code_s4(tag_err_code_s4),
+      .tag_err_way_s4(tag_err_way_s4),
+      .tag_err_ce_cnt_s4(tag_err_ce_cnt_s4),
+      .tag_err_ue_cnt_s4(tag_err_ue_cnt_s4),
+      .tag_promote_s4(tag_promote_s4),
+      .tag_trig_s4(tag_trig_s4),
+      .tag_prb_alloc_s4(tag_prb_alloc_s4),
+      .tag_mans_retry_s4(tag_mans_retry_s4),
+      .tag_merge_block_s4(tag_merge_block_s4),
+      .tag_refused_s4(tag_refused_s4),
+      .tag_keep_s4(tag_keep_s4),
+      .tag_midx_s4(tag_midx_s4),
+      .tag_busy_s4(tag_busy_s4),
+      .tag_widx_s4(tag_widx_s4),
+      .tag_wdata_s4(tag_wdata_s4),
+      .tag_wstrb_s4(tag_wstrb_s4),
+      .msh_fupd_valid(msh_fupd_valid),
+      .qos_way_mask(qos_way_mask),
+      .qos_ret_mode(qos_ret_mode),
+      .qos_mshr_room(qos_mshr_room),
+      .qos_lfsr(qos_lfsr),
+      .tag_lfsr_step(tag_lfsr_step),
+      .tag_twb_room(tag_twb_room),
+      .tag_twb_push(tag_twb_push),
+      .tag_row_new_s5(tag_row_new_s5),
+      .tag_rs_we_s5(tag_rs_we_s5),
+      .tag_rs_wdata_s5(tag_rs_wdata_s5),
+      .tag_leave_s5(tag_leave_s5),
+      .tag_mcmd_valid(tag_mcmd_valid),
+      .tag_mcmd_op(tag_mcmd_op),
+      .tag_mcmd_idx(tag_mcmd_idx),
+      .tag_mcmd_addr(tag_mcmd_addr),
+      .tag_mcmd_set(tag_mcmd_set),
+      .tag_mcmd_way(tag_mcmd_way),
+      .tag_mcmd_noalloc(tag_mcmd_noalloc),
+      .tag_mcmd_prefetch(tag_mcmd_prefetch),
+      .tag_mcmd_part(tag_mcmd_part),
+      .tag_mcmd_tgt(tag_mcmd_tgt),
+      .tag_mcmd_rob(tag_mcmd_rob),
+      .tag_mcmd_wdb(tag_mcmd_wdb),
+      .tag_mcmd_data(tag_mcmd_data),
+      .tag_mcmd_strb(tag_mcmd_strb),
+      .tag_mcmd_from_wbb(tag_mcmd_from_wbb),
+      .tag_mcmd_fire(tag_mcmd_fire),
+      .tag_mcmd_promote(tag_mcmd_promote),
+      .msh_mcmd_nak(msh_mcmd_nak),
+      .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
+      .tag_bcmd_valid(tag_bcmd_valid),
+      .tag_bcmd_op(tag_bcmd_op),
+      .tag_bcmd_idx(tag_bcmd_idx),
+      .tag_bcmd_addr(tag_bcmd_addr),
+      .tag_bcmd_part(tag_bcmd_part),
+      .tag_bcmd_mshr(tag_bcmd_mshr),
+      .tag_bcmd_data(tag_bcmd_data),
+      .tag_bcmd_strb(tag_bcmd_strb),
+      .tag_bcmd_mnt(tag_bcmd_mnt),
+      .tag_bcmd_fire(tag_bcmd_fire),
+      .wbb_bcmd_nak(wbb_bcmd_nak),
+      .wbb_bcmd_alloc_idx(wbb_bcmd_alloc_idx),
+      .tag_dop_valid(tag_dop_valid),
+      .dat_dop_ready(dat_dop_ready),
+      .tag_dop_bank(tag_dop_bank),
+      .tag_dop_row(tag_dop_row),
+      .tag_dop_rd(tag_dop_rd),
+      .tag_dop_wbb(tag_dop_wbb),
+      .tag_dop_wr(tag_dop_wr),
+      .tag_dop_data(tag_dop_data),
+      .tag_dop_strb(tag_dop_strb),
+      .tag_dop_addr(tag_dop_addr),
+      .tag_dop_fire(tag_dop_fire),
+      .tag_rans_valid(tag_rans_valid),
+      .tag_rans_rob(tag_rans_rob),
+      .tag_rans_kind(tag_rans_kind),
+      .tag_rans_resp(tag_rans_resp),
+      .tag_rans_wake(tag_rans_wake),
+      .tag_rans_now(tag_rans_now),
+      .tag_wans_valid(tag_wans_valid),
+      .tag_wans_wdb(tag_wans_wdb),
+      .tag_wans_kind(tag_wans_kind),
+      .tag_wans_resp(tag_wans_resp),
+      .tag_wans_wake(tag_wans_wake),
+      .tag_wans_now(tag_wans_now),
+      .tag_mans_valid(tag_mans_valid),
+      .tag_mans_retry(tag_mans_retry),
+      .tag_prb_done(tag_prb_done),
+      .tag_prb_alloc(tag_prb_alloc),
+      .tag_prb_retry(tag_prb_retry),
+      .tag_prb_addr(tag_prb_addr),
+      .tag_trig_valid(tag_trig_valid),
+      .tag_trig_addr(tag_trig_addr),
+      .tag_trig_part(tag_trig_part),
+      .tag_ev_valid(tag_ev_valid),
+      .tag_ev_part(tag_ev_part),
+      .tag_ev_hit(tag_ev_hit),
+      .tag_ev_miss(tag_ev_miss),
+      .tag_ev_pf_issue(tag_ev_pf_issue),
+      .tag_ev_pf_used(tag_ev_pf_used),
+      .tag_ev_alloc(tag_ev_alloc),
+      .tag_ev_evict(tag_ev_evict),
+      .tag_ev_vpart(tag_ev_vpart),
+      .tag_ev_vtouched(tag_ev_vtouched),
+      .tag_ev_vunused(tag_ev_vunused),
+      .tag_ev_inval(tag_ev_inval),
+      .tag_ev_retain(tag_ev_retain),
+      .tag_ev_release(tag_ev_release),
+      .tag_err_valid(tag_err_valid),
+      .tag_err_code(tag_err_code),
+      .tag_err_info(tag_err_info),
+      .tag_err_ce_cnt(tag_err_ce_cnt),
+      .tag_err_ue_cnt(tag_err_ue_cnt),
+      .tag_mon_valid(tag_mon_valid),
+      .tag_mon_src(tag_mon_src),
+      .tag_mon_out(tag_mon_out),
+      .tag_mon_addr(tag_mon_addr),
+      .tag_mon_set(tag_mon_set),
+      .tag_mon_part(tag_mon_part),
+      .tag_mon_way(tag_mon_way),
+      .tag_mon_vvalid(tag_mon_vvalid),
+      .tag_mon_vaddr(tag_mon_vaddr),
+      .tag_mon_vpart(tag_mon_vpart),
+      .tag_mon_vdirty(tag_mon_vdirty),
+      .tag_mon_busy(tag_mon_busy),
+      .tag_mon_retained(tag_mon_retained),
+      .tag_mon_rob(tag_mon_rob),
+      .tag_mon_wdb(tag_mon_wdb)
+  );
 
-  generate
-    if (SET_W > 2) begin : g_drd_row
-      assign tag_drd_row = {tag_req_s4[R_SET+2+:SET_W-2], tag_way_s4};
-    end else begin : g_drd_way
-      assign tag_drd_row = tag_way_s4;
-    end
-  endgenerate
-
-  // stage 5 registers
-
-  reg [MOUT_W-1:0] tag_out_s5;
-  reg tag_refuse_s5;
-  reg [WAKE_W-1:0] tag_wake_s5;
-  reg tag_slverr_s5;
-  reg tag_mcmd_v_s5;
-  reg [MCMD_W-1:0] tag_mcmd_op_s5;
-  reg [MSHR_W-1:0] tag_midx_s5;
-  reg tag_noalloc_s5;
-  reg tag_prefetch_s5;
-  reg tag_from_wbb_s5;
-  reg tag_bcmd_v_s5;
-  reg [BCMD_W-1:0] tag_bcmd_op_s5;
-  reg [WBB_W-1:0] tag_widx_s5;
-  reg [LA_W-1:0] tag_bcmd_addr_s5;
-  reg [PART_W-1:0] tag_bcmd_part_s5;
-  reg tag_dop_v_s5;
-  reg tag_dop_rd_s5;
-  reg tag_dop_wr_s5;
-  reg [WAY_W-1:0] tag_way_s5;
-  reg tag_tag_we_s5;
-  reg [WAYS*TENT_W-1:0] tag_payload_s5;
-  reg [WAYS-1:0] tag_lost_keep_s5;
-  reg tag_rs_we_q5;
-  reg [RS_BITS-1:0] tag_rs_new_s5;
-  reg tag_adopt_cand_s5;
-  reg [9:0] tag_ev_s5;
-  reg [PART_W-1:0] tag_ev_vpart_s5;
-  reg tag_mon_vvalid_s5;
-  reg [LA_W-1:0] tag_mon_vaddr_s5;
-  reg tag_mon_vdirty_s5;
-  reg [WAYS-1:0] tag_mon_busy_s5;
-  reg tag_err_valid_s5;
-  reg [ERR_W-1:0] tag_err_code_s5;
-  reg [WAY_W-1:0] tag_err_way_s5;
-  reg [WAY_W:0] tag_err_ce_cnt_s5;
-  reg [WAY_W:0] tag_err_ue_cnt_s5;
-  reg tag_promote_s5;
-  reg tag_trig_s5;
-  reg tag_prb_alloc_s5;
-  reg tag_mans_retry_s5;
-  reg [DATA_W-1:0] tag_wdata_s5;
-  reg [STRB_W-1:0] tag_wstrb_s5;
-  reg [WAYS-1:0] tag_mask_s5;
-
-  wire tag_load_s5 = ~tag_hold_s5;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_valid_s5 <= 1'b0;
-      tag_req_s5   <= {REQ_W{1'b0}};
-      tag_saw_s5   <= {WAKE_W{1'b0}};
-    end else if (tag_load_s5) begin
-      tag_valid_s5 <= tag_valid_s4 & tag_adv;
-      tag_req_s5   <= tag_req_s4;
-      tag_saw_s5   <= tag_saw_s4 | tag_evt;
-    end else begin
-      tag_saw_s5 <= tag_saw_s5 | tag_evt;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tag_load_s5) begin
-      tag_out_s5 <= tag_merge_block_s4 ? MOUT_REFUSE : tag_out_s4;
-      tag_refuse_s5 <= tag_refused_s4;
-      tag_wake_s5 <= tag_merge_block_s4 ? {{(WAKE_W - 1) {1'b0}}, 1'b1} : tag_wake_s4;
-      tag_slverr_s5 <= tag_slverr_s4;
-      tag_mcmd_v_s5 <= tag_mcmd_v_s4 & ~tag_merge_block_s4;
-      tag_mcmd_op_s5 <= tag_mcmd_op_s4;
-      tag_midx_s5 <= tag_midx_s4;
-      tag_noalloc_s5 <= tag_noalloc_s4;
-      tag_prefetch_s5 <= tag_prefetch_s4;
-      tag_from_wbb_s5 <= tag_from_wbb_s4;
-      tag_bcmd_v_s5 <= tag_bcmd_v_s4 & tag_keep_s4;
-      tag_bcmd_op_s5 <= tag_bcmd_op_s4;
-      tag_widx_s5 <= tag_widx_s4;
-      tag_bcmd_addr_s5 <= tag_bcmd_addr_s4;
-      tag_bcmd_part_s5 <= tag_bcmd_part_s4;
-      tag_dop_v_s5 <= tag_dop_v_s4 & tag_keep_s4;
-      tag_dop_rd_s5 <= tag_dop_rd_s4;
-      tag_dop_wr_s5 <= tag_dop_wr_s4;
-      tag_way_s5 <= tag_way_s4;
-      tag_tag_we_s5 <= tag_tag_we_s4 & tag_keep_s4;
-      tag_payload_s5 <= tag_payload_new_s4;
-      tag_lost_keep_s5 <= tag_lost_keep_s4;
-      tag_rs_we_q5 <= tag_rs_we_s4 & tag_keep_s4;
-      tag_rs_new_s5 <= tag_rs_new_s4;
-      tag_adopt_cand_s5 <= tag_adopt_cand_s4;
-      tag_ev_s5 <= tag_ev_s4;
-      tag_ev_vpart_s5 <= tag_ev_vpart_s4;
-      tag_mon_vvalid_s5 <= tag_mon_vvalid_s4;
-      tag_mon_vaddr_s5 <= tag_mon_vaddr_s4;
-      tag_mon_vdirty_s5 <= tag_mon_vdirty_s4;
-      tag_mon_busy_s5 <= tag_busy_s4;
-      tag_err_valid_s5 <= tag_err_valid_s4 & tag_keep_s4;
-      tag_err_code_s5 <= tag_err_code_s4;
-      tag_err_way_s5 <= tag_err_way_s4;
-      tag_err_ce_cnt_s5 <= tag_err_ce_cnt_s4;
-      tag_err_ue_cnt_s5 <= tag_err_ue_cnt_s4;
-      tag_promote_s5 <= tag_promote_s4;
-      tag_trig_s5 <= tag_trig_s4;
-      tag_prb_alloc_s5 <= tag_prb_alloc_s4;
-      tag_mans_retry_s5 <= tag_mans_retry_s4;
-      tag_wdata_s5 <= tag_wdata_s4;
-      tag_wstrb_s5 <= tag_wstrb_s4;
-      tag_mask_s5 <= qos_way_mask[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS];
-    end
-  end
-
-  // stage 5: commit
-
-  wire [MSRC_W-1:0] tag_src_s5 = tag_req_s5[R_SRC+:MSRC_W];
-  wire tag_demand_s5 = (tag_src_s5 == MSRC_READ) | (tag_src_s5 == MSRC_WRITE);
-  wire tag_is_prb_s5 = (tag_src_s5 == MSRC_PREFETCH);
-  wire tag_is_mnt_s5 = (tag_src_s5 == MSRC_MAINT);
-  wire tag_scrub_s5 = tag_is_mnt_s5 & (tag_req_s5[R_MOP+:MOP_W] == MOP_SCRUB_SET);
-  wire [PART_W-1:0] tag_part_s5 = tag_req_s5[R_PART+:PART_W];
-  wire [SET_W-1:0] tag_set_s5 = tag_req_s5[R_SET+:SET_W];
-
-  wire tag_mv_s5 = tag_valid_s5 & tag_mcmd_v_s5;
-  wire tag_bv_s5 = tag_valid_s5 & tag_bcmd_v_s5;
-  wire tag_dv_s5 = tag_valid_s5 & tag_dop_v_s5;
-  wire tag_m_ok = ~tag_mv_s5 | (msh_mcmd_nak == NAK_NONE);
-  wire tag_b_ok = ~tag_bv_s5 | (wbb_bcmd_nak == NAK_NONE);
-  wire tag_d_ok = ~tag_dv_s5 | dat_dop_ready;
-  wire tag_t_ok = ~tag_tag_we_s5 | tag_twb_room;
-  wire tag_m_soft = tag_mv_s5 & ((msh_mcmd_nak == NAK_PART) | (msh_mcmd_nak == NAK_LINE));
-  wire tag_b_soft = tag_bv_s5 & ((wbb_bcmd_nak == NAK_PART) | (wbb_bcmd_nak == NAK_LINE));
-  wire tag_m_pool = tag_mv_s5 & (msh_mcmd_nak == NAK_POOL);
-  wire tag_b_pool = tag_bv_s5 & (wbb_bcmd_nak == NAK_POOL);
-
-  // a miss decided under a way mask that has changed since stage 4 is sent round again, so
-  // a request waiting here cannot commit a victim chosen with an old mask
-  wire tag_mask_out_s5 = (tag_out_s5 == MOUT_ALLOC) | (tag_out_s5 == MOUT_FULLWRITE) |
-      (tag_demand_s5 & (tag_out_s5 == MOUT_NOALLOC)) | (tag_is_prb_s5 & (tag_out_s5 == MOUT_DROP));
-  wire tag_stale_s5 = tag_valid_s5 & (tag_demand_s5 | tag_is_prb_s5) & ~tag_refuse_s5 & tag_mask_out_s5 &
-      (tag_mask_s5 != qos_way_mask[tag_part_s5*WAYS+:WAYS]);
-
-  wire tag_all_ok = tag_m_ok & tag_b_ok & tag_d_ok & tag_t_ok & ~tag_stale_s5;
-  wire tag_fail = tag_m_soft | tag_b_soft | tag_m_pool | tag_b_pool | tag_stale_s5;
-
-  // a probe refused for a token or for the reservation goes back to the prefetcher; one
-  // refused for the partition's MSHR_MAX is dropped
-  wire tag_m_token = tag_m_soft & (msh_mcmd_nak == NAK_PART) & (qos_mshr_room[tag_part_s5*2+:2] != 2'd0);
-  wire tag_prb_back = tag_is_prb_s5 & ~tag_all_ok & (tag_m_pool | tag_m_token | tag_stale_s5);
-
-  // a demand or maintenance request waiting for a pool gives way to a fill-side update, and
-  // retries at once; a probe never waits
-  wire tag_soft = tag_m_soft | tag_b_soft | tag_stale_s5;
-  wire tag_pool_refuse = (tag_m_pool | tag_b_pool) & msh_fupd_valid;
-  wire tag_refuse_now = tag_demand_s5 & ~tag_all_ok & (tag_soft | tag_pool_refuse);
-  wire tag_drop_now = ~tag_all_ok & ((tag_is_prb_s5 & tag_fail) | (tag_is_mnt_s5 & (tag_soft | tag_pool_refuse)));
-  wire tag_commit_s5 = tag_valid_s5 & tag_all_ok;
-  wire tag_effect_s5 = tag_commit_s5 & ~tag_refuse_s5 & ~tag_mans_retry_s5;
-  wire [WAKE_W-1:0] tag_wake_now = tag_refuse_s5 ? tag_wake_s5 :
-      {tag_b_soft | (tag_pool_refuse & tag_b_pool), tag_m_soft | (tag_pool_refuse & tag_m_pool)};
-  wire tag_refused_out = tag_refuse_s5 | tag_refuse_now;
-
-  assign tag_leave_s5 = tag_all_ok | tag_refuse_now | tag_drop_now;
-
-  // adoption with the lfsr as it stands at commit
-  wire [1:0] tag_lfsr_next = {
-    qos_lfsr[0], qos_lfsr[LFSR_T0] ^ qos_lfsr[LFSR_T1] ^ qos_lfsr[LFSR_T2] ^ qos_lfsr[LFSR_T3]
-  };
-  wire [1:0] tag_mode_s5 = qos_ret_mode[tag_part_s5*2+:2];
-  wire tag_adopt_pass = (tag_mode_s5 == 2'd0) | ((tag_mode_s5 == 2'd1) & tag_lfsr_next[0]) |
-      (tag_mode_s5[1] & (tag_lfsr_next[1:0] == 2'b11));
-  wire tag_adopt_step = tag_effect_s5 & tag_adopt_cand_s5;
-  wire tag_adopt = tag_adopt_step & tag_adopt_pass;
-
-  assign tag_lfsr_step = tag_adopt_step;
-
-  // row encode for the write buffer
-  wire [TROW_BITS-1:0] tag_row_new_s5;
-  generate
-    for (w = 0; w < WAYS; w = w + 1) begin : g_enc
-      wire [TENT_W-1:0] tag_entry;
-      wire [TCHK_W-1:0] tag_check;
-      assign tag_entry[TENT_W-1:TP_RETAINED+1] = tag_payload_s5[w*TENT_W+TP_RETAINED+1+:TENT_W-TP_RETAINED-1];
-      assign tag_entry[TP_RETAINED] = tag_payload_s5[w*TENT_W+TP_RETAINED] |
-          (tag_adopt & (tag_way_s5 == w));
-      assign tag_entry[TP_RETAINED-1:0] = tag_payload_s5[w*TENT_W+:TP_RETAINED];
-
-      fl_ecc_enc #(
-          .DW(TENT_W),
-          .CW(TCHK_W)
-      ) u_ecc (
-          .data  (tag_entry),
-          .poison(1'b0),
-          .check (tag_check)
-      );
-
-      // a lost way stays lost, written with two check bits flipped
-      assign tag_row_new_s5[w*TCODE_W+:TCODE_W] = {
-        tag_check ^ (tag_lost_keep_s5[w] ? TCHK_LOST : {TCHK_W{1'b0}}), tag_entry
-      };
-    end
-  endgenerate
+  // tag write buffer
 
   fl_tag_twb #(
       .BUILD(BUILD)
   ) u_twb (
       .clk(clk),
       .rst_n(rst_n),
-      .twb_push(tag_effect_s5 & tag_tag_we_s5),
-      .twb_push_set(tag_set_s5),
+      .twb_push(tag_twb_push),
+      .twb_push_set(tag_req_s5[R_SET+:SET_W]),
       .twb_push_data(tag_row_new_s5),
       .twb_read_valid(tag_valid_s2 & tag_fresh_s2),
       .twb_read_bank(tag_bank_s2),
@@ -1284,229 +1006,5 @@ module fl_tag (
       .twb_wr_row(tag_twb_wr_row),
       .twb_wr_data(tag_twb_wr_data)
   );
-
-  assign tag_rs_we_s5 = tag_effect_s5 & tag_rs_we_q5;
-  assign tag_rs_wdata_s5 = {^tag_rs_new_s5, tag_rs_new_s5};
-
-  // commands to the owners
-  assign tag_mcmd_valid = tag_mv_s5;
-  assign tag_mcmd_op = tag_mcmd_op_s5;
-  assign tag_mcmd_idx = tag_midx_s5;
-  assign tag_mcmd_addr = tag_req_s5[R_ADDR+:LA_W];
-  assign tag_mcmd_set = tag_set_s5;
-  assign tag_mcmd_way = tag_way_s5;
-  assign tag_mcmd_noalloc = tag_noalloc_s5;
-  assign tag_mcmd_prefetch = tag_prefetch_s5;
-  assign tag_mcmd_part = tag_part_s5;
-  assign tag_mcmd_tgt = tag_is_prb_s5 ? TGT_NONE : (tag_src_s5 == MSRC_WRITE) ? TGT_WRITE : TGT_READ;
-  assign tag_mcmd_rob = tag_req_s5[R_ROB+:ROB_W];
-  assign tag_mcmd_wdb = tag_req_s5[R_WDB+:WDB_W];
-  assign tag_mcmd_data = tag_wdata_s5;
-  assign tag_mcmd_strb = tag_wstrb_s5;
-  assign tag_mcmd_from_wbb = tag_from_wbb_s5;
-  assign tag_mcmd_fire = tag_mv_s5 & tag_commit_s5;
-
-  assign tag_bcmd_valid = tag_bv_s5;
-  assign tag_bcmd_op = tag_bcmd_op_s5;
-  assign tag_bcmd_idx = tag_widx_s5;
-  assign tag_bcmd_addr = tag_bcmd_addr_s5;
-  assign tag_bcmd_part = tag_bcmd_part_s5;
-  assign tag_bcmd_mshr = msh_mcmd_alloc_idx;
-  assign tag_bcmd_data = tag_wdata_s5;
-  assign tag_bcmd_strb = tag_wstrb_s5;
-  assign tag_bcmd_mnt = tag_is_mnt_s5;
-  assign tag_bcmd_fire = tag_bv_s5 & tag_commit_s5;
-
-  assign tag_dop_valid = tag_dv_s5;
-  assign tag_dop_bank = tag_set_s5[1];
-  assign tag_dop_rd = tag_dop_rd_s5;
-  assign tag_dop_wbb = wbb_bcmd_alloc_idx;
-  assign tag_dop_wr = tag_dop_wr_s5;
-  assign tag_dop_data = tag_wdata_s5;
-  assign tag_dop_strb = tag_scrub_s5 ? {STRB_W{1'b0}} : tag_wstrb_s5;
-  assign tag_dop_addr = (tag_dop_rd_s5 | tag_scrub_s5) ? tag_bcmd_addr_s5 : tag_req_s5[R_ADDR+:LA_W];
-  assign tag_dop_fire = tag_dv_s5 & tag_commit_s5;
-
-  generate
-    if (SET_W > 2) begin : g_dop_row
-      assign tag_dop_row = {tag_set_s5[SET_W-1:2], tag_way_s5};
-    end else begin : g_dop_way
-      assign tag_dop_row = tag_way_s5;
-    end
-  endgenerate
-
-  // answers, events and the monitor, registered after commit
-
-  wire tag_done_s5 = tag_valid_s5 & tag_leave_s5;
-  wire tag_now_s5 = (|(tag_wake_now & (tag_saw_s5 | tag_evt))) | (tag_pool_refuse & ~tag_soft) | tag_stale_s5;
-  wire tag_dropped = tag_is_prb_s5 & (tag_drop_now | (tag_out_s5 == MOUT_DROP));
-  wire tag_retry = tag_is_mnt_s5 & (tag_drop_now | tag_mans_retry_s5);
-
-  // a refused maintenance step promotes the prefetch read of its way
-  assign tag_mcmd_promote = tag_done_s5 & tag_is_mnt_s5 & tag_promote_s5;
-
-  reg tag_rans_valid_q;
-  reg [1:0] tag_rans_kind_q;
-  reg [1:0] tag_rans_resp_q;
-  reg tag_wans_valid_q;
-  reg [1:0] tag_wans_kind_q;
-  reg [1:0] tag_wans_resp_q;
-  reg [WAKE_W-1:0] tag_wake_q;
-  reg tag_now_q;
-  reg [ROB_W-1:0] tag_rob_q;
-  reg [WDB_W-1:0] tag_wdb_q;
-  reg tag_mans_valid_q;
-  reg tag_mans_retry_q;
-  reg tag_prb_done_q;
-  reg tag_prb_alloc_q;
-  reg tag_prb_back_q;
-  reg [LA_W-1:0] tag_addr_q;
-  reg [PART_W-1:0] tag_part_q;
-  reg tag_trig_q;
-  reg tag_ev_valid_q;
-  reg [9:0] tag_ev_q;
-  reg [PART_W-1:0] tag_ev_vpart_q;
-  reg tag_ev_retain_q;
-  reg tag_err_valid_q;
-  reg [ERR_W-1:0] tag_err_code_q;
-  reg [LA_W-1:0] tag_err_info_q;
-  reg [WAY_W:0] tag_err_ce_cnt_q;
-  reg [WAY_W:0] tag_err_ue_cnt_q;
-  reg tag_mon_valid_q;
-  reg [MSRC_W-1:0] tag_mon_src_q;
-  reg [MOUT_W-1:0] tag_mon_out_q;
-  reg [WAY_W-1:0] tag_mon_way_q;
-  reg tag_mon_vvalid_q;
-  reg [LA_W-1:0] tag_mon_vaddr_q;
-  reg [PART_W-1:0] tag_mon_vpart_q;
-  reg tag_mon_vdirty_q;
-  reg [WAYS-1:0] tag_mon_busy_q;
-  reg [SET_W-1:0] tag_mon_set_q;
-  reg [LA_W-1:0] tag_mon_addr_q;
-
-  // a set/way maintenance step reports the line in its way
-  wire [MOP_W-1:0] tag_mop_s5 = tag_req_s5[R_MOP+:MOP_W];
-  wire tag_mnt_way_s5 = tag_is_mnt_s5 & (tag_mop_s5 != MOP_CLEAN_ADDR) &
-      (tag_mop_s5 != MOP_INV_ADDR) & (tag_mop_s5 != MOP_CINV_ADDR);
-
-  wire tag_mon_effect = tag_effect_s5 & ~tag_dropped;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_rans_valid_q <= 1'b0;
-      tag_wans_valid_q <= 1'b0;
-      tag_mans_valid_q <= 1'b0;
-      tag_prb_done_q <= 1'b0;
-      tag_trig_q <= 1'b0;
-      tag_ev_valid_q <= 1'b0;
-      tag_err_valid_q <= 1'b0;
-      tag_mon_valid_q <= 1'b0;
-    end else begin
-      tag_rans_valid_q <= tag_done_s5 & (tag_src_s5 == MSRC_READ);
-      tag_wans_valid_q <= tag_done_s5 & (tag_src_s5 == MSRC_WRITE);
-      tag_mans_valid_q <= tag_done_s5 & tag_is_mnt_s5;
-      tag_prb_done_q <= tag_done_s5 & tag_is_prb_s5;
-      tag_trig_q <= tag_effect_s5 & tag_trig_s5;
-      tag_ev_valid_q <= tag_mon_effect;
-      tag_err_valid_q <= tag_commit_s5 & tag_err_valid_s5;
-      tag_mon_valid_q <= tag_done_s5;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tag_done_s5) begin
-      tag_rans_kind_q <= tag_refused_out ? RANS_REFUSE : tag_slverr_s5 ? RANS_ERROR : RANS_ACCEPT;
-      tag_rans_resp_q <= tag_slverr_s5 ? RESP_SLVERR : RESP_OKAY;
-      tag_wans_kind_q <= tag_refused_out ? WANS_REFUSE :
-          (tag_out_s5 == MOUT_MERGE || (tag_out_s5 == MOUT_ALLOC)) ? WANS_PENDING : WANS_DONE;
-      tag_wans_resp_q <= tag_slverr_s5 ? RESP_SLVERR : RESP_OKAY;
-      tag_wake_q <= tag_refused_out ? tag_wake_now : {WAKE_W{1'b0}};
-      tag_now_q <= tag_refused_out & tag_now_s5;
-      tag_rob_q <= tag_req_s5[R_ROB+:ROB_W];
-      tag_wdb_q <= tag_req_s5[R_WDB+:WDB_W];
-      tag_mans_retry_q <= tag_retry;
-      tag_prb_alloc_q <= tag_prb_alloc_s5 & ~tag_dropped;
-      tag_prb_back_q <= tag_prb_back;
-      tag_addr_q <= tag_req_s5[R_ADDR+:LA_W];
-      tag_part_q <= tag_part_s5;
-      tag_ev_q <= tag_ev_s5;
-      tag_ev_vpart_q <= tag_ev_vpart_s5;
-      tag_ev_retain_q <= tag_adopt;
-      tag_err_code_q <= tag_err_code_s5;
-      tag_err_info_q <= {{(LA_W - SET_W - WAY_W) {1'b0}}, tag_set_s5, tag_err_way_s5};
-      tag_err_ce_cnt_q <= tag_err_ce_cnt_s5;
-      tag_err_ue_cnt_q <= tag_err_ue_cnt_s5;
-      tag_mon_src_q <= tag_src_s5;
-      tag_mon_out_q <= (tag_refused_out | tag_prb_back) ? MOUT_REFUSE : tag_dropped ? MOUT_DROP :
-          tag_retry ? MOUT_REFUSE : tag_out_s5;
-      tag_mon_way_q <= tag_way_s5;
-      tag_mon_vvalid_q <= tag_mon_vvalid_s5 & tag_mon_effect;
-      tag_mon_vaddr_q <= tag_mon_vaddr_s5;
-      tag_mon_vpart_q <= tag_ev_vpart_s5;
-      tag_mon_vdirty_q <= tag_mon_vdirty_s5;
-      tag_mon_busy_q <= tag_mon_busy_s5;
-      tag_mon_set_q <= tag_set_s5;
-      tag_mon_addr_q <= tag_mnt_way_s5 ? tag_mon_vaddr_s5 : tag_req_s5[R_ADDR+:LA_W];
-    end
-  end
-
-  assign tag_rans_valid = tag_rans_valid_q;
-  assign tag_rans_rob = tag_rob_q;
-  assign tag_rans_kind = tag_rans_kind_q;
-  assign tag_rans_resp = tag_rans_resp_q;
-  assign tag_rans_wake = tag_wake_q;
-  assign tag_rans_now = tag_now_q;
-  assign tag_wans_valid = tag_wans_valid_q;
-  assign tag_wans_wdb = tag_wdb_q;
-  assign tag_wans_kind = tag_wans_kind_q;
-  assign tag_wans_resp = tag_wans_resp_q;
-  assign tag_wans_wake = tag_wake_q;
-  assign tag_wans_now = tag_now_q;
-  assign tag_mans_valid = tag_mans_valid_q;
-  assign tag_mans_retry = tag_mans_valid_q & tag_mans_retry_q;
-  assign tag_prb_done = tag_prb_done_q;
-  assign tag_prb_alloc = tag_prb_done_q & tag_prb_alloc_q;
-  assign tag_prb_retry = tag_prb_done_q & tag_prb_back_q;
-  assign tag_prb_addr = tag_addr_q;
-  assign tag_trig_valid = tag_trig_q;
-  assign tag_trig_addr = tag_addr_q;
-  assign tag_trig_part = tag_part_q;
-
-  assign tag_ev_valid = tag_ev_valid_q;
-  assign tag_ev_part = tag_part_q;
-  assign tag_ev_hit = tag_ev_valid_q & tag_ev_q[0];
-  assign tag_ev_miss = tag_ev_valid_q & tag_ev_q[1];
-  assign tag_ev_pf_issue = tag_ev_valid_q & tag_ev_q[2];
-  assign tag_ev_pf_used = tag_ev_valid_q & tag_ev_q[3];
-  assign tag_ev_alloc = tag_ev_valid_q & tag_ev_q[4];
-  assign tag_ev_evict = tag_ev_valid_q & tag_ev_q[5];
-  assign tag_ev_vpart = tag_ev_vpart_q;
-  assign tag_ev_vtouched = tag_ev_valid_q & tag_ev_q[6];
-  assign tag_ev_vunused = tag_ev_valid_q & tag_ev_q[7];
-  assign tag_ev_inval = tag_ev_valid_q & tag_ev_q[8];
-  assign tag_ev_release = tag_ev_valid_q & tag_ev_q[9];
-  assign tag_ev_retain = tag_ev_valid_q & tag_ev_retain_q;
-
-  assign tag_err_valid = tag_err_valid_q;
-  assign tag_err_code = tag_err_code_q;
-  assign tag_err_info = tag_err_info_q;
-  assign tag_err_ce_cnt = tag_err_valid_q ? tag_err_ce_cnt_q : {(WAY_W + 1) {1'b0}};
-  assign tag_err_ue_cnt = tag_err_valid_q ? tag_err_ue_cnt_q : {(WAY_W + 1) {1'b0}};
-
-  assign tag_mon_valid = tag_mon_valid_q;
-  assign tag_mon_src = tag_mon_src_q;
-  assign tag_mon_out = tag_mon_out_q;
-  assign tag_mon_addr = tag_mon_addr_q;
-  assign tag_mon_part = tag_part_q;
-  assign tag_mon_way = tag_mon_way_q;
-  assign tag_mon_vvalid = tag_mon_vvalid_q;
-  assign tag_mon_vaddr = tag_mon_vaddr_q;
-  assign tag_mon_vpart = tag_mon_vpart_q;
-  assign tag_mon_vdirty = tag_mon_vdirty_q;
-  assign tag_mon_busy = tag_mon_busy_q;
-  assign tag_mon_set = tag_mon_set_q;
-  assign tag_mon_retained = tag_ev_retain_q;
-  assign tag_mon_rob = tag_rob_q;
-  assign tag_mon_wdb = tag_wdb_q;
 
 endmodule

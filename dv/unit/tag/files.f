@@ -8,6 +8,11 @@
 ../../../rtl/fl_tag_victim.v
 ../../../rtl/fl_tag_dec.v
 ../../../rtl/fl_tag_twb.v
+../../../rtl/fl_tag_s1.v
+../../../rtl/fl_tag_ctl.v
+../../../rtl/fl_tag_s3.v
+../../../rtl/fl_tag_s4.v
+../../../rtl/fl_tag_s5.v
 ../../../rtl/fl_tag.v
 ../../../rtl/chk/fl_tag_chk.sv
 tb_tag.sv

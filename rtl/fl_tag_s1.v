@@ -1,0 +1,239 @@
+module fl_tag_s1 (
+    clk,
+    rst_n,
+    axs_rd_valid,
+    axs_rd_addr,
+    axs_rd_part,
+    axs_rd_rob,
+    axs_wr_valid,
+    axs_wr_addr,
+    axs_wr_part,
+    axs_wr_wdb,
+    axs_wr_full,
+    msh_fupd_valid,
+    msh_fupd_set,
+    msh_fupd_way,
+    msh_fupd_addr,
+    mnt_req_valid,
+    mnt_req_op,
+    mnt_req_addr,
+    mnt_req_set,
+    mnt_req_way,
+    mnt_req_part,
+    mnt_req_part_only,
+    pfe_prb_valid,
+    pfe_prb_addr,
+    pfe_prb_part,
+    tag_init_busy_q,
+    tag_init_done_q,
+    tag_skid_valid_q,
+    tag_skid_req_q,
+    tag_valid_s2,
+    tag_req_s2,
+    tag_valid_s3,
+    tag_req_s3,
+    tag_valid_s4,
+    tag_req_s4,
+    tag_valid_s5,
+    tag_req_s5,
+    tag_twb_entry_valid,
+    tag_twb_entry_set,
+    tag_twb_force,
+    tag_grant_s1,
+    tag_req_s1
+);
+  parameter integer BUILD = 0;
+
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+  `include "fl_tag_req.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // sources
+  input wire axs_rd_valid;
+  input wire [LA_W-1:0] axs_rd_addr;
+  input wire [PART_W-1:0] axs_rd_part;
+  input wire [ROB_W-1:0] axs_rd_rob;
+  input wire axs_wr_valid;
+  input wire [LA_W-1:0] axs_wr_addr;
+  input wire [PART_W-1:0] axs_wr_part;
+  input wire [WDB_W-1:0] axs_wr_wdb;
+  input wire axs_wr_full;
+  input wire msh_fupd_valid;
+  input wire [SET_W-1:0] msh_fupd_set;
+  input wire [WAY_W-1:0] msh_fupd_way;
+  input wire [LA_W-1:0] msh_fupd_addr;
+  input wire mnt_req_valid;
+  input wire [MOP_W-1:0] mnt_req_op;
+  input wire [LA_W-1:0] mnt_req_addr;
+  input wire [SET_W-1:0] mnt_req_set;
+  input wire [WAY_W-1:0] mnt_req_way;
+  input wire [PART_W-1:0] mnt_req_part;
+  input wire mnt_req_part_only;
+  input wire pfe_prb_valid;
+  input wire [LA_W-1:0] pfe_prb_addr;
+  input wire [PART_W-1:0] pfe_prb_part;
+
+  // pipe state
+  input wire tag_init_busy_q;
+  input wire tag_init_done_q;
+  input wire tag_skid_valid_q;
+  // the blocking test reads the set field of each record
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [REQ_W-1:0] tag_skid_req_q;
+  input wire tag_valid_s2;
+  input wire [REQ_W-1:0] tag_req_s2;
+  input wire tag_valid_s3;
+  input wire [REQ_W-1:0] tag_req_s3;
+  input wire tag_valid_s4;
+  input wire [REQ_W-1:0] tag_req_s4;
+  input wire tag_valid_s5;
+  input wire [REQ_W-1:0] tag_req_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [1:0] tag_twb_entry_valid;
+  input wire [2*SET_W-1:0] tag_twb_entry_set;
+  input wire tag_twb_force;
+
+  // grant and granted request
+  output wire [SRCS-1:0] tag_grant_s1;
+  output reg [REQ_W-1:0] tag_req_s1;
+
+  genvar k;
+
+  // set of every source
+
+  wire [SET_W-1:0] tag_rd_set_s1;
+  wire [SET_W-1:0] tag_wr_set_s1;
+  wire [SET_W-1:0] tag_prb_set_s1;
+  wire [SET_W-1:0] tag_mnt_hash_s1;
+  wire [SET_W-1:0] tag_mnt_set_s1;
+  wire tag_mnt_by_addr_s1;
+
+  fl_set_hash #(
+      .BUILD(BUILD)
+  ) u_rd_hash (
+      .line_addr(axs_rd_addr),
+      .set(tag_rd_set_s1)
+  );
+
+  fl_set_hash #(
+      .BUILD(BUILD)
+  ) u_wr_hash (
+      .line_addr(axs_wr_addr),
+      .set(tag_wr_set_s1)
+  );
+
+  fl_set_hash #(
+      .BUILD(BUILD)
+  ) u_prb_hash (
+      .line_addr(pfe_prb_addr),
+      .set(tag_prb_set_s1)
+  );
+
+  fl_set_hash #(
+      .BUILD(BUILD)
+  ) u_mnt_hash (
+      .line_addr(mnt_req_addr),
+      .set(tag_mnt_hash_s1)
+  );
+
+  assign tag_mnt_by_addr_s1 = (mnt_req_op == MOP_CLEAN_ADDR) | (mnt_req_op == MOP_INV_ADDR) |
+      (mnt_req_op == MOP_CINV_ADDR);
+  assign tag_mnt_set_s1 = tag_mnt_by_addr_s1 ? tag_mnt_hash_s1 : mnt_req_set;
+
+  // data scrub way, one per scrub step, moved on after the last set of this pipe
+  reg [WAY_W-1:0] tag_scrub_way_q;
+  wire tag_mnt_scrub_s1 = (mnt_req_op == MOP_SCRUB_SET);
+
+  // blocking
+
+  wire [SRCS-1:0] tag_src_valid_s1 = {
+    pfe_prb_valid, mnt_req_valid, msh_fupd_valid, axs_wr_valid, axs_rd_valid
+  };
+  wire [SRCS*SET_W-1:0] tag_src_set_s1 = {
+    tag_prb_set_s1, tag_mnt_set_s1, msh_fupd_set, tag_wr_set_s1, tag_rd_set_s1
+  };
+  wire [SRCS-1:0] tag_src_pipe_s1;
+  wire [SRCS-1:0] tag_src_twb_s1;
+
+  generate
+    for (k = 0; k < SRCS; k = k + 1) begin : g_block
+      wire [SET_W-1:0] tag_set = tag_src_set_s1[k*SET_W+:SET_W];
+      assign tag_src_pipe_s1[k] =
+          (tag_skid_valid_q & (tag_skid_req_q[R_SET+:SET_W] == tag_set)) |
+          (tag_valid_s2 & (tag_req_s2[R_SET+:SET_W] == tag_set)) |
+          (tag_valid_s3 & (tag_req_s3[R_SET+:SET_W] == tag_set)) |
+          (tag_valid_s4 & (tag_req_s4[R_SET+:SET_W] == tag_set)) |
+          (tag_valid_s5 & (tag_req_s5[R_SET+:SET_W] == tag_set));
+      assign tag_src_twb_s1[k] =
+          (tag_twb_entry_valid[0] & (tag_twb_entry_set[0+:SET_W] == tag_set)) |
+          (tag_twb_entry_valid[1] & (tag_twb_entry_set[SET_W+:SET_W] == tag_set));
+    end
+  endgenerate
+
+  // arbitration
+
+  // a buffered tag write that holds up a request, or has waited too long, gets an idle stage 2
+  wire tag_bubble_s1 = tag_twb_force | (|(tag_src_valid_s1 & tag_src_twb_s1));
+  wire tag_arb_enable_s1 = tag_init_done_q & ~tag_init_busy_q & ~tag_skid_valid_q & ~tag_bubble_s1;
+
+  fl_tag_arb #(
+      .BUILD(BUILD)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .arb_valid(tag_src_valid_s1),
+      .arb_blocked(tag_src_pipe_s1 | tag_src_twb_s1),
+      .arb_enable(tag_arb_enable_s1),
+      .arb_grant(tag_grant_s1)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_scrub_way_q <= {WAY_W{1'b0}};
+    end else if (tag_grant_s1[SRC_MNT] && tag_mnt_scrub_s1 && (&mnt_req_set[SET_W-1:1])) begin
+      tag_scrub_way_q <= tag_scrub_way_q + 1'b1;
+    end
+  end
+
+  // granted request
+  always @(*) begin
+    tag_req_s1 = {REQ_W{1'b0}};
+    if (tag_grant_s1[SRC_RD]) begin
+      tag_req_s1[R_SRC+:MSRC_W]  = MSRC_READ;
+      tag_req_s1[R_ADDR+:LA_W]   = axs_rd_addr;
+      tag_req_s1[R_SET+:SET_W]   = tag_rd_set_s1;
+      tag_req_s1[R_PART+:PART_W] = axs_rd_part;
+      tag_req_s1[R_ROB+:ROB_W]   = axs_rd_rob;
+    end else if (tag_grant_s1[SRC_WR]) begin
+      tag_req_s1[R_SRC+:MSRC_W] = MSRC_WRITE;
+      tag_req_s1[R_ADDR+:LA_W] = axs_wr_addr;
+      tag_req_s1[R_SET+:SET_W] = tag_wr_set_s1;
+      tag_req_s1[R_PART+:PART_W] = axs_wr_part;
+      tag_req_s1[R_WDB+:WDB_W] = axs_wr_wdb;
+      tag_req_s1[R_WFULL] = axs_wr_full;
+    end else if (tag_grant_s1[SRC_FUPD]) begin
+      tag_req_s1[R_SRC+:MSRC_W] = MSRC_FILLUPD;
+      tag_req_s1[R_ADDR+:LA_W]  = msh_fupd_addr;
+      tag_req_s1[R_SET+:SET_W]  = msh_fupd_set;
+      tag_req_s1[R_MWAY+:WAY_W] = msh_fupd_way;
+    end else if (tag_grant_s1[SRC_MNT]) begin
+      tag_req_s1[R_SRC+:MSRC_W] = MSRC_MAINT;
+      tag_req_s1[R_ADDR+:LA_W] = mnt_req_addr;
+      tag_req_s1[R_SET+:SET_W] = tag_mnt_set_s1;
+      tag_req_s1[R_PART+:PART_W] = mnt_req_part;
+      tag_req_s1[R_MOP+:MOP_W] = mnt_req_op;
+      tag_req_s1[R_MWAY+:WAY_W] = tag_mnt_scrub_s1 ? tag_scrub_way_q : mnt_req_way;
+      tag_req_s1[R_MPART+:PART_W] = mnt_req_part;
+      tag_req_s1[R_MONLY] = mnt_req_part_only;
+    end else if (tag_grant_s1[SRC_PRB]) begin
+      tag_req_s1[R_SRC+:MSRC_W]  = MSRC_PREFETCH;
+      tag_req_s1[R_ADDR+:LA_W]   = pfe_prb_addr;
+      tag_req_s1[R_SET+:SET_W]   = tag_prb_set_s1;
+      tag_req_s1[R_PART+:PART_W] = pfe_prb_part;
+    end
+  end
+
+endmodule

@@ -1,0 +1,780 @@
+module fl_tag_s5 (
+    clk,
+    rst_n,
+    tag_hold_s5,
+    tag_valid_s5,
+    tag_req_s5,
+    tag_saw_s5,
+    tag_evt,
+    tag_req_s4,
+    tag_out_s4,
+    tag_wake_s4,
+    tag_slverr_s4,
+    tag_mcmd_v_s4,
+    tag_mcmd_op_s4,
+    tag_noalloc_s4,
+    tag_prefetch_s4,
+    tag_from_wbb_s4,
+    tag_bcmd_v_s4,
+    tag_bcmd_op_s4,
+    tag_bcmd_addr_s4,
+    tag_bcmd_part_s4,
+    tag_dop_v_s4,
+    tag_dop_rd_s4,
+    tag_dop_wr_s4,
+    tag_way_s4,
+    tag_tag_we_s4,
+    tag_payload_new_s4,
+    tag_lost_keep_s4,
+    tag_rs_we_s4,
+    tag_rs_new_s4,
+    tag_adopt_cand_s4,
+    tag_ev_s4,
+    tag_ev_vpart_s4,
+    tag_mon_vvalid_s4,
+    tag_mon_vaddr_s4,
+    tag_mon_vdirty_s4,
+    tag_err_valid_s4,
+    tag_err_code_s4,
+    tag_err_way_s4,
+    tag_err_ce_cnt_s4,
+    tag_err_ue_cnt_s4,
+    tag_promote_s4,
+    tag_trig_s4,
+    tag_prb_alloc_s4,
+    tag_mans_retry_s4,
+    tag_merge_block_s4,
+    tag_refused_s4,
+    tag_keep_s4,
+    tag_midx_s4,
+    tag_busy_s4,
+    tag_widx_s4,
+    tag_wdata_s4,
+    tag_wstrb_s4,
+    msh_fupd_valid,
+    qos_way_mask,
+    qos_ret_mode,
+    qos_mshr_room,
+    qos_lfsr,
+    tag_lfsr_step,
+    tag_twb_room,
+    tag_twb_push,
+    tag_row_new_s5,
+    tag_rs_we_s5,
+    tag_rs_wdata_s5,
+    tag_leave_s5,
+    tag_mcmd_valid,
+    tag_mcmd_op,
+    tag_mcmd_idx,
+    tag_mcmd_addr,
+    tag_mcmd_set,
+    tag_mcmd_way,
+    tag_mcmd_noalloc,
+    tag_mcmd_prefetch,
+    tag_mcmd_part,
+    tag_mcmd_tgt,
+    tag_mcmd_rob,
+    tag_mcmd_wdb,
+    tag_mcmd_data,
+    tag_mcmd_strb,
+    tag_mcmd_from_wbb,
+    tag_mcmd_fire,
+    tag_mcmd_promote,
+    msh_mcmd_nak,
+    msh_mcmd_alloc_idx,
+    tag_bcmd_valid,
+    tag_bcmd_op,
+    tag_bcmd_idx,
+    tag_bcmd_addr,
+    tag_bcmd_part,
+    tag_bcmd_mshr,
+    tag_bcmd_data,
+    tag_bcmd_strb,
+    tag_bcmd_mnt,
+    tag_bcmd_fire,
+    wbb_bcmd_nak,
+    wbb_bcmd_alloc_idx,
+    tag_dop_valid,
+    dat_dop_ready,
+    tag_dop_bank,
+    tag_dop_row,
+    tag_dop_rd,
+    tag_dop_wbb,
+    tag_dop_wr,
+    tag_dop_data,
+    tag_dop_strb,
+    tag_dop_addr,
+    tag_dop_fire,
+    tag_rans_valid,
+    tag_rans_rob,
+    tag_rans_kind,
+    tag_rans_resp,
+    tag_rans_wake,
+    tag_rans_now,
+    tag_wans_valid,
+    tag_wans_wdb,
+    tag_wans_kind,
+    tag_wans_resp,
+    tag_wans_wake,
+    tag_wans_now,
+    tag_mans_valid,
+    tag_mans_retry,
+    tag_prb_done,
+    tag_prb_alloc,
+    tag_prb_retry,
+    tag_prb_addr,
+    tag_trig_valid,
+    tag_trig_addr,
+    tag_trig_part,
+    tag_ev_valid,
+    tag_ev_part,
+    tag_ev_hit,
+    tag_ev_miss,
+    tag_ev_pf_issue,
+    tag_ev_pf_used,
+    tag_ev_alloc,
+    tag_ev_evict,
+    tag_ev_vpart,
+    tag_ev_vtouched,
+    tag_ev_vunused,
+    tag_ev_inval,
+    tag_ev_retain,
+    tag_ev_release,
+    tag_err_valid,
+    tag_err_code,
+    tag_err_info,
+    tag_err_ce_cnt,
+    tag_err_ue_cnt,
+    tag_mon_valid,
+    tag_mon_src,
+    tag_mon_out,
+    tag_mon_addr,
+    tag_mon_set,
+    tag_mon_part,
+    tag_mon_way,
+    tag_mon_vvalid,
+    tag_mon_vaddr,
+    tag_mon_vpart,
+    tag_mon_vdirty,
+    tag_mon_busy,
+    tag_mon_retained,
+    tag_mon_rob,
+    tag_mon_wdb
+);
+  parameter integer BUILD = 0;
+
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+  `include "fl_tag_req.vh"
+
+  localparam integer TP_RETAINED = TAG_W + PART_W + 1;
+  localparam [TCHK_W-1:0] TCHK_LOST = {{(TCHK_W - 2) {1'b0}}, 2'b11};
+
+  // lfsr taps of the adoption sequence
+  localparam integer LFSR_T0 = 15;
+  localparam integer LFSR_T1 = 13;
+  localparam integer LFSR_T2 = 12;
+  localparam integer LFSR_T3 = 10;
+
+  input wire clk;
+  input wire rst_n;
+  input wire tag_hold_s5;
+  input wire tag_valid_s5;
+  // stage 5 reads only the op of the maintenance fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [REQ_W-1:0] tag_req_s5;
+  input wire [REQ_W-1:0] tag_req_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [WAKE_W-1:0] tag_saw_s5;
+  input wire [WAKE_W-1:0] tag_evt;
+
+  // stage-4 decision
+  input wire [MOUT_W-1:0] tag_out_s4;
+  input wire [WAKE_W-1:0] tag_wake_s4;
+  input wire tag_slverr_s4;
+  input wire tag_mcmd_v_s4;
+  input wire [MCMD_W-1:0] tag_mcmd_op_s4;
+  input wire tag_noalloc_s4;
+  input wire tag_prefetch_s4;
+  input wire tag_from_wbb_s4;
+  input wire tag_bcmd_v_s4;
+  input wire [BCMD_W-1:0] tag_bcmd_op_s4;
+  input wire [LA_W-1:0] tag_bcmd_addr_s4;
+  input wire [PART_W-1:0] tag_bcmd_part_s4;
+  input wire tag_dop_v_s4;
+  input wire tag_dop_rd_s4;
+  input wire tag_dop_wr_s4;
+  input wire [WAY_W-1:0] tag_way_s4;
+  input wire tag_tag_we_s4;
+  input wire [WAYS*TENT_W-1:0] tag_payload_new_s4;
+  input wire [WAYS-1:0] tag_lost_keep_s4;
+  input wire tag_rs_we_s4;
+  input wire [RS_BITS-1:0] tag_rs_new_s4;
+  input wire tag_adopt_cand_s4;
+  input wire [9:0] tag_ev_s4;
+  input wire [PART_W-1:0] tag_ev_vpart_s4;
+  input wire tag_mon_vvalid_s4;
+  input wire [LA_W-1:0] tag_mon_vaddr_s4;
+  input wire tag_mon_vdirty_s4;
+  input wire tag_err_valid_s4;
+  input wire [ERR_W-1:0] tag_err_code_s4;
+  input wire [WAY_W-1:0] tag_err_way_s4;
+  input wire [WAY_W:0] tag_err_ce_cnt_s4;
+  input wire [WAY_W:0] tag_err_ue_cnt_s4;
+  input wire tag_promote_s4;
+  input wire tag_trig_s4;
+  input wire tag_prb_alloc_s4;
+  input wire tag_mans_retry_s4;
+  input wire tag_merge_block_s4;
+  input wire tag_refused_s4;
+  input wire tag_keep_s4;
+  input wire [MSHR_W-1:0] tag_midx_s4;
+  input wire [WAYS-1:0] tag_busy_s4;
+  input wire [WBB_W-1:0] tag_widx_s4;
+  input wire [DATA_W-1:0] tag_wdata_s4;
+  input wire [STRB_W-1:0] tag_wstrb_s4;
+
+  // fill-side update waiting, partition controls
+  input wire msh_fupd_valid;
+  input wire [PARTS*WAYS-1:0] qos_way_mask;
+  input wire [PARTS*2-1:0] qos_ret_mode;
+  input wire [PARTS*2-1:0] qos_mshr_room;
+  // adoption reads the feedback taps and bit 0 only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [15:0] qos_lfsr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire tag_lfsr_step;
+
+  // tag write buffer and replacement-state write
+  input wire tag_twb_room;
+  output wire tag_twb_push;
+  output wire [TROW_BITS-1:0] tag_row_new_s5;
+  output wire tag_rs_we_s5;
+  output wire [RROW_W-1:0] tag_rs_wdata_s5;
+  output wire tag_leave_s5;
+
+  // mshr command
+  output wire tag_mcmd_valid;
+  output wire [MCMD_W-1:0] tag_mcmd_op;
+  output wire [MSHR_W-1:0] tag_mcmd_idx;
+  output wire [LA_W-1:0] tag_mcmd_addr;
+  output wire [SET_W-1:0] tag_mcmd_set;
+  output wire [WAY_W-1:0] tag_mcmd_way;
+  output wire tag_mcmd_noalloc;
+  output wire tag_mcmd_prefetch;
+  output wire [PART_W-1:0] tag_mcmd_part;
+  output wire [TGT_KIND_W-1:0] tag_mcmd_tgt;
+  output wire [ROB_W-1:0] tag_mcmd_rob;
+  output wire [WDB_W-1:0] tag_mcmd_wdb;
+  output wire [DATA_W-1:0] tag_mcmd_data;
+  output wire [STRB_W-1:0] tag_mcmd_strb;
+  output wire tag_mcmd_from_wbb;
+  output wire tag_mcmd_fire;
+  output wire tag_mcmd_promote;
+  input wire [NAK_W-1:0] msh_mcmd_nak;
+  input wire [MSHR_W-1:0] msh_mcmd_alloc_idx;
+
+  // write-back buffer command
+  output wire tag_bcmd_valid;
+  output wire [BCMD_W-1:0] tag_bcmd_op;
+  output wire [WBB_W-1:0] tag_bcmd_idx;
+  output wire [LA_W-1:0] tag_bcmd_addr;
+  output wire [PART_W-1:0] tag_bcmd_part;
+  output wire [MSHR_W-1:0] tag_bcmd_mshr;
+  output wire [DATA_W-1:0] tag_bcmd_data;
+  output wire [STRB_W-1:0] tag_bcmd_strb;
+  output wire tag_bcmd_mnt;
+  output wire tag_bcmd_fire;
+  input wire [NAK_W-1:0] wbb_bcmd_nak;
+  input wire [WBB_W-1:0] wbb_bcmd_alloc_idx;
+
+  // data bank operation
+  output wire tag_dop_valid;
+  input wire dat_dop_ready;
+  output wire tag_dop_bank;
+  output wire [DROW_W-1:0] tag_dop_row;
+  output wire tag_dop_rd;
+  output wire [WBB_W-1:0] tag_dop_wbb;
+  output wire tag_dop_wr;
+  output wire [DATA_W-1:0] tag_dop_data;
+  output wire [STRB_W-1:0] tag_dop_strb;
+  output wire [LA_W-1:0] tag_dop_addr;
+  output wire tag_dop_fire;
+
+  // answers
+  output wire tag_rans_valid;
+  output wire [ROB_W-1:0] tag_rans_rob;
+  output wire [1:0] tag_rans_kind;
+  output wire [1:0] tag_rans_resp;
+  output wire [WAKE_W-1:0] tag_rans_wake;
+  output wire tag_rans_now;
+  output wire tag_wans_valid;
+  output wire [WDB_W-1:0] tag_wans_wdb;
+  output wire [1:0] tag_wans_kind;
+  output wire [1:0] tag_wans_resp;
+  output wire [WAKE_W-1:0] tag_wans_wake;
+  output wire tag_wans_now;
+  output wire tag_mans_valid;
+  output wire tag_mans_retry;
+  output wire tag_prb_done;
+  output wire tag_prb_alloc;
+  output wire tag_prb_retry;
+  output wire [LA_W-1:0] tag_prb_addr;
+  output wire tag_trig_valid;
+  output wire [LA_W-1:0] tag_trig_addr;
+  output wire [PART_W-1:0] tag_trig_part;
+
+  // events
+  output wire tag_ev_valid;
+  output wire [PART_W-1:0] tag_ev_part;
+  output wire tag_ev_hit;
+  output wire tag_ev_miss;
+  output wire tag_ev_pf_issue;
+  output wire tag_ev_pf_used;
+  output wire tag_ev_alloc;
+  output wire tag_ev_evict;
+  output wire [PART_W-1:0] tag_ev_vpart;
+  output wire tag_ev_vtouched;
+  output wire tag_ev_vunused;
+  output wire tag_ev_inval;
+  output wire tag_ev_retain;
+  output wire tag_ev_release;
+
+  // errors
+  output wire tag_err_valid;
+  output wire [ERR_W-1:0] tag_err_code;
+  output wire [LA_W-1:0] tag_err_info;
+  output wire [WAY_W:0] tag_err_ce_cnt;
+  output wire [WAY_W:0] tag_err_ue_cnt;
+
+  // commit monitor
+  output wire tag_mon_valid;
+  output wire [MSRC_W-1:0] tag_mon_src;
+  output wire [MOUT_W-1:0] tag_mon_out;
+  output wire [LA_W-1:0] tag_mon_addr;
+  output wire [SET_W-1:0] tag_mon_set;
+  output wire [PART_W-1:0] tag_mon_part;
+  output wire [WAY_W-1:0] tag_mon_way;
+  output wire tag_mon_vvalid;
+  output wire [LA_W-1:0] tag_mon_vaddr;
+  output wire [PART_W-1:0] tag_mon_vpart;
+  output wire tag_mon_vdirty;
+  output wire [WAYS-1:0] tag_mon_busy;
+  output wire tag_mon_retained;
+  output wire [ROB_W-1:0] tag_mon_rob;
+  output wire [WDB_W-1:0] tag_mon_wdb;
+
+  genvar w;
+
+  // stage 5 registers
+
+  reg [MOUT_W-1:0] tag_out_s5;
+  reg tag_refuse_s5;
+  reg [WAKE_W-1:0] tag_wake_s5;
+  reg tag_slverr_s5;
+  reg tag_mcmd_v_s5;
+  reg [MCMD_W-1:0] tag_mcmd_op_s5;
+  reg [MSHR_W-1:0] tag_midx_s5;
+  reg tag_noalloc_s5;
+  reg tag_prefetch_s5;
+  reg tag_from_wbb_s5;
+  reg tag_bcmd_v_s5;
+  reg [BCMD_W-1:0] tag_bcmd_op_s5;
+  reg [WBB_W-1:0] tag_widx_s5;
+  reg [LA_W-1:0] tag_bcmd_addr_s5;
+  reg [PART_W-1:0] tag_bcmd_part_s5;
+  reg tag_dop_v_s5;
+  reg tag_dop_rd_s5;
+  reg tag_dop_wr_s5;
+  reg [WAY_W-1:0] tag_way_s5;
+  reg tag_tag_we_s5;
+  reg [WAYS*TENT_W-1:0] tag_payload_s5;
+  reg [WAYS-1:0] tag_lost_keep_s5;
+  reg tag_rs_we_q5;
+  reg [RS_BITS-1:0] tag_rs_new_s5;
+  reg tag_adopt_cand_s5;
+  reg [9:0] tag_ev_s5;
+  reg [PART_W-1:0] tag_ev_vpart_s5;
+  reg tag_mon_vvalid_s5;
+  reg [LA_W-1:0] tag_mon_vaddr_s5;
+  reg tag_mon_vdirty_s5;
+  reg [WAYS-1:0] tag_mon_busy_s5;
+  reg tag_err_valid_s5;
+  reg [ERR_W-1:0] tag_err_code_s5;
+  reg [WAY_W-1:0] tag_err_way_s5;
+  reg [WAY_W:0] tag_err_ce_cnt_s5;
+  reg [WAY_W:0] tag_err_ue_cnt_s5;
+  reg tag_promote_s5;
+  reg tag_trig_s5;
+  reg tag_prb_alloc_s5;
+  reg tag_mans_retry_s5;
+  reg [DATA_W-1:0] tag_wdata_s5;
+  reg [STRB_W-1:0] tag_wstrb_s5;
+  reg [WAYS-1:0] tag_mask_s5;
+
+  wire tag_load_s5 = ~tag_hold_s5;
+
+  always @(posedge clk) begin
+    if (tag_load_s5) begin
+      tag_out_s5 <= tag_merge_block_s4 ? MOUT_REFUSE : tag_out_s4;
+      tag_refuse_s5 <= tag_refused_s4;
+      tag_wake_s5 <= tag_merge_block_s4 ? {{(WAKE_W - 1) {1'b0}}, 1'b1} : tag_wake_s4;
+      tag_slverr_s5 <= tag_slverr_s4;
+      tag_mcmd_v_s5 <= tag_mcmd_v_s4 & ~tag_merge_block_s4;
+      tag_mcmd_op_s5 <= tag_mcmd_op_s4;
+      tag_midx_s5 <= tag_midx_s4;
+      tag_noalloc_s5 <= tag_noalloc_s4;
+      tag_prefetch_s5 <= tag_prefetch_s4;
+      tag_from_wbb_s5 <= tag_from_wbb_s4;
+      tag_bcmd_v_s5 <= tag_bcmd_v_s4 & tag_keep_s4;
+      tag_bcmd_op_s5 <= tag_bcmd_op_s4;
+      tag_widx_s5 <= tag_widx_s4;
+      tag_bcmd_addr_s5 <= tag_bcmd_addr_s4;
+      tag_bcmd_part_s5 <= tag_bcmd_part_s4;
+      tag_dop_v_s5 <= tag_dop_v_s4 & tag_keep_s4;
+      tag_dop_rd_s5 <= tag_dop_rd_s4;
+      tag_dop_wr_s5 <= tag_dop_wr_s4;
+      tag_way_s5 <= tag_way_s4;
+      tag_tag_we_s5 <= tag_tag_we_s4 & tag_keep_s4;
+      tag_payload_s5 <= tag_payload_new_s4;
+      tag_lost_keep_s5 <= tag_lost_keep_s4;
+      tag_rs_we_q5 <= tag_rs_we_s4 & tag_keep_s4;
+      tag_rs_new_s5 <= tag_rs_new_s4;
+      tag_adopt_cand_s5 <= tag_adopt_cand_s4;
+      tag_ev_s5 <= tag_ev_s4;
+      tag_ev_vpart_s5 <= tag_ev_vpart_s4;
+      tag_mon_vvalid_s5 <= tag_mon_vvalid_s4;
+      tag_mon_vaddr_s5 <= tag_mon_vaddr_s4;
+      tag_mon_vdirty_s5 <= tag_mon_vdirty_s4;
+      tag_mon_busy_s5 <= tag_busy_s4;
+      tag_err_valid_s5 <= tag_err_valid_s4 & tag_keep_s4;
+      tag_err_code_s5 <= tag_err_code_s4;
+      tag_err_way_s5 <= tag_err_way_s4;
+      tag_err_ce_cnt_s5 <= tag_err_ce_cnt_s4;
+      tag_err_ue_cnt_s5 <= tag_err_ue_cnt_s4;
+      tag_promote_s5 <= tag_promote_s4;
+      tag_trig_s5 <= tag_trig_s4;
+      tag_prb_alloc_s5 <= tag_prb_alloc_s4;
+      tag_mans_retry_s5 <= tag_mans_retry_s4;
+      tag_wdata_s5 <= tag_wdata_s4;
+      tag_wstrb_s5 <= tag_wstrb_s4;
+      tag_mask_s5 <= qos_way_mask[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS];
+    end
+  end
+
+  // stage 5: commit
+
+  wire [MSRC_W-1:0] tag_src_s5 = tag_req_s5[R_SRC+:MSRC_W];
+  wire tag_demand_s5 = (tag_src_s5 == MSRC_READ) | (tag_src_s5 == MSRC_WRITE);
+  wire tag_is_prb_s5 = (tag_src_s5 == MSRC_PREFETCH);
+  wire tag_is_mnt_s5 = (tag_src_s5 == MSRC_MAINT);
+  wire tag_scrub_s5 = tag_is_mnt_s5 & (tag_req_s5[R_MOP+:MOP_W] == MOP_SCRUB_SET);
+  wire [PART_W-1:0] tag_part_s5 = tag_req_s5[R_PART+:PART_W];
+  wire [SET_W-1:0] tag_set_s5 = tag_req_s5[R_SET+:SET_W];
+
+  wire tag_mv_s5 = tag_valid_s5 & tag_mcmd_v_s5;
+  wire tag_bv_s5 = tag_valid_s5 & tag_bcmd_v_s5;
+  wire tag_dv_s5 = tag_valid_s5 & tag_dop_v_s5;
+  wire tag_m_ok = ~tag_mv_s5 | (msh_mcmd_nak == NAK_NONE);
+  wire tag_b_ok = ~tag_bv_s5 | (wbb_bcmd_nak == NAK_NONE);
+  wire tag_d_ok = ~tag_dv_s5 | dat_dop_ready;
+  wire tag_t_ok = ~tag_tag_we_s5 | tag_twb_room;
+  wire tag_m_soft = tag_mv_s5 & ((msh_mcmd_nak == NAK_PART) | (msh_mcmd_nak == NAK_LINE));
+  wire tag_b_soft = tag_bv_s5 & ((wbb_bcmd_nak == NAK_PART) | (wbb_bcmd_nak == NAK_LINE));
+  wire tag_m_pool = tag_mv_s5 & (msh_mcmd_nak == NAK_POOL);
+  wire tag_b_pool = tag_bv_s5 & (wbb_bcmd_nak == NAK_POOL);
+
+  // a miss decided under a way mask that has changed since stage 4 is sent round again, so
+  // a request waiting here cannot commit a victim chosen with an old mask
+  wire tag_mask_out_s5 = (tag_out_s5 == MOUT_ALLOC) | (tag_out_s5 == MOUT_FULLWRITE) |
+      (tag_demand_s5 & (tag_out_s5 == MOUT_NOALLOC)) | (tag_is_prb_s5 & (tag_out_s5 == MOUT_DROP));
+  wire tag_stale_s5 = tag_valid_s5 & (tag_demand_s5 | tag_is_prb_s5) & ~tag_refuse_s5 & tag_mask_out_s5 &
+      (tag_mask_s5 != qos_way_mask[tag_part_s5*WAYS+:WAYS]);
+
+  wire tag_all_ok = tag_m_ok & tag_b_ok & tag_d_ok & tag_t_ok & ~tag_stale_s5;
+  wire tag_fail = tag_m_soft | tag_b_soft | tag_m_pool | tag_b_pool | tag_stale_s5;
+
+  // a probe refused for a token or for the reservation goes back to the prefetcher; one
+  // refused for the partition's MSHR_MAX is dropped
+  wire tag_m_token = tag_m_soft & (msh_mcmd_nak == NAK_PART) & (qos_mshr_room[tag_part_s5*2+:2] != 2'd0);
+  wire tag_prb_back = tag_is_prb_s5 & ~tag_all_ok & (tag_m_pool | tag_m_token | tag_stale_s5);
+
+  // a demand or maintenance request waiting for a pool gives way to a fill-side update, and
+  // retries at once; a probe never waits
+  wire tag_soft = tag_m_soft | tag_b_soft | tag_stale_s5;
+  wire tag_pool_refuse = (tag_m_pool | tag_b_pool) & msh_fupd_valid;
+  wire tag_refuse_now = tag_demand_s5 & ~tag_all_ok & (tag_soft | tag_pool_refuse);
+  wire tag_drop_now = ~tag_all_ok & ((tag_is_prb_s5 & tag_fail) | (tag_is_mnt_s5 & (tag_soft | tag_pool_refuse)));
+  wire tag_commit_s5 = tag_valid_s5 & tag_all_ok;
+  wire tag_effect_s5 = tag_commit_s5 & ~tag_refuse_s5 & ~tag_mans_retry_s5;
+  wire [WAKE_W-1:0] tag_wake_now = tag_refuse_s5 ? tag_wake_s5 :
+      {tag_b_soft | (tag_pool_refuse & tag_b_pool), tag_m_soft | (tag_pool_refuse & tag_m_pool)};
+  wire tag_refused_out = tag_refuse_s5 | tag_refuse_now;
+
+  assign tag_leave_s5 = tag_all_ok | tag_refuse_now | tag_drop_now;
+
+  // adoption with the lfsr as it stands at commit
+  wire [1:0] tag_lfsr_next = {
+    qos_lfsr[0], qos_lfsr[LFSR_T0] ^ qos_lfsr[LFSR_T1] ^ qos_lfsr[LFSR_T2] ^ qos_lfsr[LFSR_T3]
+  };
+  wire [1:0] tag_mode_s5 = qos_ret_mode[tag_part_s5*2+:2];
+  wire tag_adopt_pass = (tag_mode_s5 == 2'd0) | ((tag_mode_s5 == 2'd1) & tag_lfsr_next[0]) |
+      (tag_mode_s5[1] & (tag_lfsr_next[1:0] == 2'b11));
+  wire tag_adopt_step = tag_effect_s5 & tag_adopt_cand_s5;
+  wire tag_adopt = tag_adopt_step & tag_adopt_pass;
+
+  assign tag_lfsr_step = tag_adopt_step;
+
+  // row encode for the write buffer
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_enc
+      wire [TENT_W-1:0] tag_entry;
+      wire [TCHK_W-1:0] tag_check;
+      assign tag_entry[TENT_W-1:TP_RETAINED+1] = tag_payload_s5[w*TENT_W+TP_RETAINED+1+:TENT_W-TP_RETAINED-1];
+      assign tag_entry[TP_RETAINED] = tag_payload_s5[w*TENT_W+TP_RETAINED] |
+          (tag_adopt & (tag_way_s5 == w));
+      assign tag_entry[TP_RETAINED-1:0] = tag_payload_s5[w*TENT_W+:TP_RETAINED];
+
+      fl_ecc_enc #(
+          .DW(TENT_W),
+          .CW(TCHK_W)
+      ) u_ecc (
+          .data  (tag_entry),
+          .poison(1'b0),
+          .check (tag_check)
+      );
+
+      // a lost way stays lost, written with two check bits flipped
+      assign tag_row_new_s5[w*TCODE_W+:TCODE_W] = {
+        tag_check ^ (tag_lost_keep_s5[w] ? TCHK_LOST : {TCHK_W{1'b0}}), tag_entry
+      };
+    end
+  endgenerate
+
+  assign tag_twb_push = tag_effect_s5 & tag_tag_we_s5;
+
+  assign tag_rs_we_s5 = tag_effect_s5 & tag_rs_we_q5;
+  assign tag_rs_wdata_s5 = {^tag_rs_new_s5, tag_rs_new_s5};
+
+  // commands to the owners
+  assign tag_mcmd_valid = tag_mv_s5;
+  assign tag_mcmd_op = tag_mcmd_op_s5;
+  assign tag_mcmd_idx = tag_midx_s5;
+  assign tag_mcmd_addr = tag_req_s5[R_ADDR+:LA_W];
+  assign tag_mcmd_set = tag_set_s5;
+  assign tag_mcmd_way = tag_way_s5;
+  assign tag_mcmd_noalloc = tag_noalloc_s5;
+  assign tag_mcmd_prefetch = tag_prefetch_s5;
+  assign tag_mcmd_part = tag_part_s5;
+  assign tag_mcmd_tgt = tag_is_prb_s5 ? TGT_NONE : (tag_src_s5 == MSRC_WRITE) ? TGT_WRITE : TGT_READ;
+  assign tag_mcmd_rob = tag_req_s5[R_ROB+:ROB_W];
+  assign tag_mcmd_wdb = tag_req_s5[R_WDB+:WDB_W];
+  assign tag_mcmd_data = tag_wdata_s5;
+  assign tag_mcmd_strb = tag_wstrb_s5;
+  assign tag_mcmd_from_wbb = tag_from_wbb_s5;
+  assign tag_mcmd_fire = tag_mv_s5 & tag_commit_s5;
+
+  assign tag_bcmd_valid = tag_bv_s5;
+  assign tag_bcmd_op = tag_bcmd_op_s5;
+  assign tag_bcmd_idx = tag_widx_s5;
+  assign tag_bcmd_addr = tag_bcmd_addr_s5;
+  assign tag_bcmd_part = tag_bcmd_part_s5;
+  assign tag_bcmd_mshr = msh_mcmd_alloc_idx;
+  assign tag_bcmd_data = tag_wdata_s5;
+  assign tag_bcmd_strb = tag_wstrb_s5;
+  assign tag_bcmd_mnt = tag_is_mnt_s5;
+  assign tag_bcmd_fire = tag_bv_s5 & tag_commit_s5;
+
+  assign tag_dop_valid = tag_dv_s5;
+  assign tag_dop_bank = tag_set_s5[1];
+  assign tag_dop_rd = tag_dop_rd_s5;
+  assign tag_dop_wbb = wbb_bcmd_alloc_idx;
+  assign tag_dop_wr = tag_dop_wr_s5;
+  assign tag_dop_data = tag_wdata_s5;
+  assign tag_dop_strb = tag_scrub_s5 ? {STRB_W{1'b0}} : tag_wstrb_s5;
+  assign tag_dop_addr = (tag_dop_rd_s5 | tag_scrub_s5) ? tag_bcmd_addr_s5 : tag_req_s5[R_ADDR+:LA_W];
+  assign tag_dop_fire = tag_dv_s5 & tag_commit_s5;
+
+  generate
+    if (SET_W > 2) begin : g_dop_row
+      assign tag_dop_row = {tag_set_s5[SET_W-1:2], tag_way_s5};
+    end else begin : g_dop_way
+      assign tag_dop_row = tag_way_s5;
+    end
+  endgenerate
+
+  // answers, events and the monitor, registered after commit
+
+  wire tag_done_s5 = tag_valid_s5 & tag_leave_s5;
+  wire tag_now_s5 = (|(tag_wake_now & (tag_saw_s5 | tag_evt))) | (tag_pool_refuse & ~tag_soft) | tag_stale_s5;
+  wire tag_dropped = tag_is_prb_s5 & (tag_drop_now | (tag_out_s5 == MOUT_DROP));
+  wire tag_retry = tag_is_mnt_s5 & (tag_drop_now | tag_mans_retry_s5);
+
+  // a refused maintenance step promotes the prefetch read of its way
+  assign tag_mcmd_promote = tag_done_s5 & tag_is_mnt_s5 & tag_promote_s5;
+
+  reg tag_rans_valid_q;
+  reg [1:0] tag_rans_kind_q;
+  reg [1:0] tag_rans_resp_q;
+  reg tag_wans_valid_q;
+  reg [1:0] tag_wans_kind_q;
+  reg [1:0] tag_wans_resp_q;
+  reg [WAKE_W-1:0] tag_wake_q;
+  reg tag_now_q;
+  reg [ROB_W-1:0] tag_rob_q;
+  reg [WDB_W-1:0] tag_wdb_q;
+  reg tag_mans_valid_q;
+  reg tag_mans_retry_q;
+  reg tag_prb_done_q;
+  reg tag_prb_alloc_q;
+  reg tag_prb_back_q;
+  reg [LA_W-1:0] tag_addr_q;
+  reg [PART_W-1:0] tag_part_q;
+  reg tag_trig_q;
+  reg tag_ev_valid_q;
+  reg [9:0] tag_ev_q;
+  reg [PART_W-1:0] tag_ev_vpart_q;
+  reg tag_ev_retain_q;
+  reg tag_err_valid_q;
+  reg [ERR_W-1:0] tag_err_code_q;
+  reg [LA_W-1:0] tag_err_info_q;
+  reg [WAY_W:0] tag_err_ce_cnt_q;
+  reg [WAY_W:0] tag_err_ue_cnt_q;
+  reg tag_mon_valid_q;
+  reg [MSRC_W-1:0] tag_mon_src_q;
+  reg [MOUT_W-1:0] tag_mon_out_q;
+  reg [WAY_W-1:0] tag_mon_way_q;
+  reg tag_mon_vvalid_q;
+  reg [LA_W-1:0] tag_mon_vaddr_q;
+  reg [PART_W-1:0] tag_mon_vpart_q;
+  reg tag_mon_vdirty_q;
+  reg [WAYS-1:0] tag_mon_busy_q;
+  reg [SET_W-1:0] tag_mon_set_q;
+  reg [LA_W-1:0] tag_mon_addr_q;
+
+  // a set/way maintenance step reports the line in its way
+  wire [MOP_W-1:0] tag_mop_s5 = tag_req_s5[R_MOP+:MOP_W];
+  wire tag_mnt_way_s5 = tag_is_mnt_s5 & (tag_mop_s5 != MOP_CLEAN_ADDR) &
+      (tag_mop_s5 != MOP_INV_ADDR) & (tag_mop_s5 != MOP_CINV_ADDR);
+
+  wire tag_mon_effect = tag_effect_s5 & ~tag_dropped;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_rans_valid_q <= 1'b0;
+      tag_wans_valid_q <= 1'b0;
+      tag_mans_valid_q <= 1'b0;
+      tag_prb_done_q <= 1'b0;
+      tag_trig_q <= 1'b0;
+      tag_ev_valid_q <= 1'b0;
+      tag_err_valid_q <= 1'b0;
+      tag_mon_valid_q <= 1'b0;
+    end else begin
+      tag_rans_valid_q <= tag_done_s5 & (tag_src_s5 == MSRC_READ);
+      tag_wans_valid_q <= tag_done_s5 & (tag_src_s5 == MSRC_WRITE);
+      tag_mans_valid_q <= tag_done_s5 & tag_is_mnt_s5;
+      tag_prb_done_q <= tag_done_s5 & tag_is_prb_s5;
+      tag_trig_q <= tag_effect_s5 & tag_trig_s5;
+      tag_ev_valid_q <= tag_mon_effect;
+      tag_err_valid_q <= tag_commit_s5 & tag_err_valid_s5;
+      tag_mon_valid_q <= tag_done_s5;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tag_done_s5) begin
+      tag_rans_kind_q <= tag_refused_out ? RANS_REFUSE : tag_slverr_s5 ? RANS_ERROR : RANS_ACCEPT;
+      tag_rans_resp_q <= tag_slverr_s5 ? RESP_SLVERR : RESP_OKAY;
+      tag_wans_kind_q <= tag_refused_out ? WANS_REFUSE :
+          (tag_out_s5 == MOUT_MERGE || (tag_out_s5 == MOUT_ALLOC)) ? WANS_PENDING : WANS_DONE;
+      tag_wans_resp_q <= tag_slverr_s5 ? RESP_SLVERR : RESP_OKAY;
+      tag_wake_q <= tag_refused_out ? tag_wake_now : {WAKE_W{1'b0}};
+      tag_now_q <= tag_refused_out & tag_now_s5;
+      tag_rob_q <= tag_req_s5[R_ROB+:ROB_W];
+      tag_wdb_q <= tag_req_s5[R_WDB+:WDB_W];
+      tag_mans_retry_q <= tag_retry;
+      tag_prb_alloc_q <= tag_prb_alloc_s5 & ~tag_dropped;
+      tag_prb_back_q <= tag_prb_back;
+      tag_addr_q <= tag_req_s5[R_ADDR+:LA_W];
+      tag_part_q <= tag_part_s5;
+      tag_ev_q <= tag_ev_s5;
+      tag_ev_vpart_q <= tag_ev_vpart_s5;
+      tag_ev_retain_q <= tag_adopt;
+      tag_err_code_q <= tag_err_code_s5;
+      tag_err_info_q <= {{(LA_W - SET_W - WAY_W) {1'b0}}, tag_set_s5, tag_err_way_s5};
+      tag_err_ce_cnt_q <= tag_err_ce_cnt_s5;
+      tag_err_ue_cnt_q <= tag_err_ue_cnt_s5;
+      tag_mon_src_q <= tag_src_s5;
+      tag_mon_out_q <= (tag_refused_out | tag_prb_back) ? MOUT_REFUSE : tag_dropped ? MOUT_DROP :
+          tag_retry ? MOUT_REFUSE : tag_out_s5;
+      tag_mon_way_q <= tag_way_s5;
+      tag_mon_vvalid_q <= tag_mon_vvalid_s5 & tag_mon_effect;
+      tag_mon_vaddr_q <= tag_mon_vaddr_s5;
+      tag_mon_vpart_q <= tag_ev_vpart_s5;
+      tag_mon_vdirty_q <= tag_mon_vdirty_s5;
+      tag_mon_busy_q <= tag_mon_busy_s5;
+      tag_mon_set_q <= tag_set_s5;
+      tag_mon_addr_q <= tag_mnt_way_s5 ? tag_mon_vaddr_s5 : tag_req_s5[R_ADDR+:LA_W];
+    end
+  end
+
+  assign tag_rans_valid = tag_rans_valid_q;
+  assign tag_rans_rob = tag_rob_q;
+  assign tag_rans_kind = tag_rans_kind_q;
+  assign tag_rans_resp = tag_rans_resp_q;
+  assign tag_rans_wake = tag_wake_q;
+  assign tag_rans_now = tag_now_q;
+  assign tag_wans_valid = tag_wans_valid_q;
+  assign tag_wans_wdb = tag_wdb_q;
+  assign tag_wans_kind = tag_wans_kind_q;
+  assign tag_wans_resp = tag_wans_resp_q;
+  assign tag_wans_wake = tag_wake_q;
+  assign tag_wans_now = tag_now_q;
+  assign tag_mans_valid = tag_mans_valid_q;
+  assign tag_mans_retry = tag_mans_valid_q & tag_mans_retry_q;
+  assign tag_prb_done = tag_prb_done_q;
+  assign tag_prb_alloc = tag_prb_done_q & tag_prb_alloc_q;
+  assign tag_prb_retry = tag_prb_done_q & tag_prb_back_q;
+  assign tag_prb_addr = tag_addr_q;
+  assign tag_trig_valid = tag_trig_q;
+  assign tag_trig_addr = tag_addr_q;
+  assign tag_trig_part = tag_part_q;
+
+  assign tag_ev_valid = tag_ev_valid_q;
+  assign tag_ev_part = tag_part_q;
+  assign tag_ev_hit = tag_ev_valid_q & tag_ev_q[0];
+  assign tag_ev_miss = tag_ev_valid_q & tag_ev_q[1];
+  assign tag_ev_pf_issue = tag_ev_valid_q & tag_ev_q[2];
+  assign tag_ev_pf_used = tag_ev_valid_q & tag_ev_q[3];
+  assign tag_ev_alloc = tag_ev_valid_q & tag_ev_q[4];
+  assign tag_ev_evict = tag_ev_valid_q & tag_ev_q[5];
+  assign tag_ev_vpart = tag_ev_vpart_q;
+  assign tag_ev_vtouched = tag_ev_valid_q & tag_ev_q[6];
+  assign tag_ev_vunused = tag_ev_valid_q & tag_ev_q[7];
+  assign tag_ev_inval = tag_ev_valid_q & tag_ev_q[8];
+  assign tag_ev_release = tag_ev_valid_q & tag_ev_q[9];
+  assign tag_ev_retain = tag_ev_valid_q & tag_ev_retain_q;
+
+  assign tag_err_valid = tag_err_valid_q;
+  assign tag_err_code = tag_err_code_q;
+  assign tag_err_info = tag_err_info_q;
+  assign tag_err_ce_cnt = tag_err_valid_q ? tag_err_ce_cnt_q : {(WAY_W + 1) {1'b0}};
+  assign tag_err_ue_cnt = tag_err_valid_q ? tag_err_ue_cnt_q : {(WAY_W + 1) {1'b0}};
+
+  assign tag_mon_valid = tag_mon_valid_q;
+  assign tag_mon_src = tag_mon_src_q;
+  assign tag_mon_out = tag_mon_out_q;
+  assign tag_mon_addr = tag_mon_addr_q;
+  assign tag_mon_part = tag_part_q;
+  assign tag_mon_way = tag_mon_way_q;
+  assign tag_mon_vvalid = tag_mon_vvalid_q;
+  assign tag_mon_vaddr = tag_mon_vaddr_q;
+  assign tag_mon_vpart = tag_mon_vpart_q;
+  assign tag_mon_vdirty = tag_mon_vdirty_q;
+  assign tag_mon_busy = tag_mon_busy_q;
+  assign tag_mon_set = tag_mon_set_q;
+  assign tag_mon_retained = tag_ev_retain_q;
+  assign tag_mon_rob = tag_rob_q;
+  assign tag_mon_wdb = tag_wdb_q;
+
+endmodule
