@@ -662,6 +662,7 @@ package fl_ref_pkg;
     longint tok_window[][];
     int tok_count[][];
     longint model_ev[][TE_N];
+    longint model_ev_maybe[][TE_N];
     longint mon_ev[][TE_N];
     longint model_ev_part[][][TE_N];
     longint mon_ev_part[][][TE_N];
@@ -718,6 +719,7 @@ package fl_ref_pkg;
     int maint_int;
     bit maint_running;
     bit err_loose;
+    bit [31:0] scrub_reg;
 
     function new(int build);
       cfg = new(build);
@@ -735,6 +737,7 @@ package fl_ref_pkg;
       tok_window = new[cfg.slices];
       tok_count = new[cfg.slices];
       model_ev = new[cfg.slices];
+      model_ev_maybe = new[cfg.slices];
       mon_ev = new[cfg.slices];
       model_ev_part = new[cfg.slices];
       mon_ev_part = new[cfg.slices];
@@ -817,6 +820,7 @@ package fl_ref_pkg;
       maint_hi = 0;
       maint_size = 0;
       maint_active = 0;
+      scrub_reg = 0;
     endfunction
 
     function part_cfg_t decode(bit [31:0] r[8]);
@@ -906,7 +910,10 @@ package fl_ref_pkg;
           if (b == INT_MAINT) maint_int = maint_running ? 1 : 0;
         end
         16'h044: if (strb[0]) int_enable = data[6:0];
-        16'h050: if ((data & m & 32'hFF_FFFF) != 0) err_loose = 1;
+        16'h050: begin
+          scrub_reg = ((scrub_reg & ~m) | (data & m)) & 32'hFF_FFFF;
+          if (scrub_reg != 0) err_loose = 1;
+        end
         16'h024: maint_lo = (maint_lo & ~m) | (data & m);
         16'h028: maint_hi = (maint_hi & ~m) | (data & m);
         16'h02C: maint_size = (maint_size & ~m) | (data & m);
@@ -1785,6 +1792,8 @@ package fl_ref_pkg;
     function void commit(fl_mon_ev e);
       fl_set st;
       int set;
+      bit range_step;
+      bit scrub_step = 0;
       thr_flush(e.slice, e.cycle);
       if (e.slice < 0 || e.slice >= cfg.slices) begin
         error($sformatf("commit record with slice %0d", e.slice));
@@ -1804,7 +1813,14 @@ package fl_ref_pkg;
       end
       // set/way, partition and whole-cache walks name their set; the address
       // of an invalid way carries no meaning
-      if (e.src == MSRC_MAINT && !(maint_active && maint_op[3:2] == 2'd0)) set = e.set;
+      range_step = e.src == MSRC_MAINT && maint_active && maint_op[3:2] == 2'd0;
+      // with the scrubber on, a step that does not fit the range is a scrub step
+      if (range_step && scrub_reg != 0 &&
+          (cfg.set_of(e.addr) != e.set || cfg.slice_of(e.addr) != e.slice || e.addr < maint_first || e.addr >= maint_end)) begin
+        range_step = 0;
+        scrub_step = 1;
+      end
+      if (e.src == MSRC_MAINT && !range_step) set = e.set;
       else begin
         set = cfg.set_of(e.addr);
         if (set != e.set) error($sformatf("%s: record names set %0d, line hashes to set %0d", where(e), e.set, set));
@@ -1819,7 +1835,9 @@ package fl_ref_pkg;
       case (e.src)
         MSRC_READ, MSRC_WRITE: demand(e, st);
         MSRC_PREFETCH: prefetch(e, st);
-        MSRC_MAINT: maint_step(e, st, set);
+        MSRC_MAINT:
+        if (!scrub_step) maint_step(e, st, set);
+        else if (e.out != MOUT_MAINT) error($sformatf("%s: observed %s for a scrub step", where(e), outcome_name(e.out)));
         MSRC_FILLUPD: fill_update(e, st);
         default: error($sformatf("%s: unknown source", where(e)));
       endcase
@@ -2151,6 +2169,7 @@ package fl_ref_pkg;
       bit [15:0] next_state[$];
       bit next_seed[$];
       bit cand_any = 0;
+      bit cand_all = 1;
       bit ok = 0;
       if (prefetch) begin
         if (e.retained) error($sformatf("%s: prefetch allocation adopted", where(e)));
@@ -2167,6 +2186,7 @@ package fl_ref_pkg;
         end
         cand = (r < kv[i].quota) && other;
         cand_any |= cand;
+        cand_all &= cand;
         foreach (lf.state[j]) begin
           bit [15:0] s = cand ? lfsr_next(lf.state[j]) : lf.state[j];
           bit a = cand && (kv[i].mode == 0 || (kv[i].mode == 1 && s[0]) || (kv[i].mode == 2 && s[1:0] == 2'b11));
@@ -2184,7 +2204,9 @@ package fl_ref_pkg;
       lf.state.delete();
       lf.from_seed.delete();
       foreach (next_state[i]) lf.add(next_state[i], next_seed[i]);
+      // a register write in flight leaves the step open when the variants differ
       if (cand_any) count_event(e.slice, -1, TE_LFSR);
+      if (cand_any && !cand_all) model_ev_maybe[e.slice][TE_LFSR]++;
       if (cand_any && lf.deadline != 0 && e.cycle < lf.deadline) lf.add(lf.seed, 1);
       return e.retained;
     endfunction
@@ -2192,8 +2214,10 @@ package fl_ref_pkg;
     function void prefetch(fl_mon_ev e, fl_set st);
       fl_line l = line(e.addr);
       bit must_drop;
+      // the MSHR of a no-allocate read may be freed once its memory R is back
       must_drop = (st.find(e.addr) >= 0) || st.any_lost() ||
-          (l.miss != null && !l.miss.complete && l.miss.status != 2 && l.miss.way < 0 && l.miss.slice == e.slice);
+          (l.miss != null && !l.miss.complete && l.miss.status == 0 && !l.miss.r_seen && l.miss.way < 0 &&
+           l.miss.slice == e.slice);
       if (must_drop) begin
         if (e.out != MOUT_DROP) error($sformatf("%s: observed %s, expected DROP", where(e), outcome_name(e.out)));
         return;
@@ -2759,7 +2783,7 @@ package fl_ref_pkg;
                 ));
         if (check_tag_events && commits > 0 && !in_reset)
           for (int k = 0; k < TE_N; k++) begin
-            if (model_ev[s][k] != mon_ev[s][k])
+            if (mon_ev[s][k] > model_ev[s][k] || mon_ev[s][k] < model_ev[s][k] - model_ev_maybe[s][k])
               error($sformatf(
                     "slice %0d: %0d %s events from the tag pipes, model counts %0d",
                     s,

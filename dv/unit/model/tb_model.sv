@@ -768,6 +768,27 @@ module tb_model;
     check(lo == 1 && hi == 1, $sformatf("stat: OCCUPANCY %0d", lo));
   endtask
 
+
+  // a prefetch may take a line whose no-allocate read has had its memory R
+  task automatic t_noalloc_prefetch();
+    la_t x;
+    int e0;
+    for (int returned = 0; returned < 2; returned++) begin
+      fresh(1);
+      part_reg(1, 'h00, 32'h00);
+      settle();
+      x = line_in(0, 80);
+      m.read_issued(0, x, 1);
+      post_commit(MSRC_READ, MOUT_NOALLOC, x, 1, 0);
+      post_mem(EV_MEM_AR, x);
+      if (returned) post_mem(EV_MEM_R, x, R_OKAY);
+      e0 = m.errors();
+      post_commit(MSRC_PREFETCH, MOUT_ALLOC, x, 0, 0);
+      if (returned) check(m.errors() == e0, "prefetch: ALLOC after the memory R of a no-allocate read rejected");
+      else check(m.errors() > e0, "prefetch: ALLOC while a no-allocate read waits for memory not flagged");
+    end
+  endtask
+
   initial begin
     t_srrip();
     t_retain();
@@ -781,6 +802,7 @@ module tb_model;
     t_mem_writes();
     t_errors();
     t_stat_clear();
+    t_noalloc_prefetch();
     $display("%0d checks, %0d failed", checks, fails);
     if (fails == 0) $display("TEST PASSED");
     else begin
