@@ -50,6 +50,8 @@ class fl_apb_master;
     transfers++;
     busy = 0;
     if (write) env.model.apb_write(addr, wdata, strb, err);
+    // DONE read as 1 ends the running command for the model, whoever polls it
+    else if ((addr & 16'hFFFC) == REG_MAINT_STATUS && !err && rdata[0] === 1'b1) env.model.maint_done_seen();
   endtask
 
   task write(bit [15:0] addr, bit [31:0] data, output bit err, input bit [3:0] strb = 4'hF);

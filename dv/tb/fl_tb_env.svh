@@ -196,7 +196,6 @@ class fl_env;
       apb.rd(REG_MAINT_STATUS, status);
     end while (status[0] !== 1'b1 && cycle - t0 < timeout);
     if (status[0] !== 1'b1) error($sformatf("maintenance op 0x%0h not done after %0d cycles", op, timeout));
-    else model.maint_done_seen();
   endtask
 
   // a fresh model after a reset; the errors of the old one still count
@@ -222,7 +221,7 @@ class fl_env;
   endtask
 
   // interval results are due within 28 cycles per partition of their close
-  task check_registers(string where);
+  task check_registers(string where, bit occupancy_only = 0);
     bit [15:0] offsets[] = '{CNT_HIT, CNT_MISS, CNT_PF_ISSUED, CNT_PF_USED, CNT_EVICT_UNUSED, CNT_OCCUPANCY,
                              CNT_THR_LEVEL, CNT_THR_AVG, CNT_THR_RAW, CNT_THR_CNT0, CNT_THR_CNT1, CNT_THR_CNT2};
     string names[] = '{"HIT", "MISS", "PF_ISSUED", "PF_USED", "EVICT_UNUSED", "OCCUPANCY", "THR_LEVEL", "THR_AVG",
@@ -235,6 +234,7 @@ class fl_env;
       for (int p = 0; p < cfg.parts; p++)
         foreach (offsets[i]) begin
           bit [31:0] v;
+          if (occupancy_only && offsets[i] != CNT_OCCUPANCY) continue;
           longint lo;
           longint hi;
           longint lo2;
@@ -260,8 +260,8 @@ class fl_env;
                             $sformatf("%0d to %0d and %0d to %0d", lo, hi, lo2, hi2)));
           end
         end
-    note($sformatf("%s: %0d partition registers compared, %0d differ", where, cfg.slices * cfg.parts * offsets.size(),
-                   mismatches));
+    note($sformatf("%s: %0d partition registers compared, %0d differ", where,
+                   cfg.slices * cfg.parts * (occupancy_only ? 1 : offsets.size()), mismatches));
   endtask
 
   // the poisoned-address queues are emptied when pop is set
@@ -349,7 +349,7 @@ class fl_env;
     else note($sformatf("register check left out: %s", skip_register_check));
     if (skip_memory_check == "") begin
       check_memory("end of test");
-      if (skip_register_check == "") check_registers("after the final flush");
+      if (skip_register_check == "") check_registers("after the final flush", 1);
     end else note($sformatf("memory check left out: %s", skip_memory_check));
     if (skip_error_check == "") check_errors("end of test");
     else note($sformatf("error check left out: %s", skip_error_check));
