@@ -15,6 +15,7 @@ module fl_msh_prop #(
     tag_mcmd_fire,
     msh_mcmd_nak,
     write_idx,
+    tgt_wen,
     msh_mrd_valid,
     mem_mrd_ready,
     msh_mrd_idx,
@@ -36,11 +37,14 @@ module fl_msh_prop #(
     ent_filled_q,
     ent_ans_rdy_q,
     ent_cnt_q,
-    ent_tgt_q,
+    ent_set_q,
+    tgt_mem0,
+    tgt_mem1,
     ans_act_q,
     ans_k_q,
     ans_cnt_q,
-    ans_tgt_q,
+    ans_set_q,
+    ans_tgt,
     ent_rd_pend_q,
     mq_fill_q,
     mq_idx_q,
@@ -54,6 +58,8 @@ module fl_msh_prop #(
 
   localparam integer TIDX_W = (ROB_W > WDB_W) ? ROB_W : WDB_W;
   localparam integer TGT_ENT_W = TIDX_W + 1;
+  localparam integer TLIST_W = TARGETS * TGT_ENT_W;
+  localparam integer ROWS = 1 << MSHR_W;
   localparam integer MQ_DEPTH = 4;
   localparam integer MQ_CNT_W = 3;
 
@@ -71,6 +77,7 @@ module fl_msh_prop #(
   input logic [PIPES-1:0] tag_mcmd_fire;
   input logic [PIPES*NAK_W-1:0] msh_mcmd_nak;
   input logic [PIPES*MSHR_W-1:0] write_idx;
+  input logic [PIPES-1:0] tgt_wen;
   input logic msh_mrd_valid;
   input logic mem_mrd_ready;
   input logic [MSHR_W-1:0] msh_mrd_idx;
@@ -92,11 +99,14 @@ module fl_msh_prop #(
   input logic [MSHRS-1:0] ent_filled_q;
   input logic [MSHRS-1:0] ent_ans_rdy_q;
   input logic [TGT_W:0] ent_cnt_q[MSHRS];
-  input logic [TARGETS*(TIDX_W+1)-1:0] ent_tgt_q[MSHRS];
+  input logic [SET_W-1:0] ent_set_q[MSHRS];
+  input logic [TLIST_W-1:0] tgt_mem0[ROWS];
+  input logic [TLIST_W-1:0] tgt_mem1[ROWS];
   input logic ans_act_q;
   input logic [TGT_W:0] ans_k_q;
   input logic [TGT_W:0] ans_cnt_q;
-  input logic [TARGETS*(TIDX_W+1)-1:0] ans_tgt_q;
+  input logic [SET_W-1:0] ans_set_q;
+  input logic [TLIST_W-1:0] ans_tgt;
   input logic [MSHRS-1:0] ent_rd_pend_q;
   input logic [MQ_DEPTH-1:0] mq_fill_q;
   input logic [MSHR_W-1:0] mq_idx_q[MQ_DEPTH];
@@ -291,11 +301,43 @@ module fl_msh_prop #(
   p_write_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n) !wr_lost);
 `endif
+  // a list row is never written once its entry is ready to answer, so the row read at answer
+  // start is the whole list
+  logic tgt_write_late;
+
+  always_comb begin
+    tgt_write_late = 1'b0;
+    for (int p = 0; p < PIPES; p++) begin
+      if (tgt_wen[p] && (ent_ans_rdy_q[write_idx[p*MSHR_W+:MSHR_W]] ||
+                         (ans_act_q && ans_idx_q == write_idx[p*MSHR_W+:MSHR_W])))
+        tgt_write_late = 1'b1;
+    end
+  end
+
+  p_target_write_early :
+  assert property (@(posedge clk) disable iff (!rst_n) !tgt_write_late);
   p_engine_live :
   assert property (@(posedge clk) disable iff (!rst_n) !ans_act_q ||
       (ent_live_q[ans_idx_q] && ent_filled_q[ans_idx_q] && !ent_ans_rdy_q[ans_idx_q]));
   p_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) msh_free_cnt == MSHRS - $countones(ent_live_q));
+
+  // each entry's list is the row of its own pipe's ram, the pipe of the set of its line
+  logic [TLIST_W-1:0] ent_tgt_q[MSHRS];
+  logic [MSHRS*SET_W-1:0] ent_line_set;
+
+  for (genvar m = 0; m < MSHRS; m++) begin : g_ent_set
+    fl_set_hash #(
+        .BUILD(BUILD)
+    ) u_hash (
+        .line_addr(ent_addr_q[m]),
+        .set(ent_line_set[m*SET_W+:SET_W])
+    );
+  end
+
+  always_comb begin
+    for (int m = 0; m < MSHRS; m++) ent_tgt_q[m] = ent_set_q[m][0] ? tgt_mem1[m] : tgt_mem0[m];
+  end
 
   // every owed target sits in its mshr's list and every listed target not yet answered is owed,
   // which makes the proof inductive
@@ -303,14 +345,16 @@ module fl_msh_prop #(
 
   always_comb begin
     list_ok = !ans_act_q || (ent_live_q[ans_idx_q] && ent_filled_q[ans_idx_q] && !ent_ans_rdy_q[ans_idx_q] &&
-                             ans_cnt_q == ent_cnt_q[ans_idx_q] && ans_k_q <= ans_cnt_q);
+                             ans_cnt_q == ent_cnt_q[ans_idx_q] && ans_k_q <= ans_cnt_q &&
+                             ans_set_q == ent_set_q[ans_idx_q]);
     for (int k = 0; k < TARGETS; k++) begin
-      if (ans_act_q && k < ans_cnt_q && ans_tgt_q[k*TGT_ENT_W+:TGT_ENT_W] !=
+      if (ans_act_q && k < ans_cnt_q && ans_tgt[k*TGT_ENT_W+:TGT_ENT_W] !=
           ent_tgt_q[ans_idx_q][k*TGT_ENT_W+:TGT_ENT_W])
         list_ok = 1'b0;
     end
     for (int m = 0; m < MSHRS; m++) begin
       if (ent_live_q[m] && ent_cnt_q[m] > TARGETS) list_ok = 1'b0;
+      if (ent_live_q[m] && ent_set_q[m] != ent_line_set[m*SET_W+:SET_W]) list_ok = 1'b0;
       if (ent_ans_rdy_q[m] && !(ent_live_q[m] && ent_filled_q[m])) list_ok = 1'b0;
     end
     for (int r = 0; r < ROBS; r++) begin
@@ -418,6 +462,7 @@ bind fl_msh fl_msh_prop #(
     .tag_mcmd_fire(tag_mcmd_fire),
     .msh_mcmd_nak(msh_mcmd_nak),
     .write_idx(write_idx),
+    .tgt_wen(tgt_wen),
     .msh_mrd_valid(msh_mrd_valid),
     .mem_mrd_ready(mem_mrd_ready),
     .msh_mrd_idx(msh_mrd_idx),
@@ -439,11 +484,14 @@ bind fl_msh fl_msh_prop #(
     .ent_filled_q(u_ent.ent_filled_q),
     .ent_ans_rdy_q(u_ent.ent_ans_rdy_q),
     .ent_cnt_q(u_ent.ent_cnt_q),
-    .ent_tgt_q(u_ent.ent_tgt_q),
+    .ent_set_q(u_ent.ent_set_q),
+    .tgt_mem0(u_tgt.g_pipe[0].u_list.g_model.ram_mem),
+    .tgt_mem1(u_tgt.g_pipe[1].u_list.g_model.ram_mem),
     .ans_act_q(u_ans.ans_act_q),
     .ans_k_q(u_ans.ans_k_q),
     .ans_cnt_q(u_ans.ans_cnt_q),
-    .ans_tgt_q(u_ans.ans_tgt_q),
+    .ans_set_q(u_ans.ans_set_q),
+    .ans_tgt(u_ans.ans_tgt),
     .ent_rd_pend_q(u_ent.ent_rd_pend_q),
     .mq_fill_q(u_buf.mq_fill_q),
     .mq_idx_q(u_buf.mq_idx_q),

@@ -211,7 +211,10 @@ module fl_msh (
   wire [SLOTS*WAY_W-1:0] view_way;
   wire [SLOTS*PART_W-1:0] view_part;
   wire [SLOTS*TCNT_W-1:0] view_cnt;
-  wire [SLOTS*TLIST_W-1:0] view_tgt;
+  wire [PIPES-1:0] tgt_wen;
+  wire [PIPES*TGT_W-1:0] tgt_wslot;
+  wire [PIPES*TGT_ENT_W-1:0] tgt_wdata;
+  wire [PIPES*TLIST_W-1:0] tgt_rdata;
   wire [SLOTS*2-1:0] view_resp;
   wire [SLOTS*ECC_WORDS-1:0] view_poison;
   wire ans_start;
@@ -277,6 +280,9 @@ module fl_msh (
       .go_merge(go_merge),
       .cmd_write(cmd_write),
       .write_idx(write_idx),
+      .tgt_wen(tgt_wen),
+      .tgt_wslot(tgt_wslot),
+      .tgt_wdata(tgt_wdata),
       .mrd_go(mrd_go),
       .mrd_idx(msh_mrd_idx),
       .mrsp_go(mrsp_go),
@@ -303,7 +309,6 @@ module fl_msh (
       .view_way(view_way),
       .view_part(view_part),
       .view_cnt(view_cnt),
-      .view_tgt(view_tgt),
       .view_resp(view_resp),
       .view_poison(view_poison)
   );
@@ -376,6 +381,20 @@ module fl_msh (
       .buf_ans_rdata(buf_ans_rdata)
   );
 
+  // target lists, read with the merged line
+  fl_msh_tgt #(
+      .BUILD(BUILD)
+  ) u_tgt (
+      .clk(clk),
+      .tgt_wen(tgt_wen),
+      .tgt_widx(write_idx),
+      .tgt_wslot(tgt_wslot),
+      .tgt_wdata(tgt_wdata),
+      .tgt_ren(ans_start),
+      .tgt_raddr(ans_pick),
+      .tgt_rdata(tgt_rdata)
+  );
+
   // answer engine
   fl_msh_ans #(
       .BUILD(BUILD)
@@ -390,13 +409,13 @@ module fl_msh (
       .view_way(view_way),
       .view_part(view_part),
       .view_cnt(view_cnt),
-      .view_tgt(view_tgt),
       .view_resp(view_resp),
       .view_poison(view_poison),
       .buf_rd_busy(buf_rd_busy),
       .buf_ans_ren(buf_ans_ren),
       .buf_ans_raddr(buf_ans_raddr),
       .buf_ans_rdata(buf_ans_rdata),
+      .tgt_rdata(tgt_rdata),
       .ans_start(ans_start),
       .ans_pick(ans_pick),
       .ans_written(ans_written),

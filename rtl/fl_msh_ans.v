@@ -9,13 +9,13 @@ module fl_msh_ans (
     view_way,
     view_part,
     view_cnt,
-    view_tgt,
     view_resp,
     view_poison,
     buf_rd_busy,
     buf_ans_ren,
     buf_ans_raddr,
     buf_ans_rdata,
+    tgt_rdata,
     ans_start,
     ans_pick,
     ans_written,
@@ -69,7 +69,6 @@ module fl_msh_ans (
   input wire [SLOTS*WAY_W-1:0] view_way;
   input wire [SLOTS*PART_W-1:0] view_part;
   input wire [SLOTS*TCNT_W-1:0] view_cnt;
-  input wire [SLOTS*TLIST_W-1:0] view_tgt;
   input wire [SLOTS*2-1:0] view_resp;
   input wire [SLOTS*ECC_WORDS-1:0] view_poison;
 
@@ -78,6 +77,7 @@ module fl_msh_ans (
   output wire buf_ans_ren;
   output wire [MSHR_W-1:0] buf_ans_raddr;
   input wire [DATA_W-1:0] buf_ans_rdata;
+  input wire [PIPES*TLIST_W-1:0] tgt_rdata;
 
   // engine state for the entry table
   output wire ans_start;
@@ -152,7 +152,10 @@ module fl_msh_ans (
     end
   end
 
-  wire [TGT_ENT_W-1:0] ans_cur = ans_tgt_q[ans_k_q[TGT_W-1:0]*TGT_ENT_W+:TGT_ENT_W];
+  // the list row comes with the line, from the ram of the entry's pipe
+  wire [TLIST_W-1:0] ans_tgt_row = tgt_rdata[ans_set_q[0]*TLIST_W+:TLIST_W];
+  wire [TLIST_W-1:0] ans_tgt = ans_fresh_q ? ans_tgt_row : ans_tgt_q;
+  wire [TGT_ENT_W-1:0] ans_cur = ans_tgt[ans_k_q[TGT_W-1:0]*TGT_ENT_W+:TGT_ENT_W];
   wire ans_cur_write = ans_cur[TIDX_W];
   wire ans_tgt_left = ans_k_q != ans_cnt_q;
   wire ans_rret = ans_act_q & ans_tgt_left & ~ans_cur_write;
@@ -202,8 +205,8 @@ module fl_msh_ans (
 
   always @(posedge clk) begin
     if (ans_fresh_q) ans_line_q <= buf_ans_rdata;
+    if (ans_fresh_q) ans_tgt_q <= ans_tgt_row;
     if (ans_start) begin
-      ans_tgt_q <= view_tgt[ans_pick*TLIST_W+:TLIST_W];
       ans_resp_q <= view_resp[ans_pick*2+:2];
       ans_poison_q <= view_poison[ans_pick*ECC_WORDS+:ECC_WORDS];
       ans_addr_q <= view_addr[ans_pick*LA_W+:LA_W];

@@ -37,6 +37,9 @@ module fl_msh_ent (
     go_merge,
     cmd_write,
     write_idx,
+    tgt_wen,
+    tgt_wslot,
+    tgt_wdata,
     mrd_go,
     mrd_idx,
     mrsp_go,
@@ -63,7 +66,6 @@ module fl_msh_ent (
     view_way,
     view_part,
     view_cnt,
-    view_tgt,
     view_resp,
     view_poison
 );
@@ -74,7 +76,6 @@ module fl_msh_ent (
 
   localparam integer TIDX_W = (ROB_W > WDB_W) ? ROB_W : WDB_W;
   localparam integer TGT_ENT_W = TIDX_W + 1;
-  localparam integer TLIST_W = TARGETS * TGT_ENT_W;
   localparam integer TCNT_W = TGT_W + 1;
   localparam integer MQ_DEPTH = 4;
   localparam integer MQ_CNT_W = 3;
@@ -136,6 +137,11 @@ module fl_msh_ent (
   output reg [PIPES-1:0] cmd_write;
   output wire [PIPES*MSHR_W-1:0] write_idx;
 
+  // targets into the lists
+  output wire [PIPES-1:0] tgt_wen;
+  output wire [PIPES*TGT_W-1:0] tgt_wslot;
+  output reg [PIPES*TGT_ENT_W-1:0] tgt_wdata;
+
   // memory reads, fills and forwards
   input wire mrd_go;
   input wire [MSHR_W-1:0] mrd_idx;
@@ -167,7 +173,6 @@ module fl_msh_ent (
   output wire [SLOTS*WAY_W-1:0] view_way;
   output wire [SLOTS*PART_W-1:0] view_part;
   output wire [SLOTS*TCNT_W-1:0] view_cnt;
-  output wire [SLOTS*TLIST_W-1:0] view_tgt;
   output wire [SLOTS*2-1:0] view_resp;
   output wire [SLOTS*ECC_WORDS-1:0] view_poison;
 
@@ -188,7 +193,6 @@ module fl_msh_ent (
   reg [WAY_W-1:0] ent_way_q[0:MSHRS-1];
   reg [PART_W-1:0] ent_part_q[0:MSHRS-1];
   reg [TCNT_W-1:0] ent_cnt_q[0:MSHRS-1];
-  reg [TLIST_W-1:0] ent_tgt_q[0:MSHRS-1];
   reg [1:0] ent_resp_q[0:MSHRS-1];
   reg [ECC_WORDS-1:0] ent_poison_q[0:MSHRS-1];
   reg [MSHR_CNT_W-1:0] free_cnt_q;
@@ -213,7 +217,6 @@ module fl_msh_ent (
         assign view_way[g*WAY_W+:WAY_W] = ent_way_q[g];
         assign view_part[g*PART_W+:PART_W] = ent_part_q[g];
         assign view_cnt[g*TCNT_W+:TCNT_W] = ent_cnt_q[g];
-        assign view_tgt[g*TLIST_W+:TLIST_W] = ent_tgt_q[g];
         assign view_resp[g*2+:2] = ent_resp_q[g];
         assign view_poison[g*ECC_WORDS+:ECC_WORDS] = ent_poison_q[g];
       end else begin : g_pad
@@ -228,7 +231,6 @@ module fl_msh_ent (
         assign view_way[g*WAY_W+:WAY_W] = {WAY_W{1'b0}};
         assign view_part[g*PART_W+:PART_W] = {PART_W{1'b0}};
         assign view_cnt[g*TCNT_W+:TCNT_W] = {TCNT_W{1'b0}};
-        assign view_tgt[g*TLIST_W+:TLIST_W] = {TLIST_W{1'b0}};
         assign view_resp[g*2+:2] = 2'b00;
         assign view_poison[g*ECC_WORDS+:ECC_WORDS] = {ECC_WORDS{1'b0}};
       end
@@ -457,8 +459,14 @@ module fl_msh_ent (
 
   // entry updates
   reg [PIPES*TCNT_W-1:0] tgt_slot;
-  reg [PIPES*TGT_ENT_W-1:0] tgt_new;
   reg [TIDX_W-1:0] tgt_tag;
+
+  generate
+    for (g = 0; g < PIPES; g = g + 1) begin : g_tgt
+      assign tgt_wen[g] = (go_alloc[g] | go_merge[g]) & (cmd_read[g] | cmd_write[g]);
+      assign tgt_wslot[g*TGT_W+:TGT_W] = tgt_slot[g*TCNT_W+:TGT_W];
+    end
+  endgenerate
 
   always @(*) begin
     for (p = 0; p < PIPES; p = p + 1) begin
@@ -467,7 +475,7 @@ module fl_msh_ent (
       tgt_tag = {TIDX_W{1'b0}};
       if (cmd_write[p]) tgt_tag[WDB_W-1:0] = tag_mcmd_wdb[p*WDB_W+:WDB_W];
       else tgt_tag[ROB_W-1:0] = tag_mcmd_rob[p*ROB_W+:ROB_W];
-      tgt_new[p*TGT_ENT_W+:TGT_ENT_W] = {cmd_write[p], tgt_tag};
+      tgt_wdata[p*TGT_ENT_W+:TGT_ENT_W] = {cmd_write[p], tgt_tag};
     end
   end
 
@@ -550,10 +558,6 @@ module fl_msh_ent (
         ent_set_q[write_idx[p*MSHR_W+:MSHR_W]]  <= tag_mcmd_set[p*SET_W+:SET_W];
         ent_way_q[write_idx[p*MSHR_W+:MSHR_W]]  <= tag_mcmd_way[p*WAY_W+:WAY_W];
         ent_part_q[write_idx[p*MSHR_W+:MSHR_W]] <= tag_mcmd_part[p*PART_W+:PART_W];
-      end
-      if ((go_alloc[p] | go_merge[p]) & (cmd_read[p] | cmd_write[p])) begin
-        ent_tgt_q[write_idx[p*MSHR_W+:MSHR_W]][tgt_slot[p*TCNT_W+:TGT_W]*TGT_ENT_W+:TGT_ENT_W] <=
-            tgt_new[p*TGT_ENT_W+:TGT_ENT_W];
       end
     end
   end

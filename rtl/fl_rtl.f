@@ -27,6 +27,7 @@ fl_dat.v
 fl_msh_ent.v
 fl_msh_mrd.v
 fl_msh_buf.v
+fl_msh_tgt.v
 fl_msh_ans.v
 fl_msh.v
 fl_wbb.v

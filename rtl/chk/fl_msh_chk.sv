@@ -44,6 +44,9 @@ module fl_msh_chk #(
     ent_written_q,
     ent_addr_q,
     ent_cnt_q,
+    ent_ans_rdy_q,
+    tgt_wen,
+    write_idx,
     ans_act_q,
     ans_idx_q,
     ans_cnt_q,
@@ -98,6 +101,9 @@ module fl_msh_chk #(
   input logic [MSHRS-1:0] ent_written_q;
   input logic [LA_W-1:0] ent_addr_q[MSHRS];
   input logic [TCNT_W-1:0] ent_cnt_q[MSHRS];
+  input logic [MSHRS-1:0] ent_ans_rdy_q;
+  input logic [PIPES-1:0] tgt_wen;
+  input logic [PIPES*MSHR_W-1:0] write_idx;
   input logic ans_act_q;
   input logic [MSHR_W-1:0] ans_idx_q;
   input logic [TCNT_W-1:0] ans_cnt_q;
@@ -137,6 +143,10 @@ module fl_msh_chk #(
     a_pf_reserve :
     assert property (msh_alloc_evt[p] && msh_alloc_pf[p] |->
         msh_free_cnt - ((prio_q != p) && msh_alloc_evt[1-p]) > MSHR_RSV);
+    // the list row is read at answer start and kept in the engine, so it must not change after
+    a_tgt_write_idle :
+    assert property (tgt_wen[p] |-> !ent_ans_rdy_q[write_idx[p*MSHR_W+:MSHR_W]] &&
+        !(ans_act_q && ans_idx_q == write_idx[p*MSHR_W+:MSHR_W]));
     a_fupd_stable :
     assert property (msh_fupd_valid[p] && !tag_fupd_ready[p] |=> msh_fupd_valid[p] && $stable(
         msh_fupd_set
@@ -251,6 +261,9 @@ bind fl_msh fl_msh_chk #(
     .ent_written_q(u_ent.ent_written_q),
     .ent_addr_q(u_ent.ent_addr_q),
     .ent_cnt_q(u_ent.ent_cnt_q),
+    .ent_ans_rdy_q(ent_ans_rdy_q),
+    .tgt_wen(tgt_wen),
+    .write_idx(write_idx),
     .ans_act_q(u_ans.ans_act_q),
     .ans_idx_q(u_ans.ans_idx_q),
     .ans_cnt_q(u_ans.ans_cnt_q),

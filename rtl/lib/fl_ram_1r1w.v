@@ -1,11 +1,12 @@
 module fl_ram_1r1w #(
     parameter integer DEPTH = 128,
-    parameter integer WIDTH = 64
+    parameter integer WIDTH = 64,
+    parameter integer MASK_W = 0
 ) (
     input  wire                     clk,
     input  wire                     wen,
     input  wire [$clog2(DEPTH)-1:0] waddr,
-    input  wire [        WIDTH-1:0] wdata,
+    input  wire [ WIDTH+MASK_W-1:0] wdata,
     input  wire                     ren,
     input  wire [$clog2(DEPTH)-1:0] raddr,
     output wire [        WIDTH-1:0] rdata
@@ -18,6 +19,21 @@ module fl_ram_1r1w #(
 `else
   localparam integer USE_MACROS = 0;
 `endif
+
+  // with MASK_W groups the write mask rides above the row in wdata, one enable per group of
+  // WIDTH / MASK_W bits, so that instances without a mask keep their port list
+  localparam integer GROUPS = (MASK_W > 0) ? MASK_W : 1;
+  localparam integer GROUP_W = WIDTH / GROUPS;
+
+  wire [GROUPS-1:0] wgroup;
+
+  generate
+    if (MASK_W > 0) begin : g_mask
+      assign wgroup = wdata[WIDTH+:GROUPS];
+    end else begin : g_whole
+      assign wgroup = {GROUPS{1'b1}};
+    end
+  endgenerate
 
   generate
     if (USE_MACROS == 0) begin : g_model
@@ -33,9 +49,15 @@ module fl_ram_1r1w #(
         assign ram_in_range = (raddr <= LAST_ROW[$clog2(DEPTH)-1:0]);
       end
 
+      integer group;
+
       always @(posedge clk) begin
         if (wen) begin
-          ram_mem[waddr] <= wdata;
+          for (group = 0; group < GROUPS; group = group + 1) begin
+            if (wgroup[group]) begin
+              ram_mem[waddr][group*GROUP_W+:GROUP_W] <= wdata[group*GROUP_W+:GROUP_W];
+            end
+          end
         end
       end
 
@@ -70,6 +92,7 @@ module fl_ram_1r1w #(
       wire [          SEL_W-1:0] tile_wsel;
       wire [          SEL_W-1:0] tile_rsel;
       wire [          ROW_W-1:0] tile_wdata;
+      wire [          ROW_W-1:0] tile_wmask;
       wire [ROW_TILES*ROW_W-1:0] tile_rdata;
       reg  [          SEL_W-1:0] tile_rsel_q;
 
@@ -92,9 +115,19 @@ module fl_ram_1r1w #(
       end
 
       if (ROW_W > WIDTH) begin : g_pad
-        assign tile_wdata = {{(ROW_W - WIDTH) {1'b0}}, wdata};
+        assign tile_wdata = {{(ROW_W - WIDTH) {1'b0}}, wdata[WIDTH-1:0]};
       end else begin : g_full
-        assign tile_wdata = wdata;
+        assign tile_wdata = wdata[WIDTH-1:0];
+      end
+
+      // bit mask of the macros, padding columns written with the row
+      genvar bit_idx;
+      for (bit_idx = 0; bit_idx < ROW_W; bit_idx = bit_idx + 1) begin : g_wmask
+        if (bit_idx < GROUPS * GROUP_W) begin : g_used
+          assign tile_wmask[bit_idx] = wgroup[bit_idx/GROUP_W];
+        end else begin : g_spare
+          assign tile_wmask[bit_idx] = 1'b1;
+        end
       end
 
       // tiles
@@ -110,7 +143,7 @@ module fl_ram_1r1w #(
                 .wen_in   (tile_wen),
                 .waddr_in (tile_waddr),
                 .wdata_in (tile_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .wmask_in (tile_wmask[col*MACRO_WIDTH+:MACRO_WIDTH]),
                 .rclk     (clk),
                 .ren_in   (tile_ren),
                 .raddr_in (tile_raddr),
@@ -122,7 +155,7 @@ module fl_ram_1r1w #(
                 .wen_in   (tile_wen),
                 .waddr_in (tile_waddr),
                 .wdata_in (tile_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .wmask_in (tile_wmask[col*MACRO_WIDTH+:MACRO_WIDTH]),
                 .rclk     (clk),
                 .ren_in   (tile_ren),
                 .raddr_in (tile_raddr),
@@ -134,7 +167,7 @@ module fl_ram_1r1w #(
                 .wen_in   (tile_wen),
                 .waddr_in (tile_waddr),
                 .wdata_in (tile_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .wmask_in (tile_wmask[col*MACRO_WIDTH+:MACRO_WIDTH]),
                 .rclk     (clk),
                 .ren_in   (tile_ren),
                 .raddr_in (tile_raddr),

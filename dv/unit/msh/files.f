@@ -3,6 +3,7 @@
 ../../../rtl/fl_msh_ent.v
 ../../../rtl/fl_msh_mrd.v
 ../../../rtl/fl_msh_buf.v
+../../../rtl/fl_msh_tgt.v
 ../../../rtl/fl_msh_ans.v
 ../../../rtl/fl_msh.v
 ../../../rtl/chk/fl_msh_chk.sv
