@@ -401,17 +401,35 @@ cycle it appears.
 MSHRs
 =====
 
-``fl_msh`` holds ``MSHRS`` entries in flops. An entry has the line address, set,
-way, partition, the no-allocate flag, the current and the allocating prefetch
-flag, a promoted flag, a memory-read-pending flag, filled, written and
-answer-ready flags, the fill response and poison mask, and a target list of
-``TARGETS`` slots, each a read (ROB index) or a write (write-data buffer
-index), kept in arrival order.
+``fl_msh`` holds ``MSHRS`` entries. The entry table (``fl_msh_ent``) keeps in
+flops the line address, set, way, partition, target count, the no-allocate
+flag, the current and the allocating prefetch flag, a promoted flag, a
+memory-read-pending flag, a has-read flag, filled, written and answer-ready
+flags, and the fill response and poison mask. The target list of an entry has
+``TARGETS`` slots of 8 bits, each a read (ROB index) or a write (write-data
+buffer index) with its type bit, kept in arrival order in ``fl_msh_tgt``.
 
 Lookup is a parallel compare over every live entry, one per pipe per cycle,
 answered in the next cycle with hit, index, filling, prefetch, has-read, full
 and no-allocate. The busy vector of the set is built from the entries that own
 a way and whose bank write (or fill-side update) has not yet been accepted.
+
+A target is written in its commit cycle, into slot 0 by an ALLOC and into the
+slot named by the count by a MERGE. The lists sit in two ``fl_ram_1r1w``
+arrays of ``MSHRS`` rows of ``TARGETS`` x 8 bits, one per tag pipe, each
+written one slot at a time through the write mask. A line belongs to the pipe
+of ``set[0]``, so a row is written only by the pipe of its entry, and the other
+array's row of that index is never used. The filled flag is set in the cycle
+after the fill or forward enters the merge queue. From then on the stage-5
+re-check refuses a MERGE with ``NAK_LINE``. Answer-ready is raised no earlier
+than two cycles later, so no target is written into an entry in or after the
+cycle in which the answer engine starts on it. The checker asserts this
+(``a_tgt_write_idle``) and the unit proof proves it
+(``p_target_write_early``).
+
+The commit priority bit resets to pipe 0. Pipe 0 is judged alone in the first
+cycle after reset, pipe 1 in the second, and so on. The unit test checks this
+phase.
 
 Merge buffer
 ------------
@@ -431,9 +449,14 @@ Answer engine
 -------------
 
 One MSHR is answered at a time, chosen round-robin among the answer-ready
-entries. The engine reads the merged line (losing the read port to merges),
-then answers the targets in order: a read target on ``msh_rret`` with
-valid/ready, a write target on ``msh_wdone`` in one cycle. In parallel it
+entries. The engine starts only in a cycle in which the merge buffer's read
+port is free of merges, and in that cycle it reads the merged line and the
+target-list rows of both pipes at the picked index. In the next cycle it uses
+the row of the entry's pipe (stored ``set[0]``) and the line directly and keeps
+copies of both for the later cycles, so the first answer comes one cycle after
+the start as with a list in flops. The target count is copied from the entry
+table at the start. The engine answers the targets in order: a read target on
+``msh_rret`` with valid/ready, a write target on ``msh_wdone`` in one cycle. In parallel it
 presents the bank write, or after a fill error the fill-side update to the pipe
 of the set. The MSHR is released (``msh_free_evt``, ``msh_rel_evt``) in the
 cycle in which the last target is answered and the bank write or update has
@@ -691,6 +714,7 @@ Reorder data, 1R1W              128 x 512, 8 128x64          128 x 512, 8 128x64
 Reorder address, 1R1W           128 x 47, 1 128x64           128 x 45, 1 128x64           4 x 12, flops
 Write-data buffer, 1R1W         2 x 32 x 576, 26 32x46       2 x 32 x 576, 26 32x46       2 x 4 x 576, flops
 MSHR merge buffer, 1R1W         96 x 576, 9 128x64           24 x 576, 13 32x46           4 x 576, flops
+MSHR target lists, 1R1W         2 x 96 x 64, 2 128x64        2 x 24 x 64, flops           2 x 4 x 16, flops
 Write-back buffer, 1R1W         16 x 576, 13 32x46           16 x 576, 13 32x46           2 x 576, flops
 ==============================  ===========================  ===========================  ===================
 
@@ -702,8 +726,15 @@ quarter of the data macros' width is unused.
 
 Several tables stay in flops by design because they are compared in parallel:
 the MSHR addresses and flags, the write-back buffer entries, the write tracker,
-the reorder-buffer entry state and the prefetch stream table. The MSHR target
-lists are also flops (96 x 64 bits in the large build).
+the reorder-buffer entry state and the prefetch stream table.
+
+``fl_ram_1r1w`` takes a write mask when its ``MASK_W`` parameter is set. The
+mask then rides above the row in ``wdata``, one enable bit per group of
+``WIDTH / MASK_W`` bits, and reaches the macros' bit mask (``wmask_in``). Only
+the MSHR target lists use it. They have one array per pipe because each pipe
+can commit a target in the same cycle. In the large build the two macros hold
+at most 6,144 live bits in 12,288. In the small build the two arrays stay in
+flops, 3,072 bits against 1,536 for a single list.
 
 
 Reset and initialization

@@ -333,6 +333,8 @@ module tb_msh;
   int stat_fwd;
   int stat_promote;
   int stat_mnt_promote;
+  int stat_contest;
+  int prio_pipe;
   bit directed_on;
   int max_fill_to_rel;
   int max_fill_to_write;
@@ -407,6 +409,9 @@ module tb_msh;
       if (msh_free_cnt != free_model)
         fail($sformatf("free count %0d, model %0d", msh_free_cnt, free_model));
 
+      // pipe 0 holds the commit priority in the first cycle after reset, then the pipes alternate
+      prio_pipe = (cycle - 1) % PIPES;
+
       // commands
       for (int p = 0; p < PIPES; p++) begin
         cmd_fired[p] = tag_mcmd_fire[p];
@@ -451,9 +456,12 @@ module tb_msh;
               if (pf && free_model <= MSHR_RSV)
                 fail($sformatf("pipe %0d prefetch granted in the reserve", p));
             end
-            if (nak == NAK_POOL && !other_alloc && !wr) begin
-              if (free_model > (pf ? MSHR_RSV : 0))
-                fail($sformatf("pipe %0d NAK_POOL with free mshrs", p));
+            // the pipe with priority is judged alone, the other may wait on its claim
+            if (nak == NAK_POOL && !wr && free_model > (pf ? MSHR_RSV : 0)) begin
+              if (p == prio_pipe)
+                fail($sformatf("pipe %0d NAK_POOL with free mshrs while holding priority", p));
+              else if (!other_alloc) fail($sformatf("pipe %0d NAK_POOL with free mshrs", p));
+              else stat_contest++;
             end
           end
         end
@@ -1032,6 +1040,7 @@ module tb_msh;
     end
     for (int e = 0; e < MSHRS; e++) ents[e].live = 0;
     repeat (4) @(posedge clk);
+    @(negedge clk);
     rst_n = 1'b1;
 
     // traffic moods: normal, error-heavy with slow consumers, slow memory reads, then clean and fast
@@ -1078,6 +1087,8 @@ module tb_msh;
         "allocs %0d merges %0d reads answered %0d writes done %0d fill errors %0d forwards %0d promotions %0d",
         stat_alloc, stat_merge, stat_rret, stat_wdone, stat_err, stat_fwd, stat_promote);
     $display("prefetch reads raised by maintenance %0d", stat_mnt_promote);
+    $display("allocations waiting on the other pipe's claim %0d", stat_contest);
+    if (stat_contest < 10) fail("too few allocations waiting on the other pipe's claim");
     if (stat_mnt_promote < 10) fail("too few prefetch reads raised by maintenance");
     $display(
         "naks none %0d pool %0d part %0d line %0d, fill to bank write max %0d, fill to release max %0d",
