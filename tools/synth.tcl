@@ -3,7 +3,9 @@
 #   macros last, because the first Liberty file sets the time unit), FL_OUT (netlist),
 #   FL_THREADS (optional), FL_DONT_USE (optional), FL_KEEP (modules built as blocks with the
 #   ports of the text, optional), FL_BOXES (modules read as black boxes, optional),
-#   FL_STAGES (folder for the inner stages that guide an equivalence check, optional)
+#   FL_STAGES (folder for the inner stages that guide an equivalence check, optional),
+#   FL_MEMORY_LIMIT (bits, optional; only for a trial, as arrays over 4,096 bits belong behind the
+#   RAM wrappers)
 
 proc env_or {name default} {
   if {[info exists ::env($name)] && $::env($name) ne ""} {
@@ -81,6 +83,11 @@ set_design_rules -same_polarity
 set kept [env_or FL_KEEP ""]
 if {$kept ne ""} {
   set_keep_hierarchy -ports {*}$kept
+}
+set memory_limit [env_or FL_MEMORY_LIMIT ""]
+if {$memory_limit ne ""} {
+  puts "memory limit raised to $memory_limit bits for a trial"
+  set_memory_limit $memory_limit
 }
 link_design $top
 read_sdc $sdc

@@ -43,7 +43,8 @@ KNOWN_LINES = {
                  r"^no memories"],
     "cells": [
         r"^=== .* ===$",
-        r"^\s+\d+\s+- port( bits|s)$",
+        r"^\s+\d+\s+- (port bits|ports|submodules)$",
+        r"^\s+\d+\s+-\s+\S+$",
         r"^\s+\d+\s+[\d.]+\s+\S+$",
         r"^\s+Chip area for (top )?module '\\?\S+': [\d.]+$",
         r"^\s+of which used for sequential elements: [\d.]+ \([\d.]+%\)$",
@@ -174,9 +175,17 @@ def print_paths(paths, count):
         print(f"  {path['slack']:9.1f}  {path['module']:9s} {path['start']} -> {path['end']}")
 
 
+def trial_limit(lines):
+    for line in lines:
+        match = re.match(r"^memory limit raised to (\d+) bits for a trial$", line)
+        if match:
+            print(f"note: a trial, arrays of up to {match.group(1)} bits were built from flops")
+
+
 def check_slice(args):
     units = args.units.split()
     lines, sections = read_log(args.slice)
+    trial_limit(lines)
     need_sections(args.slice, sections, ["results", "estimate", "memories", "cells", "end"])
     check_lines(args.slice, "results", sections["results"], [])
     check_lines(args.slice, "memories", sections["memories"], [])
@@ -232,6 +241,7 @@ def check_slice(args):
 
 def check_unit(args):
     lines, sections = read_log(args.unit)
+    trial_limit(lines)
     need_sections(args.unit, sections, ["results", "estimate", "memories", "cells", "end"])
     check_lines(args.unit, "results", sections["results"], [])
     check_lines(args.unit, "memories", sections["memories"], [])
