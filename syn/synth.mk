@@ -5,6 +5,10 @@ SYNTH_SDC := syn/fl.sdc
 SYNTH_DIR := $(OUT)/synth/$(BUILD)
 SYNTH_THREADS ?= 4
 
+# Arrays over 4,096 bits must sit behind the RAM wrappers, and synthesis refuses them. The limit
+# may be raised on the command line for a trial only, and figures so measured say so.
+SYNTH_MEMORY_LIMIT ?=
+
 # asap7 RVT cells at the slow corner, then the macros, whose Liberty files are in ns
 SYNTH_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_CELL_LIBS = \
@@ -33,7 +37,8 @@ define synth_run
 	@echo "synthesis of $(1), build $(BUILD): log in $(4)"
 	@FL_TOP=$(1) FL_BUILD=$(BUILD_NUM) FL_FILELIST=$(RTL_LIST) FL_SDC=$(SYNTH_SDC) \
 	  FL_LIBS="$(SYNTH_LIBS)" FL_DONT_USE="$(SYNTH_DONT_USE)" FL_THREADS=$(SYNTH_THREADS) \
-	  FL_KEEP="$(2)" FL_BOXES="$(3)" FL_STAGES="$(5)" FL_OUT=$(basename $(4)).v \
+	  FL_KEEP="$(2)" FL_BOXES="$(3)" FL_STAGES="$(5)" FL_MEMORY_LIMIT=$(SYNTH_MEMORY_LIMIT) \
+	  FL_OUT=$(basename $(4)).v \
 	  $(synth_cmd) > $(4) 2>&1 || { tail -20 $(4); echo "synthesis of $(1) failed, see $(4)"; exit 1; }
 endef
 
