@@ -39,7 +39,7 @@ run_one() {
   dir="${work}/${id}"
   rm -rf "${dir}"
   mkdir -p "${dir}"
-  cp -r rtl dv tools Makefile "${dir}/"
+  cp -r rtl dv tools syn Makefile "${dir}/"
 
   # edits above a row move its line, so the old text is looked for nearest the recorded line
   at="$(MUTANT_OLD="${old}" awk -v line="${line}" -f mutants/locate.awk "${dir}/${file}")"
