@@ -651,6 +651,13 @@ the top of the address space, and a page of another slice is skipped in one
 cycle. Partition and whole-cache operations walk every set of way 0, then of
 way 1, and so on.
 
+The start cycle registers the first line and the span, SIZE - 1 with its six
+offset bits dropped. Every command then spends at least one cycle in the
+initialization phase, where the last line is the sum of the two, so that no
+carry chain runs from the registers into the walk. The walk starts in the
+second cycle after ``csr_mnt_start`` at the earliest, and ``mnt_rng_active``
+rises with it.
+
 One issue register sends one request per cycle into the pipe of its set: a
 retry first (the pipes alternate), then a due scrub step, then the next walk
 step. A pipe may have four requests issued and not finally answered, and at

@@ -103,8 +103,8 @@ module fl_mnt (
   localparam [1:0] PH_DRAIN = 2'd3;
 
   // range arithmetic
-  localparam integer SIZE_LINES_W = REG_W - OFF_W + 1;
-  localparam integer SUM_W = ((LA_W > SIZE_LINES_W) ? LA_W : SIZE_LINES_W) + 1;
+  localparam integer SPAN_W = REG_W - OFF_W;
+  localparam integer SUM_W = ((LA_W > SPAN_W) ? LA_W : SPAN_W) + 1;
   localparam integer PAGE_LINE_W = PAGE_W - OFF_W;
   localparam integer LA_PAGE_W = LA_W - PAGE_LINE_W;
   localparam integer SCRUB_W = 24;
@@ -144,14 +144,8 @@ module fl_mnt (
     csr_mnt_arg1[FL_MAINT_ADDR_HI_ADDR_SHIFT+:16], csr_mnt_arg0[REG_W-1:FL_MAINT_ADDR_LO_ADDR_SHIFT]
   };
   wire [LA_W-1:0] mnt_cmd_first = mnt_cmd_base[LA_W-1:0];
-  wire [REG_W:0] mnt_cmd_size_up = {1'b0, csr_mnt_arg2} + 33'd63;
-  wire [SIZE_LINES_W-1:0] mnt_cmd_lines = mnt_cmd_size_up[REG_W:OFF_W];
-  wire [SUM_W-1:0] mnt_cmd_end = {{(SUM_W - LA_W) {1'b0}}, mnt_cmd_first} +
-      {{(SUM_W - SIZE_LINES_W) {1'b0}}, mnt_cmd_lines} - 1'b1;
-
-  // ranges past the top of the address space stop at the last line
-  wire mnt_cmd_clip = |mnt_cmd_end[SUM_W-1:LA_W];
-  wire [LA_W-1:0] mnt_cmd_last = mnt_cmd_clip ? {LA_W{1'b1}} : mnt_cmd_end[LA_W-1:0];
+  wire [REG_W-1:0] mnt_cmd_size_less = csr_mnt_arg2 - 1'b1;
+  wire [SPAN_W-1:0] mnt_cmd_span = mnt_cmd_size_less[REG_W-1:OFF_W];
   wire mnt_cmd_empty = (csr_mnt_arg2 == {REG_W{1'b0}});
 
   // operation state
@@ -163,6 +157,7 @@ module fl_mnt (
   reg [LA_W-1:0] mnt_cur_addr_q;
   reg [LA_W-1:0] mnt_last_addr_q;
   reg [LA_W-1:0] mnt_first_addr_q;
+  reg [SPAN_W-1:0] mnt_span_q;
   reg [SET_W-1:0] mnt_cur_set_q;
   reg [WAY_W-1:0] mnt_cur_way_q;
   reg mnt_range_q;
@@ -172,6 +167,13 @@ module fl_mnt (
   reg [LEFT_W-1:0] mnt_left_q;
 
   wire mnt_start = csr_mnt_start & (mnt_phase_q == PH_IDLE);
+
+  // range end, from the registered base and span while the operation waits in PH_INIT;
+  // ranges past the top of the address space stop at the last line
+  wire [SUM_W-1:0] mnt_end = {{(SUM_W - LA_W) {1'b0}}, mnt_first_addr_q} +
+      {{(SUM_W - SPAN_W) {1'b0}}, mnt_span_q};
+  wire mnt_end_clip = |mnt_end[SUM_W-1:LA_W];
+  wire [LA_W-1:0] mnt_last = mnt_end_clip ? {LA_W{1'b1}} : mnt_end[LA_W-1:0];
   wire mnt_walking = mnt_walk_q & (mnt_phase_q == PH_WALK);
 
   reg [MOP_W-1:0] mnt_cmd_mop;
@@ -388,6 +390,7 @@ module fl_mnt (
       mnt_cur_addr_q   <= {LA_W{1'b0}};
       mnt_first_addr_q <= {LA_W{1'b0}};
       mnt_last_addr_q  <= {LA_W{1'b0}};
+      mnt_span_q       <= {SPAN_W{1'b0}};
       mnt_cur_set_q    <= {SET_W{1'b0}};
       mnt_cur_way_q    <= {WAY_W{1'b0}};
       mnt_wb_err_q     <= 1'b0;
@@ -395,7 +398,7 @@ module fl_mnt (
     end else begin
       mnt_snap_q <= mnt_walk_end;
       if (mnt_start) begin
-        mnt_phase_q <= mnt_ready_q ? PH_WALK : PH_INIT;
+        mnt_phase_q <= PH_INIT;
         mnt_scope_q <= mnt_cmd_scope;
         mnt_mop_q <= mnt_cmd_mop;
         mnt_part_q <= csr_mnt_cmd[FL_MAINT_CMD_PART_SHIFT+:PART_W];
@@ -404,7 +407,7 @@ module fl_mnt (
         mnt_walk_q       <= ~mnt_cmd_reserved & ~((mnt_cmd_scope == FL_MAINT_SCOPE_RANGE) & mnt_cmd_empty);
         mnt_cur_addr_q <= mnt_cmd_first;
         mnt_first_addr_q <= mnt_cmd_first;
-        mnt_last_addr_q <= mnt_cmd_last;
+        mnt_span_q <= mnt_cmd_span;
         mnt_wb_err_q <= 1'b0;
         if (mnt_cmd_scope == FL_MAINT_SCOPE_SETWAY) begin
           mnt_cur_set_q <= csr_mnt_cmd[FL_MAINT_CMD_SET_SHIFT+:SET_W];
@@ -420,6 +423,7 @@ module fl_mnt (
 
         case (mnt_phase_q)
           PH_INIT: begin
+            mnt_last_addr_q <= mnt_last;
             if (mnt_ready_q) mnt_phase_q <= PH_WALK;
           end
           PH_WALK: begin
@@ -489,7 +493,7 @@ module fl_mnt (
     csr_mnt_arg1,
     csr_scrub_cfg,
     mnt_cmd_base,
-    mnt_cmd_size_up[OFF_W-1:0],
+    mnt_cmd_size_less[OFF_W-1:0],
     mnt_flight_count
   };
   /* verilator lint_on UNUSEDSIGNAL */
