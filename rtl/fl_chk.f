@@ -8,5 +8,6 @@ chk/fl_qos_chk.sv
 chk/fl_thr_chk.sv
 chk/fl_pfe_chk.sv
 chk/fl_mnt_chk.sv
+chk/fl_csr_err_chk.sv
 chk/fl_csr_chk.sv
 chk/fl_apb_chk.sv

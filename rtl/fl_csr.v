@@ -167,24 +167,9 @@ module fl_csr (
 
   `include "fl_regs.vh"
 
-  localparam integer STATS = 5;
-  localparam integer ST_HIT = 0;
-  localparam integer ST_MISS = 1;
-  localparam integer ST_PF_ISSUED = 2;
-  localparam integer ST_PF_USED = 3;
-  localparam integer ST_EVICT_UNUSED = 4;
   localparam integer ERR_CNT_W = 16;
   localparam integer LA_FULL_W = 42;
-  localparam integer PQ_PTR_W = 3;
   localparam integer PQ_CNT_W = 4;
-  localparam [PQ_CNT_W-1:0] PQ_FULL = FL_PQ_DEPTH[PQ_CNT_W-1:0];
-
-  // error sources: both tag pipes, data banks, mshr fills, memory writes, poisoned write-backs
-  localparam integer SRCS = 6;
-  localparam integer SRC_DAT = 2;
-  localparam integer SRC_MSH = 3;
-  localparam integer SRC_MEM = 4;
-  localparam integer SRC_WBB = 5;
 
   // reset values and writable bits that depend on the build
   localparam integer WAYS_ALL_INT = (1 << WAYS) - 1;
@@ -217,7 +202,6 @@ module fl_csr (
   localparam [2:0] SLICE_ID = SLICE[2:0];
 
   integer p;
-  integer k;
 
   // address decode
   wire [15:0] csr_addr = top_reg_addr;
@@ -252,31 +236,35 @@ module fl_csr (
   reg [PARTS*REG_W-1:0] csr_pf_reuse_q;
   reg [PARTS*REG_W-1:0] csr_pf_acc_q;
   reg [PARTS*REG_W-1:0] csr_wb_max_q;
-  reg [PARTS*REG_W-1:0] csr_stat_q[0:STATS-1];
-  reg [ERR_CNT_W-1:0] csr_ce_count_q;
-  reg [ERR_CNT_W-1:0] csr_ue_count_q;
-  reg csr_err_valid_q;
-  reg csr_err_ovf_q;
-  reg [ERR_W-1:0] csr_err_type_q;
-  reg [WAY_W-1:0] csr_err_way_q;
-  reg [SET_W-1:0] csr_err_set_q;
-  reg [LA_W-1:0] csr_err_addr_q;
-  reg [LA_W-1:0] csr_pq_q[0:FL_PQ_DEPTH-1];
-  reg [PQ_PTR_W-1:0] csr_pq_rd_q;
-  reg [PQ_PTR_W-1:0] csr_pq_wr_q;
-  reg [PQ_CNT_W-1:0] csr_pq_count_q;
-  reg csr_pq_ovf_q;
   reg csr_mnt_start_q;
   reg csr_lfsr_load_q;
   reg csr_done_prev_q;
+
+  // error log and statistics
+  wire [ERR_CNT_W-1:0] csr_ce_count;
+  wire [ERR_CNT_W-1:0] csr_ue_count;
+  wire csr_err_valid;
+  wire csr_err_ovf;
+  wire [ERR_W-1:0] csr_err_type;
+  wire [WAY_W-1:0] csr_err_way;
+  wire [SET_W-1:0] csr_err_set;
+  wire [LA_W-1:0] csr_err_addr;
+  wire csr_pq_valid;
+  wire [LA_W-1:0] csr_pq_head;
+  wire [PQ_CNT_W-1:0] csr_pq_count;
+  wire csr_pq_ovf;
+  wire [PARTS*REG_W-1:0] csr_stat_hit;
+  wire [PARTS*REG_W-1:0] csr_stat_miss;
+  wire [PARTS*REG_W-1:0] csr_stat_pf_issued;
+  wire [PARTS*REG_W-1:0] csr_stat_pf_used;
+  wire [PARTS*REG_W-1:0] csr_stat_evict_unused;
 
   // read mux, in the cycle of the access
   wire [REG_W-1:0] csr_strb_mask = {
     {8{top_reg_strb[3]}}, {8{top_reg_strb[2]}}, {8{top_reg_strb[1]}}, {8{top_reg_strb[0]}}
   };
-  wire [LA_FULL_W-1:0] csr_err_addr_full = {{(LA_FULL_W - LA_W) {1'b0}}, csr_err_addr_q};
-  wire [LA_FULL_W-1:0] csr_pq_head_full = {{(LA_FULL_W - LA_W) {1'b0}}, csr_pq_q[csr_pq_rd_q]};
-  wire csr_pq_valid = (csr_pq_count_q != {PQ_CNT_W{1'b0}});
+  wire [LA_FULL_W-1:0] csr_err_addr_full = {{(LA_FULL_W - LA_W) {1'b0}}, csr_err_addr};
+  wire [LA_FULL_W-1:0] csr_pq_head_full = {{(LA_FULL_W - LA_W) {1'b0}}, csr_pq_head};
   wire csr_maint_done = mnt_done & ~csr_mnt_start_q;
   wire [PARTS*LEVEL_W-1:0] csr_level = thr_level;
 
@@ -320,13 +308,13 @@ module fl_csr (
     end else if (csr_in_slice_regs) begin
       case (csr_goff)
         FL_SLICE_STATUS[11:0]: csr_rdata = {{(REG_W - 2) {1'b0}}, mnt_busy | csr_mnt_start_q, mnt_ready};
-        FL_SLICE_ERR_COUNT[11:0]: csr_rdata = {csr_ue_count_q, csr_ce_count_q};
+        FL_SLICE_ERR_COUNT[11:0]: csr_rdata = {csr_ue_count, csr_ce_count};
         FL_SLICE_ERR_INFO[11:0]: begin
-          csr_rdata[FL_SLICE_ERR_INFO_VALID_SHIFT] = csr_err_valid_q;
-          csr_rdata[FL_SLICE_ERR_INFO_OVERFLOW_SHIFT] = csr_err_ovf_q;
-          csr_rdata[FL_SLICE_ERR_INFO_TYPE_SHIFT+:ERR_W] = csr_err_type_q;
-          csr_rdata[FL_SLICE_ERR_INFO_WAY_SHIFT+:WAY_W] = csr_err_way_q;
-          csr_rdata[FL_SLICE_ERR_INFO_SET_SHIFT+:SET_W] = csr_err_set_q;
+          csr_rdata[FL_SLICE_ERR_INFO_VALID_SHIFT] = csr_err_valid;
+          csr_rdata[FL_SLICE_ERR_INFO_OVERFLOW_SHIFT] = csr_err_ovf;
+          csr_rdata[FL_SLICE_ERR_INFO_TYPE_SHIFT+:ERR_W] = csr_err_type;
+          csr_rdata[FL_SLICE_ERR_INFO_WAY_SHIFT+:WAY_W] = csr_err_way;
+          csr_rdata[FL_SLICE_ERR_INFO_SET_SHIFT+:SET_W] = csr_err_set;
         end
         FL_SLICE_ERR_ADDR_LO[11:0]: csr_rdata = {csr_err_addr_full[25:0], 6'd0};
         FL_SLICE_ERR_ADDR_HI[11:0]: csr_rdata = {16'd0, csr_err_addr_full[41:26]};
@@ -336,17 +324,17 @@ module fl_csr (
         FL_SLICE_PQ_POP[11:0]: begin
           if (csr_pq_valid) csr_rdata = {csr_pq_head_full[25:0], 5'd0, 1'b1};
         end
-        FL_SLICE_PQ_STATUS[11:0]: csr_rdata = {23'd0, csr_pq_ovf_q, 4'd0, csr_pq_count_q};
+        FL_SLICE_PQ_STATUS[11:0]: csr_rdata = {23'd0, csr_pq_ovf, 4'd0, csr_pq_count};
         FL_SLICE_LFSR_STATE[11:0]: csr_rdata = {qos_lfsr[16+:16], qos_lfsr[0+:16]};
         default: csr_hit = 1'b0;
       endcase
     end else if (csr_in_counters) begin
       case (csr_coff)
-        FL_SP_HIT[5:0]: csr_rdata = csr_stat_q[ST_HIT][csr_cidx_sel*REG_W+:REG_W];
-        FL_SP_MISS[5:0]: csr_rdata = csr_stat_q[ST_MISS][csr_cidx_sel*REG_W+:REG_W];
-        FL_SP_PF_ISSUED[5:0]: csr_rdata = csr_stat_q[ST_PF_ISSUED][csr_cidx_sel*REG_W+:REG_W];
-        FL_SP_PF_USED[5:0]: csr_rdata = csr_stat_q[ST_PF_USED][csr_cidx_sel*REG_W+:REG_W];
-        FL_SP_EVICT_UNUSED[5:0]: csr_rdata = csr_stat_q[ST_EVICT_UNUSED][csr_cidx_sel*REG_W+:REG_W];
+        FL_SP_HIT[5:0]: csr_rdata = csr_stat_hit[csr_cidx_sel*REG_W+:REG_W];
+        FL_SP_MISS[5:0]: csr_rdata = csr_stat_miss[csr_cidx_sel*REG_W+:REG_W];
+        FL_SP_PF_ISSUED[5:0]: csr_rdata = csr_stat_pf_issued[csr_cidx_sel*REG_W+:REG_W];
+        FL_SP_PF_USED[5:0]: csr_rdata = csr_stat_pf_used[csr_cidx_sel*REG_W+:REG_W];
+        FL_SP_EVICT_UNUSED[5:0]: csr_rdata = csr_stat_evict_unused[csr_cidx_sel*REG_W+:REG_W];
         FL_SP_OCCUPANCY[5:0]: csr_rdata = qos_occupancy[csr_cidx_sel*REG_W+:REG_W] & FL_SP_OCCUPANCY_LINES_MASK;
         FL_SP_THR_LEVEL[5:0]: begin
           csr_rdata = thr_stat_level[csr_cidx_sel*REG_W+:REG_W] & FL_SP_THR_LEVEL_CLOSES_MASK;
@@ -484,227 +472,100 @@ module fl_csr (
     end
   end
 
-  // error events of this cycle
-  wire [SET_W-1:0] csr_dat_set;
+  // error log, counts and the poisoned-address queue
+  wire csr_info_wr = csr_wr_slice & (csr_goff == FL_SLICE_ERR_INFO[11:0]);
+  wire csr_valid_clear = csr_info_wr & csr_w1c[FL_SLICE_ERR_INFO_VALID_SHIFT];
+  wire csr_ovf_clear = csr_info_wr & csr_w1c[FL_SLICE_ERR_INFO_OVERFLOW_SHIFT];
+  wire csr_pq_pop = top_reg_rd & csr_in_slice_regs & (csr_goff == FL_SLICE_PQ_POP[11:0]) & csr_pq_valid;
+  wire csr_pq_ovf_clear = csr_wr_slice & (csr_goff == FL_SLICE_PQ_STATUS[11:0]) &
+      csr_w1c[FL_SLICE_PQ_STATUS_OVERFLOW_SHIFT];
+  wire [FL_INT_W-1:0] csr_err_int;
 
-  fl_set_hash #(
+  fl_csr_err #(
       .BUILD(BUILD)
-  ) u_dat_set (
-      .line_addr(dat_err_info),
-      .set(csr_dat_set)
+  ) u_err (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tag_err_valid(tag_err_valid),
+      .tag_err_ce_cnt(tag_err_ce_cnt),
+      .tag_err_ue_cnt(tag_err_ue_cnt),
+      .tag_err_code(tag_err_code),
+      .tag_err_info(tag_err_info),
+      .dat_err_valid(dat_err_valid),
+      .dat_err_way(dat_err_way),
+      .dat_err_ce_cnt(dat_err_ce_cnt),
+      .dat_err_ue_cnt(dat_err_ue_cnt),
+      .dat_err_code(dat_err_code),
+      .dat_err_info(dat_err_info),
+      .msh_err_valid(msh_err_valid),
+      .msh_err_code(msh_err_code),
+      .msh_err_info(msh_err_info),
+      .mem_err_valid(mem_err_valid),
+      .mem_err_code(mem_err_code),
+      .mem_err_info(mem_err_info),
+      .wbb_perr_valid(wbb_perr_valid),
+      .wbb_perr_addr(wbb_perr_addr),
+      .csr_stat_clear(csr_stat_clear),
+      .csr_valid_clear(csr_valid_clear),
+      .csr_ovf_clear(csr_ovf_clear),
+      .csr_pq_pop(csr_pq_pop),
+      .csr_pq_ovf_clear(csr_pq_ovf_clear),
+      .csr_err_valid(csr_err_valid),
+      .csr_err_ovf(csr_err_ovf),
+      .csr_err_type(csr_err_type),
+      .csr_err_way(csr_err_way),
+      .csr_err_set(csr_err_set),
+      .csr_err_addr(csr_err_addr),
+      .csr_ce_count(csr_ce_count),
+      .csr_ue_count(csr_ue_count),
+      .csr_pq_valid(csr_pq_valid),
+      .csr_pq_head(csr_pq_head),
+      .csr_pq_count(csr_pq_count),
+      .csr_pq_ovf(csr_pq_ovf),
+      .csr_err_int(csr_err_int)
   );
 
-  wire [SRCS-1:0] csr_ev_valid = {
-    wbb_perr_valid, mem_err_valid, msh_err_valid, dat_err_valid, tag_err_valid[1], tag_err_valid[0]
-  };
-  wire [SRCS*ERR_W-1:0] csr_ev_code = {
-    ERR_POISON_WB, mem_err_code, msh_err_code, dat_err_code, tag_err_code[ERR_W+:ERR_W], tag_err_code[0+:ERR_W]
-  };
-
-  // tag events carry set and way, data events the line address and way
-  reg [SRCS*SET_W-1:0] csr_ev_set;
-  reg [SRCS*WAY_W-1:0] csr_ev_way;
-  reg [SRCS*LA_W-1:0] csr_ev_addr;
-  always @(*) begin
-    csr_ev_set  = {(SRCS * SET_W) {1'b0}};
-    csr_ev_way  = {(SRCS * WAY_W) {1'b0}};
-    csr_ev_addr = {(SRCS * LA_W) {1'b0}};
-    for (k = 0; k < PIPES; k = k + 1) begin
-      csr_ev_set[k*SET_W+:SET_W] = tag_err_info[k*LA_W+WAY_W+:SET_W];
-      csr_ev_way[k*WAY_W+:WAY_W] = tag_err_info[k*LA_W+:WAY_W];
-    end
-    csr_ev_set[SRC_DAT*SET_W+:SET_W] = csr_dat_set;
-    csr_ev_way[SRC_DAT*WAY_W+:WAY_W] = dat_err_way;
-    csr_ev_addr[SRC_DAT*LA_W+:LA_W]  = dat_err_info;
-    csr_ev_addr[SRC_MSH*LA_W+:LA_W]  = msh_err_info;
-    csr_ev_addr[SRC_MEM*LA_W+:LA_W]  = mem_err_info;
-    csr_ev_addr[SRC_WBB*LA_W+:LA_W]  = wbb_perr_addr;
-  end
-
-  // classes, the captured event (highest code) and the interrupt causes
-  reg [5:0] csr_ce_new;
-  reg [5:0] csr_ue_new;
-  reg [2:0] csr_ev_count;
-  reg csr_pick_valid;
-  reg [ERR_W-1:0] csr_pick_code;
-  reg [SET_W-1:0] csr_pick_set;
-  reg [WAY_W-1:0] csr_pick_way;
-  reg [LA_W-1:0] csr_pick_addr;
+  // interrupt status
+  wire csr_int_wr = csr_wr_global & (csr_goff == FL_INT_STATUS[11:0]);
   reg [FL_INT_W-1:0] csr_int_set;
   always @(*) begin
-    csr_ce_new = 6'd0;
-    csr_ue_new = 6'd0;
-    csr_ev_count = 3'd0;
-    csr_pick_valid = 1'b0;
-    csr_pick_code = {ERR_W{1'b0}};
-    csr_pick_set = {SET_W{1'b0}};
-    csr_pick_way = {WAY_W{1'b0}};
-    csr_pick_addr = {LA_W{1'b0}};
-    csr_int_set = {FL_INT_W{1'b0}};
-    for (k = 0; k < SRCS; k = k + 1) begin
-      if (csr_ev_valid[k]) begin
-        csr_ev_count = csr_ev_count + 1'b1;
-        if (k < PIPES) begin
-          // a tag record stands for every error way of its commit
-          csr_ce_new = csr_ce_new + {{(5 - WAY_W) {1'b0}}, tag_err_ce_cnt[k*(WAY_W+1)+:WAY_W+1]};
-          csr_ue_new = csr_ue_new + {{(5 - WAY_W) {1'b0}}, tag_err_ue_cnt[k*(WAY_W+1)+:WAY_W+1]};
-          csr_int_set[FL_INT_CE_BIT] = csr_int_set[FL_INT_CE_BIT] | (|tag_err_ce_cnt[k*(WAY_W+1)+:WAY_W+1]);
-          csr_int_set[FL_INT_UE_BIT] = csr_int_set[FL_INT_UE_BIT] | (|tag_err_ue_cnt[k*(WAY_W+1)+:WAY_W+1]);
-        end else if (k == SRC_DAT) begin
-          // a data record stands for the events its bank gathered
-          csr_ce_new = csr_ce_new + {3'd0, dat_err_ce_cnt};
-          csr_ue_new = csr_ue_new + {3'd0, dat_err_ue_cnt};
-          csr_int_set[FL_INT_CE_BIT] = csr_int_set[FL_INT_CE_BIT] | (|dat_err_ce_cnt);
-          csr_int_set[FL_INT_UE_BIT] = csr_int_set[FL_INT_UE_BIT] | (|dat_err_ue_cnt);
-        end else begin
-        case (csr_ev_code[k*ERR_W+:ERR_W])
-          ERR_TAG_CE, ERR_DATA_CE, ERR_RSTATE: begin
-            csr_ce_new = csr_ce_new + 1'b1;
-            csr_int_set[FL_INT_CE_BIT] = 1'b1;
-          end
-          ERR_FILL: begin
-            csr_ue_new = csr_ue_new + 1'b1;
-            csr_int_set[FL_INT_FILL_ERR_BIT] = 1'b1;
-          end
-          ERR_MEM_WRITE: begin
-            csr_ue_new = csr_ue_new + 1'b1;
-            csr_int_set[FL_INT_WRITE_ERR_BIT] = 1'b1;
-          end
-          default: begin
-            csr_ue_new = csr_ue_new + 1'b1;
-            csr_int_set[FL_INT_UE_BIT] = 1'b1;
-          end
-        endcase
-        end
-        if (!csr_pick_valid || (csr_ev_code[k*ERR_W+:ERR_W] > csr_pick_code)) begin
-          csr_pick_valid = 1'b1;
-          csr_pick_code  = csr_ev_code[k*ERR_W+:ERR_W];
-          csr_pick_set   = csr_ev_set[k*SET_W+:SET_W];
-          csr_pick_way   = csr_ev_way[k*WAY_W+:WAY_W];
-          csr_pick_addr  = csr_ev_addr[k*LA_W+:LA_W];
-        end
-      end
-    end
-    csr_int_set[FL_INT_POISON_BIT] = wbb_perr_valid;
+    csr_int_set = csr_err_int;
     csr_int_set[FL_INT_MAINT_DONE_BIT] = mnt_done & ~csr_done_prev_q;
     csr_int_set[FL_INT_MISROUTE_BIT] = axs_misroute_evt;
   end
 
-  // saturating event counts
-  wire [ERR_CNT_W:0] csr_ce_sum = {1'b0, csr_ce_count_q} + {{(ERR_CNT_W - 5) {1'b0}}, csr_ce_new};
-  wire [ERR_CNT_W:0] csr_ue_sum = {1'b0, csr_ue_count_q} + {{(ERR_CNT_W - 5) {1'b0}}, csr_ue_new};
-
-  // error log, interrupt status and the poisoned-address queue
-  wire csr_info_wr = csr_wr_slice & (csr_goff == FL_SLICE_ERR_INFO[11:0]);
-  wire csr_valid_clear = csr_info_wr & csr_w1c[FL_SLICE_ERR_INFO_VALID_SHIFT];
-  wire csr_ovf_clear = csr_info_wr & csr_w1c[FL_SLICE_ERR_INFO_OVERFLOW_SHIFT];
-  wire csr_valid_now = csr_err_valid_q & ~csr_valid_clear;
-  wire csr_int_wr = csr_wr_global & (csr_goff == FL_INT_STATUS[11:0]);
-  wire csr_pq_pop = top_reg_rd & csr_in_slice_regs & (csr_goff == FL_SLICE_PQ_POP[11:0]) & csr_pq_valid;
-  wire csr_pq_full = (csr_pq_count_q == PQ_FULL) & ~csr_pq_pop;
-  wire csr_pq_push = wbb_perr_valid & ~csr_pq_full;
-  wire csr_pq_ovf_clear = csr_wr_slice & (csr_goff == FL_SLICE_PQ_STATUS[11:0]) &
-      csr_w1c[FL_SLICE_PQ_STATUS_OVERFLOW_SHIFT];
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_int_status_q <= {FL_INT_W{1'b0}};
-      csr_done_prev_q <= 1'b1;
-      csr_ce_count_q <= {ERR_CNT_W{1'b0}};
-      csr_ue_count_q <= {ERR_CNT_W{1'b0}};
-      csr_err_valid_q <= 1'b0;
-      csr_err_ovf_q <= 1'b0;
-      csr_err_type_q <= {ERR_W{1'b0}};
-      csr_err_way_q <= {WAY_W{1'b0}};
-      csr_err_set_q <= {SET_W{1'b0}};
-      csr_err_addr_q <= {LA_W{1'b0}};
-      csr_pq_rd_q <= {PQ_PTR_W{1'b0}};
-      csr_pq_wr_q <= {PQ_PTR_W{1'b0}};
-      csr_pq_count_q <= {PQ_CNT_W{1'b0}};
-      csr_pq_ovf_q <= 1'b0;
+      csr_done_prev_q  <= 1'b1;
     end else begin
       csr_done_prev_q  <= mnt_done;
       csr_int_status_q <= (csr_int_status_q & ~({FL_INT_W{csr_int_wr}} & csr_w1c[FL_INT_W-1:0])) | csr_int_set;
-
-      if (csr_stat_clear) begin
-        csr_ce_count_q <= {ERR_CNT_W{1'b0}};
-        csr_ue_count_q <= {ERR_CNT_W{1'b0}};
-      end else begin
-        csr_ce_count_q <= csr_ce_sum[ERR_CNT_W] ? {ERR_CNT_W{1'b1}} : csr_ce_sum[ERR_CNT_W-1:0];
-        csr_ue_count_q <= csr_ue_sum[ERR_CNT_W] ? {ERR_CNT_W{1'b1}} : csr_ue_sum[ERR_CNT_W-1:0];
-      end
-
-      // a clear in the cycle of an event lets that event be captured
-      if (csr_pick_valid && !csr_valid_now) begin
-        csr_err_valid_q <= 1'b1;
-        csr_err_ovf_q   <= (csr_err_ovf_q & ~csr_ovf_clear) | (csr_ev_count > 3'd1);
-        csr_err_type_q  <= csr_pick_code;
-        csr_err_way_q   <= csr_pick_way;
-        csr_err_set_q   <= csr_pick_set;
-        csr_err_addr_q  <= csr_pick_addr;
-      end else begin
-        csr_err_valid_q <= csr_valid_now;
-        csr_err_ovf_q   <= (csr_err_ovf_q & ~csr_ovf_clear) | csr_pick_valid;
-      end
-
-      if (csr_pq_pop) csr_pq_rd_q <= csr_pq_rd_q + 1'b1;
-      if (csr_pq_push) csr_pq_wr_q <= csr_pq_wr_q + 1'b1;
-      csr_pq_count_q <= csr_pq_count_q + {{(PQ_CNT_W - 1) {1'b0}}, csr_pq_push} - {{(PQ_CNT_W - 1) {1'b0}}, csr_pq_pop};
-      csr_pq_ovf_q <= (csr_pq_ovf_q & ~csr_pq_ovf_clear) | (wbb_perr_valid & csr_pq_full);
     end
   end
 
-  always @(posedge clk) begin
-    if (csr_pq_push) csr_pq_q[csr_pq_wr_q] <= wbb_perr_addr;
-  end
-
-  // statistics: both pipes can count for one partition in the same cycle
-  wire [PIPES-1:0] csr_ev_hit = tag_ev_valid & tag_ev_hit;
-  wire [PIPES-1:0] csr_ev_miss = tag_ev_valid & tag_ev_miss;
-  wire [PIPES-1:0] csr_ev_pf_issue = tag_ev_valid & tag_ev_pf_issue;
-  wire [PIPES-1:0] csr_ev_pf_used = tag_ev_valid & tag_ev_pf_used;
-  wire [PIPES-1:0] csr_ev_unused = tag_ev_valid & tag_ev_evict & tag_ev_vunused;
-
-  reg [PARTS*2-1:0] csr_stat_inc[0:STATS-1];
-  integer s;
-  always @(*) begin
-    for (s = 0; s < STATS; s = s + 1) begin
-      csr_stat_inc[s] = {(PARTS * 2) {1'b0}};
-    end
-    for (p = 0; p < PARTS; p = p + 1) begin
-      for (k = 0; k < PIPES; k = k + 1) begin
-        if (csr_ev_hit[k] && (tag_ev_part[k*PART_W+:PART_W] == p[PART_W-1:0]))
-          csr_stat_inc[ST_HIT][p*2+:2] = csr_stat_inc[ST_HIT][p*2+:2] + 1'b1;
-        if (csr_ev_miss[k] && (tag_ev_part[k*PART_W+:PART_W] == p[PART_W-1:0]))
-          csr_stat_inc[ST_MISS][p*2+:2] = csr_stat_inc[ST_MISS][p*2+:2] + 1'b1;
-        if (csr_ev_pf_issue[k] && (tag_ev_part[k*PART_W+:PART_W] == p[PART_W-1:0]))
-          csr_stat_inc[ST_PF_ISSUED][p*2+:2] = csr_stat_inc[ST_PF_ISSUED][p*2+:2] + 1'b1;
-        if (csr_ev_pf_used[k] && (tag_ev_vpart[k*PART_W+:PART_W] == p[PART_W-1:0]))
-          csr_stat_inc[ST_PF_USED][p*2+:2] = csr_stat_inc[ST_PF_USED][p*2+:2] + 1'b1;
-        if (csr_ev_unused[k] && (tag_ev_vpart[k*PART_W+:PART_W] == p[PART_W-1:0]))
-          csr_stat_inc[ST_EVICT_UNUSED][p*2+:2] = csr_stat_inc[ST_EVICT_UNUSED][p*2+:2] + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (s = 0; s < STATS; s = s + 1) begin
-        csr_stat_q[s] <= {(PARTS * REG_W) {1'b0}};
-      end
-    end else begin
-      for (s = 0; s < STATS; s = s + 1) begin
-        for (p = 0; p < PARTS; p = p + 1) begin
-          if (csr_stat_clear) begin
-            csr_stat_q[s][p*REG_W+:REG_W] <= {REG_W{1'b0}};
-          end else begin
-            csr_stat_q[s][p*REG_W+:REG_W] <= csr_stat_q[s][p*REG_W+:REG_W] +
-                {{(REG_W - 2) {1'b0}}, csr_stat_inc[s][p*2+:2]};
-          end
-        end
-      end
-    end
-  end
+  // statistics
+  fl_csr_stat #(
+      .BUILD(BUILD)
+  ) u_stat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tag_ev_valid(tag_ev_valid),
+      .tag_ev_part(tag_ev_part),
+      .tag_ev_hit(tag_ev_hit),
+      .tag_ev_miss(tag_ev_miss),
+      .tag_ev_pf_issue(tag_ev_pf_issue),
+      .tag_ev_pf_used(tag_ev_pf_used),
+      .tag_ev_evict(tag_ev_evict),
+      .tag_ev_vpart(tag_ev_vpart),
+      .tag_ev_vunused(tag_ev_vunused),
+      .csr_stat_clear(csr_stat_clear),
+      .csr_stat_hit(csr_stat_hit),
+      .csr_stat_miss(csr_stat_miss),
+      .csr_stat_pf_issued(csr_stat_pf_issued),
+      .csr_stat_pf_used(csr_stat_pf_used),
+      .csr_stat_evict_unused(csr_stat_evict_unused)
+  );
 
   // outputs
   assign csr_part_ways = csr_ways_q;

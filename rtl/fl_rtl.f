@@ -36,6 +36,8 @@ fl_pfe.v
 fl_thr.v
 fl_qos.v
 fl_mnt.v
+fl_csr_err.v
+fl_csr_stat.v
 fl_csr.v
 fl_apb.v
 fl_slice.v
