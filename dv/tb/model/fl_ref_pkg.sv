@@ -570,6 +570,9 @@ package fl_ref_pkg;
     int closes;
     int phases;
     longint last_close;
+    // events in the window of a restart or a new INTERVAL make the close points
+    // free, so the state is unknown until a restart with a quiet window
+    bit unsync;
   endclass
 
   class fl_thr_exp;
@@ -582,6 +585,7 @@ package fl_ref_pkg;
     int max;
     bit phase;
     longint cycle;
+    bit loose;
   endclass
 
   // one entry of a slice's stream table
@@ -675,6 +679,7 @@ package fl_ref_pkg;
     longint refusals;
     longint mem_events;
     longint thr_checked;
+    longint thr_unsynced;
     longint reads_checked;
     longint ambiguous_victims;
     int part_scratch[$];
@@ -1026,6 +1031,7 @@ package fl_ref_pkg;
           thr[s][p].closes = 0;
           thr[s][p].phases = 0;
           thr[s][p].last_close = -1;
+          thr[s][p].unsync = 0;
           thr[s][p].maybe = '{default: 0};
           thr[s][p].loose_until = 0;
           thr[s][p].raw = 0;
@@ -1583,7 +1589,7 @@ package fl_ref_pkg;
     function void reg_range(int s, int p, int offset, output longint lo, output longint hi, output longint lo2,
                             output longint hi2, output bit known);
       fl_thr_state t = thr[s][p];
-      known = 1;
+      known = !(offset >= 'h18 && t.unsync);
       lo2 = 0;
       hi2 = 0;
       case (offset)
@@ -1611,7 +1617,7 @@ package fl_ref_pkg;
         'h20: begin
           lo = t.raw;
           hi = t.raw;
-          known = t.raw_known;
+          known = t.raw_known && !t.unsync;
         end
         'h24: begin
           hi = t.cnt[0];
@@ -1637,7 +1643,9 @@ package fl_ref_pkg;
     function bit throttle_settled();
       for (int s = 0; s < cfg.slices; s++) begin
         thr_flush(s, now + 1);
-        for (int i = 0; i < thr_exp[s].size(); i++) if (thr_exp[s][i].policy != 1 && now - thr_exp[s][i].cycle <= 28 * cfg.parts + SLACK) return 0;
+        for (int i = 0; i < thr_exp[s].size(); i++)
+        if (thr_exp[s][i].policy != 1 && !thr_exp[s][i].loose && now - thr_exp[s][i].cycle <= 28 * cfg.parts + SLACK)
+          return 0;
       end
       return 1;
     endfunction
@@ -1853,7 +1861,11 @@ package fl_ref_pkg;
     function void thr_add(int slice, int part, int k);
       if (thr[slice][part].cnt[k] < 16'hFFFF) begin
         thr[slice][part].cnt[k]++;
-        if (now < thr[slice][part].loose_until) thr[slice][part].maybe[k]++;
+        if (now < thr[slice][part].loose_until) begin
+          thr[slice][part].maybe[k]++;
+          if (!thr[slice][part].unsync) thr_unsynced++;
+          thr[slice][part].unsync = 1;
+        end
       end
     endfunction
 
@@ -2336,6 +2348,11 @@ package fl_ref_pkg;
               st.dirty[w]
               ));
       if (scope == 2 && st.owner[w] != maint_part) return;
+      // a release changes no data, so one on a way whose fill is in flight ends as if repeated after it
+      if (rel) begin
+        st.retained[w] = 0;
+        return;
+      end
       if (e.busy[w]) begin
         error($sformatf("%s: maintenance step on way %0d whose fill is in flight", where(e), w));
         return;
@@ -2343,10 +2360,6 @@ package fl_ref_pkg;
       if (st.dirty_unknown[w]) begin
         st.dirty[w] = e.vdirty;
         st.dirty_unknown[w] = 0;
-      end
-      if (rel) begin
-        st.retained[w] = 0;
-        return;
       end
       if (act[0] && st.dirty[w]) begin
         data_read(e.slice, set, w, st.la[w], 1, e.cycle);
@@ -2411,6 +2424,7 @@ package fl_ref_pkg;
         thr[s][p].prev  = 0;
         thr[s][p].max   = 0;
         thr[s][p].raw_known = 0;
+        thr[s][p].unsync = 0;
         for (int i = 0; i < thr_exp[s].size(); i++)
         if (thr_exp[s][i].part == p) thr_discard[s][p]++;
         else keep.push_back(thr_exp[s][i]);
@@ -2418,13 +2432,22 @@ package fl_ref_pkg;
       end
     endfunction
 
-    // closes are decided cfg_new every event of their cycle has been counted
+    // closes are decided after every event of their cycle has been counted
     function void thr_flush(int slice, longint cycle);
       if (slice < 0 || slice >= cfg.slices || cycle <= thr_cycle[slice]) return;
       for (int p = 0; p < cfg.parts; p++) begin
         part_cfg_t c = pcfg(p);
         int limit = (c.interval > cfg.interval_floor()) ? c.interval : cfg.interval_floor();
-        if (thr[slice][p].cnt[0] >= limit) thr_close(slice, p, thr_cycle[slice]);
+        bit close = thr[slice][p].cnt[0] >= limit;
+        if (thr_cycle[slice] < preg_deadline[p]) begin
+          part_cfg_t o = decode(preg_old[p]);
+          int old_limit = (o.interval > cfg.interval_floor()) ? o.interval : cfg.interval_floor();
+          if ((thr[slice][p].cnt[0] >= old_limit) != close) begin
+            if (!thr[slice][p].unsync) thr_unsynced++;
+            thr[slice][p].unsync = 1;
+          end
+        end
+        if (close) thr_close(slice, p, thr_cycle[slice]);
       end
       thr_cycle[slice] = cycle;
     endfunction
@@ -2445,6 +2468,7 @@ package fl_ref_pkg;
       x.part   = p;
       x.policy = c.policy;
       x.cycle  = cycle;
+      x.loose  = t.unsync;
       case (c.policy)
         0: begin
           longint raw;
@@ -2495,6 +2519,12 @@ package fl_ref_pkg;
         break;
       end
       tag = $sformatf("slice %0d cycle %0d throttle part %0d", e.slice, e.cycle, e.part);
+      if (e.part >= 0 && e.part < cfg.parts && thr[e.slice][e.part].unsync) begin
+        // the design's level stands, so later triggers use its depth
+        if (idx >= 0) thr_exp[e.slice].delete(idx);
+        thr[e.slice][e.part].level = e.level;
+        return;
+      end
       if (idx < 0) begin
         if (e.part >= 0 && e.part < cfg.parts && thr_discard[e.slice][e.part] > 0) thr_discard[e.slice][e.part]--;
         else error($sformatf("%s: computation reported without an interval close", tag));
@@ -2502,11 +2532,12 @@ package fl_ref_pkg;
       end
       x = thr_exp[e.slice][idx];
       thr_exp[e.slice].delete(idx);
+      if (x.loose) return;
       thr_checked++;
       if (e.cycle - x.cycle > 28 * cfg.parts + SLACK)
         error(
             $sformatf(
-            "%s: result %0d cycles cfg_new the close at %0d, bound %0d", tag, e.cycle - x.cycle, x.cycle, 28 * cfg.parts
+            "%s: result %0d cycles after the close at %0d, bound %0d", tag, e.cycle - x.cycle, x.cycle, 28 * cfg.parts
             ));
       if (e.level != x.level) error($sformatf("%s: level %0d, expected %0d", tag, e.level, x.level));
       if (x.policy == 0) begin
@@ -2774,7 +2805,8 @@ package fl_ref_pkg;
       for (int s = 0; s < cfg.slices; s++) begin
         thr_flush(s, now + 1);
         for (int i = 0; i < thr_exp[s].size(); i++)
-        if (thr_exp[s][i].policy != 1 && now - thr_exp[s][i].cycle > 28 * cfg.parts + SLACK)
+        if (thr_exp[s][i].policy != 1 && !thr_exp[s][i].loose && !thr[s][thr_exp[s][i].part].unsync &&
+            now - thr_exp[s][i].cycle > 28 * cfg.parts + SLACK)
           error($sformatf(
                 "slice %0d throttle part %0d: interval closed at cycle %0d, no computation reported",
                 s,
@@ -2809,8 +2841,8 @@ package fl_ref_pkg;
         pending_writes += lines[a].wr_done.size();
       end
       $display(
-          "[model] %0d commits (%0d refused), %0d memory events, %0d reads checked, %0d throttle results, %0d ambiguous victims, %0d errors",
-          commits, refusals, mem_events, reads_checked, thr_checked, ambiguous_victims, n_errors);
+          "[model] %0d commits (%0d refused), %0d memory events, %0d reads checked, %0d throttle results, %0d throttles unsynchronized by register writes, %0d ambiguous victims, %0d errors",
+          commits, refusals, mem_events, reads_checked, thr_checked, thr_unsynced, ambiguous_victims, n_errors);
       if (pending_reads + pending_writes > 0)
         $display("[model] %0d committed reads and %0d committed writes not answered", pending_reads, pending_writes);
     endfunction

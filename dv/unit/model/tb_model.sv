@@ -766,6 +766,18 @@ module tb_model;
     check(lo == 1 && hi == 2, $sformatf("stat: HIT %0d to %0d after the clear window", lo, hi));
     m.reg_range(0, 0, 'h14, lo, hi, lo2, hi2, known);
     check(lo == 1 && hi == 1, $sformatf("stat: OCCUPANCY %0d", lo));
+
+    // a hit inside the window of a throttle restart leaves the throttle unknown until a quiet restart
+    part_reg(0, 'h10, 32'h21);
+    m.read_issued(0, x, 0);
+    post_commit(MSRC_READ, MOUT_HIT, x, 0, 0);
+    m.reg_range(0, 0, 'h18, lo, hi, lo2, hi2, known);
+    check(!known, "throttle: THR_LEVEL known after a hit inside a restart window");
+    settle();
+    part_reg(0, 'h10, 32'h30);
+    settle();
+    m.reg_range(0, 0, 'h18, lo, hi, lo2, hi2, known);
+    check(known && lo == 3, $sformatf("throttle: THR_LEVEL known %0b level %0d after a quiet restart", known, lo));
   endtask
 
 
