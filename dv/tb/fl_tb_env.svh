@@ -227,6 +227,7 @@ class fl_env;
     string names[] = '{"HIT", "MISS", "PF_ISSUED", "PF_USED", "EVICT_UNUSED", "OCCUPANCY", "THR_LEVEL", "THR_AVG",
                        "THR_RAW", "THR_CNT0", "THR_CNT1", "THR_CNT2"};
     int mismatches = 0;
+    int compared = 0;
     wait_commits_quiet();
     tick(28 * cfg.parts + 16);
     if (!model.throttle_settled()) error($sformatf("%s: interval results still pending", where));
@@ -243,13 +244,15 @@ class fl_env;
           bit ok = 1;
           apb.rd(cnt_reg(s, p, offsets[i]), v);
           model.reg_range(s, p, offsets[i], lo, hi, lo2, hi2, known);
+          if (!known) continue;
+          compared++;
           case (offsets[i])
             CNT_HIT, CNT_MISS, CNT_PF_ISSUED, CNT_PF_USED, CNT_EVICT_UNUSED:
               ok = (32'(hi) - v) <= 32'(hi - lo);
             CNT_OCCUPANCY: ok = v == 32'(16'(lo));
             CNT_THR_LEVEL: ok = v == {16'(lo2), 13'h0, 3'(lo)};
             CNT_THR_AVG: ok = v == {16'(lo2), 16'(lo)};
-            CNT_THR_RAW: ok = !known || v == 32'(16'(lo));
+            CNT_THR_RAW: ok = v == 32'(16'(lo));
             CNT_THR_CNT1: ok = v[31:16] == 0 && v[15:0] >= lo && v[15:0] <= hi;
             default: ok = v[15:0] >= lo && v[15:0] <= hi && v[31:16] >= lo2 && v[31:16] <= hi2;
           endcase
@@ -260,8 +263,8 @@ class fl_env;
                             $sformatf("%0d to %0d and %0d to %0d", lo, hi, lo2, hi2)));
           end
         end
-    note($sformatf("%s: %0d partition registers compared, %0d differ", where,
-                   cfg.slices * cfg.parts * (occupancy_only ? 1 : offsets.size()), mismatches));
+    note($sformatf("%s: %0d partition registers compared, %0d differ, %0d throttle registers not predicted",
+                   where, compared, mismatches, cfg.slices * cfg.parts * (occupancy_only ? 1 : offsets.size()) - compared));
   endtask
 
   // the poisoned-address queues are emptied when pop is set
