@@ -11,7 +11,10 @@ the test or run in the last column exists and passes. The tests are top-level
 tests of ``dv/tests.list`` unless the column says otherwise, and the models are
 those of the line protocol models document. Rows R1 to R10 come from the first
 review and rows S1 to S6 from a second one. Rows P1 to P3 were found later by
-the line protocol models, which checked the rules of the reviewed plan.
+the line protocol models, which checked the rules of the reviewed plan. Rows
+T1 to T4 come from the review of a later change, which moved the MSHR target
+lists from flops into two-port RAMs. That review worked from the
+specification, the microarchitecture manual and the change alone.
 
 .. list-table::
    :header-rows: 1
@@ -194,3 +197,40 @@ the line protocol models, which checked the rules of the reviewed plan.
        held entry is refused and marks it urgent, and a no-allocate read may
        still copy it.
      - Message-level model, the wbb unit test
+   * - T1
+     - A read MERGE into MSHR M commits in the cycle in which the answer
+       engine starts on M. The engine copies the old target count, answers
+       only the older targets and releases M, so the new read is never
+       answered. A write merged in that cycle misses the bank write.
+     - Hang
+     - No target is ever written into an entry in or after the cycle in which
+       its answer starts. The filled flag is set in the cycle after the fill
+       or forward enters the merge queue, the stage-5 re-check refuses a MERGE
+       into a filled entry with ``NAK_LINE``, and answer-ready rises no
+       earlier than two cycles later. No bypass of the RAM is needed.
+     - Checker assertion ``a_tgt_write_idle``, unit proof
+       ``p_target_write_early``, the msh unit test
+   * - T2
+     - With the slots in a RAM read only by the answer engine, the lookup and
+       the stage-5 re-check can no longer form has-read from the slot type
+       bits. A second write to a line then merges behind a read and the read
+       returns the newer bytes.
+     - Data corruption
+     - A has-read flag is kept per entry in flops, set by an ALLOC or MERGE of
+       a read and cleared at allocation.
+     - The msh unit test, which checks has-read at every lookup against its
+       own entry model
+   * - T3
+     - In the small build each per-pipe list array is 24 x 64 bits and stays
+       in flops, so the two arrays double the flops of the lists.
+     - Area
+     - Accepted. The arrays are built alike in every build, and the RAMs
+       table of the microarchitecture manual gives each build's cost.
+     - Synthesis of the small build (``make synth BUILD=small``)
+   * - T4
+     - The change gave the row width as 64 bits and allowed two pipes to write
+       one MSHR, which its own per-pipe rule excludes.
+     - Documentation
+     - Rows are ``TARGETS`` x 8 bits (16 in the formal build), and a row is
+       written only by the pipe of its entry's set.
+     - Microarchitecture manual, MSHRs
