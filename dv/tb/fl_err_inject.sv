@@ -34,6 +34,10 @@ module fl_err_inject (
     int set;
     int bank;
     int row;
+    int way;
+    int bits;
+    bit [47:0] line_addr;
+    int word;
     tag_row_t tag_mask;
     dat_row_t dat_mask;
     int waited;
@@ -42,6 +46,7 @@ module fl_err_inject (
   tag_port tags[SLICES][PIPES];
   dat_port dats[SLICES][BANKS];
   flip pending[$];
+  flip landed[$];
 
   // hierarchical indices must be constant, so every pipe and bank gets its own port class
   genvar s;
@@ -205,6 +210,8 @@ module fl_err_inject (
       f.on_tag = 1;
       f.slice = slice;
       f.set = set;
+      f.way = way;
+      f.bits = bits;
       f.bank = (set >> 1) & 1;
       f.row = set >> 2;
       f.tag_mask = '0;
@@ -246,6 +253,10 @@ module fl_err_inject (
       f.on_tag = 0;
       f.slice = slice;
       f.set = set;
+      f.way = way;
+      f.bits = bits;
+      f.line_addr = line_addr;
+      f.word = word;
       f.bank = set & 3;
       f.row = ((set >> 2) << WAY_W) | way;
       f.dat_mask = '0;
@@ -263,11 +274,17 @@ module fl_err_inject (
       if (f.on_tag) begin
         tag_port port = tags[f.slice][f.set&1];
         if (port.busy(f.set)) waiting.push_back(f);
-        else port.write(f.bank, f.row, port.read(f.bank, f.row) ^ f.tag_mask);
+        else begin
+          port.write(f.bank, f.row, port.read(f.bank, f.row) ^ f.tag_mask);
+          landed.push_back(f);
+        end
       end else begin
         dat_port port = dats[f.slice][f.bank];
         if (port.busy(f.row)) waiting.push_back(f);
-        else port.write(f.row, port.read(f.row) ^ f.dat_mask);
+        else begin
+          port.write(f.row, port.read(f.row) ^ f.dat_mask);
+          landed.push_back(f);
+        end
       end
     end
     foreach (waiting[i]) begin
@@ -281,7 +298,16 @@ module fl_err_inject (
     pending = waiting;
   endfunction
 
+  // A commit reported on the landing edge read the row before the flip, so
+  // the model hears of it one falling edge later.
+  function automatic void tell(flip f);
+    if (fl_tb_pkg::err_injector == null || !fl_tb_pkg::err_injector.tell_model || fl_ref_pkg::active == null) return;
+    if (f.on_tag) fl_ref_pkg::active.tag_error(f.slice, f.set, f.way, f.bits);
+    else fl_ref_pkg::active.data_error(f.slice, f.line_addr, f.word, f.bits);
+  endfunction
+
   always @(negedge clk) begin
+    while (landed.size() != 0) tell(landed.pop_front());
     if (pending.size() != 0) land();
   end
 

@@ -1,6 +1,8 @@
 // error injection is not part of the ports; a bound helper that knows the
 // arrays registers one of these, and tests that need it fail without it
 virtual class fl_err_injector;
+  // the injector tells the model itself, one cycle after the flip landed
+  bit tell_model;
   pure virtual function bit tag_error(int slice, int set, int way, int bits);
   pure virtual function bit data_error(int slice, bit [47:0] line_addr, int word, int bits);
   pure virtual function bit idle();
@@ -24,14 +26,23 @@ class fl_tests;
       "perf_miss_random", "perf_stream", "perf_isolation", "review_r9", "review_r10": return 300000;
       "prefetch_stream", "way_masks": return 600000;
       "throttle", "maintenance": return 400000;
+      "random_config_a", "random_config_b", "random_config_c", "random_config_errors", "random_config_large":
+      return 1000000;
       default: return 200000;
     endcase
   endfunction
 
   task main();
     longint mc;
+    int seed;
     if (!$value$plusargs("TEST=%s", name)) name = "smoke";
     test_name = name;
+
+    // tests that share a body draw their own sequence from the seed
+    if (seed_offset(name) != 0) begin
+      if (!$value$plusargs("seed=%d", seed)) seed = 1;
+      process::self().srandom(seed + seed_offset(name));
+    end
     max_cycles = default_cycles(name);
     if ($value$plusargs("max_cycles=%d", mc)) max_cycles = mc;
     env = new(build);
@@ -81,10 +92,23 @@ class fl_tests;
       "maintenance": t_maintenance();
       "ce_writeback": t_ce_writeback();
       "wbb_forward": t_wbb_forward();
+      "random_config_a", "random_config_b", "random_config_c", "random_config_large": t_random_config(0);
+      "random_config_errors": t_random_config(1);
       default: env.error($sformatf("unknown test %s", name));
     endcase
     env.finish();
   endtask
+
+  function int seed_offset(string t);
+    case (t)
+      "random_config_a": return 1000;
+      "random_config_b": return 2000;
+      "random_config_c": return 3000;
+      "random_config_errors": return 4000;
+      "random_config_large": return 5000;
+      default: return 0;
+    endcase
+  endfunction
 
   // the examples of the specification
   function void hash_selfcheck();
@@ -699,7 +723,7 @@ class fl_tests;
       return;
     end
     wait_landed();
-    env.model.tag_error(s, st, way, bits);
+    if (!err_injector.tell_model) env.model.tag_error(s, st, way, bits);
   endtask
 
   task inject_data(int s, addr_t la, int word, int bits);
@@ -708,7 +732,7 @@ class fl_tests;
       return;
     end
     wait_landed();
-    env.model.data_error(s, la, word, bits);
+    if (!err_injector.tell_model) env.model.data_error(s, la, word, bits);
   endtask
 
   // R6: double-bit tag error on a dirty line, then read, write and maintenance
@@ -2745,4 +2769,6 @@ class fl_tests;
       env.error("no no-allocate read copied its line from the buffer, so COPY was not reached");
     env.apb.wr(REG_DRAIN, 32'h0000_040C);
   endtask
+
+  `include "fl_tb_tests_random.svh"
 endclass
