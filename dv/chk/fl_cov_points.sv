@@ -154,6 +154,29 @@ module fl_cov_top (
   cover property (@(posedge clk) disable iff (!rst_n) maint_cmd_refused);
   c_maint_done_rise :
   cover property (@(posedge clk) disable iff (!rst_n) status_read && prdata[0] && done_low_seen);
+
+  // accesses waiting when reset ends and when each slave port first opens
+  logic              out_of_reset;
+  logic [SLICES-1:0] ar_opened;
+  logic [SLICES-1:0] aw_opened;
+
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      out_of_reset <= 1'b0;
+      ar_opened <= '0;
+      aw_opened <= '0;
+    end else begin
+      out_of_reset <= 1'b1;
+      ar_opened <= ar_opened | s_arready;
+      aw_opened <= aw_opened | s_awready;
+    end
+
+  c_apb_first_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) psel && !out_of_reset);
+  c_ar_at_port_open :
+  cover property (@(posedge clk) disable iff (!rst_n) |(ar_fire & ~ar_opened));
+  c_aw_at_port_open :
+  cover property (@(posedge clk) disable iff (!rst_n) |(aw_fire & ~aw_opened));
 endmodule
 
 module fl_cov_tag (

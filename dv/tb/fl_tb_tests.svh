@@ -28,6 +28,7 @@ class fl_tests;
       "throttle", "maintenance": return 400000;
       "random_config_a", "random_config_b", "random_config_c", "random_config_errors", "random_config_large":
       return 1000000;
+      "reset_all_work": return 400000;
       default: return 200000;
     endcase
   endfunction
@@ -94,6 +95,10 @@ class fl_tests;
       "wbb_forward": t_wbb_forward();
       "random_config_a", "random_config_b", "random_config_c", "random_config_large": t_random_config(0);
       "random_config_errors": t_random_config(1);
+      "fill_victim_merge": t_fill_victim_merge();
+      "range_prefetch_race": t_range_prefetch_race();
+      "retained_poison": t_retained_poison();
+      "reset_all_work": t_reset_all_work();
       default: env.error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -390,6 +395,7 @@ class fl_tests;
   task reset_check(int region);
     longint first_ready[int];
     longint first_arready[int];
+    longint first_awready[int];
     fl_burst early_r[$];
     fl_burst early_w[$];
     env.replace_model();
@@ -404,6 +410,7 @@ class fl_tests;
                                        env.mst[s].vif.wready === 1'b1))
           first_ready[s] = cycle;
         if (!first_arready.exists(s) && env.mst[s].vif.arready === 1'b1) first_arready[s] = cycle;
+        if (!first_awready.exists(s) && env.mst[s].vif.awready === 1'b1) first_awready[s] = cycle;
       end
     end
     for (int s = 0; s < cfg.slices; s++) begin
@@ -421,7 +428,13 @@ class fl_tests;
         env.error($sformatf("slice %0d: AR waiting since reset accepted at %0d, ARREADY first high at %0d", s,
                             early_r[i].t_addr, first_arready[s]));
     end
-    foreach (early_w[i]) env.wait_done(early_w[i]);
+    foreach (early_w[i]) begin
+      int s = early_w[i].slice;
+      env.wait_done(early_w[i]);
+      if (first_awready.exists(s) && early_w[i].t_addr != first_awready[s])
+        env.error($sformatf("slice %0d: AW waiting since reset accepted at %0d, AWREADY first high at %0d", s,
+                            early_w[i].t_addr, first_awready[s]));
+    end
     if (env.probe_id != cfg.id_value)
       env.error($sformatf("ID read in the first cycle after reset gave 0x%08h", env.probe_id));
     if (env.probe_err) env.error("PSLVERR on the ID read in the first cycle after reset");
@@ -1891,6 +1904,7 @@ class fl_tests;
     run_random(n, 2, 4);
     env.drain(200000);
     occupancy_check("disjoint masks");
+    env.check_registers("way_masks, disjoint masks");
 
     mask_phase_start = env.model.alloc_log.size();
     mask_cycle = '{0, 0};
@@ -1900,6 +1914,7 @@ class fl_tests;
     join
     env.drain(200000);
     occupancy_check("after the move");
+    env.check_registers("way_masks, after the move");
     if (mask_cycle[1] == 0) env.error("the masks were never moved under traffic");
     $display("way_masks: WAYS writes completed at cycles %0d and %0d", mask_cycle[0], mask_cycle[1]);
 
@@ -2269,6 +2284,7 @@ class fl_tests;
       if (phases[s][reuse_part] == 0) env.error($sformatf("slice %0d: no phase reset under the reuse policy", s));
     if (env.model.thr_checked == 0) env.error("no throttle computation was compared with the model");
     check_counters("after the throttle traffic");
+    env.check_registers("after the throttle traffic");
   endtask
 
   // maintenance: every scope, retained release, refusal while running, and scrub
@@ -2361,6 +2377,7 @@ class fl_tests;
     expect_in_memory(part_lines[2], "clean-invalidate by partition");
     read_all(part_lines[2], 2);
     read_all(part_lines[3], 3);
+    env.check_registers("maintenance, after the partition operations");
 
     // retention: two of partition 1's ways per set adopt, release, then replacement may take them
     st = $urandom_range(cfg.sets - 1);
@@ -2397,6 +2414,7 @@ class fl_tests;
     env.maint(MOP_FLUSH_ALL);
     expect_in_memory(some, "flush all");
     read_all(some, 2);
+    env.check_registers("maintenance, after flush all");
     begin
       addr_t page = cfg.rand_line(0) & ~48'hFFF;
       addr_t in_page[$];
@@ -2531,6 +2549,8 @@ class fl_tests;
   // memory AR handshakes by line address, seen at the memory ports
   int mem_ar_count[addr_t];
   longint mem_ar_cycle[addr_t];
+  longint mem_r_cycle[addr_t];
+  addr_t mem_ar_line[int];
   bit mem_ar_watched;
 
   task watch_mem_ar(int s);
@@ -2540,6 +2560,11 @@ class fl_tests;
         addr_t la = addr_t'(env.mem[s].vif.araddr) >> 6;
         mem_ar_count[la] = mem_ar_count.exists(la) ? mem_ar_count[la] + 1 : 1;
         mem_ar_cycle[la] = cycle;
+        mem_ar_line[s*4096+int'(env.mem[s].vif.arid)] = la;
+      end
+      if (env.mem[s].vif.rst_n === 1'b1 && env.mem[s].vif.rvalid === 1'b1 && env.mem[s].vif.rready === 1'b1) begin
+        int key = s * 4096 + int'(env.mem[s].vif.rid);
+        if (mem_ar_line.exists(key)) mem_r_cycle[mem_ar_line[key]] = cycle;
       end
     end
   endtask
@@ -2771,4 +2796,6 @@ class fl_tests;
   endtask
 
   `include "fl_tb_tests_random.svh"
+  `include "fl_tb_tests_corner.svh"
+  `include "fl_tb_tests_reset.svh"
 endclass
