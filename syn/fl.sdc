@@ -2,6 +2,11 @@ set clock_period 2222
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Port delays count from a virtual clock of the same waveform, because a neighbour's registers
+# sit on the same balanced tree. Layout gives it the tree's insertion delay as source latency
+# after clock tree synthesis, so that port paths are not charged with the tree twice.
+create_clock -name clk_ports -period $clock_period
+
 # port budgets in ps
 # the interconnect registers each channel at its own edge and keeps 30% of the cycle for the wire
 set interconnect_max 667
@@ -36,13 +41,13 @@ foreach port [all_inputs] {
   if {$name eq "clk"} {
     continue
   }
-  set_input_delay -clock clk -max [port_budget $name] $port
-  set_input_delay -clock clk -min $input_min $port
+  set_input_delay -clock clk_ports -max [port_budget $name] $port
+  set_input_delay -clock clk_ports -min $input_min $port
 }
 foreach port [all_outputs] {
   set name [get_full_name $port]
-  set_output_delay -clock clk -max [port_budget $name] $port
-  set_output_delay -clock clk -min $output_min $port
+  set_output_delay -clock clk_ports -max [port_budget $name] $port
+  set_output_delay -clock clk_ports -min $output_min $port
 }
 
 # reset release
