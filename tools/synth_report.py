@@ -15,6 +15,7 @@ REGISTER_PATTERN = re.compile(r"^(DFF|ASYNC_DFF|SDF|DHLx|DLLx)")
 ESTIMATE_NOTE = re.compile(
     r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); the clock of ([\d.]+) ps is "
     r"(?:met with ([\d.]+) ps to spare|missed by ([\d.]+) ps)")
+PROGRESS_NOTE = re.compile(r"^Note: \[BASE-010\] ")
 PATH_LINE = re.compile(
     r"^Path from (\S+) to (\S+?)( over borders.*)?: starts at ([-\d.]+), arrives at ([-\d.]+), "
     r"is needed at ([-\d.]+), slack ([-\d.]+)$")
@@ -86,6 +87,9 @@ def check_lines(path, name, lines, parsers):
     known = [re.compile(pattern) for pattern in KNOWN_LINES[name]]
     for line in lines:
         if not line.strip():
+            continue
+        # the tool's progress notes of a long run may land inside any report
+        if PROGRESS_NOTE.match(line):
             continue
         if any(parser.match(line) for parser in parsers):
             continue
