@@ -122,9 +122,10 @@ module fl_ram_1rw #(
         end
       end
 
-      // output select follows the last read
+      // Select follows every access, so that read data after a write come from the written
+      // tile and stay unknown, as in the flop model.
       always @(posedge clk) begin
-        if (en && !we) begin
+        if (en) begin
           tile_sel_q <= tile_sel;
         end
       end
