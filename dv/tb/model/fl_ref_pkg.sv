@@ -874,6 +874,12 @@ package fl_ref_pkg;
         preg_deadline[p] = now + 1 + REG_WINDOW + SLACK;
         cfg_new = pcfg(p);
         if (r == 4 && (cfg_old.policy != cfg_new.policy || cfg_old.level != cfg_new.level)) thr_restart(p);
+        // a lower INTERVAL that the count already reaches closes at once
+        if (r == 5)
+          for (int s = 0; s < cfg.slices; s++) begin
+            int limit = (cfg_new.interval > cfg.interval_floor()) ? cfg_new.interval : cfg.interval_floor();
+            if (thr[s][p].cnt[0] >= limit) thr_close(s, p, now);
+          end
         if (r == 2)
           for (int s = 0; s < cfg.slices; s++) begin
             tok_anchor[s][p] = now + 2;
@@ -1140,9 +1146,14 @@ package fl_ref_pkg;
         return 0;
       end
       l = lines[line_addr];
+
+      // a read whose value has unknown bytes matches more data than it should,
+      // so the oldest exact match is taken before any loose one
+      for (int pass = 0; pass < 2; pass++)
       foreach (l.rd_done[i]) begin
         string why;
-        if (read_matches(l, l.rd_done[i], data, resp, why)) begin
+        bit loose;
+        if (read_matches(l, l.rd_done[i], data, resp, why, loose) && (pass == 1 || !loose)) begin
           l.rd_done.delete(i);
           return 1;
         end
@@ -1154,12 +1165,14 @@ package fl_ref_pkg;
       return 0;
     endfunction
 
-    function bit read_matches(fl_line l, fl_rexp x, line_t data, bit [1:0] resp, output string why);
+    function bit read_matches(fl_line l, fl_rexp x, line_t data, bit [1:0] resp, output string why,
+                              output bit loose);
       line_t d;
       strb_t unk;
       bit [1:0] want = R_OKAY;
       bit any_error = 0;
       why = "";
+      loose = 0;
       if (x.kind == 1) want = R_SLVERR;
       else if (x.kind == 2 && x.miss.status == 2) begin
         want = x.miss.fail_resp;
@@ -1171,6 +1184,7 @@ package fl_ref_pkg;
       end
       if (resp != R_OKAY) return 1;
       l.value_at(x.ver, d, unk);
+      loose = (unk != 0);
       for (int b = 0; b < 64; b++)
       if (!unk[b] && d[b*8+:8] != data[b*8+:8]) begin
         why = $sformatf(

@@ -801,6 +801,28 @@ module tb_model;
     end
   endtask
 
+
+  // a lower INTERVAL that the count already reaches closes the interval at once
+  task automatic t_interval_lowered();
+    la_t prev;
+    la_t x;
+    fresh(1);
+    part_reg(0, 'h00, 32'h01);
+    part_reg(0, 'h14, {1'b0, 7'd5, 1'b0, 7'd25, 16'd1000});
+    settle();
+    prev = line_in(0, 90);
+    full_write(prev, 0, 0);
+    for (int i = 0; i < 300; i++) begin
+      x = line_in(0, 90);
+      full_write(x, 0, 0, 1, prev, 0, 1);
+      prev = x;
+    end
+    check(m.closes(0, 0) == 0, $sformatf("interval: %0d closes below INTERVAL 1000", m.closes(0, 0)));
+    part_reg(0, 'h14, {1'b0, 7'd5, 1'b0, 7'd25, 16'd100});
+    check(m.closes(0, 0) == 1, $sformatf("interval: %0d closes after INTERVAL fell below the count", m.closes(0, 0)));
+    check(m.errors() == 0, $sformatf("interval: %0d model errors", m.errors()));
+  endtask
+
   initial begin
     t_srrip();
     t_retain();
@@ -815,6 +837,7 @@ module tb_model;
     t_errors();
     t_stat_clear();
     t_noalloc_prefetch();
+    t_interval_lowered();
     $display("%0d checks, %0d failed", checks, fails);
     if (fails == 0) $display("TEST PASSED");
     else begin
