@@ -4,10 +4,14 @@
 # the flow is a make of its own, so the caller's command-line variables are kept from it
 PNR_CORES ?= 3
 
+# the macro placer narrows halos where room is short, which left the pins of facing macros
+# without room to route out, so each macro keeps its whole halo
+PNR_MACRO_PLACER_ARGS := -use_full_halo
+
 # $(call pnr_flow_cmd,CONFIG,WORK_DIR,UNIT,NETLIST)
 pnr_flow_cmd = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) PNR_UNIT=$(3) PNR_NETLIST=$(abspath $(4)) \
-  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) PNR_MACRO_PLACER_ARGS="$(PNR_MACRO_PLACER_ARGS)"
 
 # sign-off table and checks of the layouts' reports
 pnr_report_cmd = python3 $(FLOW_TOOLS)/pnr_report.py $(1)
