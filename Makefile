@@ -255,13 +255,16 @@ layout_unit = $(basename $(1))
 layout_build = $(patsubst .%,%,$(suffix $(1)))
 layout_netlist = $(OUT)/synth/$(call layout_build,$(1))/unit/$(call layout_unit,$(1)).v
 layout_routed = $(PNR_OUT)/$(1)/results/asap7/$(call layout_unit,$(1))/base/6_final.v
+layout_rtl = $(PNR_OUT)/$(1)/rtl/$(notdir $(RTL_LIST))
+layout_libs = $(PNR_CELL_LIBS) $(call pnr_macro_libs,$(call layout_routed,$(1)))
 
 # layout.info records unit, build, commit and the exit of the flow, which the report reads
+# the rtl is copied first, so that synthesis and the equivalence proof read the same sources
 $(PNR_OUT)/%/layout.info: FORCE
-	@rm -rf $(@D) && mkdir -p $(@D)
+	@rm -rf $(@D) && mkdir -p $(@D) && cp -r $(dir $(RTL_LIST)) $(@D)/rtl
 	@echo "pnr $*: synthesis and layout, logs in $(@D)"
 	@if $(MAKE) --no-print-directory synth-unit UNIT=$(call layout_unit,$*) BUILD=$(call layout_build,$*) \
-	    > $(@D)/synth.log 2>&1; then \
+	    RTL_LIST=$(call layout_rtl,$*) > $(@D)/synth.log 2>&1; then \
 	  $(call pnr_flow_cmd,$(PNR_CONFIG),$(@D),$(call layout_unit,$*),$(call layout_netlist,$*)) > $(@D)/flow.log 2>&1; \
 	  status=$$?; \
 	else \
@@ -290,14 +293,13 @@ EQUIV_RESULTS := $(PNR_LAYOUTS:%=$(PNR_OUT)/%/equiv/result)
 $(PNR_OUT)/%/equiv/result: FORCE
 	@rm -rf $(@D) && mkdir -p $(@D)/in
 	@unit=$(call layout_unit,$*); \
-	libs="$(PNR_CELL_LIBS) $(call pnr_macro_libs,$(call layout_routed,$*))"; \
 	if [ ! -f $(call layout_routed,$*) ]; then \
 	  result="FAIL (no routed netlist)"; \
 	elif ! cp $(call layout_routed,$*) $(@D)/in/net.v || \
-	  ! $(call equiv_ref_cmd,$$unit,$(BUILD_NUM_$(call layout_build,$*)),$(RTL_LIST),$$libs,$(@D)/in/ref.v) \
+	  ! $(call equiv_ref_cmd,$$unit,$(BUILD_NUM_$(call layout_build,$*)),$(call layout_rtl,$*),$(call layout_libs,$*),$(@D)/in/ref.v) \
 	  > $(@D)/ref.log 2>&1; then \
 	  result="FAIL (no reference, see $(@D)/ref.log)"; \
-	elif ! $(call equiv_job_cmd,$$unit,$(@D)/in/ref.v.findings,$$libs) > $(@D)/job.yaml; then \
+	elif ! $(call equiv_job_cmd,$$unit,$(@D)/in/ref.v.findings,$(call layout_libs,$*)) > $(@D)/job.yaml; then \
 	  result="FAIL (no job)"; \
 	else \
 	  ( $(call equiv_run_cmd,$(@D)) ) > $(@D)/run.log 2>&1; rc=$$?; \

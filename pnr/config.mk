@@ -13,6 +13,8 @@ export ADDITIONAL_LEFS = $(PNR_MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
 export ADDITIONAL_LIBS = $(PNR_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+export RTLMP_ARGS = -halo_width $(word 1,$(MACRO_PLACE_HALO)) -halo_height $(word 2,$(MACRO_PLACE_HALO)) \
+  -target_util $(PLACE_DENSITY) $(PNR_MACRO_PLACER_ARGS)
 
 # slow corner for the steps, both corners for timing
 export CORNER = WC
@@ -36,6 +38,9 @@ export POST_RESIZE_TCL = $(PNR_DIR)/reset_timed.tcl
 export PRE_DETAIL_PLACE_TCL = $(PNR_DIR)/reset_timed.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_DIR)/reset_timed.tcl
 export PRE_CTS_TCL = $(PNR_DIR)/reset_timed.tcl
+
+# port delays follow the clock tree
+export POST_CTS_TCL = $(PNR_DIR)/port_latency.tcl
 
 # sign-off figures per corner
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
