@@ -27,7 +27,7 @@ qos rtl/fl_qos.v qos
 thr rtl/fl_thr.v thr
 pfe rtl/fl_pfe.v pfe
 mnt rtl/fl_mnt.v mnt
-csr rtl/fl_csr.v csr
+csr rtl/fl_csr*.v csr
 apb rtl/fl_apb.v apb
 "
 
