@@ -21,9 +21,27 @@ module fl_axs_arb (
   // requests above the last grant go first
   reg  [N-1:0] above_q;
   wire [N-1:0] req_above = req & above_q;
-  wire [N-1:0] pick_from = (|req_above) ? req_above : req;
 
-  assign grant = pick_from & (~pick_from + {{(N - 1) {1'b0}}, 1'b1});
+  // a log-depth or of the bits below each position stands in for a carry chain; both
+  // candidates are found at once and the choice between them comes last
+  function automatic [N-1:0] lower_any;
+    input [N-1:0] bits;
+    integer span;
+    begin
+      lower_any = bits << 1;
+      for (span = 1; span < N; span = span * 2) begin
+        lower_any = lower_any | (lower_any << span);
+      end
+    end
+  endfunction
+
+  wire [N-1:0] below_above = lower_any(req_above);
+  wire [N-1:0] below_all = lower_any(req);
+  wire any_above = |req_above;
+  wire [N-1:0] grant_above = req_above & ~below_above;
+  wire [N-1:0] grant_all = req & ~below_all;
+
+  assign grant = any_above ? grant_above : grant_all;
   assign any   = |req;
 
   integer i;
@@ -40,7 +58,7 @@ module fl_axs_arb (
     if (!rst_n) begin
       above_q <= {N{1'b0}};
     end else if (advance && any) begin
-      above_q <= ~(grant | (grant -{{(N - 1) {1'b0}}, 1'b1}));
+      above_q <= any_above ? below_above : below_all;
     end
   end
 
