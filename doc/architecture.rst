@@ -146,7 +146,8 @@ complete and no older write of the same line waits for its commit answer. A
 slot is freed by the DONE or PENDING answer. A PENDING slot keeps a flag until
 ``msh_wdone`` arrives, and a new write placed in such a slot is not issued
 before that. A burst's B is sent when all its line requests are complete and the
-previous B of the same AWID has been sent.
+previous B of the same AWID has been sent. The burst table and the B register
+are in ``fl_axs_burst``.
 
 
 Tag pipe

@@ -49,15 +49,12 @@ module fl_axs_wr (
   `include "fl_defs.vh"
 
   localparam integer BEAT_W = 8;
-  localparam integer BTS = WDBS;
   localparam integer BT_W = WDB_W;
-  localparam integer CNT_W = $clog2(2 * WDBS + 1);
   localparam integer AWQS = 2;
   localparam integer WORD_W = DATA_W + STRB_W;
   localparam [1:0] BURST_FIXED = 2'd0;
   localparam [1:0] BURST_INCR = 2'd1;
   localparam [1:0] BURST_WRAP = 2'd2;
-  localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
 
   // write line states
   localparam [1:0] ST_ISSUE = 2'd0;
@@ -118,16 +115,6 @@ module fl_axs_wr (
   assign wake_evt[WAKE_MSHR] = msh_free_evt;
   assign wake_evt[WAKE_WBB]  = wbb_free_evt;
 
-  // burst table, one entry per aw until its b is sent
-  reg [BTS-1:0] bt_valid;
-  reg [BTS-1:0] bt_split;
-  reg [BTS-1:0] bt_predv;
-  reg [BTS-1:0] bt_tail;
-  reg [AXI_ID_W-1:0] bt_id[0:BTS-1];
-  reg [1:0] bt_resp[0:BTS-1];
-  reg [CNT_W-1:0] bt_cnt[0:BTS-1];
-  reg [BT_W-1:0] bt_pred[0:BTS-1];
-
   // write lines, one per data buffer slot
   reg [WDBS-1:0] sl_valid;
   reg [WDBS-1:0] sl_pipe;
@@ -145,28 +132,9 @@ module fl_axs_wr (
   reg [WDBS-1:0] pend;
   reg [BT_W-1:0] pend_bt[0:WDBS-1];
 
-  // b output
-  reg b_valid_q;
-  reg [AXI_ID_W-1:0] b_id_q;
-  reg [1:0] b_resp_q;
-  wire b_can_load = !b_valid_q || s_bready;
-
-  // preallocated burst entry
-  reg bt_pre_valid_q;
-  reg [BT_W-1:0] bt_pre_idx_q;
-  reg [BTS-1:0] bt_pick;
-  reg [BT_W-1:0] bt_pick_idx;
-  always @(*) begin
-    bt_pick = {BTS{1'b0}};
-    bt_pick_idx = {BT_W{1'b0}};
-    for (i = BTS - 1; i >= 0; i = i - 1) begin
-      if (!bt_valid[i] && !(bt_pre_valid_q && (bt_pre_idx_q == i[BT_W-1:0]))) begin
-        bt_pick = {BTS{1'b0}};
-        bt_pick[i] = 1'b1;
-        bt_pick_idx = i[BT_W-1:0];
-      end
-    end
-  end
+  // burst entry preallocated for the next aw
+  wire bt_pre_valid;
+  wire [BT_W-1:0] bt_pre_idx;
 
   // aw queue toward the w splitter
   reg [AWQS-1:0] awq_valid;
@@ -180,7 +148,7 @@ module fl_axs_wr (
   reg [PART_W-1:0] awq_part[0:AWQS-1];
   reg [BT_W-1:0] awq_bt[0:AWQS-1];
 
-  assign s_awready = port_ready && bt_pre_valid_q && !awq_valid[awq_wr_q];
+  assign s_awready = port_ready && bt_pre_valid && !awq_valid[awq_wr_q];
   wire aw_fire = s_awvalid && s_awready;
 
   wire [SLICE_W-1:0] aw_slice;
@@ -209,22 +177,6 @@ module fl_axs_wr (
   wire [1:0] aw_resp = aw_misrouted ? RESP_DECERR : aw_bad ? RESP_SLVERR : RESP_OKAY;
   wire [10:0] aw_cont = ({7'd0, s_awlen[3:0]} << s_awsize) | ((11'd1 << s_awsize) - 11'd1);
   wire [PAGE_W-1:0] aw_cmask = aw_wrap ? {1'b0, aw_cont} : {PAGE_W{1'b1}};
-
-  // same-id order of b
-  reg [BTS-1:0] bt_tail_hit;
-  reg [BT_W-1:0] bt_tail_idx;
-  wire [BTS-1:0] b_grant;
-  wire b_load;
-  always @(*) begin
-    bt_tail_hit = {BTS{1'b0}};
-    bt_tail_idx = {BT_W{1'b0}};
-    for (i = 0; i < BTS; i = i + 1) begin
-      bt_tail_hit[i] = bt_valid[i] && bt_tail[i] && (bt_id[i] == s_awid) && !(b_load && b_grant[i]);
-      if (bt_tail_hit[i]) begin
-        bt_tail_idx = bt_tail_idx | i[BT_W-1:0];
-      end
-    end
-  end
 
   // w beats of the head aw
   wire awq_head = awq_valid[awq_rd_q];
@@ -387,137 +339,45 @@ module fl_axs_wr (
   assign axs_wr_wdb = iss_idx;
   assign axs_wr_full = sl_full[iss_idx];
 
-  // b among complete bursts at the head of their id
-  reg [BTS-1:0] b_req;
-  always @(*) begin
-    for (i = 0; i < BTS; i = i + 1) begin
-      b_req[i] = bt_valid[i] && bt_split[i] && (bt_cnt[i] == {CNT_W{1'b0}}) && !bt_predv[i];
-    end
-  end
-
-  wire [BT_W-1:0] b_grant_idx;
-  wire b_any;
-
-  fl_axs_arb #(
-      .N(BTS)
-  ) u_b_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(b_req),
-      .advance(b_can_load),
-      .grant(b_grant),
-      .grant_idx(b_grant_idx),
-      .any(b_any)
-  );
-
-  assign b_load = b_can_load && b_any;
-
-  assign s_bvalid = b_valid_q;
-  assign s_bid = b_id_q;
-  assign s_bresp = b_resp_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_valid_q <= 1'b0;
-      b_id_q <= {AXI_ID_W{1'b0}};
-      b_resp_q <= RESP_OKAY;
-    end else if (b_can_load) begin
-      b_valid_q <= b_any;
-      if (b_any) begin
-        b_id_q   <= bt_id[b_grant_idx];
-        b_resp_q <= bt_resp[b_grant_idx];
-      end
-    end
-  end
-
   // completions per burst this cycle
-  reg [BT_W-1:0] done_bt[0:PIPES];
-  reg [1:0] done_resp[0:PIPES];
+  reg [(PIPES+1)*BT_W-1:0] done_bt;
+  reg [(PIPES+1)*2-1:0] done_resp;
   reg [PIPES:0] done_valid;
   always @(*) begin
     for (p = 0; p < PIPES; p = p + 1) begin
       done_valid[p] = tag_wans_valid[p] && (tag_wans_kind[p*2+:2] == WANS_DONE);
-      done_bt[p] = sl_bt[tag_wans_wdb[p*WDB_W+:WDB_W]];
-      done_resp[p] = tag_wans_resp[p*2+:2];
+      done_bt[p*BT_W+:BT_W] = sl_bt[tag_wans_wdb[p*WDB_W+:WDB_W]];
+      done_resp[p*2+:2] = tag_wans_resp[p*2+:2];
     end
     done_valid[PIPES] = msh_wdone_valid;
-    done_bt[PIPES] = pend_bt[msh_wdone_wdb];
-    done_resp[PIPES] = msh_wdone_resp;
+    done_bt[PIPES*BT_W+:BT_W] = pend_bt[msh_wdone_wdb];
+    done_resp[PIPES*2+:2] = msh_wdone_resp;
   end
 
-  reg [CNT_W-1:0] bt_dec;
-  reg [1:0] bt_worst[0:BTS-1];
-  reg [CNT_W-1:0] bt_cnt_next[0:BTS-1];
-  integer d;
-  always @(*) begin
-    for (i = 0; i < BTS; i = i + 1) begin
-      bt_dec = {CNT_W{1'b0}};
-      bt_worst[i] = bt_resp[i];
-      for (d = 0; d <= PIPES; d = d + 1) begin
-        if (done_valid[d] && (done_bt[d] == i[BT_W-1:0])) begin
-          bt_dec = bt_dec + CNT_ONE;
-          if (done_resp[d] > bt_worst[i]) begin
-            bt_worst[i] = done_resp[d];
-          end
-        end
-      end
-      bt_cnt_next[i] = bt_cnt[i] - bt_dec;
-      if (mk_fire && (head_bt == i[BT_W-1:0])) begin
-        bt_cnt_next[i] = bt_cnt_next[i] + CNT_ONE;
-      end
-    end
-  end
+  // burst table and b
+  wire w_last_fire = w_fire && w_last_beat;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bt_valid <= {BTS{1'b0}};
-      bt_split <= {BTS{1'b0}};
-      bt_predv <= {BTS{1'b0}};
-      bt_tail <= {BTS{1'b0}};
-      bt_pre_valid_q <= 1'b0;
-      bt_pre_idx_q <= {BT_W{1'b0}};
-      for (i = 0; i < BTS; i = i + 1) begin
-        bt_id[i]   <= {AXI_ID_W{1'b0}};
-        bt_resp[i] <= RESP_OKAY;
-        bt_cnt[i]  <= {CNT_W{1'b0}};
-        bt_pred[i] <= {BT_W{1'b0}};
-      end
-    end else begin
-      if (!bt_pre_valid_q || aw_fire) begin
-        bt_pre_valid_q <= |bt_pick;
-        bt_pre_idx_q   <= bt_pick_idx;
-      end
-
-      for (i = 0; i < BTS; i = i + 1) begin
-        bt_resp[i] <= bt_worst[i];
-        bt_cnt[i]  <= bt_cnt_next[i];
-        if (w_fire && w_last_beat && (head_bt == i[BT_W-1:0])) begin
-          bt_split[i] <= 1'b1;
-        end
-        if (b_load && b_grant[i]) begin
-          bt_valid[i] <= 1'b0;
-          bt_tail[i]  <= 1'b0;
-        end
-        if (b_load && (bt_pred[i] == b_grant_idx)) begin
-          bt_predv[i] <= 1'b0;
-        end
-      end
-
-      if (aw_fire) begin
-        bt_valid[bt_pre_idx_q] <= 1'b1;
-        bt_split[bt_pre_idx_q] <= 1'b0;
-        bt_tail[bt_pre_idx_q] <= 1'b1;
-        bt_id[bt_pre_idx_q] <= s_awid;
-        bt_resp[bt_pre_idx_q] <= aw_resp;
-        bt_cnt[bt_pre_idx_q] <= {CNT_W{1'b0}};
-        bt_pred[bt_pre_idx_q] <= bt_tail_idx;
-        bt_predv[bt_pre_idx_q] <= |bt_tail_hit;
-        if (|bt_tail_hit) begin
-          bt_tail[bt_tail_idx] <= 1'b0;
-        end
-      end
-    end
-  end
+  fl_axs_burst #(
+      .BUILD(BUILD)
+  ) u_burst (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aw_fire(aw_fire),
+      .s_awid(s_awid),
+      .aw_resp(aw_resp),
+      .bt_pre_valid(bt_pre_valid),
+      .bt_pre_idx(bt_pre_idx),
+      .mk_fire(mk_fire),
+      .w_last_fire(w_last_fire),
+      .head_bt(head_bt),
+      .done_valid(done_valid),
+      .done_bt(done_bt),
+      .done_resp(done_resp),
+      .s_bvalid(s_bvalid),
+      .s_bready(s_bready),
+      .s_bid(s_bid),
+      .s_bresp(s_bresp)
+  );
 
   // aw queue and w splitter state
   always @(posedge clk or negedge rst_n) begin
@@ -548,7 +408,7 @@ module fl_axs_wr (
         awq_size[awq_wr_q] <= s_awsize;
         awq_cmask[awq_wr_q] <= aw_cmask;
         awq_part[awq_wr_q] <= s_awuser[PART_W-1:0];
-        awq_bt[awq_wr_q] <= bt_pre_idx_q;
+        awq_bt[awq_wr_q] <= bt_pre_idx;
         awq_wr_q <= !awq_wr_q;
       end
       if (w_fire) begin

@@ -8,6 +8,7 @@ lib/fl_set_hash.v
 lib/fl_slice_hash.v
 fl_axs_arb.v
 fl_axs_rsplit.v
+fl_axs_burst.v
 fl_axs_wr.v
 fl_axs_rob.v
 fl_axs.v

@@ -4,6 +4,7 @@
 ../../../rtl/lib/fl_slice_hash.v
 ../../../rtl/fl_axs_arb.v
 ../../../rtl/fl_axs_rsplit.v
+../../../rtl/fl_axs_burst.v
 ../../../rtl/fl_axs_rob.v
 ../../../rtl/fl_axs_wr.v
 ../../../rtl/fl_axs.v
