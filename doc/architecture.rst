@@ -132,11 +132,13 @@ sent only after its commit answer, because a stage-4 bank read can return while
 its commit is held in stage 5. R serves one line request at a time, and the R
 turn stays with one partition until one of its lines is loaded into R. Ready
 entries at the head of their ID are granted round-robin, those of the turn
-partition first. A returning line bypasses the data RAM into a free R register
-when it is of the turn partition and no ready line of that partition waits, or
-when nothing else is ready. Returns from ``fl_dat`` and ``fl_msh`` share the
-data RAM write port. A line at the head of its ID in the turn partition goes
-first, and otherwise the two sources alternate.
+partition first. ``fl_axs_turn_arb`` finds the grant among the turn partition's
+entries and the grant among all entries at once, with one pointer, and picks
+between them last. A returning line bypasses the data RAM into a free R
+register when it is of the turn partition and no ready line of that partition
+waits, or when nothing else is ready. Returns from ``fl_dat`` and ``fl_msh``
+share the data RAM write port. A line at the head of its ID in the turn
+partition goes first, and otherwise the two sources alternate.
 
 The write side keeps two AWs in a queue and takes W beats for the head AW only.
 Strobes are masked to the active byte lanes of each beat. Beats are gathered

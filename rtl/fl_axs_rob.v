@@ -144,22 +144,40 @@ module fl_axs_rob (
   reg pre_valid_q;
   reg [ROB_W-1:0] pre_idx_q;
   reg [ROBS-1:0] pre_onehot;
-  reg [ROBS-1:0] free_pick;
   reg [ROB_W-1:0] free_pick_idx;
   integer i;
+
+  // lowest set bit by a log-depth or of the bits below each position
+  function automatic [ROBS-1:0] lower_any;
+    input [ROBS-1:0] bits;
+    integer span;
+    begin
+      lower_any = bits << 1;
+      for (span = 1; span < ROBS; span = span * 2) begin
+        lower_any = lower_any | (lower_any << span);
+      end
+    end
+  endfunction
+
+  function automatic [ROB_W-1:0] onehot_idx;
+    input [ROBS-1:0] onehot;
+    integer bit_index;
+    begin
+      onehot_idx = {ROB_W{1'b0}};
+      for (bit_index = 0; bit_index < ROBS; bit_index = bit_index + 1) begin
+        if (onehot[bit_index]) onehot_idx = onehot_idx | bit_index[ROB_W-1:0];
+      end
+    end
+  endfunction
+
   always @(*) begin
     pre_onehot = {ROBS{1'b0}};
     pre_onehot[pre_idx_q] = pre_valid_q;
-    free_pick = {ROBS{1'b0}};
-    free_pick_idx = {ROB_W{1'b0}};
-    for (i = ROBS - 1; i >= 0; i = i - 1) begin
-      if (!ent_valid[i] && !pre_onehot[i]) begin
-        free_pick = {ROBS{1'b0}};
-        free_pick[i] = 1'b1;
-        free_pick_idx = i[ROB_W-1:0];
-      end
-    end
   end
+
+  wire [ROBS-1:0] free_mask = ~ent_valid & ~pre_onehot;
+  wire [ROBS-1:0] free_pick = free_mask & ~lower_any(free_mask);
+  always @(*) free_pick_idx = onehot_idx(free_pick);
 
   assign rob_free_valid = pre_valid_q;
   assign rob_free_idx   = pre_idx_q;
@@ -209,18 +227,13 @@ module fl_axs_rob (
 
   // retry pick and hold
   reg [ROBS-1:0] retry_req;
-  reg retry_any;
   always @(*) begin
-    retry_pick_idx = {ROB_W{1'b0}};
-    retry_any = 1'b0;
-    for (i = ROBS - 1; i >= 0; i = i - 1) begin
+    for (i = 0; i < ROBS; i = i + 1) begin
       retry_req[i] = ent_valid[i] && (ent_state[i] == ST_RETRY);
-      if (retry_req[i]) begin
-        retry_pick_idx = i[ROB_W-1:0];
-        retry_any = 1'b1;
-      end
     end
+    retry_pick_idx = onehot_idx(retry_req & ~lower_any(retry_req));
   end
+  wire retry_any = |retry_req;
 
   reg hold_valid_q;
   reg hold_first_q;
@@ -301,18 +314,20 @@ module fl_axs_rob (
   // r grant among ready heads; a successor of the line finishing now counts as head
   // a hit's data can come back while its commit is still held in stage 5, so a line also
   // waits for its answer, which keeps r after the commit and the entry live until answered
+  // the successor counts as head whenever R sends its last beat if ready; every use of the
+  // grant is gated by r_can_grant, so s_rready only reaches the load enables
+  wire r_done_if_ready = r_active_q && (r_left_q == {BEAT_W{1'b0}});
   reg [ROBS-1:0] r_cand;
   reg [ROBS-1:0] ent_head;
   always @(*) begin
     for (i = 0; i < ROBS; i = i + 1) begin
-      ent_head[i] = !ent_predv[i] || (r_done && (ent_pred[i] == r_idx_q));
+      ent_head[i] = !ent_predv[i] || (r_done_if_ready && (ent_pred[i] == r_idx_q));
       r_cand[i]   = ent_valid[i] && ent_ready[i] && ent_acc[i] && !ent_sent[i] && ent_head[i];
     end
   end
 
   wire [ROBS-1:0] r_cand_turn = r_cand & r_in_turn;
-  wire r_turn_any = |r_cand_turn;
-  wire [ROBS-1:0] r_req = r_turn_any ? r_cand_turn : r_cand;
+  wire r_turn_any;
 
   wire [ROBS-1:0] r_grant;
   wire [ROB_W-1:0] r_grant_idx;
@@ -326,22 +341,53 @@ module fl_axs_rob (
   wire r_bypass = r_can_grant && ret_ok && (ret_in_turn ? !r_turn_any : !r_cand_any);
   wire r_grant_ram = r_can_grant && (r_turn_any || (r_cand_any && !(ret_ok && ret_in_turn)));
 
-  fl_axs_arb #(
+  fl_axs_turn_arb #(
       .N(ROBS)
   ) u_r_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(r_req),
+      .req_turn(r_cand_turn),
+      .req_all(r_cand),
       .advance(r_grant_ram),
+      .turn_any(r_turn_any),
       .grant(r_grant),
       .grant_idx(r_grant_idx),
       .any(r_cand_any)
   );
 
-  wire unused_grant = ^r_grant;
   wire r_load = r_grant_ram || r_bypass;
   wire [ROB_W-1:0] r_load_idx = r_grant_ram ? r_grant_idx : ret_idx;
   wire r_load_turn = r_grant_ram ? r_turn_any : (r_bypass && ret_in_turn);
+
+  // fields of the granted entry by an and-or over the one-hot grant, and of a bypassing line
+  // by its index; the late choice between them is the last mux before the r registers
+  wire [ROBS-1:0] ret_onehot = {{(ROBS - 1) {1'b0}}, 1'b1} << ret_idx;
+  wire [ROBS-1:0] r_load_onehot = r_grant_ram ? r_grant : ret_onehot;
+  reg [BEAT_W-1:0] r_grant_beats;
+  reg [AXI_ID_W-1:0] r_grant_id;
+  reg r_grant_last;
+  reg [1:0] r_grant_resp;
+  reg r_grant_nodata;
+  always @(*) begin
+    r_grant_beats  = {BEAT_W{1'b0}};
+    r_grant_id     = {AXI_ID_W{1'b0}};
+    r_grant_last   = 1'b0;
+    r_grant_resp   = 2'd0;
+    r_grant_nodata = 1'b0;
+    for (i = 0; i < ROBS; i = i + 1) begin
+      if (r_grant[i]) begin
+        r_grant_beats  = r_grant_beats | ent_beats[i];
+        r_grant_id     = r_grant_id | ent_id[i];
+        r_grant_last   = r_grant_last | ent_last[i];
+        r_grant_resp   = r_grant_resp | ent_resp[i];
+        r_grant_nodata = r_grant_nodata | ent_nodata[i];
+      end
+    end
+  end
+
+  wire [BEAT_W-1:0] r_load_beats = r_grant_ram ? r_grant_beats : ent_beats[ret_idx];
+  wire [AXI_ID_W-1:0] r_load_id = r_grant_ram ? r_grant_id : ent_id[ret_idx];
+  wire r_load_last = r_grant_ram ? r_grant_last : ent_last[ret_idx];
 
   // next partition after the turn with lines outstanding, the turn itself last
   reg [PART_W-1:0] r_turn_next;
@@ -406,13 +452,13 @@ module fl_axs_rob (
       if (r_load) begin
         r_active_q <= 1'b1;
         r_idx_q <= r_load_idx;
-        r_left_q <= ent_beats[r_load_idx];
-        r_id_q <= ent_id[r_load_idx];
-        r_last_q <= ent_last[r_load_idx];
+        r_left_q <= r_load_beats;
+        r_id_q <= r_load_id;
+        r_last_q <= r_load_last;
         r_first_q <= r_grant_ram;
         if (r_grant_ram) begin
-          r_resp_q   <= ent_resp[r_load_idx];
-          r_nodata_q <= ent_nodata[r_load_idx];
+          r_resp_q   <= r_grant_resp;
+          r_nodata_q <= r_grant_nodata;
         end else begin
           r_resp_q   <= ret_resp;
           r_nodata_q <= 1'b0;
@@ -494,7 +540,7 @@ module fl_axs_rob (
 
       // r grant and release
       if (r_load) begin
-        ent_sent[r_load_idx] <= 1'b1;
+        ent_sent <= ent_sent | r_load_onehot;
       end
       if (r_done) begin
         ent_valid[r_idx_q] <= 1'b0;
@@ -522,8 +568,8 @@ module fl_axs_rob (
         ent_ready[pre_idx_q] <= (alloc_resp != RESP_OKAY);
         ent_acc[pre_idx_q] <= (alloc_resp != RESP_OKAY);
         ent_nodata[pre_idx_q] <= (alloc_resp != RESP_OKAY);
-        if (|tail_hit) begin
-          ent_tail[tail_idx] <= 1'b0;
+        for (i = 0; i < ROBS; i = i + 1) begin
+          if (tail_hit[i]) ent_tail[i] <= 1'b0;
         end
       end
     end

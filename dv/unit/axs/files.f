@@ -3,6 +3,7 @@
 ../../../rtl/lib/fl_set_hash.v
 ../../../rtl/lib/fl_slice_hash.v
 ../../../rtl/fl_axs_arb.v
+../../../rtl/fl_axs_turn_arb.v
 ../../../rtl/fl_axs_rsplit.v
 ../../../rtl/fl_axs_burst.v
 ../../../rtl/fl_axs_rob.v
