@@ -353,8 +353,8 @@ Data banks
 ``fl_dat`` has four ``fl_dat_bank`` instances. Bank ``b`` serves pipe ``b % 2``.
 Each bank holds one ``fl_ram_1rw`` of ``DBANK_ROWS`` rows of eight 72-bit words
 and performs one array access per cycle. A read is checked two cycles after the
-array access (one cycle to register the array output, one to decode and
-correct).
+array access. The syndromes are formed from the array output and registered
+with it, and the next cycle corrects the words (``fl_ecc_fix``).
 
 Bank arbitration, highest first:
 
@@ -389,10 +389,12 @@ Read-correct-write               3 or 4  Writes only if the error is still there
 A read hit or a victim read that is not overwritten next cycle queues its row
 for a read-correct-write when any word was correctable. The queue holds three
 rows per bank, and the bank is locked from the re-read to the write, so the
-correction never overwrites a newer write. A word that decoded as
-uncorrectable is rewritten with the reserved check pattern of ``fl_ecc_enc``
-(all check bits inverted), which always decodes as uncorrectable. A full write
-clears it.
+correction never overwrites a newer write. Every read-correct-write loads the
+write-back registers, and only one that still finds an error makes them valid.
+This keeps the error decision off the enables of the 512 data bits. A word that
+decoded as uncorrectable is rewritten with the reserved check pattern of
+``fl_ecc_enc`` (all check bits inverted), which always decodes as
+uncorrectable. A full write clears it.
 
 Each pipe has a four-entry return queue and a two-entry victim queue, with
 credits that count reads in flight. The two return queues are served

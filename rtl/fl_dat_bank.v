@@ -124,7 +124,8 @@ module fl_dat_bank (
   reg [ROB_W-1:0] s2_rob_q;
   reg [WBB_W-1:0] s2_wbb_q;
   reg [LA_W-1:0] s2_addr_q;
-  reg [ECC_LINE_W-1:0] s2_raw_q;
+  reg [DATA_W-1:0] s2_raw_q;
+  reg [ECC_WORDS*CHECK_W-1:0] s2_syndrome_q;
 
   // arbitration: write-back, locked read-correct-write, fill, stage 5, stage 4
   wire bank_open = ~lock_q & ~wb_valid_q & (rcw_cnt_q == {RCW_CNT_W{1'b0}});
@@ -185,6 +186,27 @@ module fl_dat_bank (
       .rdata(ram_rdata)
   );
 
+  // syndromes of the array output, registered with the data so that the check cycle starts
+  // from them
+  wire [DATA_W-1:0] s1_data;
+  wire [ECC_WORDS*CHECK_W-1:0] s1_syndrome;
+
+  generate
+    for (w = 0; w < ECC_WORDS; w = w + 1) begin : g_syn
+      wire [CHECK_W-1:0] recheck;
+      fl_ecc_enc #(
+          .DW(WORD_W),
+          .CW(CHECK_W)
+      ) u_recode (
+          .data  (ram_rdata[w*CODE_W+:WORD_W]),
+          .poison(1'b0),
+          .check (recheck)
+      );
+      assign s1_data[w*WORD_W+:WORD_W] = ram_rdata[w*CODE_W+:WORD_W];
+      assign s1_syndrome[w*CHECK_W+:CHECK_W] = recheck ^ ram_rdata[w*CODE_W+WORD_W+:CHECK_W];
+    end
+  endgenerate
+
   // check and correct
   wire [DATA_W-1:0] s2_data;
   wire [ECC_WORDS-1:0] s2_ce;
@@ -192,12 +214,12 @@ module fl_dat_bank (
 
   generate
     for (w = 0; w < ECC_WORDS; w = w + 1) begin : g_dec
-      fl_ecc_dec #(
+      fl_ecc_fix #(
           .DW(WORD_W),
           .CW(CHECK_W)
-      ) u_dec (
-          .data(s2_raw_q[w*CODE_W+:WORD_W]),
-          .check(s2_raw_q[w*CODE_W+WORD_W+:CHECK_W]),
+      ) u_fix (
+          .data(s2_raw_q[w*WORD_W+:WORD_W]),
+          .syndrome(s2_syndrome_q[w*CHECK_W+:CHECK_W]),
           .data_out(s2_data[w*WORD_W+:WORD_W]),
           .err_ce(s2_ce[w]),
           .err_ue(s2_ue[w])
@@ -258,6 +280,8 @@ module fl_dat_bank (
     end
   end
 
+  // every read-correct-write loads the write-back registers, and only one that found an error
+  // makes them valid, which keeps the error decision off the enables of the 512 data bits
   always @(posedge clk) begin
     if (dop_go & dop_wr) begin
       wb_row_q <= dop_row;
@@ -267,7 +291,7 @@ module fl_dat_bank (
     end else if (s2_rmw_done) begin
       wb_data_q   <= s2_merged;
       wb_poison_q <= s2_ue;
-    end else if (s2_rcw_write) begin
+    end else if (s2_rcw_done) begin
       wb_row_q <= s2_row_q;
       wb_data_q <= s2_data;
       wb_poison_q <= s2_ue;
@@ -339,7 +363,8 @@ module fl_dat_bank (
       s2_rob_q  <= s1_rob_q;
       s2_wbb_q  <= s1_wbb_q;
       s2_addr_q <= s1_addr_q;
-      s2_raw_q  <= ram_rdata;
+      s2_raw_q  <= s1_data;
+      s2_syndrome_q <= s1_syndrome;
     end
   end
 

@@ -4,6 +4,7 @@ lib/fl_ram_1rw.v
 lib/fl_ram_1r1w.v
 lib/fl_ecc_enc.v
 lib/fl_ecc_dec.v
+lib/fl_ecc_fix.v
 lib/fl_set_hash.v
 lib/fl_slice_hash.v
 fl_axs_arb.v

@@ -1,6 +1,6 @@
 -I../../../rtl/include
 ../../../rtl/lib/fl_ecc_enc.v
-../../../rtl/lib/fl_ecc_dec.v
+../../../rtl/lib/fl_ecc_fix.v
 ../../../rtl/lib/fl_ram_1rw.v
 ../../../rtl/fl_dat_fifo.v
 ../../../rtl/fl_dat_bank.v

@@ -1,6 +1,7 @@
 +incdir+../../../rtl/include
 ../../../rtl/lib/fl_ecc_enc.v
 ../../../rtl/lib/fl_ecc_dec.v
+../../../rtl/lib/fl_ecc_fix.v
 ../../../rtl/lib/fl_set_hash.v
 ../../../rtl/lib/fl_slice_hash.v
 ../../../rtl/lib/fl_ram_1rw.v

@@ -37,6 +37,23 @@ module tb_lib_ecc #(
       .err_ue  (dec_err_ue)
   );
 
+  // correction from a syndrome formed here, which must agree with the full decoder
+  logic [CW-1:0] fix_syndrome;
+  logic [DW-1:0] fix_data_out;
+  logic          fix_err_ce;
+  logic          fix_err_ue;
+
+  fl_ecc_fix #(
+      .DW(DW),
+      .CW(CW)
+  ) u_fix (
+      .data    (dec_data),
+      .syndrome(fix_syndrome),
+      .data_out(fix_data_out),
+      .err_ce  (fix_err_ce),
+      .err_ue  (fix_err_ue)
+  );
+
   // reference hsiao matrix, columns ordered by weight then value
   logic [CW-1:0] ref_col[DW];
 
@@ -80,7 +97,11 @@ module tb_lib_ecc #(
   task automatic decode(input logic [DW-1:0] d, input logic [CW-1:0] c);
     dec_data  = d;
     dec_check = c;
+    fix_syndrome = ref_check(d) ^ c;
     #1;
+    if ({fix_data_out, fix_err_ce, fix_err_ue} !== {dec_data_out, dec_err_ce, dec_err_ue})
+      fail($sformatf("syndrome %h: fix gives ce %b ue %b, decoder ce %b ue %b", fix_syndrome, fix_err_ce,
+                     fix_err_ue, dec_err_ce, dec_err_ue));
   endtask
 
   // flip bit i of the codeword {check, data}
