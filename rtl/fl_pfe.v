@@ -174,17 +174,31 @@ module fl_pfe (
       (|match1_left) ? match1_left : (|free1) ? free1_first : lru1;
   wire alloc1 = t1_valid & ~hit1;
 
-  reg [RANK_W-1:0] rank0;
-  reg [RANK_W-1:0] rank1;
-
-  always @(*) begin
-    rank0 = {RANK_W{1'b0}};
-    rank1 = {RANK_W{1'b0}};
-    for (n = 0; n < STREAMS; n = n + 1) begin
-      if (entry0[n]) rank0 = rank0 | st_rank_q[n*RANK_W+:RANK_W];
-      if (entry1[n]) rank1 = rank1 | st_rank_q[n*RANK_W+:RANK_W];
+  // ranks of the entries each trigger can take; every stream compares its rank with all of
+  // them at once, and the choice of entry only selects among the results
+  function automatic [RANK_W-1:0] rank_of;
+    input [STREAMS-1:0] pick;
+    input [STREAMS*RANK_W-1:0] ranks;
+    integer k;
+    begin
+      rank_of = {RANK_W{1'b0}};
+      for (k = 0; k < STREAMS; k = k + 1) begin
+        if (pick[k]) rank_of = rank_of | ranks[k*RANK_W+:RANK_W];
+      end
     end
-  end
+  endfunction
+
+  wire [RANK_W-1:0] rank_match0 = rank_of(match0, st_rank_q);
+  wire [RANK_W-1:0] rank_match1 = rank_of(match1_left, st_rank_q);
+  wire [RANK_W-1:0] rank_free_first = rank_of(free_first, st_rank_q);
+  wire [RANK_W-1:0] rank_free_second = rank_of(free_second, st_rank_q);
+  wire [RANK_W-1:0] rank_lru_first = rank_of(lru_first, st_rank_q);
+  wire [RANK_W-1:0] rank_lru_second = rank_of(lru_second, st_rank_q);
+  wire any_free = |st_free;
+  wire any_match1 = |match1_left;
+  wire any_free1 = |free1;
+  wire free1_second = |(entry0 & free_first);
+  wire lru1_second = |(entry0 & lru_first);
 
   // issue: round robin over active streams whose partition holds a token
   reg [STREAMS-1:0] st_ready;
@@ -225,8 +239,16 @@ module fl_pfe (
       wire [NEXT_W-1:0] next_t0 = ~entry0[i] ? next_issued : alloc0 ? t0_first :
           (next_issued > t0_first) ? next_issued : t0_first;
       wire [NEXT_W-1:0] next_t1 = ~entry1[i] ? next_t0 : alloc1 ? t1_first : (next_t0 > t1_first) ? next_t0 : t1_first;
-      wire behind0 = t0_valid && rank_now < rank0;
-      wire behind1 = t1_valid && !same_page && rank_now < rank1;
+      wire below_match0 = rank_now < rank_match0;
+      wire below_match1 = rank_now < rank_match1;
+      wire below_free_first = rank_now < rank_free_first;
+      wire below_free_second = rank_now < rank_free_second;
+      wire below_lru_first = rank_now < rank_lru_first;
+      wire below_lru_second = rank_now < rank_lru_second;
+      wire behind0 = t0_valid && (hit0 ? below_match0 : any_free ? below_free_first : below_lru_first);
+      wire behind1 = t1_valid && !same_page && (any_match1 ? below_match1 :
+          any_free1 ? (free1_second ? below_free_second : below_free_first) :
+          (lru1_second ? below_lru_second : below_lru_first));
       wire [RANK_W-1:0] rank_next = entry1[i] ? {RANK_W{1'b0}} :
           entry0[i] ? {{(RANK_W - 1) {1'b0}}, t1_valid & ~same_page} :
           rank_now + {{(RANK_W - 1) {1'b0}}, behind0} + {{(RANK_W - 1) {1'b0}}, behind1};
