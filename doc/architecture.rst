@@ -694,11 +694,13 @@ refused MAINT_CMD write is answered PSLVERR and carries
 ``FL_MAINT_CMD_REFUSED_BIT`` so that no slice starts.
 
 ``fl_csr`` answers reads in the cycle of the access and starts ``fl_mnt`` one
-cycle after an accepted MAINT_CMD write. The error log takes up to six records
-per cycle (both tag pipes, ``fl_dat``, fill errors, memory write errors,
-poisoned write-backs). ERR_COUNT adds the CE and UE counts of each record. When
-VALID is clear the record with the highest code is captured, and OVERFLOW is
-set by another record in the capture cycle or any record while VALID is set.
+cycle after an accepted MAINT_CMD write. The error log, the error counts and
+the poisoned-address queue are in ``fl_csr_err``, and the per-partition
+statistics in ``fl_csr_stat``. The error log takes up to six records per cycle
+(both tag pipes, ``fl_dat``, fill errors, memory write errors, poisoned
+write-backs). ERR_COUNT adds the CE and UE counts of each record. When VALID is
+clear the record with the highest code is captured, and OVERFLOW is set by
+another record in the capture cycle or any record while VALID is set.
 
 
 RAMs
