@@ -637,7 +637,9 @@ package fl_ref_pkg;
 
     // registers
     bit [31:0] preg[][8];
+    // value before the last write and the end of its window, per register
     bit [31:0] preg_old[][8];
+    longint preg_reg_deadline[][8];
     longint preg_deadline[];
     bit [31:0] seed_reg;
     bit [31:0] maint_lo;
@@ -730,6 +732,7 @@ package fl_ref_pkg;
       cfg = new(build);
       preg = new[cfg.parts];
       preg_old = new[cfg.parts];
+      preg_reg_deadline = new[cfg.parts];
       preg_deadline = new[cfg.parts];
       lfsr = new[cfg.slices];
       thr = new[cfg.slices];
@@ -818,6 +821,7 @@ package fl_ref_pkg;
         preg[p][6] = 80;
         preg[p][7] = cfg.wbbs + cfg.mwrs;
         preg_old[p] = preg[p];
+        preg_reg_deadline[p] = '{default: 0};
         preg_deadline[p] = 0;
       end
       seed_reg = 32'h1D2B_ACE1;
@@ -855,7 +859,16 @@ package fl_ref_pkg;
     function void part_variants(int p, longint cycle);
       variants.delete();
       variants.push_back(decode(preg[p]));
-      if (cycle < preg_deadline[p]) variants.push_back(decode(preg_old[p]));
+      if (cycle < preg_deadline[p]) begin
+        // every mix of old and new values of the registers still in their window
+        int open[$];
+        for (int r = 0; r < 8; r++) if (cycle < preg_reg_deadline[p][r]) open.push_back(r);
+        for (int mix = 1; mix < (1 << open.size()); mix++) begin
+          bit [31:0] regs[8] = preg[p];
+          foreach (open[i]) if (mix[i]) regs[open[i]] = preg_old[p][open[i]];
+          variants.push_back(decode(regs));
+        end
+      end
     endfunction
 
     function void apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF, bit err = 0);
@@ -865,15 +878,17 @@ package fl_ref_pkg;
       if (a >= 16'h1000 && a < 16'h8000) begin
         int p = (a - 16'h1000) >> 8;
         int r = (a & 16'hFF) >> 2;
-        part_cfg_t cfg_old;
         part_cfg_t cfg_new;
+        bit [31:0] old_pf;
         if (p >= cfg.parts || r >= 8) return;
-        cfg_old = pcfg(p);
-        if (now >= preg_deadline[p]) preg_old[p] = preg[p];
+        old_pf = preg[p][4];
+        if (now >= preg_reg_deadline[p][r]) preg_old[p][r] = preg[p][r];
         preg[p][r] = (preg[p][r] & ~m) | (data & m);
-        preg_deadline[p] = now + 1 + REG_WINDOW + SLACK;
+        preg_reg_deadline[p][r] = now + 1 + REG_WINDOW + SLACK;
+        preg_deadline[p] = preg_reg_deadline[p][r];
         cfg_new = pcfg(p);
-        if (r == 4 && (cfg_old.policy != cfg_new.policy || cfg_old.level != cfg_new.level)) thr_restart(p);
+        // the POLICY and LEVEL fields as written, so 7 over 6 restarts too
+        if (r == 4 && (preg[p][4][1:0] != old_pf[1:0] || preg[p][4][6:4] != old_pf[6:4])) thr_restart(p);
         // a lower INTERVAL that the count already reaches closes at once
         if (r == 5)
           for (int s = 0; s < cfg.slices; s++) begin
@@ -2453,8 +2468,11 @@ package fl_ref_pkg;
         part_cfg_t c = pcfg(p);
         int limit = (c.interval > cfg.interval_floor()) ? c.interval : cfg.interval_floor();
         bit close = thr[slice][p].cnt[0] >= limit;
-        if (thr_cycle[slice] < preg_deadline[p]) begin
-          part_cfg_t o = decode(preg_old[p]);
+        if (thr_cycle[slice] < preg_reg_deadline[p][5]) begin
+          bit [31:0] regs[8] = preg[p];
+          part_cfg_t o;
+          regs[5] = preg_old[p][5];
+          o = decode(regs);
           int old_limit = (o.interval > cfg.interval_floor()) ? o.interval : cfg.interval_floor();
           if ((thr[slice][p].cnt[0] >= old_limit) != close) begin
             if (!thr[slice][p].unsync) thr_unsynced++;

@@ -823,6 +823,23 @@ module tb_model;
     check(m.errors() == 0, $sformatf("interval: %0d model errors", m.errors()));
   endtask
 
+
+  // a commit just after a RETAIN write may use the old RETAIN with a WAYS
+  // value written long enough before
+  task automatic t_register_mix();
+    la_t x;
+    for (int planted = 0; planted < 2; planted++) begin
+      fresh(1);
+      part_reg(0, 'h00, 32'h0C);
+      settle();
+      part_reg(0, 'h0C, 32'h02);
+      x = line_in(0, 100);
+      full_write(x, 0, planted ? 0 : 2);
+      if (planted) check(m.errors() > 0, "registers: victim by a WAYS value past its window accepted");
+      else check(m.errors() == 0, $sformatf("registers: new WAYS with old RETAIN rejected, %0d errors", m.errors()));
+    end
+  endtask
+
   initial begin
     t_srrip();
     t_retain();
@@ -838,6 +855,7 @@ module tb_model;
     t_stat_clear();
     t_noalloc_prefetch();
     t_interval_lowered();
+    t_register_mix();
     $display("%0d checks, %0d failed", checks, fails);
     if (fails == 0) $display("TEST PASSED");
     else begin
