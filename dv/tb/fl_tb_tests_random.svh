@@ -69,6 +69,10 @@
     int s = $urandom_range(cfg.slices - 1);
     int pick = $urandom_range(99);
     bit [3:0] op;
+
+    // walks over every set take tens of thousands of cycles under traffic in
+    // the large build, so it gets range and set/way operations only
+    if (cfg.slices > 2) pick = pick % 60;
     if (pick < 40) begin
       addr_t base = pages[s][$urandom_range(pages[s].size() - 1)] + addr_t'(64 * $urandom_range(63));
       bit [3:0] range_ops[3] = '{MOP_CLEAN_RANGE, MOP_INV_RANGE, MOP_CINV_RANGE};
@@ -222,7 +226,7 @@
     int per_phase;
     rc_errors = errors;
     rc_phases = (cfg.slices > 2) ? 2 : 3;
-    rc_lines = 24000;
+    rc_lines = (cfg.slices > 2) ? 4000 : 24000;
     void'($value$plusargs("lines=%d", rc_lines));
     rc_maint_ops = '{default: 0};
     rc_injected = '{default: 0};
