@@ -889,11 +889,15 @@ package fl_ref_pkg;
         cfg_new = pcfg(p);
         // the POLICY and LEVEL fields as written, so 7 over 6 restarts too
         if (r == 4 && (preg[p][4][1:0] != old_pf[1:0] || preg[p][4][6:4] != old_pf[6:4])) thr_restart(p);
-        // a lower INTERVAL that the count already reaches closes at once
+        // a lower INTERVAL that the count already reaches closes at once, some
+        // time in the register window
         if (r == 5)
           for (int s = 0; s < cfg.slices; s++) begin
             int limit = (cfg_new.interval > cfg.interval_floor()) ? cfg_new.interval : cfg.interval_floor();
-            if (thr[s][p].cnt[0] >= limit) thr_close(s, p, now);
+            if (thr[s][p].cnt[0] >= limit) begin
+              thr_close(s, p, now + 1 + REG_WINDOW);
+              thr[s][p].loose_until = now + 1 + REG_WINDOW + SLACK;
+            end
           end
         if (r == 2)
           for (int s = 0; s < cfg.slices; s++) begin
@@ -1894,6 +1898,8 @@ package fl_ref_pkg;
           thr[slice][part].maybe[k]++;
           if (!thr[slice][part].unsync) thr_unsynced++;
           thr[slice][part].unsync = 1;
+          // the event may belong to the interval that closed at the write
+          for (int i = 0; i < thr_exp[slice].size(); i++) if (thr_exp[slice][i].part == part) thr_exp[slice][i].loose = 1;
         end
       end
     endfunction
