@@ -2,9 +2,9 @@ set clock_period 2222
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Port delays count from a virtual clock of the same waveform, because a neighbour's registers
-# sit on the same balanced tree. Layout gives it the tree's insertion delay as source latency
-# after clock tree synthesis, so that port paths are not charged with the tree twice.
+# port delays count from a virtual clock of the same waveform, because a neighbour's registers
+# sit on the same balanced tree; layout gives it the tree's insertion delay as source latency
+# after clock tree synthesis, so that port paths are not charged with the tree twice
 create_clock -name clk_ports -period $clock_period
 
 # port budgets in ps
@@ -52,9 +52,9 @@ foreach port [all_outputs] {
 
 # reset release
 # rst_n is released on a clock edge (by the synchronizer in fl_top, or by the environment at its
-# port), so it keeps its input delay and its paths to data pins are timed at every stage. Its net
+# port), so it keeps its input delay and its paths to data pins are timed at every stage; its net
 # stays unbuffered until placement, so recovery and removal at the asynchronous clear pins are
-# cut until layout sets FL_RESET_TIMED to 1 from placement on.
+# cut until layout sets FL_RESET_TIMED to 1 from placement on
 if {![info exists ::env(FL_RESET_TIMED)] || $::env(FL_RESET_TIMED) ne "1"} {
   set_false_path -to [all_registers -async_pins]
 }

@@ -1,12 +1,11 @@
-# synthesis of the slice and the top at the slow corner, and the macro simulation
-# make synth BUILD=large|small, make synth-unit UNIT=fl_mnt BUILD=large, make test-macros BUILD=small
+# synthesis at the slow corner and the simulation of the macro branch
 
 SYNTH_SDC := syn/fl.sdc
 SYNTH_DIR := $(OUT)/synth/$(BUILD)
 SYNTH_THREADS ?= 4
 
-# Arrays over 4,096 bits must sit behind the RAM wrappers, and synthesis refuses them. The limit
-# may be raised on the command line for a trial only, and figures so measured say so.
+# arrays over 4,096 bits must sit behind the RAM wrappers, and synthesis refuses them; the limit
+# may be raised on the command line for a trial only, and figures so measured say so
 SYNTH_MEMORY_LIMIT ?=
 
 # asap7 RVT cells at the slow corner, then the macros, whose Liberty files are in ns
@@ -42,7 +41,7 @@ define synth_run
 	  $(synth_cmd) > $(4) 2>&1 || { tail -20 $(4); echo "synthesis of $(1) failed, see $(4)"; exit 1; }
 endef
 
-.PHONY: synth synth-slice synth-top synth-unit test-macros
+.PHONY: synth synth-unit test-macros
 
 # the slice is built once with its units as blocks, then the top with the slices as boxes
 synth:

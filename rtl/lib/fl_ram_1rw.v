@@ -122,8 +122,8 @@ module fl_ram_1rw #(
         end
       end
 
-      // Select follows every access, so that read data after a write come from the written
-      // tile and stay unknown, as in the flop model.
+      // the select follows every access, so that read data after a write come from the written
+      // tile and stay unknown, as in the flop model
       always @(posedge clk) begin
         if (en) begin
           tile_sel_q <= tile_sel;

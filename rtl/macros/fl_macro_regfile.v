@@ -31,8 +31,8 @@ module fl_macro_regfile #(
   end
 
   // read of the old word, held while ren_in is low
-  // A read of the word under write gives x. The check compares the write port as seen at the
-  // read edge, which holds only while both ports share one clock, as they do in the design.
+  // a read of the word under write gives x; the check compares the write port as seen at the
+  // read edge, which holds only while both ports share one clock, as they do in the design
   always @(posedge rclk) begin
     if (ren_in !== 1'b0) begin
       if (ren_in !== 1'b1 || ^raddr_in === 1'bx) begin
