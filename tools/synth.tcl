@@ -78,8 +78,8 @@ foreach module [env_or FL_BOXES ""] {
 read_rtl {*}$args {*}$files
 
 set_design_rules -same_polarity
-# Kept modules are built apart, so that nothing crosses their borders, as in a layout unit by
-# unit, and the estimate gives each its own paths.
+# kept modules are built apart, so that nothing crosses their borders, as in a layout unit by
+# unit, and the estimate gives each its own paths
 set kept [env_or FL_KEEP ""]
 if {$kept ne ""} {
   set_keep_hierarchy -ports {*}$kept
