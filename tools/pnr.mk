@@ -8,10 +8,15 @@ PNR_CORES ?= 3
 # without room to route out, so each macro keeps its whole halo
 PNR_MACRO_PLACER_ARGS := -use_full_halo
 
+# the router keeps the virtual clock of the port delays aligned with the tree at every step, the
+# repairs of clock tree synthesis included, so the stock hook that sets it once after them is left out
+PNR_PORT_CLOCKS := PNR_ALIGN_VIRTUAL_CLOCKS=1 POST_CTS_TCL=
+
 # $(call pnr_flow_cmd,CONFIG,WORK_DIR,UNIT,NETLIST)
 pnr_flow_cmd = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) PNR_UNIT=$(3) PNR_NETLIST=$(abspath $(4)) \
-  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) PNR_MACRO_PLACER_ARGS="$(PNR_MACRO_PLACER_ARGS)"
+  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) PNR_MACRO_PLACER_ARGS="$(PNR_MACRO_PLACER_ARGS)" \
+  $(PNR_PORT_CLOCKS)
 
 # sign-off table and checks of the layouts' reports
 pnr_report_cmd = python3 $(FLOW_TOOLS)/pnr_report.py $(1)
