@@ -6,6 +6,7 @@
 ../chk/fl_axi_chk.sv
 ../chk/fl_apb_port_chk.sv
 ../chk/fl_top_chk.sv
+../chk/fl_slice_prop_chk.sv
 ../chk/fl_cov_points.sv
 -F model/files.f
 fl_axi_if.sv

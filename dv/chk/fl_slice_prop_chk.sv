@@ -1,0 +1,521 @@
+// the checker samples rst_n in its disable condition beside the design's asynchronous use
+/* verilator lint_off SYNCASYNCNET */
+module fl_slice_prop_chk #(
+    parameter integer BUILD = 0,
+    parameter integer SLICE = 0
+) (
+    clk,
+    rst_n,
+    s_awvalid,
+    s_awready,
+    s_awid,
+    s_awaddr,
+    s_awlen,
+    s_awsize,
+    s_awburst,
+    s_wvalid,
+    s_wready,
+    s_bvalid,
+    s_bready,
+    s_bid,
+    s_bresp,
+    s_arvalid,
+    s_arready,
+    s_arid,
+    s_araddr,
+    s_arlen,
+    s_arsize,
+    s_arburst,
+    s_rvalid,
+    s_rready,
+    s_rid,
+    s_rresp,
+    s_rlast,
+    axs_rd_valid,
+    tag_rd_ready,
+    qos_way_mask,
+    tag_mon_valid,
+    tag_mon_out,
+    tag_mon_set,
+    tag_mon_part,
+    tag_mon_way,
+    msh_live,
+    msh_noalloc,
+    msh_written,
+    msh_addr,
+    wbb_live,
+    wbb_addr,
+    trk_valid,
+    trk_addr,
+    tag_ram0,
+    tag_ram1,
+    tag_ram2,
+    tag_ram3,
+    twb_valid,
+    twb_older,
+    twb_age,
+    twb_set,
+    twb_data,
+    thr_level,
+    thr_restart,
+    thr_close,
+    thr_div_write,
+    thr_div_part
+);
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+
+  localparam integer ROW_W = WAYS * TCODE_W;
+  localparam integer RAM_ROWS = 1 << TROW_W;
+  localparam integer TP_VALID = TENT_W - 1;
+  localparam integer TP_DIRTY = TENT_W - 2;
+  localparam integer TP_RETAINED = TENT_W - 3;
+  localparam integer IDS = 1 << AXI_ID_W;
+  localparam integer PER_ID = 32;
+
+  // bounds in clock cycles, for any traffic the testbench makes
+  localparam integer GRANT_LIMIT = 2000;
+  localparam integer ANSWER_LIMIT = 20000;
+
+  input logic clk;
+  input logic rst_n;
+  input logic s_awvalid;
+  input logic s_awready;
+  input logic [AXI_ID_W-1:0] s_awid;
+  input logic [PA_W-1:0] s_awaddr;
+  input logic [7:0] s_awlen;
+  input logic [2:0] s_awsize;
+  input logic [1:0] s_awburst;
+  input logic s_wvalid;
+  input logic s_wready;
+  input logic s_bvalid;
+  input logic s_bready;
+  input logic [AXI_ID_W-1:0] s_bid;
+  input logic [1:0] s_bresp;
+  input logic s_arvalid;
+  input logic s_arready;
+  input logic [AXI_ID_W-1:0] s_arid;
+  input logic [PA_W-1:0] s_araddr;
+  input logic [7:0] s_arlen;
+  input logic [2:0] s_arsize;
+  input logic [1:0] s_arburst;
+  input logic s_rvalid;
+  input logic s_rready;
+  input logic [AXI_ID_W-1:0] s_rid;
+  input logic [1:0] s_rresp;
+  input logic s_rlast;
+  input logic [PIPES-1:0] axs_rd_valid;
+  input logic [PIPES-1:0] tag_rd_ready;
+  input logic [PARTS*WAYS-1:0] qos_way_mask;
+  input logic [PIPES-1:0] tag_mon_valid;
+  input logic [PIPES*MOUT_W-1:0] tag_mon_out;
+  input logic [PIPES*SET_W-1:0] tag_mon_set;
+  input logic [PIPES*PART_W-1:0] tag_mon_part;
+  input logic [PIPES*WAY_W-1:0] tag_mon_way;
+  input logic [MSHRS-1:0] msh_live;
+  input logic [MSHRS-1:0] msh_noalloc;
+  input logic [MSHRS-1:0] msh_written;
+  input logic [LA_W-1:0] msh_addr[MSHRS];
+  input logic [WBBS-1:0] wbb_live;
+  input logic [LA_W-1:0] wbb_addr[WBBS];
+  input logic [MWRS-1:0] trk_valid;
+  input logic [MWRS*LA_W-1:0] trk_addr;
+  input logic [ROW_W-1:0] tag_ram0[RAM_ROWS];
+  input logic [ROW_W-1:0] tag_ram1[RAM_ROWS];
+  input logic [ROW_W-1:0] tag_ram2[RAM_ROWS];
+  input logic [ROW_W-1:0] tag_ram3[RAM_ROWS];
+  input logic [PIPES*2-1:0] twb_valid;
+  input logic [PIPES-1:0] twb_older;
+  input logic [1:0] twb_age[PIPES*2];
+  input logic [SET_W-1:0] twb_set[PIPES*2];
+  input logic [ROW_W-1:0] twb_data[PIPES*2];
+  input logic [PARTS*LEVEL_W-1:0] thr_level;
+  input logic [PARTS-1:0] thr_restart;
+  input logic [PARTS-1:0] thr_close;
+  input logic thr_div_write;
+  input logic [PART_W-1:0] thr_div_part;
+
+  import fl_chk_pkg::fail;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire aw_go = s_awvalid && s_awready;
+  wire w_go = s_wvalid && s_wready;
+  wire b_go = s_bvalid && s_bready;
+  wire ar_go = s_arvalid && s_arready;
+  wire r_go = s_rvalid && s_rready;
+
+  // bursts answered without touching the cache
+  function automatic logic unsupported(input logic [PA_W-1:0] addr, input logic [7:0] len,
+                                       input logic [2:0] size, input logic [1:0] burst);
+    logic [14:0] start;
+    logic [14:0] span;
+    start = 15'(addr[11:0]) & ~((15'd1 << size) - 15'd1);
+    span = 15'(len + 9'd1) << size;
+    case (burst)
+      2'b01: return size > 3'd6 || start + span > 15'd4096;
+      2'b10:
+      return size > 3'd6 || !(len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15) ||
+          (addr[11:0] & ((12'd1 << size) - 12'd1)) != 12'd0;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // read bursts per ID in AR order, {unsupported, len} each
+  logic [8:0] r_burst[IDS*PER_ID];
+  logic [4:0] r_head[IDS];
+  logic [5:0] r_count[IDS];
+  logic [7:0] r_beat[IDS];
+
+  // write bursts waiting for W in AW order, then per ID waiting for B
+  logic [AXI_ID_W+8:0] aw_wait[$];
+  int unsigned w_beats;
+  logic b_burst[IDS*PER_ID];
+  logic [4:0] b_head[IDS];
+  logic [5:0] b_count[IDS];
+
+  // accepted reads with their accept time, oldest first
+  longint unsigned cycle;
+  longint unsigned read_time[$];
+  logic [AXI_ID_W-1:0] read_id[$];
+  longint unsigned oldest_age;
+
+  // table row of slot k of an ID, the slot wrapping within the ID's rows
+  function automatic int row(input logic [AXI_ID_W-1:0] burst_id, input logic [4:0] head, input logic [4:0] k);
+    logic [4:0] slot;
+    slot = head + k;
+    return int'(burst_id) * PER_ID + int'(slot);
+  endfunction
+  logic table_full;
+  logic [PIPES*16-1:0] grant_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < IDS; i++) begin
+        r_head[i]  <= '0;
+        r_count[i] <= '0;
+        r_beat[i]  <= '0;
+        b_head[i]  <= '0;
+        b_count[i] <= '0;
+      end
+      aw_wait.delete();
+      read_time.delete();
+      read_id.delete();
+      w_beats <= 0;
+      cycle <= 0;
+      oldest_age <= 0;
+      grant_wait <= '0;
+      table_full <= 1'b0;
+    end else begin
+      logic [5:0] r_left;
+      int unsigned beats;
+      cycle <= cycle + 1;
+
+      // reads
+      r_left = r_count[s_arid];
+      if (r_go && s_rlast && r_count[s_rid] != 0) begin
+        r_head[s_rid]  <= r_head[s_rid] + 5'd1;
+        r_count[s_rid] <= r_count[s_rid] - 6'd1;
+        if (s_rid == s_arid) r_left = r_left - 6'd1;
+        for (int i = 0; i < read_id.size(); i++) begin
+          if (read_id[i] == s_rid) begin
+            read_id.delete(i);
+            read_time.delete(i);
+            break;
+          end
+        end
+      end
+      if (r_go) r_beat[s_rid] <= s_rlast ? 8'd0 : r_beat[s_rid] + 8'd1;
+      if (ar_go) begin
+        if (r_left == PER_ID) table_full <= 1'b1;
+        r_burst[row(s_arid, r_head[s_arid], r_count[s_arid][4:0])] <=
+            {unsupported(s_araddr, s_arlen, s_arsize, s_arburst), s_arlen};
+        r_count[s_arid] <= r_left + 6'd1;
+        read_time.push_back(cycle);
+        read_id.push_back(s_arid);
+      end
+
+      // writes: W beats count against the oldest AW, whatever WLAST says
+      beats = w_beats + (w_go ? 1 : 0);
+      if (aw_go) aw_wait.push_back({s_awid, unsupported(s_awaddr, s_awlen, s_awsize, s_awburst), s_awlen});
+      if (b_go && b_count[s_bid] != 0) begin
+        b_head[s_bid]  <= b_head[s_bid] + 5'd1;
+        b_count[s_bid] <= b_count[s_bid] - 6'd1;
+      end
+      if (aw_wait.size() != 0 && beats >= int'(aw_wait[0][7:0]) + 1) begin
+        logic [AXI_ID_W-1:0] wid;
+        logic [5:0] b_left;
+        wid = aw_wait[0][AXI_ID_W+8:9];
+        b_left = b_count[wid] - ((b_go && s_bid == wid && b_count[wid] != 0) ? 6'd1 : 6'd0);
+        if (b_left == PER_ID) table_full <= 1'b1;
+        b_burst[row(wid, b_head[wid], b_count[wid][4:0])] <= aw_wait[0][8];
+        b_count[wid] <= b_left + 6'd1;
+        beats = beats - (int'(aw_wait[0][7:0]) + 1);
+        void'(aw_wait.pop_front());
+      end
+      w_beats <= beats;
+
+      // waits of demand reads at the pipes and of the oldest read at the slave
+      for (int p = 0; p < PIPES; p++) begin
+        if (axs_rd_valid[p] && !tag_rd_ready[p]) grant_wait[p*16+:16] <= grant_wait[p*16+:16] + 16'd1;
+        else grant_wait[p*16+:16] <= '0;
+      end
+      oldest_age <= (read_time.size() == 0) ? 0 : cycle + 1 - read_time[0];
+    end
+  end
+
+  // 1. every burst is answered once, with RLAST on its last beat, and never unasked
+  logic [8:0] r_first;
+  logic b_first;
+  assign r_first = r_burst[row(s_rid, r_head[s_rid], 5'd0)];
+  assign b_first = b_burst[row(s_bid, b_head[s_bid], 5'd0)];
+
+  a_table_room :
+  assert property (!table_full)
+  else fail($sformatf("slice %0d: more than %0d bursts of one ID in flight", SLICE, PER_ID));
+
+  a_r_asked :
+  assert property (s_rvalid |-> r_count[s_rid] != 0)
+  else fail($sformatf("slice %0d: R beat for ID %h with no read in flight", SLICE, s_rid));
+
+  a_r_last :
+  assert property (s_rvalid && r_count[s_rid] != 0 |-> s_rlast == (r_beat[s_rid] == r_first[7:0]))
+  else fail($sformatf("slice %0d: RLAST of ID %h not on beat %0d", SLICE, s_rid, r_first[7:0]));
+
+  a_b_asked :
+  assert property (s_bvalid |-> b_count[s_bid] != 0)
+  else fail($sformatf("slice %0d: B for ID %h with no write whose W is done", SLICE, s_bid));
+
+  // 5. same-ID order: the oldest burst of the ID answers, seen in its length and response
+  a_r_order :
+  assert property (s_rvalid && r_count[s_rid] != 0 |->
+      (!r_first[8] || s_rresp[1]) && s_rlast == (r_beat[s_rid] == r_first[7:0]))
+  else fail($sformatf("slice %0d: R of ID %h out of AR order", SLICE, s_rid));
+
+  a_b_order :
+  assert property (s_bvalid && b_count[s_bid] != 0 && b_first |-> s_bresp[1])
+  else fail($sformatf("slice %0d: B of ID %h out of AW order", SLICE, s_bid));
+
+  // 2. one MSHR per line
+  logic two_mshrs;
+  always_comb begin
+    two_mshrs = 1'b0;
+    for (int i = 0; i < MSHRS; i++) begin
+      for (int j = i + 1; j < MSHRS; j++) begin
+        if (msh_live[i] && msh_live[j] && msh_addr[i] == msh_addr[j]) two_mshrs = 1'b1;
+      end
+    end
+  end
+
+  a_one_mshr_per_line :
+  assert property (!two_mshrs)
+  else fail($sformatf("slice %0d: two MSHRs hold one line", SLICE));
+
+  // 3. dirty copies: a buffered or unwritten line is dirty nowhere else
+  function automatic logic [ROW_W-1:0] ram_row(input logic [SET_W-1:0] set);
+    int row;
+    row = (SET_W > 2) ? int'(set >> 2) : 0;
+    case (set[1:0])
+      2'd0: return tag_ram0[row];
+      2'd1: return tag_ram1[row];
+      2'd2: return tag_ram2[row];
+      default: return tag_ram3[row];
+    endcase
+  endfunction
+
+  // the array overlaid by the tag write buffer, newest last; young=0 leaves out an entry
+  // pushed at the last edge, which gives the row as it was one cycle earlier
+  function automatic logic [ROW_W-1:0] tag_row(input logic [SET_W-1:0] set, input logic young);
+    logic [ROW_W-1:0] row;
+    int pipe;
+    pipe = int'(set[0]);
+    row = ram_row(set);
+    for (int k = 0; k < 2; k++) begin
+      int e;
+      e = pipe * 2 + ((k == 0) ? int'(twb_older[pipe]) : 1 - int'(twb_older[pipe]));
+      if (twb_valid[e] && twb_set[e] == set && (young || twb_age[e] != 2'd0)) row = twb_data[e];
+    end
+    return row;
+  endfunction
+
+  function automatic logic dirty_in_tags(input logic [LA_W-1:0] line);
+    logic [SET_W-1:0] set;
+    logic [ROW_W-1:0] row;
+    set = line[SET_W-1:0];
+    for (int c = SET_W; c < LA_W; c += SET_W) set = set ^ SET_W'(line >> c);
+    row = tag_row(set, 1'b1);
+    for (int w = 0; w < WAYS; w++) begin
+      if (row[w*TCODE_W+TP_VALID] && row[w*TCODE_W+TP_DIRTY] &&
+          row[w*TCODE_W+:TAG_W] == line[LA_W-1:SET_W])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  logic two_dirty;
+  logic two_tracked;
+  always_comb begin
+    two_dirty   = 1'b0;
+    two_tracked = 1'b0;
+    for (int e = 0; e < WBBS; e++) begin
+      if (wbb_live[e]) begin
+        if (dirty_in_tags(wbb_addr[e])) two_dirty = 1'b1;
+        for (int f = e + 1; f < WBBS; f++) if (wbb_live[f] && wbb_addr[f] == wbb_addr[e]) two_dirty = 1'b1;
+        for (int m = 0; m < MSHRS; m++) begin
+          if (msh_live[m] && msh_noalloc[m] && msh_written[m] && msh_addr[m] == wbb_addr[e]) two_dirty = 1'b1;
+        end
+      end
+    end
+    for (int m = 0; m < MSHRS; m++) begin
+      if (msh_live[m] && msh_noalloc[m] && msh_written[m] && dirty_in_tags(msh_addr[m])) two_dirty = 1'b1;
+    end
+    for (int e = 0; e < MWRS; e++) begin
+      for (int f = e + 1; f < MWRS; f++) begin
+        if (trk_valid[e] && trk_valid[f] && trk_addr[e*LA_W+:LA_W] == trk_addr[f*LA_W+:LA_W]) two_tracked = 1'b1;
+      end
+    end
+  end
+
+  a_one_dirty_copy :
+  assert property (!two_dirty)
+  else fail($sformatf("slice %0d: two dirty copies of a line", SLICE));
+
+  a_one_tracked_write :
+  assert property (!two_tracked)
+  else fail($sformatf("slice %0d: two memory writes of a line in flight", SLICE));
+
+  // 4. victims against the mask of the commit cycle and the row before the commit
+  logic [PARTS*WAYS-1:0] mask_before;
+  always_ff @(posedge clk) mask_before <= qos_way_mask;
+
+  for (genvar p = 0; p < PIPES; p++) begin : g_pipe
+    wire [MOUT_W-1:0] out = tag_mon_out[p*MOUT_W+:MOUT_W];
+    wire [PART_W-1:0] part = tag_mon_part[p*PART_W+:PART_W];
+    wire [WAY_W-1:0] way = tag_mon_way[p*WAY_W+:WAY_W];
+    wire [SET_W-1:0] set = tag_mon_set[p*SET_W+:SET_W];
+    wire allocated = tag_mon_valid[p] && (out == MOUT_ALLOC || out == MOUT_FULLWRITE);
+    logic [ROW_W-1:0] row_before;
+    assign row_before = tag_row(set, 1'b0);
+
+    a_victim_in_mask :
+    assert property (allocated |-> mask_before[int'(part)*WAYS+int'(way)])
+    else fail($sformatf("slice %0d pipe %0d: victim way %0d outside the mask", SLICE, p, way));
+
+    a_victim_not_retained :
+    assert property (allocated |->
+        !(row_before[int'(way)*TCODE_W+TP_VALID] && row_before[int'(way)*TCODE_W+TP_RETAINED]))
+    else fail($sformatf("slice %0d pipe %0d: retained way %0d taken as victim", SLICE, p, way));
+
+    // 6. a waiting demand read is granted
+    a_grant_bound :
+    assert property (axs_rd_valid[p] && !tag_rd_ready[p] |-> grant_wait[p*16+:16] < GRANT_LIMIT)
+    else fail($sformatf("slice %0d pipe %0d: demand read waits %0d cycles", SLICE, p, GRANT_LIMIT));
+  end
+
+  a_answer_bound :
+  assert property (oldest_age < ANSWER_LIMIT)
+  else fail($sformatf("slice %0d: read unanswered for %0d cycles", SLICE, ANSWER_LIMIT));
+
+  // 7. throttle levels in range, one step per computation, one computation per interval
+  for (genvar p = 0; p < PARTS; p++) begin : g_part
+    wire [LEVEL_W-1:0] level = thr_level[p*LEVEL_W+:LEVEL_W];
+    wire level_write = thr_div_write && thr_div_part == p[PART_W-1:0];
+
+    a_level_range :
+    assert property (level <= LEVEL_MAX)
+    else fail($sformatf("slice %0d: level %0d of partition %0d", SLICE, level, p));
+
+    a_level_hold :
+    assert property (!thr_restart[p] && !level_write |=> $stable(level))
+    else fail($sformatf("slice %0d: level of partition %0d moved without a computation", SLICE, p));
+
+    a_level_step :
+    assert property (!thr_restart[p] && level_write |=> level - $past(level) inside {3'd0, 3'd1, 3'd7})
+    else fail($sformatf("slice %0d: level of partition %0d moved more than one step", SLICE, p));
+
+    a_level_once :
+    assert property (level_write |=> !level_write until (thr_close[p] || thr_restart[p]))
+    else fail($sformatf("slice %0d: level of partition %0d computed twice in one interval", SLICE, p));
+  end
+
+endmodule
+
+bind fl_slice fl_slice_prop_chk #(
+    .BUILD(BUILD),
+    .SLICE(SLICE)
+) u_slice_prop_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_awvalid(s_awvalid),
+    .s_awready(s_awready),
+    .s_awid(s_awid),
+    .s_awaddr(s_awaddr),
+    .s_awlen(s_awlen),
+    .s_awsize(s_awsize),
+    .s_awburst(s_awburst),
+    .s_wvalid(s_wvalid),
+    .s_wready(s_wready),
+    .s_bvalid(s_bvalid),
+    .s_bready(s_bready),
+    .s_bid(s_bid),
+    .s_bresp(s_bresp),
+    .s_arvalid(s_arvalid),
+    .s_arready(s_arready),
+    .s_arid(s_arid),
+    .s_araddr(s_araddr),
+    .s_arlen(s_arlen),
+    .s_arsize(s_arsize),
+    .s_arburst(s_arburst),
+    .s_rvalid(s_rvalid),
+    .s_rready(s_rready),
+    .s_rid(s_rid),
+    .s_rresp(s_rresp),
+    .s_rlast(s_rlast),
+    .axs_rd_valid(axs_rd_valid),
+    .tag_rd_ready(tag_rd_ready),
+    .qos_way_mask(qos_way_mask),
+    .tag_mon_valid(tag_mon_valid),
+    .tag_mon_out(tag_mon_out),
+    .tag_mon_set(tag_mon_set),
+    .tag_mon_part(tag_mon_part),
+    .tag_mon_way(tag_mon_way),
+    .msh_live(u_msh.u_ent.ent_live_q),
+    .msh_noalloc(u_msh.u_ent.ent_noalloc_q),
+    .msh_written(u_msh.u_ent.ent_written_q),
+    .msh_addr(u_msh.u_ent.ent_addr_q),
+    .wbb_live(u_wbb.ent_live_q),
+    .wbb_addr(u_wbb.ent_addr_q),
+    .trk_valid(u_mem.trk_valid_q),
+    .trk_addr(u_mem.trk_addr_q),
+    .tag_ram0(g_pipe[0].u_tag.g_bank[0].u_ram.g_model.ram_mem),
+    .tag_ram1(g_pipe[1].u_tag.g_bank[0].u_ram.g_model.ram_mem),
+    .tag_ram2(g_pipe[0].u_tag.g_bank[1].u_ram.g_model.ram_mem),
+    .tag_ram3(g_pipe[1].u_tag.g_bank[1].u_ram.g_model.ram_mem),
+    .twb_valid({g_pipe[1].u_tag.u_twb.twb_valid_q, g_pipe[0].u_tag.u_twb.twb_valid_q}),
+    .twb_older({g_pipe[1].u_tag.u_twb.twb_older_q, g_pipe[0].u_tag.u_twb.twb_older_q}),
+    .twb_age('{
+      g_pipe[0].u_tag.u_twb.twb_age_q[0],
+      g_pipe[0].u_tag.u_twb.twb_age_q[1],
+      g_pipe[1].u_tag.u_twb.twb_age_q[0],
+      g_pipe[1].u_tag.u_twb.twb_age_q[1]
+    }),
+    .twb_set('{
+      g_pipe[0].u_tag.u_twb.twb_set_q[0],
+      g_pipe[0].u_tag.u_twb.twb_set_q[1],
+      g_pipe[1].u_tag.u_twb.twb_set_q[0],
+      g_pipe[1].u_tag.u_twb.twb_set_q[1]
+    }),
+    .twb_data('{
+      g_pipe[0].u_tag.u_twb.twb_data_q[0],
+      g_pipe[0].u_tag.u_twb.twb_data_q[1],
+      g_pipe[1].u_tag.u_twb.twb_data_q[0],
+      g_pipe[1].u_tag.u_twb.twb_data_q[1]
+    }),
+    .thr_level(thr_level),
+    .thr_restart(u_thr.restart_vec),
+    .thr_close(u_thr.close_vec),
+    .thr_div_write(u_thr.div_write),
+    .thr_div_part(u_thr.div_part_q)
+);
