@@ -1,9 +1,10 @@
 #!/bin/sh
-# $1 top, $2 findings of the reference, the rest Liberty files; the job goes to standard output
+# $1 top, $2 findings of the reference, $3 stages of synthesis, the rest Liberty files
 set -e
 top=$1
 findings=$2
-shift 2
+stages=$3
+shift 3
 
 # an x, undriven net or unchecked case in the rtl is a value the netlist may choose
 if grep -q -E '^(x|undriven|full_case|parallel_case) ' "$findings"; then
@@ -25,6 +26,7 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
+hints: ['$stages']
 budget_wall_s: 3600
 threads: 2
 report_json: 'report.json'

@@ -38,8 +38,9 @@ pnr_macro_libs = $(addprefix $(PNR_LIB_DIR)/,$(addsuffix .lib,$(sort $(shell \
 equiv_ref_cmd = $(SYNTH) ref --top $(1) $(addprefix --lib ,$(4)) -G BUILD=$(2) -D FL_SYNTH_MACROS=1 \
   -o $(5) --findings $(5).findings -F $(3)
 
-# $(call equiv_job_cmd,TOP,FINDINGS,LIBS)
-equiv_job_cmd = $(FLOW_TOOLS)/equiv_job.sh $(1) $(2) $(3)
+# the stages of synthesis guide the proof; nothing in them is taken as true
+# $(call equiv_job_cmd,TOP,FINDINGS,STAGES,LIBS)
+equiv_job_cmd = $(FLOW_TOOLS)/equiv_job.sh $(1) $(2) $(3) $(4)
 
 # the checker refuses inputs in its working folder and paths through links, so it runs in the
 # job's real folder with the inputs in in/ below it
