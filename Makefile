@@ -265,6 +265,7 @@ $(PNR_OUT)/%/layout.info: FORCE
 	@echo "pnr $*: synthesis and layout, logs in $(@D)"
 	@if $(MAKE) --no-print-directory synth-unit UNIT=$(call layout_unit,$*) BUILD=$(call layout_build,$*) \
 	    RTL_LIST=$(call layout_rtl,$*) > $(@D)/synth.log 2>&1; then \
+	  cp -r $(basename $(call layout_netlist,$*))-stages $(@D)/stages 2> /dev/null; \
 	  $(call pnr_flow_cmd,$(PNR_CONFIG),$(@D),$(call layout_unit,$*),$(call layout_netlist,$*)) > $(@D)/flow.log 2>&1; \
 	  status=$$?; \
 	else \
@@ -295,11 +296,11 @@ $(PNR_OUT)/%/equiv/result: FORCE
 	@unit=$(call layout_unit,$*); \
 	if [ ! -f $(call layout_routed,$*) ]; then \
 	  result="FAIL (no routed netlist)"; \
-	elif ! cp $(call layout_routed,$*) $(@D)/in/net.v || \
+	elif ! cp $(call layout_routed,$*) $(@D)/in/net.v || ! cp -r $(PNR_OUT)/$*/stages $(@D)/in/stages || \
 	  ! $(call equiv_ref_cmd,$$unit,$(BUILD_NUM_$(call layout_build,$*)),$(call layout_rtl,$*),$(call layout_libs,$*),$(@D)/in/ref.v) \
 	  > $(@D)/ref.log 2>&1; then \
-	  result="FAIL (no reference, see $(@D)/ref.log)"; \
-	elif ! $(call equiv_job_cmd,$$unit,$(@D)/in/ref.v.findings,$(call layout_libs,$*)) > $(@D)/job.yaml; then \
+	  result="FAIL (no stages or no reference, see $(@D)/ref.log)"; \
+	elif ! $(call equiv_job_cmd,$$unit,$(@D)/in/ref.v.findings,in/stages,$(call layout_libs,$*)) > $(@D)/job.yaml; then \
 	  result="FAIL (no job)"; \
 	else \
 	  ( $(call equiv_run_cmd,$(@D)) ) > $(@D)/run.log 2>&1; rc=$$?; \
