@@ -871,9 +871,12 @@ package fl_ref_pkg;
       end
     endfunction
 
-    function void apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF, bit err = 0);
+    // at is the cycle of the transfer, so windows start there even when no
+    // monitor event has moved the model's time for a while
+    function void apb_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF, bit err = 0, longint at = -1);
       bit [31:0] m = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
       bit [15:0] a = addr & 16'hFFFC;
+      if (at > now) now = at;
       if (err) return;
       if (a >= 16'h1000 && a < 16'h8000) begin
         int p = (a - 16'h1000) >> 8;
