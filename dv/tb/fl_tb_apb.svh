@@ -49,7 +49,7 @@ class fl_apb_master;
     vif.penable <= 1'b0;
     transfers++;
     busy = 0;
-    if (write) env.model.apb_write(addr, wdata, strb, err);
+    if (write) env.model.apb_write(addr, wdata, strb, err, cycle);
     // DONE read as 1 ends the running command for the model, whoever polls it
     else if ((addr & 16'hFFFC) == REG_MAINT_STATUS && !err && rdata[0] === 1'b1) env.model.maint_done_seen();
   endtask
