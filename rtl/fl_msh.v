@@ -321,7 +321,7 @@ module fl_msh (
       .rst_n(rst_n),
       .ent_rd_pend_q(ent_rd_pend_q),
       .ent_demand(ent_demand),
-      .view_addr(view_addr),
+      .view_addr(view_addr[MSHRS*LA_W-1:0]),
       .view_demand(view_demand),
       .msh_mrd_valid(msh_mrd_valid),
       .mem_mrd_ready(mem_mrd_ready),

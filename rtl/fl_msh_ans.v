@@ -124,6 +124,9 @@ module fl_msh_ans (
   // answer engine: one filled entry at a time, targets in order, bank write alongside
   reg ans_act_q;
   reg ans_fresh_q;
+  // a copy of ans_fresh_q for the target select only, so the control path does not share the
+  // load of the 512-bit line muxes
+  reg ans_row_fresh_q;
   reg [MSHR_W-1:0] ans_idx_q;
   reg [DATA_W-1:0] ans_line_q;
   reg [TCNT_W-1:0] ans_k_q;
@@ -139,22 +142,51 @@ module fl_msh_ans (
   reg [WAY_W-1:0] ans_way_q;
   reg [PART_W-1:0] ans_part_q;
   reg ans_pf_q;
-  reg ans_any;
+  reg [MSHRS-1:0] ans_above;
 
   always @(*) begin
-    ans_any  = |ent_ans_rdy_q;
-    ans_pick = {MSHR_W{1'b0}};
-    for (e = MSHRS - 1; e >= 0; e = e - 1) begin
-      if (ent_ans_rdy_q[e]) ans_pick = e[MSHR_W-1:0];
+    for (e = 0; e < MSHRS; e = e + 1) begin
+      ans_above[e] = e[MSHR_W-1:0] > ans_idx_q;
     end
-    for (e = MSHRS - 1; e >= 0; e = e - 1) begin
-      if (ent_ans_rdy_q[e] && (e[MSHR_W-1:0] > ans_idx_q)) ans_pick = e[MSHR_W-1:0];
-    end
+  end
+
+  // round robin: the lowest ready entry above the last one, else the lowest one
+  wire [MSHRS-1:0] ans_first_hot;
+  wire [MSHRS-1:0] ans_next_hot;
+  wire [MSHR_W-1:0] ans_first_idx;
+  wire [MSHR_W-1:0] ans_next_idx;
+  wire ans_any;
+  wire ans_next_any;
+
+  fl_msh_pick #(
+      .WIDTH  (MSHRS),
+      .IDX_W  (MSHR_W),
+      .HIGHEST(0)
+  ) u_first (
+      .pick_req(ent_ans_rdy_q),
+      .pick_hot(ans_first_hot),
+      .pick_idx(ans_first_idx),
+      .pick_any(ans_any)
+  );
+
+  fl_msh_pick #(
+      .WIDTH  (MSHRS),
+      .IDX_W  (MSHR_W),
+      .HIGHEST(0)
+  ) u_next (
+      .pick_req(ent_ans_rdy_q & ans_above),
+      .pick_hot(ans_next_hot),
+      .pick_idx(ans_next_idx),
+      .pick_any(ans_next_any)
+  );
+
+  always @(*) begin
+    ans_pick = ans_next_any ? ans_next_idx : ans_first_idx;
   end
 
   // the list row comes with the line, from the ram of the entry's pipe
   wire [TLIST_W-1:0] ans_tgt_row = tgt_rdata[ans_set_q[0]*TLIST_W+:TLIST_W];
-  wire [TLIST_W-1:0] ans_tgt = ans_fresh_q ? ans_tgt_row : ans_tgt_q;
+  wire [TLIST_W-1:0] ans_tgt = ans_row_fresh_q ? ans_tgt_row : ans_tgt_q;
   wire [TGT_ENT_W-1:0] ans_cur = ans_tgt[ans_k_q[TGT_W-1:0]*TGT_ENT_W+:TGT_ENT_W];
   wire ans_cur_write = ans_cur[TIDX_W];
   wire ans_tgt_left = ans_k_q != ans_cnt_q;
@@ -178,6 +210,7 @@ module fl_msh_ans (
     if (!rst_n) begin
       ans_act_q <= 1'b0;
       ans_fresh_q <= 1'b0;
+      ans_row_fresh_q <= 1'b0;
       ans_idx_q <= {MSHR_W{1'b0}};
       ans_k_q <= {TCNT_W{1'b0}};
       ans_cnt_q <= {TCNT_W{1'b0}};
@@ -186,6 +219,7 @@ module fl_msh_ans (
       ans_err_q <= 1'b0;
     end else begin
       ans_fresh_q <= ans_start;
+      ans_row_fresh_q <= ans_start;
       if (ans_start) begin
         ans_act_q <= 1'b1;
         ans_idx_q <= ans_pick;
@@ -204,8 +238,8 @@ module fl_msh_ans (
   end
 
   always @(posedge clk) begin
-    if (ans_fresh_q) ans_line_q <= buf_ans_rdata;
-    if (ans_fresh_q) ans_tgt_q <= ans_tgt_row;
+    ans_line_q <= ans_line;
+    ans_tgt_q <= ans_tgt;
     if (ans_start) begin
       ans_resp_q <= view_resp[ans_pick*2+:2];
       ans_poison_q <= view_poison[ans_pick*ECC_WORDS+:ECC_WORDS];
@@ -258,6 +292,9 @@ module fl_msh_ans (
   assign msh_err_info = ans_addr_q;
 
   assign ans_idx = ans_idx_q;
+
+  // fields are read by the binary index, the one-hot forms are not needed
+  wire unused_ok = &{1'b0, ans_first_hot, ans_next_hot};
   assign msh_rel_part = ans_part_q;
   assign msh_rel_pf = ans_pf_q;
 

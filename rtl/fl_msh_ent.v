@@ -317,23 +317,43 @@ module fl_msh_ent (
   assign msh_mlk_busy = lk_busy_q;
 
   // free list: pipe 0 takes the lowest free entry, pipe 1 the highest
-  reg [MSHR_W-1:0] free_lo;
-  reg [MSHR_W-1:0] free_hi;
+  wire [MSHR_W-1:0] free_lo;
+  wire [MSHR_W-1:0] free_hi;
+  wire [MSHRS-1:0] free_lo_hot;
+  wire [MSHRS-1:0] free_hi_hot;
+  wire free_lo_any;
+  wire free_hi_any;
 
-  always @(*) begin
-    free_lo = {MSHR_W{1'b0}};
-    free_hi = {MSHR_W{1'b0}};
-    for (e = MSHRS - 1; e >= 0; e = e - 1) begin
-      if (!ent_live_q[e]) free_lo = e[MSHR_W-1:0];
-    end
-    for (e = 0; e < MSHRS; e = e + 1) begin
-      if (!ent_live_q[e]) free_hi = e[MSHR_W-1:0];
-    end
-  end
+  fl_msh_pick #(
+      .WIDTH  (MSHRS),
+      .IDX_W  (MSHR_W),
+      .HIGHEST(0)
+  ) u_free_lo (
+      .pick_req(~ent_live_q),
+      .pick_hot(free_lo_hot),
+      .pick_idx(free_lo),
+      .pick_any(free_lo_any)
+  );
+
+  fl_msh_pick #(
+      .WIDTH  (MSHRS),
+      .IDX_W  (MSHR_W),
+      .HIGHEST(1)
+  ) u_free_hi (
+      .pick_req(~ent_live_q),
+      .pick_hot(free_hi_hot),
+      .pick_idx(free_hi),
+      .pick_any(free_hi_any)
+  );
 
   assign msh_mcmd_alloc_idx = {free_hi, free_lo};
 
-  // commit answers: the pipe named by prio_q is judged alone, the other one after its claim
+  // the allocation index goes out in binary, the one-hot forms and the flags are not needed
+  wire unused_ok = &{1'b0, free_lo_hot, free_hi_hot, free_lo_any, free_hi_any};
+
+  // commit answers: the pipe named by prio_q is judged alone, the other one after its claim;
+  // the merge re-check and the other pipe's queue claim arrive late from the entry read, so they
+  // are applied last
   reg [PIPES-1:0] cmd_alloc;
   reg [PIPES-1:0] cmd_merge;
   reg [PIPES-1:0] cmd_read;
@@ -354,7 +374,7 @@ module fl_msh_ent (
   reg [1:0] room_mshr;
   reg [1:0] room_pf;
   reg [MSHR_CNT_W-1:0] free_avail;
-  reg [MQ_CNT_W+1:0] mq_avail;
+  reg mq_full;
   reg [1:0] take_mshr;
   reg [1:0] take_pf;
 
@@ -382,14 +402,14 @@ module fl_msh_ent (
       pool_ok[p] = cmd_pf[p] ? (free_cnt_q > POOL_RSV) : (free_cnt_q != {MSHR_CNT_W{1'b0}});
       mq_ok[p] = ~cmd_write[p] | (mq_used_pipe < MQ_LIMIT);
       if (cmd_merge[p]) begin
-        nak_alone[p*NAK_W+:NAK_W] = !merge_ok[p] ? NAK_LINE : !mq_ok[p] ? NAK_POOL : NAK_NONE;
+        nak_alone[p*NAK_W+:NAK_W] = !mq_ok[p] ? NAK_POOL : NAK_NONE;
       end else begin
         nak_alone[p*NAK_W+:NAK_W] = !pool_ok[p] ? NAK_POOL : !room_ok[p] ? NAK_PART :
             !mq_ok[p] ? NAK_POOL : NAK_NONE;
       end
       claim_alloc[p] = cmd_alloc[p] & (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE);
       claim_mq[p] = (cmd_alloc[p] | cmd_merge[p]) & cmd_write[p] &
-          (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE);
+          (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE) & (~cmd_merge[p] | merge_ok[p]);
     end
 
     // after the other pipe's claim; a shortage caused only by that claim waits a cycle
@@ -402,17 +422,16 @@ module fl_msh_ent (
       take_pf = {1'b0, claim_alloc[PIPES-1-p] & cmd_pf[PIPES-1-p] & (other_part == cmd_part)};
       room_ok_shared[p] = (room_mshr > take_mshr) & (~cmd_pf[p] | (room_pf > take_pf));
       free_avail = free_cnt_q - {{(MSHR_CNT_W - 1) {1'b0}}, claim_alloc[PIPES-1-p]};
-      mq_avail = mq_used_pipe + {{(MQ_CNT_W + 1) {1'b0}}, claim_mq[PIPES-1-p]};
+      mq_full = claim_mq[PIPES-1-p] ? (mq_used_pipe >= MQ_LIMIT - 1'b1) : (mq_used_pipe >= MQ_LIMIT);
       if (cmd_merge[p]) begin
-        nak_shared[p*NAK_W+:NAK_W] = !merge_ok[p] ? NAK_LINE :
-            (cmd_write[p] & (mq_avail >= MQ_LIMIT)) ? NAK_POOL : NAK_NONE;
+        nak_shared[p*NAK_W+:NAK_W] = (cmd_write[p] & mq_full) ? NAK_POOL : NAK_NONE;
       end else if (cmd_pf[p] ? (free_avail <= POOL_RSV) : (free_avail == {MSHR_CNT_W{1'b0}})) begin
         nak_shared[p*NAK_W+:NAK_W] = NAK_POOL;
       end else if (!room_ok[p]) begin
         nak_shared[p*NAK_W+:NAK_W] = NAK_PART;
       end else if (!room_ok_shared[p]) begin
         nak_shared[p*NAK_W+:NAK_W] = NAK_POOL;
-      end else if (cmd_write[p] & (mq_avail >= MQ_LIMIT)) begin
+      end else if (cmd_write[p] & mq_full) begin
         nak_shared[p*NAK_W+:NAK_W] = NAK_POOL;
       end else begin
         nak_shared[p*NAK_W+:NAK_W] = NAK_NONE;
@@ -421,6 +440,7 @@ module fl_msh_ent (
 
     for (p = 0; p < PIPES; p = p + 1) begin
       nak[p*NAK_W+:NAK_W] = (prio_q == p[0]) ? nak_alone[p*NAK_W+:NAK_W] : nak_shared[p*NAK_W+:NAK_W];
+      if (cmd_merge[p] && !merge_ok[p]) nak[p*NAK_W+:NAK_W] = NAK_LINE;
     end
   end
 

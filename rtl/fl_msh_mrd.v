@@ -25,7 +25,7 @@ module fl_msh_mrd (
   // entries with a read pending
   input wire [MSHRS-1:0] ent_rd_pend_q;
   input wire [MSHRS-1:0] ent_demand;
-  input wire [SLOTS*LA_W-1:0] view_addr;
+  input wire [MSHRS*LA_W-1:0] view_addr;
   input wire [SLOTS-1:0] view_demand;
 
   // memory reads
@@ -42,29 +42,59 @@ module fl_msh_mrd (
   reg mrd_valid_q;
   reg [MSHR_W-1:0] mrd_idx_q;
   reg [LA_W-1:0] mrd_addr_q;
-  reg [MSHRS-1:0] mrd_cand;
-  reg [MSHRS-1:0] mrd_use;
-  reg mrd_any;
-  reg mrd_found_hi;
-  reg [MSHR_W-1:0] mrd_pick;
+  reg [MSHRS-1:0] mrd_hot_q;
+  reg [MSHRS-1:0] mrd_above;
 
   assign mrd_go = mrd_valid_q & mem_mrd_ready;
 
+  // the offered entry sits out by its one-hot copy, the rotation starts above its index
+  wire [MSHRS-1:0] mrd_cand = ent_rd_pend_q & ~({MSHRS{mrd_valid_q}} & mrd_hot_q);
+  wire [MSHRS-1:0] mrd_dem = mrd_cand & ent_demand;
+
   always @(*) begin
-    mrd_cand = ent_rd_pend_q;
-    if (mrd_valid_q) mrd_cand[mrd_idx_q] = 1'b0;
-    mrd_use = (|(mrd_cand & ent_demand)) ? (mrd_cand & ent_demand) : mrd_cand;
-    mrd_any = |mrd_use;
-    mrd_found_hi = 1'b0;
-    mrd_pick = {MSHR_W{1'b0}};
-    for (e = MSHRS - 1; e >= 0; e = e - 1) begin
-      if (mrd_use[e]) mrd_pick = e[MSHR_W-1:0];
+    for (e = 0; e < MSHRS; e = e + 1) begin
+      mrd_above[e] = e[MSHR_W-1:0] > mrd_idx_q;
     end
-    for (e = MSHRS - 1; e >= 0; e = e - 1) begin
-      if (mrd_use[e] && (e[MSHR_W-1:0] > mrd_idx_q)) begin
-        mrd_pick = e[MSHR_W-1:0];
-        mrd_found_hi = 1'b1;
-      end
+  end
+
+  // round robin among demand reads when there are any, else among all: the lowest candidate
+  // above the last offer, else the lowest one; both sets are picked at once and chosen late
+  wire [4*MSHRS-1:0] mrd_req = {mrd_cand & mrd_above, mrd_cand, mrd_dem & mrd_above, mrd_dem};
+  wire [4*MSHRS-1:0] mrd_hots;
+  wire [4*MSHR_W-1:0] mrd_idxs;
+  wire [3:0] mrd_anys;
+
+  genvar g;
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_pick
+      fl_msh_pick #(
+          .WIDTH  (MSHRS),
+          .IDX_W  (MSHR_W),
+          .HIGHEST(0)
+      ) u_pick (
+          .pick_req(mrd_req[g*MSHRS+:MSHRS]),
+          .pick_hot(mrd_hots[g*MSHRS+:MSHRS]),
+          .pick_idx(mrd_idxs[g*MSHR_W+:MSHR_W]),
+          .pick_any(mrd_anys[g])
+      );
+    end
+  endgenerate
+
+  wire [MSHRS-1:0] mrd_dem_hot = mrd_anys[1] ? mrd_hots[MSHRS+:MSHRS] : mrd_hots[0+:MSHRS];
+  wire [MSHRS-1:0] mrd_all_hot = mrd_anys[3] ? mrd_hots[3*MSHRS+:MSHRS] : mrd_hots[2*MSHRS+:MSHRS];
+  wire [MSHR_W-1:0] mrd_dem_idx = mrd_anys[1] ? mrd_idxs[MSHR_W+:MSHR_W] : mrd_idxs[0+:MSHR_W];
+  wire [MSHR_W-1:0] mrd_all_idx = mrd_anys[3] ? mrd_idxs[3*MSHR_W+:MSHR_W] : mrd_idxs[2*MSHR_W+:MSHR_W];
+  wire [MSHRS-1:0] mrd_hot = mrd_anys[0] ? mrd_dem_hot : mrd_all_hot;
+  wire [MSHR_W-1:0] mrd_pick = mrd_anys[0] ? mrd_dem_idx : mrd_all_idx;
+  wire mrd_any = mrd_anys[2];
+
+  // the address is selected by the one-hot pick, so it need not wait for the index
+  reg [LA_W-1:0] mrd_pick_addr;
+
+  always @(*) begin
+    mrd_pick_addr = {LA_W{1'b0}};
+    for (e = 0; e < MSHRS; e = e + 1) begin
+      mrd_pick_addr = mrd_pick_addr | ({LA_W{mrd_hot[e]}} & view_addr[e*LA_W+:LA_W]);
     end
   end
 
@@ -72,21 +102,23 @@ module fl_msh_mrd (
     if (!rst_n) begin
       mrd_valid_q <= 1'b0;
       mrd_idx_q   <= {MSHR_W{1'b0}};
+      mrd_hot_q   <= {MSHRS{1'b0}};
     end else begin
       mrd_valid_q <= mrd_any;
-      if (mrd_any) mrd_idx_q <= mrd_pick;
+      if (mrd_any) begin
+        mrd_idx_q <= mrd_pick;
+        mrd_hot_q <= mrd_hot;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (mrd_any) mrd_addr_q <= view_addr[mrd_pick*LA_W+:LA_W];
+    if (mrd_any) mrd_addr_q <= mrd_pick_addr;
   end
 
   assign msh_mrd_valid = mrd_valid_q;
   assign msh_mrd_idx = mrd_idx_q;
   assign msh_mrd_addr = mrd_addr_q;
   assign msh_mrd_demand = view_demand[mrd_idx_q];
-
-  wire unused_ok = &{1'b0, mrd_found_hi};
 
 endmodule

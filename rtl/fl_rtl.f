@@ -27,6 +27,7 @@ fl_tag.v
 fl_dat_fifo.v
 fl_dat_bank.v
 fl_dat.v
+fl_msh_pick.v
 fl_msh_ent.v
 fl_msh_mrd.v
 fl_msh_buf.v
