@@ -29,6 +29,9 @@ PNR_UTILIZATION_fl_axs_rob = 40
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),50)
 export PLACE_DENSITY = 0.60
 
+# units with wide ports (fl_mem has 2,374 pins) need every track of the edge for them
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # repair every failing end, not a share of them
 export TNS_END_PERCENT = 100
 
