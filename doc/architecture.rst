@@ -305,9 +305,12 @@ request refused on its partition's write-back room also wakes when one of the
 partition's write-backs completes at memory. Every stage register keeps the
 events seen since the request entered stage 2. The answer carries ``now`` when
 an event of its class was seen up to and including the commit cycle, and when
-the request gave way to a fill-side update. ``fl_axs`` retries at once on
-``now`` or on an event in the answer cycle, and otherwise parks the request
-until the next event of its class.
+the request gave way to a fill-side update. ``fl_axs`` takes both events
+through a register, because they come from late handshakes and reach every
+parked entry. It retries at once on ``now`` or on an event of the cycle before
+the answer, and otherwise parks the request. A parked request wakes on an event
+of its class from the previous cycle, so an event in the answer cycle wakes it
+one cycle after the answer.
 
 
 Tag write buffer

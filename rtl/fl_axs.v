@@ -213,6 +213,22 @@ module fl_axs (
 
   assign axs_misroute_evt = misroute_q;
 
+  // wake events are taken a cycle late: they come from late handshakes in fl_wbb, fl_mem and
+  // fl_msh and fan out to every parked entry; an event in the cycle of a refusal then wakes the
+  // parked entry in the next cycle, and tag_*ans_now already covers the cycle before
+  reg msh_free_q;
+  reg wbb_free_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msh_free_q <= 1'b0;
+      wbb_free_q <= 1'b0;
+    end else begin
+      msh_free_q <= msh_free_evt;
+      wbb_free_q <= wbb_free_evt;
+    end
+  end
+
   // exclusive accesses are performed as normal ones and answered okay
   wire unused_lock = s_arlock ^ s_awlock;
 
@@ -300,8 +316,8 @@ module fl_axs (
       .tag_rans_resp(tag_rans_resp),
       .tag_rans_wake(tag_rans_wake),
       .tag_rans_now(tag_rans_now),
-      .msh_free_evt(msh_free_evt),
-      .wbb_free_evt(wbb_free_evt),
+      .msh_free_evt(msh_free_q),
+      .wbb_free_evt(wbb_free_q),
       .dat_rret_valid(dat_rret_valid),
       .axs_dret_ready(axs_dret_ready),
       .dat_rret_rob(dat_rret_rob),
@@ -364,8 +380,8 @@ module fl_axs (
       .msh_wdone_valid(msh_wdone_valid),
       .msh_wdone_wdb(msh_wdone_wdb),
       .msh_wdone_resp(msh_wdone_resp),
-      .msh_free_evt(msh_free_evt),
-      .wbb_free_evt(wbb_free_evt),
+      .msh_free_evt(msh_free_q),
+      .wbb_free_evt(wbb_free_q),
       .aw_misroute(aw_misroute)
   );
 
