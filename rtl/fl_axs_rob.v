@@ -330,6 +330,8 @@ module fl_axs_rob (
   wire r_turn_any;
 
   wire [ROBS-1:0] r_grant;
+  wire [ROBS-1:0] r_turn_grant;
+  wire [ROBS-1:0] r_all_grant;
   wire [ROB_W-1:0] r_grant_idx;
   wire r_cand_any;
 
@@ -350,6 +352,8 @@ module fl_axs_rob (
       .req_all(r_cand),
       .advance(r_grant_ram),
       .turn_any(r_turn_any),
+      .turn_grant(r_turn_grant),
+      .all_grant(r_all_grant),
       .grant(r_grant),
       .grant_idx(r_grant_idx),
       .any(r_cand_any)
@@ -359,31 +363,32 @@ module fl_axs_rob (
   wire [ROB_W-1:0] r_load_idx = r_grant_ram ? r_grant_idx : ret_idx;
   wire r_load_turn = r_grant_ram ? r_turn_any : (r_bypass && ret_in_turn);
 
-  // fields of the granted entry by an and-or over the one-hot grant, and of a bypassing line
-  // by its index; the late choice between them is the last mux before the r registers
+  // fields of both possible grants by an and-or over each one-hot grant, and of a bypassing
+  // line by its index; the late choices between them are the last muxes before the r registers
+  localparam integer FIELD_W = BEAT_W + AXI_ID_W + 4;
   wire [ROBS-1:0] ret_onehot = {{(ROBS - 1) {1'b0}}, 1'b1} << ret_idx;
   wire [ROBS-1:0] r_load_onehot = r_grant_ram ? r_grant : ret_onehot;
-  reg [BEAT_W-1:0] r_grant_beats;
-  reg [AXI_ID_W-1:0] r_grant_id;
-  reg r_grant_last;
-  reg [1:0] r_grant_resp;
-  reg r_grant_nodata;
+  reg [FIELD_W-1:0] r_turn_fields;
+  reg [FIELD_W-1:0] r_all_fields;
   always @(*) begin
-    r_grant_beats  = {BEAT_W{1'b0}};
-    r_grant_id     = {AXI_ID_W{1'b0}};
-    r_grant_last   = 1'b0;
-    r_grant_resp   = 2'd0;
-    r_grant_nodata = 1'b0;
+    r_turn_fields = {FIELD_W{1'b0}};
+    r_all_fields  = {FIELD_W{1'b0}};
     for (i = 0; i < ROBS; i = i + 1) begin
-      if (r_grant[i]) begin
-        r_grant_beats  = r_grant_beats | ent_beats[i];
-        r_grant_id     = r_grant_id | ent_id[i];
-        r_grant_last   = r_grant_last | ent_last[i];
-        r_grant_resp   = r_grant_resp | ent_resp[i];
-        r_grant_nodata = r_grant_nodata | ent_nodata[i];
+      if (r_turn_grant[i]) begin
+        r_turn_fields = r_turn_fields | {ent_beats[i], ent_id[i], ent_last[i], ent_resp[i], ent_nodata[i]};
+      end
+      if (r_all_grant[i]) begin
+        r_all_fields = r_all_fields | {ent_beats[i], ent_id[i], ent_last[i], ent_resp[i], ent_nodata[i]};
       end
     end
   end
+
+  wire [FIELD_W-1:0] r_grant_fields = r_turn_any ? r_turn_fields : r_all_fields;
+  wire [BEAT_W-1:0] r_grant_beats = r_grant_fields[FIELD_W-1-:BEAT_W];
+  wire [AXI_ID_W-1:0] r_grant_id = r_grant_fields[4+:AXI_ID_W];
+  wire r_grant_last = r_grant_fields[3];
+  wire [1:0] r_grant_resp = r_grant_fields[2:1];
+  wire r_grant_nodata = r_grant_fields[0];
 
   wire [BEAT_W-1:0] r_load_beats = r_grant_ram ? r_grant_beats : ent_beats[ret_idx];
   wire [AXI_ID_W-1:0] r_load_id = r_grant_ram ? r_grant_id : ent_id[ret_idx];

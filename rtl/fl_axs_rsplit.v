@@ -253,7 +253,9 @@ module fl_axs_rsplit (
   wire unused_split = ^{ar_last[PAGE_W-1:0], ar_set[SET_W-1:1], next_set[SET_W-1:1],
       ar_cont[OFF_W-1:0], sel_run[BEAT_W], s_aruser};
 
-  assign split_take = split_fire && (slot_err[split_idx] || (!retry_go && rd_accept));
+  // flags of the granted slot by its one-hot grant, which arrives before the encoded index
+  wire sel_err = |(split_grant & slot_err);
+  assign split_take = split_fire && (sel_err || (!retry_go && rd_accept));
   wire [SLOTS-1:0] slot_done = split_grant & {SLOTS{split_take && sel_fits}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -265,8 +267,8 @@ module fl_axs_rsplit (
   end
 
   // outputs
-  wire sel_pipe = slot_pipe[split_idx];
-  wire split_port = split_fire && !slot_err[split_idx];
+  wire sel_pipe = |(split_grant & slot_pipe);
+  wire split_port = split_fire && !sel_err;
 
   assign axs_rd_valid[0] = retry_go ? !retry_pipe : (split_port && !sel_pipe);
   assign axs_rd_valid[1] = retry_go ? retry_pipe : (split_port && sel_pipe);

@@ -5,6 +5,8 @@ module fl_axs_turn_arb (
     req_all,
     advance,
     turn_any,
+    turn_grant,
+    all_grant,
     grant,
     grant_idx,
     any
@@ -18,6 +20,8 @@ module fl_axs_turn_arb (
   input wire [N-1:0] req_all;
   input wire advance;
   output wire turn_any;
+  output wire [N-1:0] turn_grant;
+  output wire [N-1:0] all_grant;
   output wire [N-1:0] grant;
   output reg [IDX_W-1:0] grant_idx;
   output wire any;
@@ -53,17 +57,23 @@ module fl_axs_turn_arb (
   wire [N-1:0] next_all = all_any_above ? below_all_above : below_all;
 
   assign turn_any = |req_turn;
+  assign turn_grant = grant_turn;
+  assign all_grant = grant_all;
   assign grant = turn_any ? grant_turn : grant_all;
   assign any = turn_any | (|req_all);
 
+  // both grants are encoded before the choice, for the same reason
+  reg [IDX_W-1:0] turn_idx;
+  reg [IDX_W-1:0] all_idx;
   integer i;
   always @(*) begin
-    grant_idx = {IDX_W{1'b0}};
+    turn_idx = {IDX_W{1'b0}};
+    all_idx  = {IDX_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      if (grant[i]) begin
-        grant_idx = grant_idx | i[IDX_W-1:0];
-      end
+      if (grant_turn[i]) turn_idx = turn_idx | i[IDX_W-1:0];
+      if (grant_all[i]) all_idx = all_idx | i[IDX_W-1:0];
     end
+    grant_idx = turn_any ? turn_idx : all_idx;
   end
 
   always @(posedge clk or negedge rst_n) begin
