@@ -366,6 +366,15 @@ module fl_pfe (
 
   wire pq_insert = cand_valid_q & ~(|pq_dup);
 
+  // range test of every queued line at once, so that a pick only selects a result
+  reg [PQ_DEPTH-1:0] pq_in_range;
+  always @(*) begin
+    for (n = 0; n < PQ_DEPTH; n = n + 1) begin
+      pq_in_range[n] = mnt_rng_active && pq_addr_q[n*LA_W+:LA_W] >= mnt_rng_base &&
+          pq_addr_q[n*LA_W+:LA_W] <= mnt_rng_limit;
+    end
+  end
+
   // probe register toward the pipes
   reg prb_valid_q;
   reg [LA_W-1:0] prb_addr_q;
@@ -386,16 +395,14 @@ module fl_pfe (
 
   // lines sent back by the pipe go first, once their partition holds a token again
   wire hold_any = |pq_hold_ready;
-  wire [LA_W-1:0] hold_addr = pq_addr_q[hold_idx*LA_W+:LA_W];
-  wire hold_in_range = mnt_rng_active && hold_addr >= mnt_rng_base && hold_addr <= mnt_rng_limit;
+  wire hold_in_range = pq_in_range[hold_idx];
   wire hold_take = hold_any & send_open;
   wire hold_send = hold_take & ~hold_in_range;
   wire hold_drop = hold_take & hold_in_range;
 
   // a head whose partition has run out of tokens is parked beside the returned lines
   wire [PQ_W-1:0] head_idx = sendq_idx_q[sendq_head_q*PQ_W+:PQ_W];
-  wire [LA_W-1:0] head_addr = pq_addr_q[head_idx*LA_W+:LA_W];
-  wire head_in_range = mnt_rng_active && head_addr >= mnt_rng_base && head_addr <= mnt_rng_limit;
+  wire head_in_range = pq_in_range[head_idx];
   wire head_park = ~qos_pf_token[pq_part_q[head_idx*PART_W+:PART_W]] & ~head_in_range;
   wire pq_pop = (sendq_count_q != {PQ_CNT_W{1'b0}}) & (head_park | head_in_range | (send_open & ~hold_take));
   wire pop_park = pq_pop & head_park;
