@@ -51,7 +51,7 @@ KNOWN_LIST := dv/known_issues.list
 KNOWN := $(shell test -f $(KNOWN_LIST) && sed -e 's/\#.*//' $(KNOWN_LIST) | awk '$$1 == "$(BUILD)" || $$1 == "all" {print $$2}')
 
 .PHONY: pnr-unit pnr-report equiv gls gls-reset
-.PHONY: all lint lint-lists elab test tools-check model coverage coverage-build formal mutants synth pnr clean FORCE
+.PHONY: all lint lint-lists elab test tools-check model coverage coverage-build formal mutants mutant-proofs synth pnr clean FORCE
 .PHONY: $(UNITS:%=unit-%) $(TESTS:%=test-%) $(TESTS:%=cov-%)
 
 all: lint test elab
@@ -174,9 +174,14 @@ model:
 	@test -x model/run.sh || { echo "model: model/run.sh is missing"; exit 1; }
 	model/run.sh
 
-# one-line rtl faults of mutants/table.tsv, each against its unit test
+# one-line rtl faults of mutants/table.tsv, each against its unit test, then the equivalence
+# proofs of the waived rows
 mutants:
-	@mutants/run.sh
+	@status=0; mutants/run.sh || status=1; mutants/prove.sh || status=1; exit $$status
+
+# equivalence proofs of the waived mutants alone
+mutant-proofs:
+	@mutants/prove.sh
 
 # line and branch coverage of rtl/: one instrumented testbench per build, every test of the list on it
 COV_DIR := $(OUT)/cov/$(BUILD)
