@@ -14,7 +14,11 @@ review and rows S1 to S6 from a second one. Rows P1 to P3 were found later by
 the line protocol models, which checked the rules of the reviewed plan. Rows
 T1 to T4 come from the review of a later change, which moved the MSHR target
 lists from flops into two-port RAMs. That review worked from the
-specification, the microarchitecture manual and the change alone.
+specification, the microarchitecture manual and the change alone. A second
+change, which takes the wake events through a register at the slave, was
+reviewed the same way. Its cases (an event in the answer cycle, an event in
+the cycle before it, events of two classes in turn, reset, and the retry share
+of a partition at its quota) showed no fault, so it adds no row.
 
 .. list-table::
    :header-rows: 1
