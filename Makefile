@@ -365,7 +365,7 @@ gls-reset: $(GLS_OUT)/reset.f
 
 # proofs at the formal build, each one must end PASS
 formal:
-	@formal/run.sh
+	@FORMAL_OUT=$(OUT)/formal formal/run.sh
 
 clean:
 	rm -rf $(OUT)

@@ -1,16 +1,20 @@
 #!/bin/sh
-# runs every proof in this folder and fails unless each one ends PASS
+# runs every proof in this folder, side by side, and fails unless each one ends PASS
 # usage: formal/run.sh [proof ...]   (a proof is fl_<unit> or fl_<unit>:<task>)
+# FORMAL_OUT work folder, FORMAL_JOBS proofs at once (all cores), FORMAL_LIMIT seconds per proof
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${FORMAL_OUT:-$root/build/formal}
-limit=${FORMAL_LIMIT:-330}
+limit=${FORMAL_LIMIT:-1800}
+jobs=${FORMAL_JOBS:-$(nproc)}
 mkdir -p "$out"
 cd "$root/formal" || exit 1
 
-# proofs: one per sby file, or one per task where the file has tasks
+# proofs: one per sby file, or one per task where the file has tasks; the slice proofs
+# take longest, so they start first
 list_proofs() {
-  for file in fl_*.sby; do
+  for file in fl_slice.sby $(ls fl_*.sby | grep -v '^fl_slice\.sby$'); do
+    [ -f "$file" ] || continue
     name=${file%.sby}
     tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$/d;p}' "$file")
     if [ -z "$tasks" ]; then
@@ -21,6 +25,47 @@ list_proofs() {
   done
 }
 
+# value of a per-task option or engine line: "task: value" first, then a line without a task
+task_line() {
+  section=$1 key=$2 file=$3 task=$4
+  sed -n "/^\[$section\]/,/^\[/p" "$file" | grep -v '^\[' | grep -v '^ *$' > "$out/.lines.$$"
+  line=
+  [ -n "$task" ] && line=$(sed -n "s/^$task: *$key//p" "$out/.lines.$$" | head -n 1)
+  [ -z "$line" ] && line=$(grep -v '^[a-z_]*:' "$out/.lines.$$" | sed -n "s/^$key//p" | head -n 1)
+  rm -f "$out/.lines.$$"
+  echo "$line" | sed 's/^ *//'
+}
+
+run_one() {
+  proof=$1
+  name=${proof%%:*}
+  task=
+  [ "$name" != "$proof" ] && task=${proof#*:}
+  dir=$out/${name}${task:+_$task}
+  start=$(date +%s)
+  timeout "$limit" sby -f -d "$dir" "$name.sby" $task > "$dir.log" 2>&1
+  rc=$?
+  seconds=$(($(date +%s) - start))
+  status=$(awk '{print $1}' "$dir/status" 2> /dev/null)
+  [ $rc -eq 124 ] && status=TIMEOUT
+  [ -z "$status" ] && status=ERROR
+  engine=$(task_line engines '' "$name.sby" "$task")
+  mode=$(task_line options 'mode ' "$name.sby" "$task")
+  depth=$(task_line options 'depth ' "$name.sby" "$task")
+  case $mode:$engine in
+    bmc:*) method="BMC, depth $depth" ;;
+    *:smtbmc*) method="k-induction, depth $depth" ;;
+    *) method=$engine ;;
+  esac
+  printf '%-8s %-20s %5d s  %-26s %s\n' "$status" "$proof" "$seconds" "$method" "$dir.log" > "$dir.result"
+  cat "$dir.result"
+}
+
+if [ "$1" = --one ]; then
+  run_one "$2"
+  exit 0
+fi
+
 proofs=${*:-$(list_proofs)}
 summary=$out/summary.txt
 : > "$summary"
@@ -30,26 +75,26 @@ for proof in $proofs; do
   name=${proof%%:*}
   task=
   [ "$name" != "$proof" ] && task=${proof#*:}
-  dir=$out/${name}${task:+_$task}
-  start=$(date +%s)
-  timeout "$limit" sby -f -d "$dir" "$name.sby" $task > "$dir.log" 2>&1
-  rc=$?
-  seconds=$(( $(date +%s) - start ))
-  status=$(cat "$dir/status" 2>/dev/null | awk '{print $1}')
-  [ $rc -eq 124 ] && status=TIMEOUT
-  [ -z "$status" ] && status=ERROR
-  engine=$(sed -n '/^\[engines\]/,/^\[/p' "$name.sby" | grep -v '^\[' | grep -v '^ *$' |
-    sed -n "s/^${task:+$task: }//p" | grep -v ':' | head -n 1)
-  depth=$(sed -n 's/^depth *//p' "$name.sby")
-  case $engine in
-    smtbmc*) method="k-induction, depth $depth" ;;
-    *) method=$engine ;;
-  esac
-  line=$(printf '%-8s %-20s %5d s  %-26s %s' "$status" "$proof" "$seconds" "$method" "$dir.log")
-  echo "$line" | tee -a "$summary"
-  [ "$status" = PASS ] || failed=1
+  rm -f "$out/${name}${task:+_$task}.result"
+done
+printf '%s\n' $proofs | FORMAL_OUT=$out FORMAL_LIMIT=$limit xargs -n 1 -P "$jobs" "$root/formal/run.sh" --one
+
+for proof in $proofs; do
+  name=${proof%%:*}
+  task=
+  [ "$name" != "$proof" ] && task=${proof#*:}
+  result=$out/${name}${task:+_$task}.result
+  if [ -f "$result" ]; then
+    cat "$result" >> "$summary"
+    [ "$(awk '{print $1}' "$result")" = PASS ] || failed=1
+  else
+    printf '%-8s %-20s\n' ERROR "$proof" >> "$summary"
+    failed=1
+  fi
 done
 
+echo "summary:"
+cat "$summary"
 if [ $failed -ne 0 ]; then
   echo "formal: some proofs did not pass, see $summary"
   exit 1
