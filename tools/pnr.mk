@@ -10,7 +10,8 @@ PNR_MACRO_PLACER_ARGS := -use_full_halo
 
 # the router keeps the virtual clock of the port delays aligned with the tree at every step, the
 # repairs of clock tree synthesis included, so the stock hook that sets it once after them is left out
-PNR_PORT_CLOCKS := PNR_ALIGN_VIRTUAL_CLOCKS=1 POST_CTS_TCL=
+# PNR_ALIGN_VIRTUAL_CLOCKS=1 did not reach the steps of the flow, so the command is given in a hook
+PNR_PORT_CLOCKS := POST_DETAIL_PLACE_TCL=$(abspath $(FLOW_TOOLS)/pnr_port_clocks.tcl) POST_CTS_TCL=
 
 # $(call pnr_flow_cmd,CONFIG,WORK_DIR,UNIT,NETLIST)
 pnr_flow_cmd = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
