@@ -248,8 +248,9 @@ include syn/synth.mk
 
 # layout of the slice unit by unit, each unit from pnr/config.mk and the synthesis constraints
 # the units whose RAMs are macros in the small build are laid out there, the others in the formal build
-PNR_LAYOUTS := fl_qos.formal fl_thr.formal fl_pfe.formal fl_mnt.formal fl_csr.formal fl_mem.formal \
-  fl_wbb.formal fl_msh.formal fl_axs.formal fl_tag.small fl_dat_bank.small fl_axs_rob.small
+# the largest come first, so that make -j starts them first
+PNR_LAYOUTS := fl_dat_bank.small fl_axs_rob.small fl_tag.small fl_axs.formal fl_msh.formal fl_wbb.formal \
+  fl_mem.formal fl_csr.formal fl_thr.formal fl_mnt.formal fl_pfe.formal fl_qos.formal
 PNR_OUT := $(OUT)/pnr
 PNR_CONFIG := pnr/config.mk
 PNR_COMMIT := $(shell git describe --always --dirty=+ 2> /dev/null || echo unknown)
