@@ -188,19 +188,22 @@ module fl_axs_rsplit (
 
   // partitions take turns, then bursts of one partition round-robin: the partition after the
   // last one served wins, so a partition with many bursts cannot take more than its turn
+  // the distance part + ~split_last orders the partitions above the last one first, then
+  // the rest, each by number; the wrap bit and a compare of the parts alone give that order
+  // without an adder in the path
   reg [PART_W-1:0] split_last_q;
-  reg [PART_W-1:0] slot_dist[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_wrap;
   reg [SLOTS-1:0] port_pick;
   integer b;
   integer c;
   always @(*) begin
     for (b = 0; b < SLOTS; b = b + 1) begin
-      slot_dist[b] = slot_part[b] + ~split_last_q;
+      slot_wrap[b] = (slot_part[b] <= split_last_q);
     end
     for (b = 0; b < SLOTS; b = b + 1) begin
       port_pick[b] = port_cand[b];
       for (c = 0; c < SLOTS; c = c + 1) begin
-        if (port_cand[c] && (slot_dist[c] < slot_dist[b])) begin
+        if (port_cand[c] && ({slot_wrap[c], slot_part[c]} < {slot_wrap[b], slot_part[b]})) begin
           port_pick[b] = 1'b0;
         end
       end
@@ -253,8 +256,17 @@ module fl_axs_rsplit (
   wire unused_split = ^{ar_last[PAGE_W-1:0], ar_set[SET_W-1:1], next_set[SET_W-1:1],
       ar_cont[OFF_W-1:0], sel_run[BEAT_W], s_aruser};
 
-  // flags of the granted slot by its one-hot grant, which arrives before the encoded index
+  // flags and partition of the granted slot by its one-hot grant, which arrives before the
+  // encoded index
   wire sel_err = |(split_grant & slot_err);
+  reg [PART_W-1:0] sel_part;
+  always @(*) begin
+    sel_part = {PART_W{1'b0}};
+    for (b = 0; b < SLOTS; b = b + 1) begin
+      if (split_grant[b]) sel_part = sel_part | slot_part[b];
+    end
+  end
+
   assign split_take = split_fire && (sel_err || (!retry_go && rd_accept));
   wire [SLOTS-1:0] slot_done = split_grant & {SLOTS{split_take && sel_fits}};
 
@@ -262,7 +274,7 @@ module fl_axs_rsplit (
     if (!rst_n) begin
       split_last_q <= {PART_W{1'b0}};
     end else if (split_take) begin
-      split_last_q <= slot_part[split_idx];
+      split_last_q <= sel_part;
     end
   end
 
@@ -273,7 +285,7 @@ module fl_axs_rsplit (
   assign axs_rd_valid[0] = retry_go ? !retry_pipe : (split_port && !sel_pipe);
   assign axs_rd_valid[1] = retry_go ? retry_pipe : (split_port && sel_pipe);
   assign axs_rd_addr = retry_go ? retry_addr : sel_addr[PA_W-1:OFF_W];
-  assign axs_rd_part = retry_go ? retry_part : slot_part[split_idx];
+  assign axs_rd_part = retry_go ? retry_part : sel_part;
   assign axs_rd_rob = retry_go ? retry_idx : rob_free_idx;
 
   assign alloc_fire = split_take;
@@ -282,7 +294,7 @@ module fl_axs_rsplit (
   assign alloc_last = sel_fits;
   assign alloc_resp = slot_resp[split_idx];
   assign alloc_addr = sel_addr[PA_W-1:OFF_W];
-  assign alloc_part = slot_part[split_idx];
+  assign alloc_part = sel_part;
   assign alloc_pipe = sel_pipe;
 
   // slot state
