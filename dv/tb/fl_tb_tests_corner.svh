@@ -4,8 +4,9 @@
   task t_fill_victim_merge();
     int hold = 2500;
     int reached = 0;
+    int held = 0;
     int rounds = 0;
-    int per_slice = (cfg.slices > 2) ? 1 : 3;
+    int per_slice = (cfg.slices > 2) ? 2 : 4;
     env.set_memory(100, 100, 100);
     env.part_write(1, PREG_WAYS, 32'h1);
     env.part_write(2, PREG_WAYS, 32'h0);
@@ -13,6 +14,7 @@
     settle();
     start_aw_watch();
     start_ar_watch();
+    env.model.log_commits = 1;
     for (int s = 0; s < cfg.slices; s++)
       for (int round = 0; round < per_slice; round++) begin
         int st = $urandom_range(cfg.sets - 1);
@@ -23,6 +25,7 @@
         fl_burst wx;
         fl_burst r;
         longint t_free;
+        bit by_write;
         bit hit;
 
         w = full_write(v, 12'h730, 1);
@@ -31,8 +34,15 @@
         env.mem[s].lat_min = 400;
         env.mem[s].lat_max = 400;
 
-        // the read miss evicts v and starts x's fill, then the write joins it
-        rx = env.read(x, 0, 6, INCR, 12'h731, 1);
+        // A miss of x evicts v and starts x's fill, and then the write arrives.
+        // After a partial write miss it joins the fill; after a read miss it is
+        // held until the fill, so the read does not see it.
+        by_write = (round % 2 == 0);
+        if (by_write) begin
+          rx = env.write(x, 0, 6, INCR, 12'h731, 1);
+          rx.wstrb[0] = 64'hF000_0000_0000_000F;
+          rx.compute();
+        end else rx = env.read(x, 0, 6, INCR, 12'h731, 1);
         rx.expect_resp = OKAY;
         while (!mem_ar_cycle.exists(x >> 6) && cycle < t_free) env.tick();
         env.tick($urandom_range(30));
@@ -45,14 +55,16 @@
         env.mem[s].lat_min = 100;
         env.mem[s].lat_max = 100;
 
-        // the write came after x's memory read and before its data, with v unsent
+        // the write came after x's memory read and before its data, with v
+        // unsent, and committed as a merge into x's miss
         hit = wx.done && mem_ar_cycle.exists(x >> 6) && wx.t_addr > mem_ar_cycle[x>>6] &&
             mem_r_cycle.exists(x >> 6) && wx.t_addr < mem_r_cycle[x>>6] && aw_count(v) == 0;
-        if (hit) reached++;
+        if (hit && by_write && merged(x, wx.t_addr)) reached++;
+        if (hit && !by_write) held++;
         if (wx.done && mem_r_cycle.exists(x >> 6) && wx.t_done < mem_r_cycle[x>>6])
           env.error($sformatf("slice %0d: B of the write to 0x%0h before the fill it merged with", s, x));
-        env.note($sformatf("fill_victim_merge: slice %0d round %0d, write %0d cycles after x's memory read, %0d before its data, v %s",
-                           s, round, mem_ar_cycle.exists(x >> 6) ? wx.t_addr - mem_ar_cycle[x>>6] : -1,
+        env.note($sformatf("fill_victim_merge: slice %0d round %0d, %s miss, write %0d cycles after x's memory read, %0d before its data, v %s",
+                           s, round, by_write ? "write" : "read", mem_ar_cycle.exists(x >> 6) ? wx.t_addr - mem_ar_cycle[x>>6] : -1,
                            mem_r_cycle.exists(x >> 6) ? mem_r_cycle[x>>6] - wx.t_addr : -1,
                            aw_count(v) == 0 ? "unsent" : "sent"));
 
@@ -72,10 +84,19 @@
           env.error($sformatf("slice %0d: line 0x%0h lost the bytes of the merged write", s, x));
         env.drain();
       end
-    env.note($sformatf("fill_victim_merge: the write met the fill in flight with its victim unsent in %0d of %0d rounds",
-                       reached, rounds));
-    if (reached == 0) env.error("no write met x's fill in flight with the victim unsent, so the case was not reached");
+    env.note($sformatf("fill_victim_merge: with the victim unsent, a write merged into the fill in flight in %0d rounds and was held behind a read in %0d, of %0d",
+                       reached, held, rounds));
+    if (reached == 0) env.error("no write merged into x's fill in flight with the victim unsent, so the case was not reached");
   endtask
+
+  // a write to line a committed as MERGE after the given cycle
+  function bit merged(addr_t a, longint after);
+    foreach (env.model.commit_log[i])
+      if (env.model.commit_log[i].src == MSRC_WRITE && env.model.commit_log[i].out == MOUT_MERGE &&
+          env.model.commit_log[i].addr == (a >> 6) && env.model.commit_log[i].cycle > after)
+        return 1;
+    return 0;
+  endfunction
 
   // A stream prefetches into a page while a clean-invalidate of the page
   // starts. No prefetch may allocate in the range while it runs, and no line
@@ -96,6 +117,7 @@
         int first;
         int early = 0;
         int late = 0;
+        longint latest = 0;
         int valid_after = 0;
         int in_flight = 0;
         longint t_cmd;
@@ -134,7 +156,10 @@
           alloc_rec_t a = env.model.alloc_log[j];
           if ((a.la >> 6) != (page >> 12) || !a.prefetch) continue;
           if (a.cycle <= t_cmd) early++;
-          else if (a.cycle > t_cmd + 6) late++;
+          else if (a.cycle > t_cmd + 6) begin
+            late++;
+            if (a.cycle - t_cmd > latest) latest = a.cycle - t_cmd;
+          end
         end
         for (int i = 0; i < 64; i++)
           if (env.model.get_set(s, cfg.set_of(page + addr_t'(64 * i))).find((page >> 6) + addr_t'(i)) >= 0)
@@ -144,8 +169,8 @@
         env.note($sformatf("range_prefetch_race: slice %0d round %0d, %0d prefetches before the command, %0d fills in flight at it, %0d prefetches after it, %0d lines valid at DONE",
                            s, round, early, in_flight, late, valid_after));
         if (late != 0)
-          env.error($sformatf("slice %0d: %0d prefetch allocations in page 0x%0h after its clean-invalidate started", s,
-                              late, page));
+          env.error($sformatf("slice %0d: %0d prefetch allocations in page 0x%0h after its clean-invalidate started, the last %0d cycles after the command",
+                              s, late, page, latest));
         if (valid_after != 0)
           env.error($sformatf("slice %0d: %0d lines of page 0x%0h valid at DONE of its clean-invalidate", s,
                               valid_after, page));

@@ -70,24 +70,27 @@
     int pick = $urandom_range(99);
     bit [3:0] op;
 
-    // walks over every set take tens of thousands of cycles under traffic in
-    // the large build, so it gets range and set/way operations only
-    if (cfg.slices > 2) pick = pick % 60;
-    if (pick < 40) begin
+    // A walk over every set takes tens of thousands of cycles under traffic,
+    // so a phase gets at most one, after eight shorter operations, and the
+    // large build none.
+    if (pick >= 80 && (rc_walked || rc_phase_ops < 8 || cfg.slices > 2)) pick = pick % 80;
+    if (pick >= 80) rc_walked = 1;
+    rc_phase_ops++;
+    if (pick < 50) begin
       addr_t base = pages[s][$urandom_range(pages[s].size() - 1)] + addr_t'(64 * $urandom_range(63));
       bit [3:0] range_ops[3] = '{MOP_CLEAN_RANGE, MOP_INV_RANGE, MOP_CINV_RANGE};
       op = range_ops[$urandom_range(2)];
       env.maint(op, 0, 0, 0, base, 32'($urandom_range(8192)));
-    end else if (pick < 60) begin
+    end else if (pick < 80) begin
       bit [3:0] way_ops[3] = '{MOP_CLEAN_WAY, MOP_INV_WAY, MOP_CINV_WAY};
       addr_t a = conflict_lines[s][$urandom_range(conflict_lines[s].size() - 1)];
       op = way_ops[$urandom_range(2)];
       env.maint(op, 0, $urandom_range(cfg.ways - 1), cfg.set_of(a));
-    end else if (pick < 75) begin
+    end else if (pick < 88) begin
       bit [3:0] part_ops[3] = '{MOP_CLEAN_PART, MOP_INV_PART, MOP_CINV_PART};
       op = part_ops[$urandom_range(2)];
       env.maint(op, $urandom_range(cfg.parts - 1));
-    end else if (pick < 90) begin
+    end else if (pick < 94) begin
       op = MOP_RELEASE_PART;
       env.maint(op, $urandom_range(cfg.parts - 1));
     end else begin
@@ -101,9 +104,13 @@
 
   // maintenance about every 800 cycles until the phase stops
   bit rc_maint_busy;
+  bit rc_walked;
+  int rc_phase_ops;
 
   task random_maint_loop();
     rc_maint_busy = 1;
+    rc_walked = 0;
+    rc_phase_ops = 0;
     while (!rc_stop) begin
       env.tick($urandom_range(600, 200));
       if (!rc_stop && $urandom_range(1) == 0) random_maint();
@@ -299,4 +306,9 @@
       $display("random_config: tag errors %0d single, %0d double; data errors %0d single, %0d double; %0d memory errors",
                rc_injected[0], rc_injected[1], rc_injected[2], rc_injected[3], rc_mem_errors);
     if (rc_draws < 2 * rc_phases) env.error($sformatf("only %0d configuration draws", rc_draws));
+    begin
+      int ops = 0;
+      foreach (rc_maint_ops[i]) ops += rc_maint_ops[i];
+      if (ops < rc_phases) env.error($sformatf("only %0d maintenance operations under traffic", ops));
+    end
   endtask
