@@ -231,7 +231,11 @@ stream of demand reads. A clean of a dirty line pushes a victim, reads
 the row and clears the dirty bit. An invalidate writes the entry to zero.
 Set/way invalidate and clean-invalidate without the partition filter rewrite a
 lost way, which is the only way out of the lost state. ``MOP_RELEASE_WAY``
-clears the retained bit of a line owned by ``mnt_req_part``.
+clears the retained bit of a line owned by ``mnt_req_part``. A busy way does
+not hold it back. The release leaves the data alone, and the only tag write a
+fill can cause is the invalidation after a fill error, which clears the
+retained bit as well. Its monitor record can therefore show the way busy, and
+a release step on a prefetch line in flight is a record with no change.
 
 Lookups of address operations (``tag_blk_mnt``) and maintenance pushes
 (``tag_bcmd_mnt``) are marked for ``fl_wbb`` (see Write-back buffer).
