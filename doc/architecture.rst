@@ -169,20 +169,22 @@ Stage  Work
        (``tag_mlk``), write-back buffer lookup (``tag_blk``) and, for a write,
        the write-data buffer read. All answers are registered by their owners.
 3      SECDED decode of every way, tag compare, hit and lost vectors,
-       replacement-state parity check. The RAM outputs and lookup answers are
-       captured in a register when stage 3 is stalled, because they are valid
-       for one cycle only.
-4      ``fl_tag_dec`` decides the outcome, builds the new tag row and
+       replacement-state parity check. The results are captured in a
+       register when stage 3 is stalled, because the RAM outputs and lookup
+       answers they come from are valid for one cycle only. The compare does
+       not wait for the correction (see Tag compare).
+4      ``fl_tag_dec`` decides the outcome, the edit of the tag row, the new
        replacement-state row and the owner commands, and ``fl_tag_victim``
-       picks the victim and the aged RRPVs. A read hit issues its data-bank
-       read from here. A merge already ruled out by the stage-3 MSHR answer
-       (filling, targets full, or a write behind a waiting read) becomes a
-       refusal here.
-5      Commit (see Commit protocol). Adoption is decided with the pipe's LFSR
-       as it stands at the commit. The row is pushed into the tag write buffer
-       and the replacement state is written. Answers, events, triggers, error
-       reports and the monitor record are registered and appear one cycle
-       later.
+       picks the victim and the aged RRPVs. The edit names one way (the
+       decision's way) with a mask of the entry bits it keeps and the bits it
+       sets. A read hit issues its data-bank read from here. A merge already
+       ruled out by the stage-3 MSHR answer (filling, targets full, or a write
+       behind a waiting read) becomes a refusal here.
+5      Commit (see Commit protocol). The edit is applied to the stage-4 row
+       here, and adoption is decided with the pipe's LFSR as it stands at the
+       commit. The row is pushed into the tag write buffer and the replacement
+       state is written. Answers, events, triggers, error reports and the
+       monitor record are registered and appear one cycle later.
 =====  ========================================================================
 
 ``fl_tag`` holds the tag banks, the replacement-state array, the stage-2
@@ -196,8 +198,8 @@ Module            Contents
                   and event history of stages 2 to 5, advance and hold
 ``fl_tag_s3``     Stall capture, SECDED decode, compare, parity check
 ``fl_tag_s4``     Stage-4 registers, ``fl_tag_dec``, data-bank read
-``fl_tag_s5``     Stage-5 registers, commit, row encode, owner commands,
-                  answers, events and the commit monitor
+``fl_tag_s5``     Stage-5 registers, commit, row edit and encode, owner
+                  commands, answers, events and the commit monitor
 ================  ============================================================
 
 Arbitration order is demand first, then fill-side updates, maintenance and
@@ -216,6 +218,16 @@ skid register.
 A held stage 2 keeps its tag row in a hold register and does not read the bank
 again, because the tag write buffer that a waiting stage 5 may need drains only
 into a bank that stage 2 is not reading.
+
+Tag compare
+-----------
+
+A way hits when its corrected entry is valid, not lost and holds the request's
+tag. Stage 3 finds this from the stored entry and the syndrome in parallel with
+the correction. Let the difference be the stored tag XOR the request's tag. The
+corrected tag matches when the difference is zero and the syndrome names no tag
+bit, or when the difference has exactly one bit set and the syndrome equals the
+check bits of the difference, which is the syndrome of that single bit.
 
 Maintenance requests
 --------------------

@@ -10,7 +10,9 @@ module fl_tag_dec_prop #(
     dec_ev_alloc,
     dec_way,
     dec_tag_we,
-    dec_payload_new
+    dec_edit,
+    dec_edit_keep,
+    dec_edit_set
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -28,7 +30,9 @@ module fl_tag_dec_prop #(
   input logic dec_ev_alloc;
   input logic [WAY_W-1:0] dec_way;
   input logic dec_tag_we;
-  input logic [WAYS*TENT_W-1:0] dec_payload_new;
+  input logic dec_edit;
+  input logic [TENT_W-1:0] dec_edit_keep;
+  input logic [TENT_W-1:0] dec_edit_set;
 
   logic [WAYS-1:0] mask;
   logic [WAYS-1:0] retained;
@@ -42,7 +46,8 @@ module fl_tag_dec_prop #(
     for (int w = 0; w < WAYS; w++) begin
       logic [TENT_W-1:0] old_entry, new_entry;
       old_entry = dec_payload[w*TENT_W+:TENT_W];
-      new_entry = dec_payload_new[w*TENT_W+:TENT_W];
+      // the edit as stage 5 applies it to the way of the decision
+      new_entry = (dec_edit && dec_way == w) ? ((old_entry & dec_edit_keep) | dec_edit_set) : old_entry;
       retained[w] = old_entry[TP_VALID] && old_entry[TP_RETAINED] && !dec_ue[w];
       // a retained line keeps its tag, owner, valid and retained bits; only dirty may change
       if (demand_or_probe && retained[w] && dec_tag_we &&
@@ -78,5 +83,7 @@ bind fl_tag_dec fl_tag_dec_prop #(
     .dec_ev_alloc(dec_ev_alloc),
     .dec_way(dec_way),
     .dec_tag_we(dec_tag_we),
-    .dec_payload_new(dec_payload_new)
+    .dec_edit(dec_edit),
+    .dec_edit_keep(dec_edit_keep),
+    .dec_edit_set(dec_edit_set)
 );

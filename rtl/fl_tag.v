@@ -711,7 +711,10 @@ module fl_tag (
   wire tag_dop_wr_s4;
   wire [WAY_W-1:0] tag_way_s4;
   wire tag_tag_we_s4;
-  wire [WAYS*TENT_W-1:0] tag_payload_new_s4;
+  wire tag_edit_s4;
+  wire [TENT_W-1:0] tag_edit_keep_s4;
+  wire [TENT_W-1:0] tag_edit_set_s4;
+  wire [WAYS*TENT_W-1:0] tag_payload_s4;
   wire [WAYS-1:0] tag_lost_keep_s4;
   wire tag_rs_we_s4;
   wire [RS_BITS-1:0] tag_rs_new_s4;
@@ -789,7 +792,9 @@ module fl_tag (
       .tag_dop_wr_s4(tag_dop_wr_s4),
       .tag_way_s4(tag_way_s4),
       .tag_tag_we_s4(tag_tag_we_s4),
-      .tag_payload_new_s4(tag_payload_new_s4),
+      .tag_edit_s4(tag_edit_s4),
+      .tag_edit_keep_s4(tag_edit_keep_s4),
+      .tag_edit_set_s4(tag_edit_set_s4),
       .tag_lost_keep_s4(tag_lost_keep_s4),
       .tag_rs_we_s4(tag_rs_we_s4),
       .tag_rs_new_s4(tag_rs_new_s4),
@@ -811,6 +816,7 @@ module fl_tag (
       .tag_merge_block_s4(tag_merge_block_s4),
       .tag_refused_s4(tag_refused_s4),
       .tag_keep_s4(tag_keep_s4),
+      .tag_payload_s4(tag_payload_s4),
       .tag_midx_s4(tag_midx_s4),
       .tag_busy_s4(tag_busy_s4),
       .tag_widx_s4(tag_widx_s4),
@@ -826,6 +832,8 @@ module fl_tag (
       .clk(clk),
       .rst_n(rst_n),
       .tag_hold_s5(tag_hold_s5),
+      .tag_adv(tag_adv),
+      .tag_valid_s4(tag_valid_s4),
       .tag_valid_s5(tag_valid_s5),
       .tag_req_s5(tag_req_s5),
       .tag_saw_s5(tag_saw_s5),
@@ -848,7 +856,9 @@ module fl_tag (
       .tag_dop_wr_s4(tag_dop_wr_s4),
       .tag_way_s4(tag_way_s4),
       .tag_tag_we_s4(tag_tag_we_s4),
-      .tag_payload_new_s4(tag_payload_new_s4),
+      .tag_edit_s4(tag_edit_s4),
+      .tag_edit_keep_s4(tag_edit_keep_s4),
+      .tag_edit_set_s4(tag_edit_set_s4),
       .tag_lost_keep_s4(tag_lost_keep_s4),
       .tag_rs_we_s4(tag_rs_we_s4),
       .tag_rs_new_s4(tag_rs_new_s4),
@@ -870,6 +880,7 @@ module fl_tag (
       .tag_merge_block_s4(tag_merge_block_s4),
       .tag_refused_s4(tag_refused_s4),
       .tag_keep_s4(tag_keep_s4),
+      .tag_payload_s4(tag_payload_s4),
       .tag_midx_s4(tag_midx_s4),
       .tag_busy_s4(tag_busy_s4),
       .tag_widx_s4(tag_widx_s4),

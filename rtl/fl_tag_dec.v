@@ -39,7 +39,9 @@ module fl_tag_dec (
     dec_dop_wr,
     dec_way,
     dec_tag_we,
-    dec_payload_new,
+    dec_edit,
+    dec_edit_keep,
+    dec_edit_set,
     dec_lost_keep,
     dec_rs_we,
     dec_rstate_new,
@@ -79,6 +81,8 @@ module fl_tag_dec (
   localparam integer TP_RETAINED = TAG_W + PART_W + 1;
   localparam integer TP_DIRTY = TAG_W + PART_W + 2;
   localparam integer TP_VALID = TAG_W + PART_W + 3;
+  localparam [TENT_W-1:0] ENT_DIRTY = {{(TENT_W - 1) {1'b0}}, 1'b1} << TP_DIRTY;
+  localparam [TENT_W-1:0] ENT_RETAINED = {{(TENT_W - 1) {1'b0}}, 1'b1} << TP_RETAINED;
 
   // replacement state fields of one way
   localparam integer RS_PREFETCHED = 0;
@@ -128,7 +132,9 @@ module fl_tag_dec (
   output reg dec_dop_wr;
   output reg [WAY_W-1:0] dec_way;
   output reg dec_tag_we;
-  output reg [WAYS*TENT_W-1:0] dec_payload_new;
+  output reg dec_edit;
+  output reg [TENT_W-1:0] dec_edit_keep;
+  output reg [TENT_W-1:0] dec_edit_set;
   output reg [WAYS-1:0] dec_lost_keep;
   output reg dec_rs_we;
   output reg [WAYS*RWAY_W-1:0] dec_rstate_new;
@@ -195,6 +201,7 @@ module fl_tag_dec (
   wire [WAYS-1:0] dec_free = dec_mask & ~dec_retained & ~dec_ue;
   wire dec_vany;
   wire [WAY_W-1:0] dec_vway;
+  wire [WAYS-1:0] dec_vhot;
   wire [WAYS*RRPV_W-1:0] dec_rrpv_aged;
 
   fl_tag_victim #(
@@ -205,6 +212,7 @@ module fl_tag_dec (
       .vic_rrpv(dec_rrpv),
       .vic_any(dec_vany),
       .vic_way(dec_vway),
+      .vic_hot(dec_vhot),
       .vic_rrpv_aged(dec_rrpv_aged)
   );
 
@@ -253,8 +261,28 @@ module fl_tag_dec (
   wire dec_is_mnt = (dec_src == MSRC_MAINT);
   wire dec_is_fupd = (dec_src == MSRC_FILLUPD);
   wire dec_hprefetched = dec_rstate[dec_hway*RWAY_W+RS_PREFETCHED];
-  wire dec_vvalid = dec_valid[dec_vway];
-  wire dec_vdirty = dec_vvalid & dec_dirty[dec_vway];
+  wire dec_vvalid = |(dec_vhot & dec_valid);
+  wire dec_vdirty = |(dec_vhot & dec_valid & dec_dirty);
+
+  // victim fields picked by the one-hot victim, which is faster than by its number
+  reg [LA_W-1:0] dec_vline;
+  reg [PART_W-1:0] dec_vowner;
+  reg dec_vaccessed;
+  reg dec_vprefetched;
+  always @(*) begin
+    dec_vline = {LA_W{1'b0}};
+    dec_vowner = {PART_W{1'b0}};
+    dec_vaccessed = 1'b0;
+    dec_vprefetched = 1'b0;
+    for (way = 0; way < WAYS; way = way + 1) begin
+      if (dec_vhot[way]) begin
+        dec_vline = dec_vline | dec_line[way*LA_W+:LA_W];
+        dec_vowner = dec_vowner | dec_payload[way*TENT_W+TP_OWNER+:PART_W];
+        dec_vaccessed = dec_vaccessed | dec_rstate[way*RWAY_W+RS_ACCESSED];
+        dec_vprefetched = dec_vprefetched | dec_rstate[way*RWAY_W+RS_PREFETCHED];
+      end
+    end
+  end
 
   // maintenance decode
   wire dec_op_addr = (dec_mop == MOP_CLEAN_ADDR) | (dec_mop == MOP_INV_ADDR) | (dec_mop == MOP_CINV_ADDR);
@@ -283,14 +311,16 @@ module fl_tag_dec (
     dec_mcmd_from_wbb = 1'b0;
     dec_bcmd_valid = 1'b0;
     dec_bcmd_op = BCMD_PUSH_VICTIM;
-    dec_bcmd_addr = dec_line[dec_vway*LA_W+:LA_W];
+    dec_bcmd_addr = dec_vline;
     dec_bcmd_part = dec_part;
     dec_dop_valid = 1'b0;
     dec_dop_rd = 1'b0;
     dec_dop_wr = 1'b0;
     dec_way = dec_vway;
     dec_tag_we = |dec_ce;
-    dec_payload_new = dec_payload;
+    dec_edit = 1'b0;
+    dec_edit_keep = {TENT_W{1'b1}};
+    dec_edit_set = {TENT_W{1'b0}};
     dec_lost_keep = dec_ue;
     dec_rs_we = dec_perr;
     dec_rstate_new = dec_rstate;
@@ -301,13 +331,13 @@ module fl_tag_dec (
     dec_ev_pf_used = 1'b0;
     dec_ev_alloc = 1'b0;
     dec_ev_evict = 1'b0;
-    dec_ev_vpart = dec_payload[dec_vway*TENT_W+TP_OWNER+:PART_W];
+    dec_ev_vpart = dec_vowner;
     dec_ev_vtouched = 1'b0;
     dec_ev_vunused = 1'b0;
     dec_ev_inval = 1'b0;
     dec_ev_release = 1'b0;
     dec_mon_vvalid = 1'b0;
-    dec_mon_vaddr = dec_line[dec_vway*LA_W+:LA_W];
+    dec_mon_vaddr = dec_vline;
     dec_mon_vdirty = 1'b0;
     dec_trig = 1'b0;
     dec_prb_alloc = 1'b0;
@@ -344,7 +374,9 @@ module fl_tag_dec (
         end
         if (dec_is_wr && !dec_dirty[dec_hway]) begin
           dec_tag_we = 1'b1;
-          dec_payload_new[dec_hway*TENT_W+TP_DIRTY] = 1'b1;
+          dec_edit = 1'b1;
+          dec_edit_keep = ~ENT_DIRTY;
+          dec_edit_set = ENT_DIRTY;
         end
       end else if (dec_mhit) begin
         // joins a no-allocate miss
@@ -365,22 +397,26 @@ module fl_tag_dec (
         dec_ev_miss = 1'b1;
         dec_ev_alloc = 1'b1;
         dec_ev_evict = dec_vvalid;
-        dec_ev_vtouched = dec_vvalid & dec_rstate[dec_vway*RWAY_W+RS_ACCESSED];
-        dec_ev_vunused = dec_vvalid & dec_rstate[dec_vway*RWAY_W+RS_PREFETCHED];
+        dec_ev_vtouched = dec_vvalid & dec_vaccessed;
+        dec_ev_vunused = dec_vvalid & dec_vprefetched;
         dec_mon_vvalid = dec_vvalid;
         dec_mon_vdirty = dec_vdirty;
         dec_adopt_cand = dec_adopt_ok;
         dec_trig = dec_is_rd;
         dec_tag_we = 1'b1;
-        dec_payload_new[dec_vway*TENT_W+:TENT_W] = {
-          1'b1, dec_is_wr | dec_whit, 1'b0, 1'b0, dec_part, dec_tag
-        };
+        dec_edit = 1'b1;
+        dec_edit_keep = {TENT_W{1'b0}};
+        dec_edit_set = {1'b1, dec_is_wr | dec_whit, 1'b0, 1'b0, dec_part, dec_tag};
         dec_rs_we = 1'b1;
         dec_rstate_new = dec_rstate;
         for (way = 0; way < WAYS; way = way + 1) begin
           dec_rstate_new[way*RWAY_W+RS_RRPV+:RRPV_W] = dec_rrpv_aged[way*RRPV_W+:RRPV_W];
         end
-        dec_rstate_new[dec_vway*RWAY_W+:RWAY_W] = {RRPV_NEAR, 1'b0, 1'b0};
+        for (way = 0; way < WAYS; way = way + 1) begin
+          if (dec_vhot[way]) begin
+            dec_rstate_new[way*RWAY_W+:RWAY_W] = {RRPV_NEAR, 1'b0, 1'b0};
+          end
+        end
         if (dec_is_wr && dec_wfull) begin
           dec_dop_valid = 1'b1;
           dec_dop_wr = 1'b1;
@@ -429,19 +465,25 @@ module fl_tag_dec (
         dec_ev_pf_issue = 1'b1;
         dec_ev_alloc = 1'b1;
         dec_ev_evict = dec_vvalid;
-        dec_ev_vtouched = dec_vvalid & dec_rstate[dec_vway*RWAY_W+RS_ACCESSED];
-        dec_ev_vunused = dec_vvalid & dec_rstate[dec_vway*RWAY_W+RS_PREFETCHED];
+        dec_ev_vtouched = dec_vvalid & dec_vaccessed;
+        dec_ev_vunused = dec_vvalid & dec_vprefetched;
         dec_mon_vvalid = dec_vvalid;
         dec_mon_vdirty = dec_vdirty;
         dec_tag_we = 1'b1;
-        dec_payload_new[dec_vway*TENT_W+:TENT_W] = {1'b1, 1'b0, 1'b0, 1'b0, dec_part, dec_tag};
+        dec_edit = 1'b1;
+        dec_edit_keep = {TENT_W{1'b0}};
+        dec_edit_set = {1'b1, 1'b0, 1'b0, 1'b0, dec_part, dec_tag};
         dec_rs_we = 1'b1;
         for (way = 0; way < WAYS; way = way + 1) begin
           dec_rstate_new[way*RWAY_W+RS_RRPV+:RRPV_W] = dec_rrpv_aged[way*RRPV_W+:RRPV_W];
         end
-        dec_rstate_new[dec_vway*RWAY_W+:RWAY_W] = {
-          qos_pf_near[dec_part] ? RRPV_NEAR : RRPV_FAR, 1'b0, 1'b1
-        };
+        for (way = 0; way < WAYS; way = way + 1) begin
+          if (dec_vhot[way]) begin
+            dec_rstate_new[way*RWAY_W+:RWAY_W] = {
+              qos_pf_near[dec_part] ? RRPV_NEAR : RRPV_FAR, 1'b0, 1'b1
+            };
+          end
+        end
         dec_mcmd_valid = 1'b1;
         dec_mcmd_op = MCMD_ALLOC;
         dec_mcmd_prefetch = 1'b1;
@@ -476,12 +518,14 @@ module fl_tag_dec (
       end else if (dec_mlost && dec_op_inv && !dec_mpart_only) begin
         // rewriting the way is the only way out of the lost state
         dec_tag_we = 1'b1;
-        dec_payload_new[dec_mtgt*TENT_W+:TENT_W] = {TENT_W{1'b0}};
+        dec_edit = 1'b1;
+        dec_edit_keep = {TENT_W{1'b0}};
         dec_lost_keep[dec_mtgt] = 1'b0;
       end else if (dec_mop == MOP_RELEASE_WAY) begin
         if (dec_retained[dec_mtgt] && dec_mowner == dec_mpart) begin
           dec_tag_we = 1'b1;
-          dec_payload_new[dec_mtgt*TENT_W+TP_RETAINED] = 1'b0;
+          dec_edit = 1'b1;
+          dec_edit_keep = ~ENT_RETAINED;
           dec_ev_release = 1'b1;
         end
       end else if ((dec_op_addr || dec_op_way) && dec_mvalid && !dec_mlost && dec_mowner_ok) begin
@@ -491,11 +535,13 @@ module fl_tag_dec (
           dec_dop_valid = 1'b1;
           dec_dop_rd = 1'b1;
           dec_tag_we = 1'b1;
-          dec_payload_new[dec_mtgt*TENT_W+TP_DIRTY] = 1'b0;
+          dec_edit = 1'b1;
+          dec_edit_keep = ~ENT_DIRTY;
         end
         if (dec_op_inv) begin
           dec_tag_we = 1'b1;
-          dec_payload_new[dec_mtgt*TENT_W+:TENT_W] = {TENT_W{1'b0}};
+          dec_edit = 1'b1;
+          dec_edit_keep = {TENT_W{1'b0}};
           dec_ev_inval = 1'b1;
           dec_ev_release = dec_retained[dec_mtgt];
         end
@@ -506,7 +552,8 @@ module fl_tag_dec (
       dec_ev_vpart = dec_payload[dec_mway*TENT_W+TP_OWNER+:PART_W];
       if (dec_hit[dec_mway]) begin
         dec_tag_we = 1'b1;
-        dec_payload_new[dec_mway*TENT_W+:TENT_W] = {TENT_W{1'b0}};
+        dec_edit = 1'b1;
+        dec_edit_keep = {TENT_W{1'b0}};
         dec_ev_inval = 1'b1;
         dec_ev_release = dec_retained[dec_mway];
         dec_mon_vvalid = 1'b1;

@@ -41,9 +41,12 @@ module fl_tag_s3 (
   `include "fl_defs.vh"
   `include "fl_tag_req.vh"
 
-  // inputs that must survive a stall
-  localparam integer CAP_W = TROW_BITS + RROW_W + 1 + MSHR_W + 3 + WAYS + 1 + WBB_W + 1 + DATA_W +
-      STRB_W;
+  // stage-3 results that must survive a stall
+  localparam integer CAP_W = WAYS * TENT_W + 3 * WAYS + RS_BITS + 1 + 1 + MSHR_W + 1 + WAYS + 1 +
+      WBB_W + 1 + DATA_W + STRB_W;
+
+  // the tag difference padded to a power of two for the one-bit test
+  localparam integer DIFF_W = 1 << $clog2(TAG_W);
 
   input wire clk;
   input wire rst_n;
@@ -89,20 +92,136 @@ module fl_tag_s3 (
   output wire [STRB_W-1:0] tag_wstrb_s3;
 
   genvar w;
+  genvar n;
+
+  // bank row of this request, with selects straight from registers
+  wire tag_pick_hold_s3 = tag_held_s3;
+  wire tag_pick_bank1_s3 = ~tag_held_s3 & tag_req_s3[R_SET+1];
+  wire tag_pick_bank0_s3 = ~tag_held_s3 & ~tag_req_s3[R_SET+1];
+  wire [TROW_BITS-1:0] tag_row_s3 = ({TROW_BITS{tag_pick_hold_s3}} & tag_hold_row_q) |
+      ({TROW_BITS{tag_pick_bank1_s3}} & tag_bank_rdata[TROW_BITS+:TROW_BITS]) |
+      ({TROW_BITS{tag_pick_bank0_s3}} & tag_bank_rdata[0+:TROW_BITS]);
+
+  // secded and compare
+
+  wire [WAYS*TENT_W-1:0] tag_payload_live_s3;
+  wire [WAYS-1:0] tag_ce_live_s3;
+  wire [WAYS-1:0] tag_ue_live_s3;
+  wire [WAYS-1:0] tag_hit_live_s3;
+  wire [TAG_W-1:0] tag_tag_s3 = tag_req_s3[R_ADDR+SET_W+:TAG_W];
+  wire [TAG_W*TCHK_W-1:0] tag_columns;
+
+  generate
+    // check bits of each tag bit alone, which fold to constants
+    for (n = 0; n < TAG_W; n = n + 1) begin : g_column
+      fl_ecc_enc #(
+          .DW(TENT_W),
+          .CW(TCHK_W)
+      ) u_column (
+          .data  ({{(TENT_W - 1) {1'b0}}, 1'b1} << n),
+          .poison(1'b0),
+          .check (tag_columns[n*TCHK_W+:TCHK_W])
+      );
+    end
+
+    for (w = 0; w < WAYS; w = w + 1) begin : g_dec
+      wire [TCODE_W-1:0] tag_code = tag_row_s3[w*TCODE_W+:TCODE_W];
+      wire [ TENT_W-1:0] tag_fixed;
+
+      fl_ecc_dec #(
+          .DW(TENT_W),
+          .CW(TCHK_W)
+      ) u_ecc (
+          .data(tag_code[TENT_W-1:0]),
+          .check(tag_code[TCODE_W-1:TENT_W]),
+          .data_out(tag_fixed),
+          .err_ce(tag_ce_live_s3[w]),
+          .err_ue(tag_ue_live_s3[w])
+      );
+
+      assign tag_payload_live_s3[w*TENT_W+:TENT_W] = tag_fixed;
+
+      // The compare does not wait for the correction. The corrected tag matches when the stored tag
+      // matches and the syndrome names no tag bit, or when the stored tag differs in exactly one bit
+      // and the syndrome names that bit, which is when it equals the check bits of the difference.
+      wire [ TAG_W-1:0] tag_diff = tag_code[TAG_W-1:0] ^ tag_tag_s3;
+      wire [TCHK_W-1:0] tag_recheck;
+      wire [TCHK_W-1:0] tag_diff_check;
+
+      fl_ecc_enc #(
+          .DW(TENT_W),
+          .CW(TCHK_W)
+      ) u_recheck (
+          .data  (tag_code[TENT_W-1:0]),
+          .poison(1'b0),
+          .check (tag_recheck)
+      );
+
+      fl_ecc_enc #(
+          .DW(TENT_W),
+          .CW(TCHK_W)
+      ) u_diff_check (
+          .data  ({{(TENT_W - TAG_W) {1'b0}}, tag_diff}),
+          .poison(1'b0),
+          .check (tag_diff_check)
+      );
+
+      wire [TCHK_W-1:0] tag_syndrome = tag_recheck ^ tag_code[TCODE_W-1:TENT_W];
+      wire tag_fixed_valid = tag_fixed[TENT_W-1];
+
+      // syndrome of a single tag bit
+      wire [TAG_W-1:0] tag_names;
+      for (n = 0; n < TAG_W; n = n + 1) begin : g_name
+        assign tag_names[n] = (tag_syndrome == tag_columns[n*TCHK_W+:TCHK_W]);
+      end
+      wire tag_names_tag = |tag_names;
+
+      // at most one difference bit, by a tree of pairs
+      wire [2*DIFF_W-2:0] tag_any;
+      wire [2*DIFF_W-2:0] tag_two;
+      for (n = 0; n < DIFF_W; n = n + 1) begin : g_leaf
+        if (n < TAG_W) begin : g_bit
+          assign tag_any[DIFF_W-1+n] = tag_diff[n];
+        end else begin : g_pad
+          assign tag_any[DIFF_W-1+n] = 1'b0;
+        end
+        assign tag_two[DIFF_W-1+n] = 1'b0;
+      end
+      for (n = 0; n < DIFF_W - 1; n = n + 1) begin : g_node
+        assign tag_any[n] = tag_any[2*n+1] | tag_any[2*n+2];
+        assign tag_two[n] = tag_two[2*n+1] | tag_two[2*n+2] | (tag_any[2*n+1] & tag_any[2*n+2]);
+      end
+
+      wire tag_same = ~tag_any[0];
+      wire tag_one_off = tag_any[0] & ~tag_two[0] & (tag_syndrome == tag_diff_check);
+      assign tag_hit_live_s3[w] = tag_fixed_valid & ~tag_ue_live_s3[w] &
+          ((tag_same & ~tag_names_tag) | tag_one_off);
+    end
+  endgenerate
+
+  // replacement-state parity, reset to distant on error
+  wire tag_perr_live_s3 = ^tag_rs_rdata;
+  wire [RS_BITS-1:0] tag_rs_live_s3 = tag_perr_live_s3 ? {WAYS{RS_WAY_RESET}} :
+      tag_rs_rdata[RS_BITS-1:0];
+
+  // stage-3 mshr answers that already rule out a merge
+  wire tag_mblock_live_s3 = msh_mlk_hit & (msh_mlk_filling | msh_mlk_tgt_full |
+      ((tag_req_s3[R_SRC+:MSRC_W] == MSRC_WRITE) & msh_mlk_has_read));
 
   // capture on stall
 
   reg tag_cap_valid_q;
   reg [CAP_W-1:0] tag_cap_q;
   wire [CAP_W-1:0] tag_live_s3 = {
-    tag_held_s3 ? tag_hold_row_q :
-        tag_req_s3[R_SET+1] ? tag_bank_rdata[TROW_BITS+:TROW_BITS] : tag_bank_rdata[0+:TROW_BITS],
-    tag_rs_rdata,
+    tag_payload_live_s3,
+    tag_ce_live_s3,
+    tag_ue_live_s3,
+    tag_hit_live_s3,
+    tag_rs_live_s3,
+    tag_perr_live_s3,
     msh_mlk_hit,
     msh_mlk_idx,
-    msh_mlk_filling,
-    msh_mlk_has_read,
-    msh_mlk_tgt_full,
+    tag_mblock_live_s3,
     msh_mlk_busy,
     wbb_blk_hit,
     wbb_blk_idx,
@@ -110,7 +229,6 @@ module fl_tag_s3 (
     axs_wdb_rd_data,
     axs_wdb_rd_strb
   };
-  wire [CAP_W-1:0] tag_in_s3 = tag_cap_valid_q ? tag_cap_q : tag_live_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,47 +244,8 @@ module fl_tag_s3 (
     end
   end
 
-  wire [TROW_BITS-1:0] tag_row_s3;
-  wire [RROW_W-1:0] tag_rs_raw_s3;
-  wire tag_mfill_s3;
-  wire tag_mhas_read_s3;
-  wire tag_mfull_s3;
-
-  assign {tag_row_s3, tag_rs_raw_s3, tag_mhit_s3, tag_midx_s3, tag_mfill_s3, tag_mhas_read_s3,
-          tag_mfull_s3, tag_busy_s3, tag_whit_s3, tag_widx_s3, tag_wentry_full_s3,
-          tag_wdata_s3, tag_wstrb_s3} = tag_in_s3;
-
-  // secded and compare
-
-  wire [TAG_W-1:0] tag_tag_s3 = tag_req_s3[R_ADDR+SET_W+:TAG_W];
-
-  generate
-    for (w = 0; w < WAYS; w = w + 1) begin : g_dec
-      wire [TCODE_W-1:0] tag_code = tag_row_s3[w*TCODE_W+:TCODE_W];
-      wire [ TENT_W-1:0] tag_fixed;
-
-      fl_ecc_dec #(
-          .DW(TENT_W),
-          .CW(TCHK_W)
-      ) u_ecc (
-          .data(tag_code[TENT_W-1:0]),
-          .check(tag_code[TCODE_W-1:TENT_W]),
-          .data_out(tag_fixed),
-          .err_ce(tag_ce_s3[w]),
-          .err_ue(tag_ue_s3[w])
-      );
-
-      assign tag_payload_s3[w*TENT_W+:TENT_W] = tag_fixed;
-      assign tag_hit_s3[w] = tag_fixed[TENT_W-1] & ~tag_ue_s3[w] & (tag_fixed[TAG_W-1:0] == tag_tag_s3);
-    end
-  endgenerate
-
-  // replacement-state parity, reset to distant on error
-  assign tag_perr_s3 = ^tag_rs_raw_s3;
-  assign tag_rs_s3 = tag_perr_s3 ? {WAYS{RS_WAY_RESET}} : tag_rs_raw_s3[RS_BITS-1:0];
-
-  // stage-3 mshr answers that already rule out a merge
-  assign tag_mblock_s3 = tag_mhit_s3 & (tag_mfill_s3 | tag_mfull_s3 |
-      ((tag_req_s3[R_SRC+:MSRC_W] == MSRC_WRITE) & tag_mhas_read_s3));
+  assign {tag_payload_s3, tag_ce_s3, tag_ue_s3, tag_hit_s3, tag_rs_s3, tag_perr_s3, tag_mhit_s3,
+          tag_midx_s3, tag_mblock_s3, tag_busy_s3, tag_whit_s3, tag_widx_s3, tag_wentry_full_s3,
+          tag_wdata_s3, tag_wstrb_s3} = tag_cap_valid_q ? tag_cap_q : tag_live_s3;
 
 endmodule

@@ -46,7 +46,9 @@ module fl_tag_s4 (
     tag_dop_wr_s4,
     tag_way_s4,
     tag_tag_we_s4,
-    tag_payload_new_s4,
+    tag_edit_s4,
+    tag_edit_keep_s4,
+    tag_edit_set_s4,
     tag_lost_keep_s4,
     tag_rs_we_s4,
     tag_rs_new_s4,
@@ -68,6 +70,7 @@ module fl_tag_s4 (
     tag_merge_block_s4,
     tag_refused_s4,
     tag_keep_s4,
+    tag_payload_s4,
     tag_midx_s4,
     tag_busy_s4,
     tag_widx_s4,
@@ -138,7 +141,9 @@ module fl_tag_s4 (
   output wire tag_dop_wr_s4;
   output wire [WAY_W-1:0] tag_way_s4;
   output wire tag_tag_we_s4;
-  output wire [WAYS*TENT_W-1:0] tag_payload_new_s4;
+  output wire tag_edit_s4;
+  output wire [TENT_W-1:0] tag_edit_keep_s4;
+  output wire [TENT_W-1:0] tag_edit_set_s4;
   output wire [WAYS-1:0] tag_lost_keep_s4;
   output wire tag_rs_we_s4;
   output wire [RS_BITS-1:0] tag_rs_new_s4;
@@ -162,6 +167,7 @@ module fl_tag_s4 (
   output wire tag_keep_s4;
 
   // carried to stage 5
+  output reg [WAYS*TENT_W-1:0] tag_payload_s4;
   output reg [MSHR_W-1:0] tag_midx_s4;
   output reg [WAYS-1:0] tag_busy_s4;
   output reg [WBB_W-1:0] tag_widx_s4;
@@ -170,7 +176,6 @@ module fl_tag_s4 (
 
   // stage 4 registers
 
-  reg [WAYS*TENT_W-1:0] tag_payload_s4;
   reg [WAYS-1:0] tag_ce_s4;
   reg [WAYS-1:0] tag_ue_s4;
   reg [WAYS-1:0] tag_hit_s4;
@@ -260,7 +265,9 @@ module fl_tag_s4 (
       .dec_dop_wr(tag_dop_wr_s4),
       .dec_way(tag_way_s4),
       .dec_tag_we(tag_tag_we_s4),
-      .dec_payload_new(tag_payload_new_s4),
+      .dec_edit(tag_edit_s4),
+      .dec_edit_keep(tag_edit_keep_s4),
+      .dec_edit_set(tag_edit_set_s4),
       .dec_lost_keep(tag_lost_keep_s4),
       .dec_rs_we(tag_rs_we_s4),
       .dec_rstate_new(tag_rs_new_s4),

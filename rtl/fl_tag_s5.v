@@ -2,6 +2,8 @@ module fl_tag_s5 (
     clk,
     rst_n,
     tag_hold_s5,
+    tag_adv,
+    tag_valid_s4,
     tag_valid_s5,
     tag_req_s5,
     tag_saw_s5,
@@ -24,7 +26,9 @@ module fl_tag_s5 (
     tag_dop_wr_s4,
     tag_way_s4,
     tag_tag_we_s4,
-    tag_payload_new_s4,
+    tag_edit_s4,
+    tag_edit_keep_s4,
+    tag_edit_set_s4,
     tag_lost_keep_s4,
     tag_rs_we_s4,
     tag_rs_new_s4,
@@ -46,6 +50,7 @@ module fl_tag_s5 (
     tag_merge_block_s4,
     tag_refused_s4,
     tag_keep_s4,
+    tag_payload_s4,
     tag_midx_s4,
     tag_busy_s4,
     tag_widx_s4,
@@ -179,6 +184,8 @@ module fl_tag_s5 (
   input wire clk;
   input wire rst_n;
   input wire tag_hold_s5;
+  input wire tag_adv;
+  input wire tag_valid_s4;
   input wire tag_valid_s5;
   // stage 5 reads only the op of the maintenance fields
   /* verilator lint_off UNUSEDSIGNAL */
@@ -206,7 +213,9 @@ module fl_tag_s5 (
   input wire tag_dop_wr_s4;
   input wire [WAY_W-1:0] tag_way_s4;
   input wire tag_tag_we_s4;
-  input wire [WAYS*TENT_W-1:0] tag_payload_new_s4;
+  input wire tag_edit_s4;
+  input wire [TENT_W-1:0] tag_edit_keep_s4;
+  input wire [TENT_W-1:0] tag_edit_set_s4;
   input wire [WAYS-1:0] tag_lost_keep_s4;
   input wire tag_rs_we_s4;
   input wire [RS_BITS-1:0] tag_rs_new_s4;
@@ -228,6 +237,7 @@ module fl_tag_s5 (
   input wire tag_merge_block_s4;
   input wire tag_refused_s4;
   input wire tag_keep_s4;
+  input wire [WAYS*TENT_W-1:0] tag_payload_s4;
   input wire [MSHR_W-1:0] tag_midx_s4;
   input wire [WAYS-1:0] tag_busy_s4;
   input wire [WBB_W-1:0] tag_widx_s4;
@@ -372,23 +382,23 @@ module fl_tag_s5 (
   reg tag_refuse_s5;
   reg [WAKE_W-1:0] tag_wake_s5;
   reg tag_slverr_s5;
-  reg tag_mcmd_v_s5;
   reg [MCMD_W-1:0] tag_mcmd_op_s5;
   reg [MSHR_W-1:0] tag_midx_s5;
   reg tag_noalloc_s5;
   reg tag_prefetch_s5;
   reg tag_from_wbb_s5;
-  reg tag_bcmd_v_s5;
   reg [BCMD_W-1:0] tag_bcmd_op_s5;
   reg [WBB_W-1:0] tag_widx_s5;
   reg [LA_W-1:0] tag_bcmd_addr_s5;
   reg [PART_W-1:0] tag_bcmd_part_s5;
-  reg tag_dop_v_s5;
   reg tag_dop_rd_s5;
   reg tag_dop_wr_s5;
   reg [WAY_W-1:0] tag_way_s5;
   reg tag_tag_we_s5;
   reg [WAYS*TENT_W-1:0] tag_payload_s5;
+  reg tag_edit_s5;
+  reg [TENT_W-1:0] tag_edit_keep_s5;
+  reg [TENT_W-1:0] tag_edit_set_s5;
   reg [WAYS-1:0] tag_lost_keep_s5;
   reg tag_rs_we_q5;
   reg [RS_BITS-1:0] tag_rs_new_s5;
@@ -413,6 +423,25 @@ module fl_tag_s5 (
   reg [WAYS-1:0] tag_mask_s5;
 
   wire tag_load_s5 = ~tag_hold_s5;
+  wire tag_enter_s5 = tag_valid_s4 & tag_adv;
+
+  // Each command's valid comes straight from a register with the stage-5 valid bit folded in,
+  // because the owner answers it within the same cycle.
+  reg tag_mv_q;
+  reg tag_bv_q;
+  reg tag_dv_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_mv_q <= 1'b0;
+      tag_bv_q <= 1'b0;
+      tag_dv_q <= 1'b0;
+    end else if (tag_load_s5) begin
+      tag_mv_q <= tag_enter_s5 & tag_mcmd_v_s4 & ~tag_merge_block_s4;
+      tag_bv_q <= tag_enter_s5 & tag_bcmd_v_s4 & tag_keep_s4;
+      tag_dv_q <= tag_enter_s5 & tag_dop_v_s4 & tag_keep_s4;
+    end
+  end
 
   always @(posedge clk) begin
     if (tag_load_s5) begin
@@ -420,23 +449,23 @@ module fl_tag_s5 (
       tag_refuse_s5 <= tag_refused_s4;
       tag_wake_s5 <= tag_merge_block_s4 ? {{(WAKE_W - 1) {1'b0}}, 1'b1} : tag_wake_s4;
       tag_slverr_s5 <= tag_slverr_s4;
-      tag_mcmd_v_s5 <= tag_mcmd_v_s4 & ~tag_merge_block_s4;
       tag_mcmd_op_s5 <= tag_mcmd_op_s4;
       tag_midx_s5 <= tag_midx_s4;
       tag_noalloc_s5 <= tag_noalloc_s4;
       tag_prefetch_s5 <= tag_prefetch_s4;
       tag_from_wbb_s5 <= tag_from_wbb_s4;
-      tag_bcmd_v_s5 <= tag_bcmd_v_s4 & tag_keep_s4;
       tag_bcmd_op_s5 <= tag_bcmd_op_s4;
       tag_widx_s5 <= tag_widx_s4;
       tag_bcmd_addr_s5 <= tag_bcmd_addr_s4;
       tag_bcmd_part_s5 <= tag_bcmd_part_s4;
-      tag_dop_v_s5 <= tag_dop_v_s4 & tag_keep_s4;
       tag_dop_rd_s5 <= tag_dop_rd_s4;
       tag_dop_wr_s5 <= tag_dop_wr_s4;
       tag_way_s5 <= tag_way_s4;
       tag_tag_we_s5 <= tag_tag_we_s4 & tag_keep_s4;
-      tag_payload_s5 <= tag_payload_new_s4;
+      tag_payload_s5 <= tag_payload_s4;
+      tag_edit_s5 <= tag_edit_s4;
+      tag_edit_keep_s5 <= tag_edit_keep_s4;
+      tag_edit_set_s5 <= tag_edit_set_s4;
       tag_lost_keep_s5 <= tag_lost_keep_s4;
       tag_rs_we_q5 <= tag_rs_we_s4 & tag_keep_s4;
       tag_rs_new_s5 <= tag_rs_new_s4;
@@ -472,9 +501,9 @@ module fl_tag_s5 (
   wire [PART_W-1:0] tag_part_s5 = tag_req_s5[R_PART+:PART_W];
   wire [SET_W-1:0] tag_set_s5 = tag_req_s5[R_SET+:SET_W];
 
-  wire tag_mv_s5 = tag_valid_s5 & tag_mcmd_v_s5;
-  wire tag_bv_s5 = tag_valid_s5 & tag_bcmd_v_s5;
-  wire tag_dv_s5 = tag_valid_s5 & tag_dop_v_s5;
+  wire tag_mv_s5 = tag_mv_q;
+  wire tag_bv_s5 = tag_bv_q;
+  wire tag_dv_s5 = tag_dv_q;
   wire tag_m_ok = ~tag_mv_s5 | (msh_mcmd_nak == NAK_NONE);
   wire tag_b_ok = ~tag_bv_s5 | (wbb_bcmd_nak == NAK_NONE);
   wire tag_d_ok = ~tag_dv_s5 | dat_dop_ready;
@@ -525,15 +554,19 @@ module fl_tag_s5 (
 
   assign tag_lfsr_step = tag_adopt_step;
 
-  // row encode for the write buffer
+  // The row is edited here rather than in stage 4, which keeps the wide merge off the decision
+  // path.
   generate
     for (w = 0; w < WAYS; w = w + 1) begin : g_enc
+      wire [TENT_W-1:0] tag_old = tag_payload_s5[w*TENT_W+:TENT_W];
+      wire tag_edited = tag_edit_s5 & (tag_way_s5 == w);
+      wire [TENT_W-1:0] tag_new = tag_edited ? ((tag_old & tag_edit_keep_s5) | tag_edit_set_s5) :
+          tag_old;
       wire [TENT_W-1:0] tag_entry;
       wire [TCHK_W-1:0] tag_check;
-      assign tag_entry[TENT_W-1:TP_RETAINED+1] = tag_payload_s5[w*TENT_W+TP_RETAINED+1+:TENT_W-TP_RETAINED-1];
-      assign tag_entry[TP_RETAINED] = tag_payload_s5[w*TENT_W+TP_RETAINED] |
-          (tag_adopt & (tag_way_s5 == w));
-      assign tag_entry[TP_RETAINED-1:0] = tag_payload_s5[w*TENT_W+:TP_RETAINED];
+      assign tag_entry[TENT_W-1:TP_RETAINED+1] = tag_new[TENT_W-1:TP_RETAINED+1];
+      assign tag_entry[TP_RETAINED] = tag_new[TP_RETAINED] | (tag_adopt & (tag_way_s5 == w));
+      assign tag_entry[TP_RETAINED-1:0] = tag_new[TP_RETAINED-1:0];
 
       fl_ecc_enc #(
           .DW(TENT_W),

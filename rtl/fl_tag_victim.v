@@ -4,6 +4,7 @@ module fl_tag_victim (
     vic_rrpv,
     vic_any,
     vic_way,
+    vic_hot,
     vic_rrpv_aged
 );
   parameter integer BUILD = 0;
@@ -15,6 +16,7 @@ module fl_tag_victim (
   input wire [WAYS*RRPV_W-1:0] vic_rrpv;
   output wire vic_any;
   output reg [WAY_W-1:0] vic_way;
+  output wire [WAYS-1:0] vic_hot;
   output reg [WAYS*RRPV_W-1:0] vic_rrpv_aged;
 
   wire [WAYS-1:0] vic_invalid;
@@ -75,6 +77,17 @@ module fl_tag_victim (
       end
     end
   end
+
+  // the same way as a one-hot vector, way 0 when there is no candidate
+  generate
+    for (w = 0; w < WAYS; w = w + 1) begin : g_hot
+      if (w == 0) begin : g_first
+        assign vic_hot[w] = vic_pool[w] | ~vic_any;
+      end else begin : g_other
+        assign vic_hot[w] = vic_pool[w] & ~(|vic_pool[w-1:0]);
+      end
+    end
+  endgenerate
 
   // only candidates age
   always @(*) begin
