@@ -945,6 +945,22 @@ module tb_tag;
       scrub_way_ref <= (scrub_way_ref + 1) % WAYS;
   end
 
+  // prefetch triggers carry the line and partition of the demand request answered with them
+  int n_trig;
+
+  always @(posedge clk) begin
+    if (rst_n && tag_trig_valid) begin
+      automatic req_t r;
+      n_trig++;
+      if (tag_rans_valid) r = rd_pending[tag_rans_rob];
+      else if (tag_wans_valid) r = wr_pending[tag_wans_wdb];
+      else fail($sformatf("trigger of %h without a demand answer", tag_trig_addr));
+      if (tag_trig_addr != r.addr || int'(tag_trig_part) != r.part)
+        fail($sformatf("trigger %h partition %0d, request %h partition %0d", tag_trig_addr,
+                       tag_trig_part, r.addr, r.part));
+    end
+  end
+
   // data reads: bank and row of the line's way, one per accepted read
   bit drd_seen[ROBS];
   int n_drd;
@@ -1490,8 +1506,9 @@ module tb_tag;
         n_refused, n_out[MOUT_ERROR], n_out[MOUT_DROP], n_out[MOUT_FULLWRITE]);
     if (n_out[MOUT_HIT] == 0 || n_out[MOUT_ALLOC] == 0 || n_out[MOUT_FULLWRITE] == 0)
       fail("outcome not exercised");
-    $display("data reads %0d", n_drd);
+    $display("data reads %0d, prefetch triggers %0d", n_drd, n_trig);
     if (n_drd == 0) fail("no data reads");
+    if (n_trig == 0) fail("no prefetch triggers");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
