@@ -235,13 +235,13 @@ class fl_env;
       for (int p = 0; p < cfg.parts; p++)
         foreach (offsets[i]) begin
           bit [31:0] v;
-          if (occupancy_only && offsets[i] != CNT_OCCUPANCY) continue;
           longint lo;
           longint hi;
           longint lo2;
           longint hi2;
           bit known;
           bit ok = 1;
+          if (occupancy_only && offsets[i] != CNT_OCCUPANCY) continue;
           apb.rd(cnt_reg(s, p, offsets[i]), v);
           model.reg_range(s, p, offsets[i], lo, hi, lo2, hi2, known);
           if (!known) continue;

@@ -2480,9 +2480,10 @@ package fl_ref_pkg;
         if (thr_cycle[slice] < preg_reg_deadline[p][5]) begin
           bit [31:0] regs[8] = preg[p];
           part_cfg_t o;
+          int old_limit;
           regs[5] = preg_old[p][5];
           o = decode(regs);
-          int old_limit = (o.interval > cfg.interval_floor()) ? o.interval : cfg.interval_floor();
+          old_limit = (o.interval > cfg.interval_floor()) ? o.interval : cfg.interval_floor();
           if ((thr[slice][p].cnt[0] >= old_limit) != close) begin
             if (!thr[slice][p].unsync) thr_unsynced++;
             thr[slice][p].unsync = 1;
