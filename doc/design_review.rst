@@ -18,7 +18,12 @@ specification, the microarchitecture manual and the change alone. A second
 change, which takes the wake events through a register at the slave, was
 reviewed the same way. Its cases (an event in the answer cycle, an event in
 the cycle before it, events of two classes in turn, reset, and the retry share
-of a partition at its quota) showed no fault, so it adds no row.
+of a partition at its quota) showed no fault, so it adds no row. Nor does a
+third change, which extends the stage-5 stale check from the way mask to the
+retention quota and the prefetch insertion bit. Its cases (a demand miss held
+in stage 5 across a RETAIN write, a full-line write refused by the check, a
+probe held across a PF write, repeated refusals and set blocking) showed no
+fault.
 
 .. list-table::
    :header-rows: 1
