@@ -15,6 +15,7 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 export RTLMP_ARGS = -halo_width $(word 1,$(MACRO_PLACE_HALO)) -halo_height $(word 2,$(MACRO_PLACE_HALO)) \
   -target_util $(PLACE_DENSITY) $(PNR_MACRO_PLACER_ARGS)
+export MACRO_PLACEMENT_TCL = $(wildcard $(PNR_DIR)/macros_$(PNR_UNIT).tcl)
 
 # slow corner for the steps, both corners for timing
 export CORNER = WC
@@ -29,8 +30,9 @@ PNR_UTILIZATION_fl_axs_rob = 40
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),50)
 export PLACE_DENSITY = 0.60
 
-# units with wide ports (fl_mem has 2,374 pins) need every track of the edge for them
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# units with many pins for their size need every track of the edge for them (fl_mem has 2,374)
+PNR_DENSE_PINS := fl_mem fl_wbb fl_csr
+export PLACE_PINS_ARGS = $(if $(filter $(PNR_UNIT),$(PNR_DENSE_PINS)),-min_distance 1 -min_distance_in_tracks)
 
 # repair every failing end, not a share of them
 export TNS_END_PERCENT = 100
