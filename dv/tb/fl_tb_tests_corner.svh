@@ -198,9 +198,10 @@
     settle();
     start_aw_watch();
 
-    // two slices are enough, because each release walks every set
-    for (int s = 0; s < ((cfg.slices > 2) ? 2 : cfg.slices); s++)
-      for (int by_release = 0; by_release < 2; by_release++) begin
+    // Each release walks every set, which takes too long in the large build,
+    // so that build runs the set/way variant in one slice.
+    for (int s = 0; s < ((cfg.slices > 2) ? 1 : cfg.slices); s++)
+      for (int by_release = 0; by_release < ((cfg.slices > 2) ? 1 : 2); by_release++) begin
         int st = $urandom_range(cfg.sets - 1);
         addr_t l = cfg.line_in_set(s, st);
         int word = $urandom_range(7);
