@@ -45,7 +45,10 @@ foreach inst $banks {
 # register files: evenly between the bank columns, pins to the left
 set count [llength $files]
 if {$count > 0} {
-  set bank_width [expr {[llength $banks] > 0 ? double([[lindex $banks 0] getMaster] getWidth]) / $dbu : 0.0}]
+  set bank_width 0.0
+  if {[llength $banks] > 0} {
+    set bank_width [expr {double([[[lindex $banks 0] getMaster] getWidth]) / $dbu}]
+  }
   set left [expr {$core_left + 2 * $margin + $bank_width}]
   set right [expr {$core_right - 2 * $margin - $bank_width}]
   set pitch [expr {($right - $left) / $count}]
