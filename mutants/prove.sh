@@ -2,7 +2,7 @@
 # proves waived mutants equivalent to the design, one equivalence job per waiver
 #   prove.sh          every row of mutants/waivers.tsv, each needs mutants/proofs/<id>.eqy
 #   prove.sh ID...    only these rows
-# MUTANT_WORK (build/mutants) holds the work folders, PROOF_TIMEOUT (1800 s) bounds each job
+# MUTANT_WORK (build/mutants) holds the work folders, PROOF_TIMEOUT (900 s) bounds each job
 set -euo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
@@ -11,7 +11,7 @@ cd "${root}"
 table=mutants/table.tsv
 waivers=mutants/waivers.tsv
 work="${MUTANT_WORK:-${root}/build/mutants}/proofs"
-timeout="${PROOF_TIMEOUT:-1800}"
+timeout="${PROOF_TIMEOUT:-900}"
 
 command -v eqy > /dev/null || { echo "mutant proofs: eqy is not installed"; exit 1; }
 
