@@ -888,6 +888,8 @@ module fl_tag (
       .tag_wstrb_s4(tag_wstrb_s4),
       .msh_fupd_valid(msh_fupd_valid),
       .qos_way_mask(qos_way_mask),
+      .qos_ret_quota(qos_ret_quota),
+      .qos_pf_near(qos_pf_near),
       .qos_ret_mode(qos_ret_mode),
       .qos_mshr_room(qos_mshr_room),
       .qos_lfsr(qos_lfsr),

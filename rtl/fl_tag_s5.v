@@ -58,6 +58,8 @@ module fl_tag_s5 (
     tag_wstrb_s4,
     msh_fupd_valid,
     qos_way_mask,
+    qos_ret_quota,
+    qos_pf_near,
     qos_ret_mode,
     qos_mshr_room,
     qos_lfsr,
@@ -247,6 +249,8 @@ module fl_tag_s5 (
   // fill-side update waiting, partition controls
   input wire msh_fupd_valid;
   input wire [PARTS*WAYS-1:0] qos_way_mask;
+  input wire [PARTS*2-1:0] qos_ret_quota;
+  input wire [PARTS-1:0] qos_pf_near;
   input wire [PARTS*2-1:0] qos_ret_mode;
   input wire [PARTS*2-1:0] qos_mshr_room;
   // adoption reads the feedback taps and bit 0 only
@@ -421,6 +425,8 @@ module fl_tag_s5 (
   reg [DATA_W-1:0] tag_wdata_s5;
   reg [STRB_W-1:0] tag_wstrb_s5;
   reg [WAYS-1:0] tag_mask_s5;
+  reg [1:0] tag_quota_s5;
+  reg tag_near_s5;
 
   wire tag_load_s5 = ~tag_hold_s5;
   wire tag_enter_s5 = tag_valid_s4 & tag_adv;
@@ -488,6 +494,8 @@ module fl_tag_s5 (
       tag_wdata_s5 <= tag_wdata_s4;
       tag_wstrb_s5 <= tag_wstrb_s4;
       tag_mask_s5 <= qos_way_mask[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS];
+      tag_quota_s5 <= qos_ret_quota[tag_req_s4[R_PART+:PART_W]*2+:2];
+      tag_near_s5 <= qos_pf_near[tag_req_s4[R_PART+:PART_W]];
     end
   end
 
@@ -513,12 +521,13 @@ module fl_tag_s5 (
   wire tag_m_pool = tag_mv_s5 & (msh_mcmd_nak == NAK_POOL);
   wire tag_b_pool = tag_bv_s5 & (wbb_bcmd_nak == NAK_POOL);
 
-  // a miss decided under a way mask that has changed since stage 4 is sent round again, so
-  // a request waiting here cannot commit a victim chosen with an old mask
+  // a miss decided under a way mask, retain quota or near bit that has changed since stage 4
+  // is sent round again, so a request waiting here cannot commit with old partition controls
   wire tag_mask_out_s5 = (tag_out_s5 == MOUT_ALLOC) | (tag_out_s5 == MOUT_FULLWRITE) |
       (tag_demand_s5 & (tag_out_s5 == MOUT_NOALLOC)) | (tag_is_prb_s5 & (tag_out_s5 == MOUT_DROP));
   wire tag_stale_s5 = tag_valid_s5 & (tag_demand_s5 | tag_is_prb_s5) & ~tag_refuse_s5 & tag_mask_out_s5 &
-      (tag_mask_s5 != qos_way_mask[tag_part_s5*WAYS+:WAYS]);
+      ({tag_mask_s5, tag_quota_s5, tag_near_s5} !=
+       {qos_way_mask[tag_part_s5*WAYS+:WAYS], qos_ret_quota[tag_part_s5*2+:2], qos_pf_near[tag_part_s5]});
 
   wire tag_all_ok = tag_m_ok & tag_b_ok & tag_d_ok & tag_t_ok & ~tag_stale_s5;
   wire tag_fail = tag_m_soft | tag_b_soft | tag_m_pool | tag_b_pool | tag_stale_s5;
