@@ -657,10 +657,12 @@ therefore loses no line. A probe over the partition's MSHR_MAX is dropped, as
 the specification requires. The commit monitor records a sent-back probe as
 REFUSE.
 
-The tag pipe keeps the way mask its victim choice used in stage 4. A demand miss
-whose partition mask has changed before it commits is refused and retried at
-once, and a probe is sent back, so every commit after a WAYS write uses the new
-mask.
+The tag pipe keeps the partition controls that its stage-4 decision used: the
+way mask, RETAIN.QUOTA and PF.NEAR. A demand miss (ALLOC, FULLWRITE or
+NOALLOC) whose partition has changed any of them before it commits is refused
+and retried at once, and a probe is sent back. Every commit four or more
+cycles after such a write therefore uses the new values, even when stage 5 has
+waited for an owner. Stage 5 reads RETAIN.MODE and the LFSR itself.
 
 
 Maintenance unit
