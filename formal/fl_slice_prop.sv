@@ -1,0 +1,733 @@
+module fl_slice_prop #(
+    parameter integer BUILD = 0
+) (
+    clk,
+    rst_n,
+    s_awvalid,
+    s_awready,
+    s_awid,
+    s_awaddr,
+    s_awlen,
+    s_awsize,
+    s_awburst,
+    s_awlock,
+    s_awuser,
+    s_wvalid,
+    s_wready,
+    s_wdata,
+    s_wstrb,
+    s_wlast,
+    s_bvalid,
+    s_bready,
+    s_bid,
+    s_bresp,
+    s_arvalid,
+    s_arready,
+    s_arid,
+    s_araddr,
+    s_arlen,
+    s_arsize,
+    s_arburst,
+    s_arlock,
+    s_aruser,
+    s_rvalid,
+    s_rready,
+    s_rid,
+    s_rresp,
+    s_rlast,
+    m_awvalid,
+    m_awready,
+    m_awid,
+    m_wvalid,
+    m_wready,
+    m_wlast,
+    m_bvalid,
+    m_bready,
+    m_bid,
+    m_bresp,
+    m_arvalid,
+    m_arready,
+    m_arid,
+    m_arlen,
+    m_rvalid,
+    m_rready,
+    m_rid,
+    m_rdata,
+    m_rresp,
+    m_rlast,
+    top_reg_wr,
+    top_reg_rd,
+    top_reg_addr,
+    top_reg_wdata,
+    top_reg_strb,
+    tag_init_done,
+    qos_way_mask,
+    tag_mon_valid,
+    tag_mon_out,
+    tag_mon_set,
+    tag_mon_part,
+    tag_mon_way,
+    msh_live,
+    msh_noalloc,
+    msh_written,
+    msh_addr,
+    wbb_live,
+    wbb_addr,
+    trk_valid,
+    trk_addr,
+    tag_ram_row,
+    twb_valid,
+    twb_older,
+    twb_set,
+    twb_data,
+    thr_level,
+    thr_restart,
+    thr_close,
+    thr_div_write,
+    thr_div_part
+);
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+  `include "fl_regs.vh"
+
+  localparam integer ROW_W = WAYS * TCODE_W;
+  localparam integer TP_VALID = TENT_W - 1;
+  localparam integer TP_DIRTY = TENT_W - 2;
+  localparam integer TP_RETAINED = TENT_W - 3;
+  localparam integer MEM_IDS = 8;
+  localparam integer RD_DEPTH = 4;
+  localparam integer AW_DEPTH = 2;
+
+
+  input logic clk;
+  input logic rst_n;
+  input logic s_awvalid;
+  input logic s_awready;
+  input logic [AXI_ID_W-1:0] s_awid;
+  input logic [PA_W-1:0] s_awaddr;
+  input logic [7:0] s_awlen;
+  input logic [2:0] s_awsize;
+  input logic [1:0] s_awburst;
+  input logic s_awlock;
+  input logic [AXI_USER_W-1:0] s_awuser;
+  input logic s_wvalid;
+  input logic s_wready;
+  input logic [DATA_W-1:0] s_wdata;
+  input logic [STRB_W-1:0] s_wstrb;
+  input logic s_wlast;
+  input logic s_bvalid;
+  input logic s_bready;
+  input logic [AXI_ID_W-1:0] s_bid;
+  input logic [1:0] s_bresp;
+  input logic s_arvalid;
+  input logic s_arready;
+  input logic [AXI_ID_W-1:0] s_arid;
+  input logic [PA_W-1:0] s_araddr;
+  input logic [7:0] s_arlen;
+  input logic [2:0] s_arsize;
+  input logic [1:0] s_arburst;
+  input logic s_arlock;
+  input logic [AXI_USER_W-1:0] s_aruser;
+  input logic s_rvalid;
+  input logic s_rready;
+  input logic [AXI_ID_W-1:0] s_rid;
+  input logic [1:0] s_rresp;
+  input logic s_rlast;
+  input logic m_awvalid;
+  input logic m_awready;
+  input logic [MEM_ID_W-1:0] m_awid;
+  input logic m_wvalid;
+  input logic m_wready;
+  input logic m_wlast;
+  input logic m_bvalid;
+  input logic m_bready;
+  input logic [MEM_ID_W-1:0] m_bid;
+  input logic [1:0] m_bresp;
+  input logic m_arvalid;
+  input logic m_arready;
+  input logic [MEM_ID_W-1:0] m_arid;
+  input logic [7:0] m_arlen;
+  input logic m_rvalid;
+  input logic m_rready;
+  input logic [MEM_ID_W-1:0] m_rid;
+  input logic [DATA_W-1:0] m_rdata;
+  input logic [1:0] m_rresp;
+  input logic m_rlast;
+  input logic top_reg_wr;
+  input logic top_reg_rd;
+  input logic [APB_ADDR_W-1:0] top_reg_addr;
+  input logic [REG_W-1:0] top_reg_wdata;
+  input logic [3:0] top_reg_strb;
+  input logic [PIPES-1:0] tag_init_done;
+  input logic [PARTS*WAYS-1:0] qos_way_mask;
+  input logic [PIPES-1:0] tag_mon_valid;
+  input logic [PIPES*MOUT_W-1:0] tag_mon_out;
+  input logic [PIPES*SET_W-1:0] tag_mon_set;
+  input logic [PIPES*PART_W-1:0] tag_mon_part;
+  input logic [PIPES*WAY_W-1:0] tag_mon_way;
+  input logic [MSHRS-1:0] msh_live;
+  input logic [MSHRS-1:0] msh_noalloc;
+  input logic [MSHRS-1:0] msh_written;
+  input logic [LA_W-1:0] msh_addr[MSHRS];
+  input logic [WBBS-1:0] wbb_live;
+  input logic [LA_W-1:0] wbb_addr[WBBS];
+  input logic [MWRS-1:0] trk_valid;
+  input logic [MWRS*LA_W-1:0] trk_addr;
+  input logic [ROW_W-1:0] tag_ram_row[SETS];
+  input logic [PIPES*2-1:0] twb_valid;
+  input logic [PIPES-1:0] twb_older;
+  input logic [SET_W-1:0] twb_set[PIPES*2];
+  input logic [ROW_W-1:0] twb_data[PIPES*2];
+  input logic [PARTS*LEVEL_W-1:0] thr_level;
+  input logic [PARTS-1:0] thr_restart;
+  input logic [PARTS-1:0] thr_close;
+  input logic thr_div_write;
+  input logic [PART_W-1:0] thr_div_part;
+
+  // tracked line and ID, taken from undriven nets in the reset cycle; the proof leaves an
+  // undriven net free
+  wire [LA_W-1:0] free_line;
+  wire [AXI_ID_W-1:0] free_id;
+  logic [LA_W-1:0] line;
+  logic [AXI_ID_W-1:0] id;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line <= free_line;
+      id <= free_id;
+    end
+  end
+
+  // handshakes
+  wire aw_go = s_awvalid && s_awready;
+  wire w_go = s_wvalid && s_wready;
+  wire b_go = s_bvalid && s_bready;
+  wire ar_go = s_arvalid && s_arready;
+  wire r_go = s_rvalid && s_rready;
+
+  // bursts the slice answers with SLVERR
+  function automatic logic unsupported(input logic [PA_W-1:0] addr, input logic [7:0] len,
+                                       input logic [2:0] size, input logic [1:0] burst);
+    logic [14:0] start;
+    logic [14:0] span;
+    start = 15'(addr[11:0]) & ~((15'd1 << size) - 15'd1);
+    span = 15'(len + 9'd1) << size;
+    case (burst)
+      2'b01: unsupported = size > 3'd6 || start + span > 15'd4096;
+      2'b10:
+      unsupported = size > 3'd6 || !(len == 8'd1 || len == 8'd3 || len == 8'd7 || len == 8'd15) ||
+          (addr[11:0] & ((12'd1 << size) - 12'd1)) != 12'd0;
+      default: unsupported = 1'b1;
+    endcase
+  endfunction
+
+  // write bursts awaiting their W beats, in AW order
+  logic [1:0] aw_count_q, aw_count;
+  logic [7:0] aw_len_q[AW_DEPTH], aw_len[AW_DEPTH];
+  logic [AW_DEPTH-1:0] aw_mine_q, aw_mine;
+  logic [AW_DEPTH-1:0] aw_err_q, aw_err;
+  logic [7:0] w_beat_q;
+  wire w_done = w_go && aw_count_q != 0 && w_beat_q == aw_len_q[0];
+
+  always_comb begin
+    aw_count = aw_count_q;
+    aw_len = aw_len_q;
+    aw_mine = aw_mine_q;
+    aw_err = aw_err_q;
+    if (w_done) begin
+      for (int i = 0; i < AW_DEPTH - 1; i++) begin
+        aw_len[i]  = aw_len_q[i+1];
+        aw_mine[i] = aw_mine_q[i+1];
+        aw_err[i]  = aw_err_q[i+1];
+      end
+      aw_count = aw_count - 2'd1;
+    end
+    if (aw_go && aw_count < AW_DEPTH) begin
+      aw_len[aw_count]  = s_awlen;
+      aw_mine[aw_count] = s_awid == id;
+      aw_err[aw_count]  = unsupported(s_awaddr, s_awlen, s_awsize, s_awburst);
+      aw_count = aw_count + 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_count_q <= '0;
+      aw_mine_q <= '0;
+      aw_err_q <= '0;
+      w_beat_q <= '0;
+      for (int i = 0; i < AW_DEPTH; i++) aw_len_q[i] <= '0;
+    end else begin
+      aw_count_q <= aw_count;
+      aw_len_q <= aw_len;
+      aw_mine_q <= aw_mine;
+      aw_err_q <= aw_err;
+      if (w_go) w_beat_q <= w_done ? 8'd0 : w_beat_q + 8'd1;
+    end
+  end
+
+  // writes of the tracked ID with their W done and B owed, in AW order
+  logic [2:0] b_owed_q, b_owed;
+  logic [2:0] b_open_q;
+  logic [3:0] b_err_q, b_err;
+  always_comb begin
+    b_owed = b_owed_q;
+    b_err = b_err_q;
+    if (b_go && s_bid == id && b_owed_q != 0) begin
+      b_owed = b_owed - 3'd1;
+      b_err  = b_err >> 1;
+    end
+    if (w_done && aw_mine_q[0] && b_owed < 3'd4) begin
+      b_err[b_owed[1:0]] = aw_err_q[0];
+      b_owed = b_owed + 3'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_owed_q <= '0;
+      b_open_q <= '0;
+      b_err_q  <= '0;
+    end else begin
+      b_owed_q <= b_owed;
+      b_err_q  <= b_err;
+      b_open_q <= b_open_q + 3'(aw_go && s_awid == id) - 3'(b_go && s_bid == id);
+    end
+  end
+
+  // read bursts of the tracked ID, in AR order
+  logic [2:0] r_open_q, r_open;
+  logic [7:0] r_len_q[RD_DEPTH], r_len[RD_DEPTH];
+  logic [RD_DEPTH-1:0] r_err_q, r_err;
+  logic [7:0] r_beat_q;
+  always_comb begin
+    r_open = r_open_q;
+    r_len = r_len_q;
+    r_err = r_err_q;
+    if (r_go && s_rid == id && s_rlast && r_open_q != 0) begin
+      for (int i = 0; i < RD_DEPTH - 1; i++) begin
+        r_len[i] = r_len_q[i+1];
+        r_err[i] = r_err_q[i+1];
+      end
+      r_open = r_open - 3'd1;
+    end
+    if (ar_go && s_arid == id && r_open < RD_DEPTH) begin
+      r_len[r_open[1:0]] = s_arlen;
+      r_err[r_open[1:0]] = unsupported(s_araddr, s_arlen, s_arsize, s_arburst);
+      r_open = r_open + 3'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_open_q <= '0;
+      r_err_q  <= '0;
+      r_beat_q <= '0;
+      for (int i = 0; i < RD_DEPTH; i++) r_len_q[i] <= '0;
+    end else begin
+      r_open_q <= r_open;
+      r_len_q  <= r_len;
+      r_err_q  <= r_err;
+      if (r_go && s_rid == id) r_beat_q <= s_rlast ? 8'd0 : r_beat_q + 8'd1;
+    end
+  end
+
+  // memory reads and writes in flight, by ID; a W beat may come before its AW
+  logic [MEM_IDS-1:0] mrd_open_q;
+  logic [MEM_IDS-1:0] maw_open_q;
+  logic [MEM_IDS-1:0] mw_done_q, mw_done;
+  logic [MEM_ID_W-1:0] mw_order_q[MEM_IDS], mw_order[MEM_IDS];
+  logic [3:0] mw_count_q, mw_count;
+  logic [3:0] mw_early_q, mw_early;
+  always_comb begin
+    mw_count = mw_count_q;
+    mw_early = mw_early_q;
+    mw_done  = mw_done_q;
+    mw_order = mw_order_q;
+    if (m_bvalid && m_bready) mw_done[m_bid[2:0]] = 1'b0;
+    if (m_awvalid && m_awready) begin
+      mw_order[mw_count[2:0]] = m_awid;
+      mw_count = mw_count + 4'd1;
+    end
+    if (m_wvalid && m_wready && m_wlast) mw_early = mw_early + 4'd1;
+    if (mw_early != 0 && mw_count != 0) begin
+      mw_done[mw_order[0][2:0]] = 1'b1;
+      for (int i = 0; i < MEM_IDS - 1; i++) mw_order[i] = mw_order[i+1];
+      mw_count = mw_count - 4'd1;
+      mw_early = mw_early - 4'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mrd_open_q <= '0;
+      maw_open_q <= '0;
+      mw_done_q  <= '0;
+      mw_count_q <= '0;
+      mw_early_q <= '0;
+      for (int i = 0; i < MEM_IDS; i++) mw_order_q[i] <= '0;
+    end else begin
+      if (m_arvalid && m_arready) mrd_open_q[m_arid[2:0]] <= 1'b1;
+      if (m_rvalid && m_rready && m_rlast) mrd_open_q[m_rid[2:0]] <= 1'b0;
+      if (m_awvalid && m_awready) maw_open_q[m_awid[2:0]] <= 1'b1;
+      if (m_bvalid && m_bready) maw_open_q[m_bid[2:0]] <= 1'b0;
+      mw_done_q  <= mw_done;
+      mw_count_q <= mw_count;
+      mw_early_q <= mw_early;
+      mw_order_q <= mw_order;
+    end
+  end
+
+`ifdef FORMAL
+  // reset in the first cycle only
+  logic init_q = 1'b1;
+  always_ff @(posedge clk) init_q <= 1'b0;
+  as_reset :
+  assume property (@(posedge clk) disable iff (1'b0) rst_n == !init_q);
+
+  // requests and responses stay until taken, with their payload
+  logic aw_wait_q, w_wait_q, ar_wait_q, mr_wait_q, mb_wait_q;
+  logic [AXI_ID_W+PA_W+8+3+2+1+AXI_USER_W-1:0] aw_held_q, ar_held_q;
+  logic [STRB_W:0] w_held_q;
+  logic [MEM_ID_W+2:0] mr_held_q;
+  logic [MEM_ID_W+1:0] mb_held_q;
+  wire [AXI_ID_W+PA_W+8+3+2+1+AXI_USER_W-1:0] aw_now =
+      {s_awid, s_awaddr, s_awlen, s_awsize, s_awburst, s_awlock, s_awuser};
+  wire [AXI_ID_W+PA_W+8+3+2+1+AXI_USER_W-1:0] ar_now =
+      {s_arid, s_araddr, s_arlen, s_arsize, s_arburst, s_arlock, s_aruser};
+  always_ff @(posedge clk) begin
+    aw_wait_q <= rst_n && s_awvalid && !s_awready;
+    w_wait_q  <= rst_n && s_wvalid && !s_wready;
+    ar_wait_q <= rst_n && s_arvalid && !s_arready;
+    mr_wait_q <= rst_n && m_rvalid && !m_rready;
+    mb_wait_q <= rst_n && m_bvalid && !m_bready;
+    aw_held_q <= aw_now;
+    ar_held_q <= ar_now;
+    w_held_q  <= {s_wstrb, s_wlast};
+    mr_held_q <= {m_rid, m_rresp, m_rlast};
+    mb_held_q <= {m_bid, m_bresp};
+  end
+
+  always_comb begin
+    if (!init_q) begin
+      as_aw_stable : assume (!aw_wait_q || (s_awvalid && aw_now == aw_held_q));
+      as_ar_stable : assume (!ar_wait_q || (s_arvalid && ar_now == ar_held_q));
+      as_w_stable : assume (!w_wait_q || (s_wvalid && {s_wstrb, s_wlast} == w_held_q));
+      as_r_stable : assume (!mr_wait_q || (m_rvalid && {m_rid, m_rresp, m_rlast} == mr_held_q));
+      as_b_stable : assume (!mb_wait_q || (m_bvalid && {m_bid, m_bresp} == mb_held_q));
+    end
+    if (!rst_n) begin
+      as_idle_reset : assume (!s_awvalid && !s_wvalid && !s_arvalid && !m_rvalid && !m_bvalid);
+    end
+
+    // exclusive accesses are performed as normal ones and are left out
+    as_no_lock : assume (!s_awlock && !s_arlock);
+
+    // AW leads its W beats, at most two bursts wait for W, and WLAST marks the last beat
+    as_aw_room : assume (!s_awvalid || aw_wait_q || aw_count_q < AW_DEPTH);
+    as_w_after_aw : assume (!s_wvalid || aw_count_q != 0);
+    as_wlast : assume (!s_wvalid || s_wlast == (w_beat_q == aw_len_q[0]));
+
+    // bursts of up to four beats, which is enough to split into several line requests
+    as_short_bursts : assume ((!s_arvalid || s_arlen < 8'd4) && (!s_awvalid || s_awlen < 8'd4));
+
+    // at most four reads of the tracked ID in flight
+    as_r_room : assume (!s_arvalid || ar_wait_q || s_arid != id || r_open_q < RD_DEPTH);
+
+    // memory answers only what it was asked, one beat per line
+    as_mr_asked : assume (!m_rvalid || (m_rid < MEM_IDS && mrd_open_q[m_rid[2:0]] && m_rlast));
+    as_mb_asked : assume (!m_bvalid || (m_bid < MEM_IDS && mw_done_q[m_bid[2:0]]));
+
+    // the register port writes partition registers only, at most every other cycle
+    as_reg_write_only : assume (!top_reg_rd);
+    as_reg_partition : assume (!top_reg_wr || (top_reg_addr[15:8] >> PART_W) == (FL_PART_BASE[15:8] >> PART_W) &&
+                               top_reg_addr[7:5] == 3'd0 && top_reg_addr[1:0] == 2'd0);
+`ifndef FL_VICTIMS
+    as_reg_idle : assume (!top_reg_wr);
+`endif
+  end
+
+  logic reg_prev_q;
+  always_ff @(posedge clk) reg_prev_q <= top_reg_wr || top_reg_rd;
+  always_comb m_reg_spaced : assume (!reg_prev_q || !(top_reg_wr || top_reg_rd));
+
+  // memory IDs must fit the model's table
+  always_comb begin
+    if (rst_n) begin
+      p_mem_ar_id : assert (!m_arvalid || (m_arid < MEM_IDS && !mrd_open_q[m_arid[2:0]]));
+      p_mem_aw_id : assert (!m_awvalid || (m_awid < MEM_IDS && !maw_open_q[m_awid[2:0]]));
+      p_mem_ar_len : assert (!m_arvalid || m_arlen == 8'd0);
+    end
+  end
+`endif
+
+  // 1. answers at the slave
+  wire r_asked = !s_rvalid || s_rid != id || r_open_q != 0;
+  wire r_last_ok = !s_rvalid || s_rid != id || r_open_q == 0 || s_rlast == (r_beat_q == r_len_q[0]);
+  wire b_asked = !s_bvalid || s_bid != id || b_owed_q != 0;
+
+  // 5. same-ID order, seen in each burst's length and in the response of unsupported bursts
+  wire r_order_ok = !s_rvalid || s_rid != id || r_open_q == 0 || !r_err_q[0] || s_rresp == RESP_SLVERR;
+  wire b_order_ok = !s_bvalid || s_bid != id || b_owed_q == 0 || !b_err_q[0] || s_bresp == RESP_SLVERR;
+
+  // 2. one MSHR per line
+  logic two_mshrs;
+  always_comb begin
+    two_mshrs = 1'b0;
+    for (int i = 0; i < MSHRS; i++) begin
+      for (int j = i + 1; j < MSHRS; j++) begin
+        if (msh_live[i] && msh_live[j] && msh_addr[i] == msh_addr[j]) two_mshrs = 1'b1;
+      end
+    end
+  end
+
+  // 3. dirty copies of the tracked line
+  logic [SET_W-1:0] line_set;
+  fl_set_hash #(
+      .BUILD(BUILD)
+  ) u_hash (
+      .line_addr(line),
+      .set(line_set)
+  );
+
+  // the newest tag write buffered for a set overrides the array
+  function automatic logic [ROW_W-1:0] tag_row(input logic [SET_W-1:0] set);
+    logic [ROW_W-1:0] row;
+    int pipe;
+    pipe = int'(set[0]);
+    row = tag_ram_row[set];
+    for (int k = 0; k < 2; k++) begin
+      int e;
+      e = pipe * 2 + ((k == 0) ? int'(twb_older[pipe]) : 1 - int'(twb_older[pipe]));
+      if (twb_valid[e] && twb_set[e] == set) row = twb_data[e];
+    end
+    return row;
+  endfunction
+
+  logic [ROW_W-1:0] line_row;
+  logic [2:0] dirty_copies;
+  logic [1:0] tracked_writes;
+  always_comb begin
+    line_row = tag_row(line_set);
+    dirty_copies = '0;
+    tracked_writes = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      logic [TENT_W-1:0] entry;
+      entry = line_row[w*TCODE_W+:TENT_W];
+      if (entry[TP_VALID] && entry[TP_DIRTY] && entry[TAG_W-1:0] == line[LA_W-1:SET_W])
+        dirty_copies = dirty_copies + 3'd1;
+    end
+    for (int e = 0; e < MSHRS; e++) begin
+      if (msh_live[e] && msh_noalloc[e] && msh_written[e] && msh_addr[e] == line)
+        dirty_copies = dirty_copies + 3'd1;
+    end
+    for (int e = 0; e < WBBS; e++) begin
+      if (wbb_live[e] && wbb_addr[e] == line) dirty_copies = dirty_copies + 3'd1;
+    end
+    for (int e = 0; e < MWRS; e++) begin
+      if (trk_valid[e] && trk_addr[e*LA_W+:LA_W] == line) tracked_writes = tracked_writes + 2'd1;
+    end
+  end
+
+  // 4. victims, against the mask and the retained bits of the commit cycle
+  logic [PARTS*WAYS-1:0] mask_q;
+  logic [SETS*WAYS-1:0] retained_q;
+  always_ff @(posedge clk) begin
+    mask_q <= qos_way_mask;
+    for (int s = 0; s < SETS; s++) begin
+      logic [ROW_W-1:0] row;
+      row = tag_row(s[SET_W-1:0]);
+      for (int w = 0; w < WAYS; w++) begin
+        retained_q[s*WAYS+w] <= row[w*TCODE_W+TP_VALID] && row[w*TCODE_W+TP_RETAINED];
+      end
+    end
+  end
+
+  logic victim_in_mask;
+  logic victim_free;
+  always_comb begin
+    victim_in_mask = 1'b1;
+    victim_free = 1'b1;
+    for (int p = 0; p < PIPES; p++) begin
+      logic [MOUT_W-1:0] out;
+      int part, way, set;
+      out = tag_mon_out[p*MOUT_W+:MOUT_W];
+      part = int'(tag_mon_part[p*PART_W+:PART_W]);
+      way = int'(tag_mon_way[p*WAY_W+:WAY_W]);
+      set = int'(tag_mon_set[p*SET_W+:SET_W]);
+      if (tag_mon_valid[p] && (out == MOUT_ALLOC || out == MOUT_FULLWRITE)) begin
+        if (!mask_q[part*WAYS+way]) victim_in_mask = 1'b0;
+        if (retained_q[set*WAYS+way]) victim_free = 1'b0;
+      end
+    end
+  end
+
+  // 7. throttle levels
+  logic [PARTS*LEVEL_W-1:0] level_prev_q;
+  logic [PARTS-1:0] restart_prev_q;
+  logic [PARTS-1:0] write_prev_q;
+  logic [PARTS-1:0] computed_q;
+  logic [PARTS-1:0] level_write;
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) level_write[p] = thr_div_write && thr_div_part == p[PART_W-1:0];
+  end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_prev_q <= {PARTS{3'd3}};
+      restart_prev_q <= '1;
+      write_prev_q <= '0;
+      computed_q <= '0;
+    end else begin
+      level_prev_q <= thr_level;
+      restart_prev_q <= thr_restart;
+      write_prev_q <= level_write;
+      computed_q <= (computed_q | level_write) & ~thr_close & ~thr_restart;
+    end
+  end
+
+  logic level_in_range;
+  logic level_one_step;
+  logic level_once;
+  always_comb begin
+    level_in_range = 1'b1;
+    level_one_step = 1'b1;
+    level_once = 1'b1;
+    for (int p = 0; p < PARTS; p++) begin
+      logic [LEVEL_W-1:0] level_now, level_before;
+      level_now = thr_level[p*LEVEL_W+:LEVEL_W];
+      level_before = level_prev_q[p*LEVEL_W+:LEVEL_W];
+      if (level_now > LEVEL_MAX[LEVEL_W-1:0]) level_in_range = 1'b0;
+      if (!restart_prev_q[p] && level_now != level_before &&
+          !(write_prev_q[p] && (level_now == level_before + 3'd1 || level_before == level_now + 3'd1)))
+        level_one_step = 1'b0;
+      if (level_write[p] && computed_q[p]) level_once = 1'b0;
+    end
+  end
+
+  // proved forms, one expression each
+  always_comb begin
+    if (rst_n) begin
+`ifdef FL_SAFETY
+      p_r_asked : assert (r_asked);
+      p_r_last : assert (r_last_ok);
+      p_b_asked : assert (b_asked);
+      p_one_mshr_per_line : assert (!two_mshrs);
+      p_one_dirty_copy : assert (!(&tag_init_done) || dirty_copies <= 3'd1);
+      p_one_tracked_write : assert (tracked_writes <= 2'd1);
+      p_r_order : assert (r_order_ok && r_last_ok);
+      p_b_order : assert (b_order_ok);
+`endif
+`ifdef FL_VICTIMS
+      p_victim_in_mask : assert (victim_in_mask);
+      p_victim_not_retained : assert (victim_free);
+      p_level_range : assert (level_in_range);
+      p_level_step : assert (level_one_step);
+      p_level_once : assert (level_once);
+`endif
+    end
+  end
+
+endmodule
+
+bind fl_slice fl_slice_prop #(
+    .BUILD(BUILD)
+) u_slice_prop (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_awvalid(s_awvalid),
+    .s_awready(s_awready),
+    .s_awid(s_awid),
+    .s_awaddr(s_awaddr),
+    .s_awlen(s_awlen),
+    .s_awsize(s_awsize),
+    .s_awburst(s_awburst),
+    .s_awlock(s_awlock),
+    .s_awuser(s_awuser),
+    .s_wvalid(s_wvalid),
+    .s_wready(s_wready),
+    .s_wdata(s_wdata),
+    .s_wstrb(s_wstrb),
+    .s_wlast(s_wlast),
+    .s_bvalid(s_bvalid),
+    .s_bready(s_bready),
+    .s_bid(s_bid),
+    .s_bresp(s_bresp),
+    .s_arvalid(s_arvalid),
+    .s_arready(s_arready),
+    .s_arid(s_arid),
+    .s_araddr(s_araddr),
+    .s_arlen(s_arlen),
+    .s_arsize(s_arsize),
+    .s_arburst(s_arburst),
+    .s_arlock(s_arlock),
+    .s_aruser(s_aruser),
+    .s_rvalid(s_rvalid),
+    .s_rready(s_rready),
+    .s_rid(s_rid),
+    .s_rresp(s_rresp),
+    .s_rlast(s_rlast),
+    .m_awvalid(m_awvalid),
+    .m_awready(m_awready),
+    .m_awid(m_awid),
+    .m_wvalid(m_wvalid),
+    .m_wready(m_wready),
+    .m_wlast(m_wlast),
+    .m_bvalid(m_bvalid),
+    .m_bready(m_bready),
+    .m_bid(m_bid),
+    .m_bresp(m_bresp),
+    .m_arvalid(m_arvalid),
+    .m_arready(m_arready),
+    .m_arid(m_arid),
+    .m_arlen(m_arlen),
+    .m_rvalid(m_rvalid),
+    .m_rready(m_rready),
+    .m_rid(m_rid),
+    .m_rdata(m_rdata),
+    .m_rresp(m_rresp),
+    .m_rlast(m_rlast),
+    .top_reg_wr(top_reg_wr),
+    .top_reg_rd(top_reg_rd),
+    .top_reg_addr(top_reg_addr),
+    .top_reg_wdata(top_reg_wdata),
+    .top_reg_strb(top_reg_strb),
+    .tag_init_done(tag_init_done),
+    .qos_way_mask(qos_way_mask),
+    .tag_mon_valid(tag_mon_valid),
+    .tag_mon_out(tag_mon_out),
+    .tag_mon_set(tag_mon_set),
+    .tag_mon_part(tag_mon_part),
+    .tag_mon_way(tag_mon_way),
+    .msh_live(u_msh.u_ent.ent_live_q),
+    .msh_noalloc(u_msh.u_ent.ent_noalloc_q),
+    .msh_written(u_msh.u_ent.ent_written_q),
+    .msh_addr(u_msh.u_ent.ent_addr_q),
+    .wbb_live(u_wbb.ent_live_q),
+    .wbb_addr(u_wbb.ent_addr_q),
+    .trk_valid(u_mem.trk_valid_q),
+    .trk_addr(u_mem.trk_addr_q),
+    .tag_ram_row('{
+      g_pipe[0].u_tag.g_bank[0].u_ram.g_model.ram_mem[0],
+      g_pipe[1].u_tag.g_bank[0].u_ram.g_model.ram_mem[0],
+      g_pipe[0].u_tag.g_bank[1].u_ram.g_model.ram_mem[0],
+      g_pipe[1].u_tag.g_bank[1].u_ram.g_model.ram_mem[0]
+    }),
+    .twb_valid({g_pipe[1].u_tag.u_twb.twb_valid_q, g_pipe[0].u_tag.u_twb.twb_valid_q}),
+    .twb_older({g_pipe[1].u_tag.u_twb.twb_older_q, g_pipe[0].u_tag.u_twb.twb_older_q}),
+    .twb_set('{
+      g_pipe[0].u_tag.u_twb.twb_set_q[0],
+      g_pipe[0].u_tag.u_twb.twb_set_q[1],
+      g_pipe[1].u_tag.u_twb.twb_set_q[0],
+      g_pipe[1].u_tag.u_twb.twb_set_q[1]
+    }),
+    .twb_data('{
+      g_pipe[0].u_tag.u_twb.twb_data_q[0],
+      g_pipe[0].u_tag.u_twb.twb_data_q[1],
+      g_pipe[1].u_tag.u_twb.twb_data_q[0],
+      g_pipe[1].u_tag.u_twb.twb_data_q[1]
+    }),
+    .thr_level(thr_level),
+    .thr_restart(u_thr.restart_vec),
+    .thr_close(u_thr.close_vec),
+    .thr_div_write(u_thr.div_write),
+    .thr_div_part(u_thr.div_part_q)
+);
