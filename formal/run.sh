@@ -7,7 +7,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 out=${FORMAL_OUT:-$root/build/formal}
 limit=${FORMAL_LIMIT:-1800}
 jobs=${FORMAL_JOBS:-$(nproc)}
-mkdir -p "$out"
+mkdir -p "$out" && out=$(cd "$out" && pwd)
 cd "$root/formal" || exit 1
 
 # proofs: one per sby file, or one per task where the file has tasks; the slice proofs
