@@ -448,7 +448,7 @@ module fl_slice_prop #(
 
   logic reg_prev_q;
   always_ff @(posedge clk) reg_prev_q <= top_reg_wr || top_reg_rd;
-  always_comb m_reg_spaced : assume (!reg_prev_q || !(top_reg_wr || top_reg_rd));
+  always_comb as_reg_spaced : assume (!reg_prev_q || !(top_reg_wr || top_reg_rd));
 
   // memory IDs must fit the model's table
   always_comb begin
