@@ -195,7 +195,8 @@ fault.
        never woken.
      - Hang
      - A cancellation counts as a free event, as a send does.
-     - Message-level model, the wbb unit test
+     - Message-level model, the wbb unit test, and test review_p2 (memory
+       write tracker held full)
    * - P3
      - Found by the message-level model. A clean-invalidate walk passes a
        full unsent entry, an allocating read then takes it over, and at the
@@ -205,7 +206,8 @@ fault.
      - Entries pushed or found by maintenance are held. A miss that finds a
        held entry is refused and marks it urgent, and a no-allocate read may
        still copy it.
-     - Message-level model, the wbb unit test
+     - Message-level model, the wbb unit test, and test review_p3 (memory
+       write tracker held full)
    * - T1
      - A read MERGE into MSHR M commits in the cycle in which the answer
        engine starts on M. The engine copies the old target count, answers
