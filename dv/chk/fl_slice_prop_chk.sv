@@ -71,7 +71,9 @@ module fl_slice_prop_chk #(
   localparam integer TP_DIRTY = TENT_W - 2;
   localparam integer TP_RETAINED = TENT_W - 3;
   localparam integer IDS = 1 << AXI_ID_W;
-  localparam integer PER_ID = 32;
+  // bursts of one ID in flight: the reorder buffer's entries bound the reads
+  localparam integer PER_ID_W = 7;
+  localparam integer PER_ID = 1 << PER_ID_W;
 
   // bounds in clock cycles, for any traffic the testbench makes
   localparam integer GRANT_LIMIT = 2000;
@@ -165,16 +167,16 @@ module fl_slice_prop_chk #(
 
   // read bursts per ID in AR order, {unsupported, len} each
   logic [8:0] r_burst[IDS*PER_ID];
-  logic [4:0] r_head[IDS];
-  logic [5:0] r_count[IDS];
+  logic [PER_ID_W-1:0] r_head[IDS];
+  logic [PER_ID_W:0] r_count[IDS];
   logic [7:0] r_beat[IDS];
 
   // write bursts waiting for W in AW order, then per ID waiting for B
   logic [AXI_ID_W+8:0] aw_wait[$];
   int unsigned w_beats;
   logic b_burst[IDS*PER_ID];
-  logic [4:0] b_head[IDS];
-  logic [5:0] b_count[IDS];
+  logic [PER_ID_W-1:0] b_head[IDS];
+  logic [PER_ID_W:0] b_count[IDS];
 
   // accepted reads with their accept time, oldest first
   longint unsigned cycle;
@@ -183,8 +185,8 @@ module fl_slice_prop_chk #(
   longint unsigned oldest_age;
 
   // table row of slot k of an ID, the slot wrapping within the ID's rows
-  function automatic int row(input logic [AXI_ID_W-1:0] burst_id, input logic [4:0] head, input logic [4:0] k);
-    logic [4:0] slot;
+  function automatic int row(input logic [AXI_ID_W-1:0] burst_id, input logic [PER_ID_W-1:0] head, input logic [PER_ID_W-1:0] k);
+    logic [PER_ID_W-1:0] slot;
     slot = head + k;
     return int'(burst_id) * PER_ID + int'(slot);
   endfunction
@@ -209,16 +211,16 @@ module fl_slice_prop_chk #(
       grant_wait <= '0;
       table_full <= 1'b0;
     end else begin
-      logic [5:0] r_left;
+      logic [PER_ID_W:0] r_left;
       int unsigned beats;
       cycle <= cycle + 1;
 
       // reads
       r_left = r_count[s_arid];
       if (r_go && s_rlast && r_count[s_rid] != 0) begin
-        r_head[s_rid]  <= r_head[s_rid] + 5'd1;
-        r_count[s_rid] <= r_count[s_rid] - 6'd1;
-        if (s_rid == s_arid) r_left = r_left - 6'd1;
+        r_head[s_rid]  <= r_head[s_rid] + 1'b1;
+        r_count[s_rid] <= r_count[s_rid] - 1'b1;
+        if (s_rid == s_arid) r_left = r_left - 1'b1;
         for (int i = 0; i < read_id.size(); i++) begin
           if (read_id[i] == s_rid) begin
             read_id.delete(i);
@@ -230,9 +232,9 @@ module fl_slice_prop_chk #(
       if (r_go) r_beat[s_rid] <= s_rlast ? 8'd0 : r_beat[s_rid] + 8'd1;
       if (ar_go) begin
         if (r_left == PER_ID) table_full <= 1'b1;
-        r_burst[row(s_arid, r_head[s_arid], r_count[s_arid][4:0])] <=
+        r_burst[row(s_arid, r_head[s_arid], r_count[s_arid][PER_ID_W-1:0])] <=
             {unsupported(s_araddr, s_arlen, s_arsize, s_arburst), s_arlen};
-        r_count[s_arid] <= r_left + 6'd1;
+        r_count[s_arid] <= r_left + 1'b1;
         read_time.push_back(cycle);
         read_id.push_back(s_arid);
       end
@@ -241,17 +243,17 @@ module fl_slice_prop_chk #(
       beats = w_beats + (w_go ? 1 : 0);
       if (aw_go) aw_wait.push_back({s_awid, unsupported(s_awaddr, s_awlen, s_awsize, s_awburst), s_awlen});
       if (b_go && b_count[s_bid] != 0) begin
-        b_head[s_bid]  <= b_head[s_bid] + 5'd1;
-        b_count[s_bid] <= b_count[s_bid] - 6'd1;
+        b_head[s_bid]  <= b_head[s_bid] + 1'b1;
+        b_count[s_bid] <= b_count[s_bid] - 1'b1;
       end
       if (aw_wait.size() != 0 && beats >= int'(aw_wait[0][7:0]) + 1) begin
         logic [AXI_ID_W-1:0] wid;
-        logic [5:0] b_left;
+        logic [PER_ID_W:0] b_left;
         wid = aw_wait[0][AXI_ID_W+8:9];
-        b_left = b_count[wid] - ((b_go && s_bid == wid && b_count[wid] != 0) ? 6'd1 : 6'd0);
+        b_left = b_count[wid] - ((b_go && s_bid == wid && b_count[wid] != 0) ? 1'b1 : 1'b0);
         if (b_left == PER_ID) table_full <= 1'b1;
-        b_burst[row(wid, b_head[wid], b_count[wid][4:0])] <= aw_wait[0][8];
-        b_count[wid] <= b_left + 6'd1;
+        b_burst[row(wid, b_head[wid], b_count[wid][PER_ID_W-1:0])] <= aw_wait[0][8];
+        b_count[wid] <= b_left + 1'b1;
         beats = beats - (int'(aw_wait[0][7:0]) + 1);
         void'(aw_wait.pop_front());
       end
@@ -269,8 +271,8 @@ module fl_slice_prop_chk #(
   // 1. every burst is answered once, with RLAST on its last beat, and never unasked
   logic [8:0] r_first;
   logic b_first;
-  assign r_first = r_burst[row(s_rid, r_head[s_rid], 5'd0)];
-  assign b_first = b_burst[row(s_bid, b_head[s_bid], 5'd0)];
+  assign r_first = r_burst[row(s_rid, r_head[s_rid], '0)];
+  assign b_first = b_burst[row(s_bid, b_head[s_bid], '0)];
 
   a_table_room :
   assert property (!table_full)
@@ -489,10 +491,18 @@ bind fl_slice fl_slice_prop_chk #(
     .wbb_addr(u_wbb.ent_addr_q),
     .trk_valid(u_mem.trk_valid_q),
     .trk_addr(u_mem.trk_addr_q),
+`ifndef FL_SYNTH_MACROS
     .tag_ram0(g_pipe[0].u_tag.g_bank[0].u_ram.g_model.ram_mem),
     .tag_ram1(g_pipe[1].u_tag.g_bank[0].u_ram.g_model.ram_mem),
     .tag_ram2(g_pipe[0].u_tag.g_bank[1].u_ram.g_model.ram_mem),
     .tag_ram3(g_pipe[1].u_tag.g_bank[1].u_ram.g_model.ram_mem),
+`else
+    // the tag rows sit in macro tiles, so the dirty-copy check sees no tag copy in a macro build
+    .tag_ram0('{default: '0}),
+    .tag_ram1('{default: '0}),
+    .tag_ram2('{default: '0}),
+    .tag_ram3('{default: '0}),
+`endif
     .twb_valid({g_pipe[1].u_tag.u_twb.twb_valid_q, g_pipe[0].u_tag.u_twb.twb_valid_q}),
     .twb_older({g_pipe[1].u_tag.u_twb.twb_older_q, g_pipe[0].u_tag.u_twb.twb_older_q}),
     .twb_age('{

@@ -317,4 +317,8 @@ module fl_err_inject (
   end
 endmodule
 
+// the injector writes the wrappers' flop arrays, which a macro build does not have, so there
+// no injector registers and the tests that need one fail
+`ifndef FL_SYNTH_MACROS
 bind fl_top fl_err_inject #(.BUILD(BUILD)) u_err_inject (.clk(clk));
+`endif
