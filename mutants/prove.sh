@@ -2,7 +2,8 @@
 # proves waived mutants equivalent to the design, one equivalence job per waiver
 #   prove.sh          every row of mutants/waivers.tsv, each needs mutants/proofs/<id>.eqy
 #   prove.sh ID...    only these rows
-# MUTANT_WORK (build/mutants) holds the work folders, PROOF_TIMEOUT (900 s) bounds each job
+# MUTANT_WORK ($OUT/mutants, build/mutants without OUT) holds the work folders, PROOF_TIMEOUT
+# (900 s) bounds each job and PROOF_JOBS (2) sets how many partitions run at once
 set -euo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
@@ -10,8 +11,9 @@ cd "${root}"
 
 table=mutants/table.tsv
 waivers=mutants/waivers.tsv
-work="${MUTANT_WORK:-${root}/build/mutants}/proofs"
+work="${MUTANT_WORK:-${root}/${OUT:-build}/mutants}/proofs"
 timeout="${PROOF_TIMEOUT:-900}"
+jobs="${PROOF_JOBS:-2}"
 
 command -v eqy > /dev/null || { echo "mutant proofs: eqy is not installed"; exit 1; }
 
@@ -57,7 +59,7 @@ for id in ${ids}; do
   # only a run that ends with every partition proved passes
   start=$(date +%s)
   rc=0
-  (cd "${dir}" && timeout "${timeout}" eqy -f "${id}.eqy") > "${dir}/eqy.log" 2>&1 || rc=$?
+  (cd "${dir}" && timeout "${timeout}" eqy -j "${jobs}" -f "${id}.eqy") > "${dir}/eqy.log" 2>&1 || rc=$?
   seconds=$(($(date +%s) - start))
   if [ ${rc} -eq 124 ]; then
     result="FAIL (timeout after ${timeout} s)"
