@@ -8,10 +8,11 @@ PNR_CORES ?= 3
 # without room to route out, so each macro keeps its whole halo
 PNR_MACRO_PLACER_ARGS := -use_full_halo
 
-# the router keeps the virtual clock of the port delays aligned with the tree at every step, the
-# repairs of clock tree synthesis included, so the stock hook that sets it once after them is left out
+# the router keeps the virtual clock of the port delays aligned with the tree up to the repairs of
+# clock tree synthesis; its one latency mixes the corners, so the layout's own hook after those repairs
+# moves the port delays onto the tree's earliest and latest leaf for the later steps
 # PNR_ALIGN_VIRTUAL_CLOCKS=1 did not reach the steps of the flow, so the command is given in a hook
-PNR_PORT_CLOCKS := POST_DETAIL_PLACE_TCL=$(abspath $(FLOW_TOOLS)/pnr_port_clocks.tcl) POST_CTS_TCL=
+PNR_PORT_CLOCKS := POST_DETAIL_PLACE_TCL=$(abspath $(FLOW_TOOLS)/pnr_port_clocks.tcl)
 
 # $(call pnr_flow_cmd,CONFIG,WORK_DIR,UNIT,NETLIST)
 pnr_flow_cmd = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
