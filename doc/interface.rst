@@ -806,8 +806,8 @@ Level after reset and after a policy change
 -------------------------------------------
 
 After reset every partition is at PF.LEVEL (default 3) with ``prev`` and ``max``
-at 0 and all interval counters at 0. A write to PF that changes POLICY or LEVEL
-restarts the partition's throttle in every slice: the level is loaded from
+at 0 and all interval counters at 0. A write to PF that changes the POLICY or
+LEVEL field as written (not the value it acts as, so 7 to 6 counts) restarts the partition's throttle in every slice: the level is loaded from
 PF.LEVEL (values above 5 taken as 5), ``prev``, ``max`` and the interval
 counters are cleared, and the result of a close still waiting for the divider is
 discarded. A write that changes only PF.NEAR, or a write to PF_REUSE or PF_ACC,
@@ -872,8 +872,8 @@ requests meet on one line or one resource.
    * - Maintenance and demand traffic on one line
      - Each maintenance step and each demand request takes effect at its own
        commit, in either order. A line written after a clean has passed it may
-       be dirty at DONE. A line that has a fill in flight is handled after the
-       fill.
+       be dirty at DONE. A line that has a fill in flight is cleaned or
+       invalidated after the fill and released at once.
    * - Partition register write under traffic
      - Applies to commits four or more cycles after the APB transfer completes
        (see Partitions).
@@ -955,8 +955,10 @@ DONE falls in the cycle after the MAINT_CMD write and rises when, in every
 slice, the walk has ended and every write-back made by it, together with every
 write-back that was in the write-back buffer or outstanding at memory when the
 walk ended, has received its memory B. Firmware may therefore reset the block
-after DONE without losing data. A step that meets a line with a fill in flight
-is repeated after the fill. Write-backs waited on by a walk are sent ahead of
+after DONE without losing data. A clean, invalidate or clean-invalidate step
+that meets a line with a fill in flight is repeated after the fill. A release
+step clears the retained bit at once, because it touches neither the data nor
+the fill. Write-backs waited on by a walk are sent ahead of
 memory reads. MAINT_STATUS.WB_ERR is set when any memory write returns an error
 B while the operation runs, and is cleared by the next accepted MAINT_CMD write. DONE sets
 INT_STATUS.MAINT_DONE.
