@@ -177,7 +177,7 @@ model:
 # one-line rtl faults of mutants/table.tsv, each against its unit test, then the equivalence
 # proofs of the waived rows
 mutants:
-	@status=0; mutants/run.sh || status=1; mutants/prove.sh || status=1; exit $$status
+	@status=0; MUTANT_WORK=$(abspath $(OUT))/mutants mutants/run.sh || status=1; mutants/prove.sh || status=1; exit $$status
 
 # equivalence proofs of the waived mutants alone
 mutant-proofs:

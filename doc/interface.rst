@@ -807,12 +807,13 @@ Level after reset and after a policy change
 
 After reset every partition is at PF.LEVEL (default 3) with ``prev`` and ``max``
 at 0 and all interval counters at 0. A write to PF that changes the POLICY or
-LEVEL field as written (not the value it acts as, so 7 to 6 counts) restarts
-the partition's throttle in every slice: the level is loaded from PF.LEVEL (values above 5 taken as 5), ``prev``, ``max`` and the interval
-counters are cleared, and the result of a close still waiting for the divider is
-discarded. A write that changes only PF.NEAR, or a write to PF_REUSE or PF_ACC,
-restarts nothing and applies from the next close. A lower INTERVAL that the
-running count already reaches closes the interval at once.
+LEVEL field as written (not the value it acts as, so 7 to 6 counts) restarts the
+partition's throttle in every slice: the level is loaded from PF.LEVEL (values
+above 5 taken as 5), ``prev``, ``max`` and the interval counters are cleared,
+and the result of a close still waiting for the divider is discarded. A write
+that changes only PF.NEAR, or a write to PF_REUSE or PF_ACC, restarts nothing
+and applies from the next close. A lower INTERVAL that the running count already
+reaches closes the interval at once.
 
 
 Ordering and hazards
