@@ -44,7 +44,9 @@ export PRE_DETAIL_PLACE_TCL = $(PNR_DIR)/reset_timed.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_DIR)/reset_timed.tcl
 export PRE_CTS_TCL = $(PNR_DIR)/reset_timed.tcl
 
-# port delays follow the clock tree
+# port delays follow the clock tree; before the tree every leaf is ideal, so the leaves are
+# chosen again once it is built and its repairs are done
+export POST_DETAIL_PLACE_TCL = $(PNR_DIR)/port_latency.tcl
 export POST_CTS_TCL = $(PNR_DIR)/port_latency.tcl
 
 # sign-off figures per corner

@@ -37,20 +37,20 @@ if {$early_pin eq ""} {
 }
 puts "port delays count from [get_full_name $early_pin] ([format %.1f $earliest]) and [get_full_name $late_pin] ([format %.1f $latest])"
 
-# port delays of the virtual clocks as written
+# port delays as written, on a virtual clock or on leaves chosen before
 set written [file join $::env(OBJECTS_DIR) port_delays_before.sdc]
 write_sdc -no_timestamp $written
 set stream [open $written r]
 set delays {}
 foreach line [split [read $stream] \n] {
   if {[regexp {^set_(input|output)_delay .*-clock \[get_clocks \{([^\}]+)\}\]} $line -> direction clock]
-      && [get_property [get_clocks $clock] is_virtual]} {
+      && ([get_property [get_clocks $clock] is_virtual] || [string match "* -reference_pin *" $line])} {
     lappend delays $line
   }
 }
 close $stream
 if {[llength $delays] == 0} {
-  error "port_latency.tcl: no port delay on a virtual clock"
+  error "port_latency.tcl: no port delay on a virtual clock or a leaf"
 }
 
 # launch at a neighbour's earliest leaf for hold and latest for setup, capture the other way round
