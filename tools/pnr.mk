@@ -8,17 +8,10 @@ PNR_CORES ?= 3
 # without room to route out, so each macro keeps its whole halo
 PNR_MACRO_PLACER_ARGS := -use_full_halo
 
-# the router keeps the virtual clock of the port delays aligned with the tree up to the repairs of
-# clock tree synthesis; its one latency mixes the corners, so the layout's own hook after those repairs
-# moves the port delays onto the tree's earliest and latest leaf for the later steps
-# PNR_ALIGN_VIRTUAL_CLOCKS=1 did not reach the steps of the flow, so the command is given in a hook
-PNR_PORT_CLOCKS := POST_DETAIL_PLACE_TCL=$(abspath $(FLOW_TOOLS)/pnr_port_clocks.tcl)
-
 # $(call pnr_flow_cmd,CONFIG,WORK_DIR,UNIT,NETLIST)
 pnr_flow_cmd = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) PNR_UNIT=$(3) PNR_NETLIST=$(abspath $(4)) \
-  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) PNR_MACRO_PLACER_ARGS="$(PNR_MACRO_PLACER_ARGS)" \
-  $(PNR_PORT_CLOCKS)
+  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) PNR_MACRO_PLACER_ARGS="$(PNR_MACRO_PLACER_ARGS)"
 
 # sign-off table and checks of the layouts' reports
 pnr_report_cmd = python3 $(FLOW_TOOLS)/pnr_report.py $(1)
