@@ -346,6 +346,11 @@ module fl_cov_thr (
   cover property (@(posedge clk) disable iff (!rst_n) thr_mon_valid && thr_mon_phase);
 endmodule
 
+// a netlist keeps the top's ports only, so the tag and throttle points are left out there
+`ifdef FL_NETLIST
+bind fl_top fl_cov_top #(.BUILD(`FL_BUILD)) u_cov_top (.*);
+`else
 bind fl_top fl_cov_top #(.BUILD(BUILD)) u_cov_top (.*);
 bind fl_tag fl_cov_tag #(.BUILD(BUILD)) u_cov_tag (.*);
 bind fl_thr fl_cov_thr #(.BUILD(BUILD)) u_cov_thr (.*);
+`endif

@@ -444,6 +444,7 @@ module fl_slice_prop_chk #(
 
 endmodule
 
+`ifndef FL_NETLIST
 bind fl_slice fl_slice_prop_chk #(
     .BUILD(BUILD),
     .SLICE(SLICE)
@@ -529,3 +530,4 @@ bind fl_slice fl_slice_prop_chk #(
     .thr_div_write(u_thr.div_write),
     .thr_div_part(u_thr.div_part_q)
 );
+`endif

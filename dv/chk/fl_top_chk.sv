@@ -279,4 +279,8 @@ module fl_top_chk (
   end
 endmodule
 
+`ifdef FL_NETLIST
+bind fl_top fl_top_chk #(.BUILD(`FL_BUILD)) u_top_chk (.*);
+`else
 bind fl_top fl_top_chk #(.BUILD(BUILD)) u_top_chk (.*);
+`endif

@@ -318,7 +318,9 @@ module fl_err_inject (
 endmodule
 
 // the injector writes the wrappers' flop arrays, which a macro build does not have, so there
-// no injector registers and the tests that need one fail
+// no injector registers and the tests that need one fail, and a netlist has no arrays at all
 `ifndef FL_SYNTH_MACROS
+`ifndef FL_NETLIST
 bind fl_top fl_err_inject #(.BUILD(BUILD)) u_err_inject (.clk(clk));
+`endif
 `endif

@@ -92,9 +92,14 @@ module tb_top;
   wire [       SLICES*2-1:0] m_rresp;
   wire [         SLICES-1:0] m_rlast;
 
+  // a synthesized top has no parameters
+`ifdef FL_NETLIST
+  fl_top u_dut (
+`else
   fl_top #(
       .BUILD(BUILD)
   ) u_dut (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .psel(u_apb.psel),

@@ -1,3 +1,5 @@
+// a netlist is one flat module without these units, so it runs without the monitors
+`ifndef FL_NETLIST
 bind fl_tag fl_commit_mon #(
     .BUILD(BUILD),
     .PIPE (PIPE)
@@ -68,3 +70,4 @@ bind fl_slice fl_mem_mon #(
     .m_rid(m_rid),
     .m_rresp(m_rresp)
 );
+`endif
