@@ -27,6 +27,10 @@ class fl_env;
     end
     apb = new(this, apb_vif);
     trace = $test$plusargs("trace");
+`ifdef FL_NETLIST
+    skip_register_check = "a netlist reports no commits, so no counter or throttle result is predicted";
+    skip_error_check = "a netlist reports no commits, so no error log or interrupt is predicted";
+`endif
   endfunction
 
   function void error(string msg);

@@ -1144,6 +1144,27 @@ package fl_ref_pkg;
 
     // testbench calls
 
+`ifdef FL_NETLIST
+    // a netlist has no commit monitor, so each request takes effect when the testbench reports it, which is
+    // exact only for tests that wait for every burst before the next one
+    function void read_issued(int slice, la_t line_addr, int part);
+      fl_rexp x = new;
+      x.part = part;
+      x.ver = line(line_addr).head();
+      x.cycle = now;
+      line(line_addr).rd_done.push_back(x);
+    endfunction
+
+    function void write_issued(int slice, la_t line_addr, line_t data, strb_t strb, int part);
+      fl_wreq w = new;
+      w.slice = slice;
+      w.part  = part;
+      w.data  = data;
+      w.strb  = strb;
+      void'(line(line_addr).add(data, strb, 0));
+      line(line_addr).wr_done.push_back(w);
+    endfunction
+`else
     function void read_issued(int slice, la_t line_addr, int part);
       line(line_addr).rd_pend.push_back(part);
     endfunction
@@ -1156,6 +1177,7 @@ package fl_ref_pkg;
       w.strb  = strb;
       line(line_addr).wr_pend.push_back(w);
     endfunction
+`endif
 
     function bit check_read(int slice, la_t line_addr, line_t data, bit [1:0] resp, output string msg);
       fl_line l;
@@ -1316,6 +1338,27 @@ package fl_ref_pkg;
       string first;
       int found = -1;
       la &= cfg.la_mask();
+`ifdef FL_NETLIST
+      // no write-back is predicted without commits, so a memory write must carry the line's reported value
+      mem_writes_checked++;
+      if (!line_written(la)) begin
+        error($sformatf("slice %0d cycle %0d: memory write of line 0x%0h, which no reported write changed",
+                        slice, cycle, la));
+        return;
+      end
+      begin
+        line_t want;
+        strb_t unknown;
+        line_value(la, want, unknown);
+        for (int b = 0; b < 64; b++)
+        if (strb[b] && !unknown[b] && d[b*8+:8] != want[b*8+:8]) begin
+          error($sformatf("slice %0d cycle %0d: memory write of line 0x%0h byte %0d is 0x%02h, expected 0x%02h",
+                          slice, cycle, la, b, d[b*8+:8], want[b*8+:8]));
+          return;
+        end
+      end
+      return;
+`endif
       l = line(la);
       mem_writes_checked++;
       if (l.wb_exp.size() == 0) begin
