@@ -37,6 +37,10 @@ export PLACE_PINS_ARGS = $(if $(filter $(PNR_UNIT),$(PNR_DENSE_PINS)),-min_dista
 # repair every failing end, not a share of them
 export TNS_END_PERCENT = 100
 
+# hold is repaired 5 ps past zero, because the sign-off extraction after routing read up to
+# 1 ps less at BC than the last repair (fl_mem)
+export HOLD_SLACK_MARGIN = 5
+
 # the constraints cut recovery and removal at the asynchronous clears until the reset net is
 # buffered, so the cut is lifted after the first repair in placement and from there on
 export POST_RESIZE_TCL = $(PNR_DIR)/reset_timed.tcl
