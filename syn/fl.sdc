@@ -3,8 +3,8 @@ set clock_period 2222
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # port delays count from a virtual clock of the same waveform, because a neighbour's registers
-# sit on the same balanced tree; layout gives it the tree's insertion delay as source latency
-# after clock tree synthesis, so that port paths are not charged with the tree twice
+# sit on the same balanced tree; layout counts these delays from the clock's arrival at the
+# unit's earliest and latest register, so that port paths are not charged with the tree twice
 create_clock -name clk_ports -period $clock_period
 
 # port budgets in ps
