@@ -43,7 +43,8 @@ CI_COMMANDS := $(SIM) $(ELAB)
 FLOW_COMMANDS := $(SIM) $(ELAB) $(SYNTH) $(PNR_EXE) $(EQUIV)
 
 # line and branch coverage
-# the testbench is built once per build with line, branch and user cover points, then every test runs on that binary
+# the testbench is built once per build with line, branch and user cover points, then every test runs on that binary;
+# large functions are split, because the unrolled syndrome loops under coverage otherwise take the compiler over 20 minutes
 COV_SIM ?= verilator
 COV_MERGE ?= verilator_coverage
 COV_JOBS ?= $(shell nproc)
@@ -51,7 +52,7 @@ COV_TIMEOUT ?= $(SIM_TIMEOUT)
 
 # $(call cov_build_cmd,FILELIST,TOP,BUILD_NUMBER,OBJ_DIR)
 cov_build_cmd = $(COV_SIM) --binary --timing -j $(COV_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-  --coverage-line --coverage-user -F $(1) +define+FL_BUILD=$(3) -GBUILD=$(3) --top-module $(2) -Mdir $(4)
+  --coverage-line --coverage-user --output-split-cfuncs 1000 -F $(1) +define+FL_BUILD=$(3) -GBUILD=$(3) --top-module $(2) -Mdir $(4)
 
 # $(call cov_run_cmd,OBJ_DIR,TOP,SEED,DAT_FILE,EXTRA_ARGS)
 cov_run_cmd = $(1)/V$(2) +verilator+seed+$(3) +seed=$(3) +verilator+coverage+file+$(4) $(5)
