@@ -227,8 +227,7 @@ coverage:
 	@test -n "$(TESTS)" || { echo "coverage: no tests for build $(BUILD) in $(TEST_LIST)"; exit 1; }
 	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
 	@echo "coverage $(BUILD): building $(TB_TOP), log in $(COV_DIR)/build.log"
-	@MAKEFLAGS= $(call cov_build_cmd,$(TB_LIST),$(TB_TOP),$(BUILD_NUM),$(COV_OBJ)) > $(COV_DIR)/build.log 2>&1 || \
-	  { echo "coverage $(BUILD): build failed, see $(COV_DIR)/build.log"; exit 1; }
+	@$(MAKE) --no-print-directory coverage-build
 	@$(MAKE) --no-print-directory -j$(COV_JOBS) $(COV_RESULTS) || true
 	@failed=0; \
 	for result in $(COV_RESULTS); do \
