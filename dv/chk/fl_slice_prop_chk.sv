@@ -434,20 +434,17 @@ module fl_slice_prop_chk #(
     logic [LEVEL_W-1:0] level_q;
     logic quiet_q;
     logic step_q;
-    logic seen_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        seen_q <= 1'b0;
         quiet_q <= 1'b0;
         step_q <= 1'b0;
         level_q <= '0;
       end else begin
-        if (seen_q && quiet_q && level != level_q)
+        if (quiet_q && level != level_q)
           fail($sformatf("slice %0d: level of partition %0d moved without a computation", SLICE, p));
-        if (seen_q && step_q && !(3'(level - level_q) inside {3'd0, 3'd1, 3'd7}))
+        if (step_q && !(3'(level - level_q) inside {3'd0, 3'd1, 3'd7}))
           fail($sformatf("slice %0d: level of partition %0d moved more than one step", SLICE, p));
-        seen_q <= 1'b1;
         level_q <= level;
         quiet_q <= !thr_restart[p] && !level_write;
         step_q <= !thr_restart[p] && level_write;
