@@ -43,10 +43,11 @@ TEST_LIST := dv/tests.list
 TB_LIST := dv/tb/files.f
 TB_TOP := tb_top
 # a name may be followed by the builds it runs in; without them it runs in every build
-TESTS := $(shell test -f $(TEST_LIST) && sed -e 's/\#.*//' $(TEST_LIST) | \
+test_rows = test -f $(TEST_LIST) && sed -e 's/\#.*//' $(TEST_LIST)
+TESTS := $(shell $(test_rows) | \
   awk 'NF == 1 {print $$1} NF > 1 {for (i = 2; i <= NF; i++) if ($$i == "$(BUILD)") print $$1}')
 # make test-<name> runs a test of the list in any build, also one that make test leaves out there
-ALL_TESTS := $(shell test -f $(TEST_LIST) && sed -e 's/\#.*//' $(TEST_LIST) | awk 'NF >= 1 {print $$1}')
+ALL_TESTS := $(shell $(test_rows) | awk 'NF >= 1 {print $$1}')
 
 UNIT_RESULTS := $(UNITS:%=$(OUT_BUILD)/unit/%.result)
 TEST_RESULTS := $(TESTS:%=$(OUT_BUILD)/test/%.result)
@@ -123,12 +124,13 @@ elab: $(ELAB_RESULTS)
 	exit $$failed
 
 # result of one simulation from its exit code rc and its log: exit 0, a TEST PASSED line and no failure line,
-# within the wall-clock limit
-sim_result = if [ $$rc -eq 124 ]; then result="FAIL (timeout after $(SIM_TIMEOUT) s)"; \
+# within the wall-clock limit; $(call sim_verdict,LIMIT,FAIL_PATTERN)
+sim_verdict = if [ $$rc -eq 124 ]; then result="FAIL (timeout after $(1) s)"; \
 	elif [ $$rc -ne 0 ]; then result="FAIL (exit $$rc)"; \
-	elif grep -q -E '$(SIM_FAIL_PATTERN)' $$log; then result="FAIL (error in log)"; \
+	elif grep -q -E '$(2)' $$log; then result="FAIL (error in log)"; \
 	elif ! grep -q '^TEST PASSED' $$log; then result="FAIL (no TEST PASSED)"; \
 	else result=PASS; fi
+sim_result = $(call sim_verdict,$(SIM_TIMEOUT),$(SIM_FAIL_PATTERN))
 
 # $(call run_sim,FILELIST,TOP,EXTRA_ARGS,LABEL)
 define run_sim
@@ -208,12 +210,8 @@ $(COV_DIR)/run/%.result: FORCE
 	else \
 	  echo "$(COV_OBJ)/V$(TB_TOP) is missing" > $$log; rc=1; \
 	fi; \
-	if [ $$rc -eq 124 ]; then result="FAIL (timeout after $(COV_TIMEOUT) s)"; \
-	elif [ $$rc -ne 0 ]; then result="FAIL (exit $$rc)"; \
-	elif grep -q -E '$(COV_FAIL_PATTERN)' $$log; then result="FAIL (error in log)"; \
-	elif ! grep -q '^TEST PASSED' $$log; then result="FAIL (no TEST PASSED)"; \
-	elif [ ! -s $$dat ]; then result="FAIL (no coverage data)"; \
-	else result=PASS; fi; \
+	$(call sim_verdict,$(COV_TIMEOUT),$(COV_FAIL_PATTERN)); \
+	if [ "$$result" = PASS ] && [ ! -s $$dat ]; then result="FAIL (no coverage data)"; fi; \
 	echo "$$result" > $@; \
 	echo "$$result  coverage $*  $$log"
 
