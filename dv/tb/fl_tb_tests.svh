@@ -32,6 +32,7 @@ class fl_tests;
       "scrub_errors": return 1500000;
       "scrub_walk_progress": return 800000;
       "line_collisions": return 2000000;
+      "pf_token_share": return 400000;
       default: return 200000;
     endcase
   endfunction
@@ -107,6 +108,7 @@ class fl_tests;
       "reset_all_work": t_reset_all_work();
       "line_collisions": t_line_collisions();
       "held_entry_write": t_held_entry_write();
+      "pf_token_share": t_pf_token_share();
       default: env.error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -2809,4 +2811,5 @@ class fl_tests;
   `include "fl_tb_tests_collisions.svh"
   `include "fl_tb_tests_held.svh"
   `include "fl_tb_tests_errors.svh"
+  `include "fl_tb_tests_token_share.svh"
 endclass
