@@ -50,5 +50,5 @@ GLS_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
 # $(call gls_cmd,FILELIST,TOP,SEED,BUILD_NUMBER,EXTRA_ARGS)
-gls_cmd = $(SIM) sim -nospecify -F $(1) --top $(2) --seed $(3) +define+FL_BUILD=$(4) +define+FL_NETLIST \
-  +seed=$(3) $(5)
+gls_cmd = $(SIM) sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) -nospecify -F $(1) --top $(2) \
+  --seed $(3) +define+FL_BUILD=$(4) +define+FL_NETLIST +seed=$(3) $(5)
