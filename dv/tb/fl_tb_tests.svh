@@ -108,6 +108,7 @@ class fl_tests;
       "reset_all_work": t_reset_all_work();
       "line_collisions": t_line_collisions();
       "held_entry_write": t_held_entry_write();
+      "quota_wait": t_quota_wait();
       "pf_token_share": t_pf_token_share();
       default: env.error($sformatf("unknown test %s", name));
     endcase
@@ -2811,5 +2812,6 @@ class fl_tests;
   `include "fl_tb_tests_collisions.svh"
   `include "fl_tb_tests_held.svh"
   `include "fl_tb_tests_errors.svh"
+  `include "fl_tb_tests_quota.svh"
   `include "fl_tb_tests_token_share.svh"
 endclass
