@@ -232,6 +232,7 @@ class fl_env;
                        "THR_RAW", "THR_CNT0", "THR_CNT1", "THR_CNT2"};
     int mismatches = 0;
     int compared = 0;
+    longint occupied[] = new[cfg.slices];
     wait_commits_quiet();
     tick(28 * cfg.parts + 16);
     if (!model.throttle_settled()) error($sformatf("%s: interval results still pending", where));
@@ -247,6 +248,7 @@ class fl_env;
           bit ok = 1;
           if (occupancy_only && offsets[i] != CNT_OCCUPANCY) continue;
           apb.rd(cnt_reg(s, p, offsets[i]), v);
+          if (offsets[i] == CNT_OCCUPANCY) occupied[s] += v[15:0];
           model.reg_range(s, p, offsets[i], lo, hi, lo2, hi2, known);
           if (!known) continue;
           compared++;
@@ -267,8 +269,25 @@ class fl_env;
                             $sformatf("%0d to %0d and %0d to %0d", lo, hi, lo2, hi2)));
           end
         end
+    foreach (occupied[s]) check_occupancy_bound(s, occupied[s], where);
     note($sformatf("%s: %0d partition registers compared, %0d differ, %0d throttle registers not predicted",
                    where, compared, mismatches, cfg.slices * cfg.parts * (occupancy_only ? 1 : offsets.size()) - compared));
+  endtask
+
+  // A slice holds at most SETS x WAYS valid lines. A way lost to a tag UE stays
+  // counted for its old owner, and once cleared it can be refilled and counted
+  // again, so each tag UE can add one more. ERR_COUNT.UE does not tell tag UEs
+  // from the other UEs, so all of them are allowed for, and it is read after
+  // the counts because it only grows. The counts must come from one sweep with
+  // no traffic running.
+  task check_occupancy_bound(int s, longint occupied, string where);
+    bit [31:0] count;
+    longint bound;
+    apb.rd(slice_reg(s, SREG_ERR_COUNT), count);
+    bound = longint'(cfg.sets) * cfg.ways + count[31:16];
+    if (occupied > bound)
+      error($sformatf("%s: slice %0d OCCUPANCY adds up to %0d lines, above %0d sets x %0d ways plus %0d UEs", where, s,
+                      occupied, cfg.sets, cfg.ways, count[31:16]));
   endtask
 
   // the poisoned-address queues are emptied when pop is set

@@ -1851,6 +1851,7 @@ class fl_tests;
   task automatic occupancy_check(string tag);
     bit [31:0] v;
     int own[int];
+    longint occupied[] = new[cfg.slices];
     wait_commits_quiet();
     foreach (env.model.sets[k]) begin
       fl_set st = env.model.sets[k];
@@ -1865,6 +1866,7 @@ class fl_tests;
         longint want = env.model.counter(s, p, CNT_OCCUPANCY);
         int lines = own.exists(s * cfg.parts + p) ? own[s*cfg.parts+p] : 0;
         cnt(s, p, CNT_OCCUPANCY, v);
+        occupied[s] += v[15:0];
         if (v[15:0] != 16'(want))
           env.error($sformatf("%s: slice %0d partition %0d OCCUPANCY %0d, model %0d", tag, s, p, v[15:0], want));
         if (want != lines)
@@ -1872,6 +1874,7 @@ class fl_tests;
                               want, lines));
         if (p < 2 && s == 0) $display("way_masks: %s slice 0 partition %0d holds %0d lines", tag, p, v[15:0]);
       end
+    foreach (occupied[s]) env.check_occupancy_bound(s, occupied[s], tag);
   endtask
 
   task automatic mask_writer(int after);
@@ -1967,9 +1970,12 @@ class fl_tests;
   endtask
 
   // register read-back against the register tables
+  bit [31:0] last_read;
+
   task expect_reg(bit [15:0] addr, bit [31:0] want, string what);
     bit [31:0] v;
     env.apb.rd(addr, v);
+    last_read = v;
     if (v !== want) env.error($sformatf("%s (0x%04h) reads 0x%08h, expected 0x%08h", what, addr, v, want));
   endtask
 
@@ -2006,12 +2012,15 @@ class fl_tests;
   // every counter register of every slice against the model
   task check_counters(string when);
     bit [15:0] offsets[] = '{CNT_HIT, CNT_MISS, CNT_PF_ISSUED, CNT_PF_USED, CNT_EVICT_UNUSED, CNT_OCCUPANCY};
+    longint occupied[] = new[cfg.slices];
     for (int s = 0; s < cfg.slices; s++)
       for (int p = 0; p < cfg.parts; p++) begin
         fl_thr_state t = env.model.thr[s][p];
-        foreach (offsets[i])
+        foreach (offsets[i]) begin
           expect_reg(cnt_reg(s, p, offsets[i]), 32'(env.model.counter(s, p, offsets[i])),
                      $sformatf("%s: slice %0d part %0d counter 0x%02h", when, s, p, offsets[i]));
+          if (offsets[i] == CNT_OCCUPANCY) occupied[s] += last_read[15:0];
+        end
         expect_reg(cnt_reg(s, p, 16'h18), {16'(t.closes), 13'h0, 3'(t.level)},
                    $sformatf("%s: slice %0d part %0d THR_LEVEL", when, s, p));
         expect_reg(cnt_reg(s, p, 16'h1C), {16'(t.max), 16'(t.prev)},
@@ -2022,6 +2031,7 @@ class fl_tests;
         expect_reg(cnt_reg(s, p, 16'h2C), {16'(t.cnt[4]), 16'(t.cnt[3])},
                    $sformatf("%s: slice %0d part %0d THR_CNT2", when, s, p));
       end
+    foreach (occupied[s]) env.check_occupancy_bound(s, occupied[s], when);
   endtask
 
   task registers_readback();
