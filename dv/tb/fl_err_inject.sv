@@ -4,6 +4,7 @@ module fl_err_inject (
   parameter integer BUILD = 0;
 
   `include "fl_params.vh"
+  `include "fl_defs.vh"
 
   localparam integer TROW_BITS = WAYS * TCODE_W;
   localparam integer WORD_CODE_W = 72;
@@ -14,11 +15,14 @@ module fl_err_inject (
 
   typedef logic [TROW_BITS-1:0] tag_row_t;
   typedef logic [ECC_LINE_W-1:0] dat_row_t;
+  typedef logic [RROW_W-1:0] rs_row_t;
 
   // array access of one tag pipe and of one data bank
   virtual class tag_port;
     pure virtual function tag_row_t read(int bank, int row);
     pure virtual function void write(int bank, int row, tag_row_t value);
+    pure virtual function rs_row_t rs_read(int row);
+    pure virtual function void rs_write(int row, rs_row_t value);
     pure virtual function bit busy(int set);
     pure virtual function bit buffered(int set, output tag_row_t value);
     pure virtual function bit fill_due(int set, int way);
@@ -33,6 +37,7 @@ module fl_err_inject (
   // one flip waiting to land
   class flip;
     bit on_tag;
+    bit on_rstate;
     int slice;
     int set;
     int bank;
@@ -43,6 +48,7 @@ module fl_err_inject (
     int word;
     tag_row_t tag_mask;
     dat_row_t dat_mask;
+    rs_row_t rs_mask;
     int waited;
   endclass
 
@@ -50,6 +56,7 @@ module fl_err_inject (
   dat_port dats[SLICES][BANKS];
   flip pending[$];
   flip landed[$];
+  longint scrub_taken[SLICES][$];
 
   // hierarchical indices must be constant, so every pipe and bank gets its own port class
   genvar s;
@@ -69,6 +76,14 @@ module fl_err_inject (
             if (bank == 0)
               g_slice[s].u_slice.g_pipe[p].u_tag.g_bank[0].u_ram.g_model.ram_mem[row] = value;
             else g_slice[s].u_slice.g_pipe[p].u_tag.g_bank[1].u_ram.g_model.ram_mem[row] = value;
+          endfunction
+
+          function rs_row_t rs_read(int row);
+            return g_slice[s].u_slice.g_pipe[p].u_tag.u_rstate.g_model.ram_mem[row];
+          endfunction
+
+          function void rs_write(int row, rs_row_t value);
+            g_slice[s].u_slice.g_pipe[p].u_tag.u_rstate.g_model.ram_mem[row] = value;
           endfunction
 
           // a request in stages 1 to 5 or a buffered write of the set rewrites its row
@@ -159,6 +174,18 @@ module fl_err_inject (
           dats[s][b] = port;
         end
       end
+
+      // Scrub steps as the tag pipe takes them from the issue register. A step sent again after a retry
+      // is not a new step, so only the first send after the timer's step was loaded is recorded.
+      bit scrub_loaded = 0;
+      always @(posedge clk) begin
+        if (|(g_slice[s].u_slice.u_mnt.mnt_req_valid & g_slice[s].u_slice.u_mnt.tag_mreq_ready) === 1'b1 &&
+            g_slice[s].u_slice.u_mnt.mnt_req_op == MOP_SCRUB_SET) begin
+          if (scrub_loaded) scrub_taken[s].push_back(fl_tb_pkg::cycle);
+          scrub_loaded = 0;
+        end
+        if (g_slice[s].u_slice.u_mnt.mnt_take_scrub === 1'b1) scrub_loaded = 1;
+      end
     end
   endgenerate
 
@@ -239,6 +266,29 @@ module fl_err_inject (
       return pending.size() == 0;
     endfunction
 
+    function void take_scrub_steps(int slice, output longint cycles[$]);
+      cycles.delete();
+      if (slice < 0 || slice >= SLICES) return;
+      cycles = scrub_taken[slice];
+      scrub_taken[slice].delete();
+    endfunction
+
+    // one bit of the set's replacement-state row, so that its parity fails
+    function bit rstate_error(int slice, int set);
+      flip f;
+      if (slice < 0 || slice >= SLICES || set < 0 || set >= SETS) return 0;
+      f = new();
+      f.on_rstate = 1;
+      f.slice = slice;
+      f.set = set;
+      f.bits = 1;
+      f.row = set >> 1;
+      f.rs_mask = '0;
+      f.rs_mask[$urandom_range(RROW_W-1)] = 1'b1;
+      pending.push_back(f);
+      return 1;
+    endfunction
+
     // the way holding the line, as the tag pipe would see it next, or -1
     function int way_of(int slice, int set, logic [LA_W-1:0] line);
       tag_row_t tag_row;
@@ -295,7 +345,14 @@ module fl_err_inject (
     flip waiting[$];
     foreach (pending[i]) begin
       flip f = pending[i];
-      if (f.on_tag) begin
+      if (f.on_rstate) begin
+        tag_port port = tags[f.slice][f.set&1];
+        if (port.busy(f.set)) waiting.push_back(f);
+        else begin
+          port.rs_write(f.row, port.rs_read(f.row) ^ f.rs_mask);
+          landed.push_back(f);
+        end
+      end else if (f.on_tag) begin
         tag_port port = tags[f.slice][f.set&1];
         if (port.busy(f.set)) waiting.push_back(f);
         else begin
@@ -338,7 +395,8 @@ module fl_err_inject (
   // the model hears of it one falling edge later.
   function automatic void tell(flip f);
     if (fl_tb_pkg::err_injector == null || !fl_tb_pkg::err_injector.tell_model || fl_ref_pkg::active == null) return;
-    if (f.on_tag) fl_ref_pkg::active.tag_error(f.slice, f.set, f.way, f.bits);
+    if (f.on_rstate) fl_ref_pkg::active.rstate_error(f.slice, f.set);
+    else if (f.on_tag) fl_ref_pkg::active.tag_error(f.slice, f.set, f.way, f.bits);
     else fl_ref_pkg::active.data_error(f.slice, f.line_addr, f.word, f.bits);
   endfunction
 

@@ -6,6 +6,9 @@ virtual class fl_err_injector;
   pure virtual function bit tag_error(int slice, int set, int way, int bits);
   pure virtual function bit data_error(int slice, bit [47:0] line_addr, int word, int bits);
   pure virtual function bit idle();
+  pure virtual function bit rstate_error(int slice, int set);
+  // cycles at which the tag pipes of the slice took scrub steps since the last call
+  pure virtual function void take_scrub_steps(int slice, output longint cycles[$]);
 endclass
 
 fl_err_injector err_injector;
