@@ -106,6 +106,7 @@ class fl_tests;
       "range_prefetch_race": t_range_prefetch_race();
       "retained_poison": t_retained_poison();
       "scrub_errors": t_scrub_errors();
+      "rstate_errors": t_rstate_errors();
       "poison_takeover": t_poison_takeover();
       "scrub_walk_progress": t_scrub_walk_progress();
       "reset_all_work": t_reset_all_work();

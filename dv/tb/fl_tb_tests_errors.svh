@@ -59,6 +59,7 @@
     bit [3:0] ops[$] = '{MOP_CINV_WAY, MOP_CLEAN_PART, MOP_CLEAN_ALL, MOP_CINV_PART, MOP_FLUSH_ALL};
     int per_slice = (cfg.slices > 2) ? 8 : 24;
     longint walk_finds[SCRUB_KINDS] = '{default: 0};
+    int interval;
     // a lost way closes its set to later errors, so it comes last
     int first_kinds[SCRUB_KINDS] = '{SCRUB_DATA_UE, SCRUB_TAG_CE, SCRUB_DATA_CE, SCRUB_TAG_UE};
     need_injector(ok);
@@ -87,6 +88,7 @@
       longint steps0 = env.model.scrub_steps;
       longint finds0[SCRUB_KINDS] = env.model.scrub_finds_maint;
       longint t0;
+      longint from;
       int target;
 
       // Dirty and clean lines of both partitions in every slice. Traffic
@@ -109,7 +111,8 @@
       env.drain();
 
       // errors of every kind before the command starts, more while a clean runs
-      env.apb.wr(REG_SCRUB, 32'($urandom_range(4, 1)));
+      interval = $urandom_range(4, 1);
+      scrub_write(interval, from);
       scrub_sets_hit.delete();
       foreach (first_kinds[i]) scrub_inject_kind(lines, quiet, first_kinds[i]);
       scrub_inject_one(quiet, SCRUB_TAG_CE);
@@ -132,6 +135,7 @@
       if (status[0] !== 1'b1) env.error($sformatf("maintenance op 0x%0h not done after %0d cycles", ops[k], cycle - t0));
       scrub_stop = 1;
       env.drain();
+      scrub_gaps(from, interval, 0, $sformatf("scrub_errors op 0x%0h", ops[k]));
       env.apb.wr(REG_SCRUB, 0);
 
       if (env.model.scrub_steps == steps0)
@@ -265,4 +269,305 @@
     t0 = cycle;
     do env.apb.rd(REG_MAINT_STATUS, status); while (status[0] !== 1'b1 && cycle - t0 < 200000);
     expect_in_memory(lines, "clean all under the scrubber");
+  endtask
+
+  // The scrub timer makes a step due every INTERVAL cycles and counts a step
+  // that comes due while another waits only once. One step can wait for the
+  // pipe while the next is owed, so after a wait three steps can come within
+  // INTERVAL cycles, but four steps of a slice never do. Where the slice is
+  // quiet, every step comes exactly INTERVAL cycles after the last. Steps
+  // taken before the write's cycle plus 32 are left out, because the register
+  // reaches the timer a few cycles after the write.
+  int scrub_close_threes;
+
+  function int scrub_gap_check(int s, longint steps[$], longint from, int interval, bit exact, string where);
+    int checked = 0;
+    int bad = 0;
+    for (int i = 1; i < steps.size(); i++) begin
+      if (i >= 2 && steps[i-2] >= from && steps[i] - steps[i-2] < interval) scrub_close_threes++;
+      if (exact && steps[i-1] >= from) begin
+        checked++;
+        if (steps[i] - steps[i-1] != interval && bad++ < 4)
+          env.error($sformatf("%s: slice %0d scrub steps at cycles %0d and %0d, %0d apart in a quiet slice at INTERVAL %0d",
+                              where, s, steps[i-1], steps[i], steps[i] - steps[i-1], interval));
+      end
+      if (!exact && i >= 3 && steps[i-3] >= from) begin
+        checked++;
+        if (steps[i] - steps[i-3] < interval && bad++ < 4)
+          env.error($sformatf("%s: slice %0d four scrub steps from cycle %0d to %0d, within INTERVAL %0d", where, s,
+                              steps[i-3], steps[i], interval));
+      end
+    end
+    return checked;
+  endfunction
+
+  // The steps of every slice since the SCRUB write, all checked against one
+  // interval. The steps seen at the issue register must be those the model
+  // saw commit, apart from up to four in flight in each pipe.
+  longint scrub_model_steps;
+
+  task scrub_gaps(longint from, int interval, bit exact, string where);
+    int checked = 0;
+    int seen = 0;
+    longint committed = env.model.scrub_steps - scrub_model_steps;
+    scrub_close_threes = 0;
+    for (int s = 0; s < cfg.slices; s++) begin
+      longint steps[$];
+      err_injector.take_scrub_steps(s, steps);
+      seen += steps.size();
+      checked += scrub_gap_check(s, steps, from, interval, exact, where);
+    end
+    env.note($sformatf("%s: %0d scrub steps issued, %0d committed, %0d %s checked at INTERVAL %0d, %0d runs of three within it",
+                       where, seen, committed, checked, exact ? "gaps" : "runs of four", interval, scrub_close_threes));
+    if (checked == 0) env.error($sformatf("%s: no scrub step interval could be checked", where));
+    if (seen < committed || seen > committed + 8 * cfg.slices)
+      env.error($sformatf("%s: %0d scrub steps issued but %0d committed", where, seen, committed));
+  endtask
+
+  task scrub_write(int interval, output longint from);
+    longint steps[$];
+    env.apb.wr(REG_SCRUB, 32'(interval));
+    from = cycle + 32;
+    for (int s = 0; s < cfg.slices; s++) err_injector.take_scrub_steps(s, steps);
+    scrub_model_steps = env.model.scrub_steps;
+  endtask
+
+  // replacement-state parity errors: lookups and replacements in quiet sets,
+  // scrub steps, and traffic
+  int rstate_reached[3];
+  bit rstate_used[int];
+
+  // a set of the slice that no round has used, or any set once they run out
+  function int rstate_fresh_set(int s);
+    for (int tries = 0; tries < 64; tries++) begin
+      int st = $urandom_range(cfg.sets - 1);
+      if (!rstate_used.exists(s * cfg.sets + st)) begin
+        rstate_used[s*cfg.sets+st] = 1;
+        return st;
+      end
+    end
+    return $urandom_range(cfg.sets - 1);
+  endfunction
+
+  // lowest candidate of the highest RRPV, or the lowest invalid candidate
+  function int rrip_victim(fl_set ms, bit [31:0] rrpv);
+    int best = -1;
+    for (int w = 0; w < ms.ways; w++) if (!ms.valid[w]) return w;
+    for (int w = 0; w < ms.ways; w++) if (best < 0 || rrpv[2*w+:2] > rrpv[2*best+:2]) best = w;
+    return best;
+  endfunction
+
+  task rstate_inject(int s, int st);
+    if (!err_injector.rstate_error(s, st)) begin
+      env.error($sformatf("replacement-state error injection into slice %0d set %0d failed", s, st));
+      return;
+    end
+    wait_landed();
+    if (!err_injector.tell_model) env.model.rstate_error(s, st);
+  endtask
+
+  // the first record after the clear, and the CE count, read from the slice
+  task rstate_log_check(int s, int sets[$], bit [31:0] count0, int ce, string where);
+    bit [31:0] info;
+    bit [31:0] count;
+    env.tick(2 * LOG_SKEW);
+    env.apb.rd(slice_reg(s, SREG_ERR_INFO), info);
+    env.apb.rd(slice_reg(s, SREG_ERR_COUNT), count);
+    if (!info[0] || info[6:4] != 3'(LOG_RSTATE) || !(int'(info[27:16]) inside {sets}))
+      env.error($sformatf("%s: slice %0d ERR_INFO 0x%08h, expected a valid RSTATE record of set %p", where, s, info,
+                          sets));
+    if (count[15:0] - count0[15:0] != 16'(ce) || count[31:16] != count0[31:16])
+      env.error($sformatf("%s: slice %0d ERR_COUNT went from 0x%08h to 0x%08h, expected %0d more CE and no UE", where,
+                          s, count0, count, ce));
+  endtask
+
+  // Every way of a fresh set is filled and all but the last are hit, so the
+  // last is the victim of the old state. After the flip a miss (replace) or
+  // a hit on way h then a miss (lookup) must find every RRPV at 3, so the
+  // victim is the lowest way other than h.
+  task rstate_round(int s, bit lookup);
+    int st = rstate_fresh_set(s);
+    fl_set ms = env.model.get_set(s, st);
+    addr_t a;
+    int old_victims[$];
+    int hit_way = -1;
+    int expect_way;
+    int got_way;
+    bit [31:0] count0;
+    fl_burst b;
+
+    for (int w = 0; w < ms.ways; w++)
+      if (ms.valid[w] || ms.lost[w]) env.maint(MOP_CINV_WAY, 0, w, st);
+    for (int w = 0; w < ms.ways; w++) begin
+      do a = cfg.line_in_set(s, st); while (ms.find(a >> 6) >= 0);
+      b = full_write(a, rand_id(16), 0);
+      env.wait_done(b, 4000);
+    end
+    for (int w = 0; w + 1 < ms.ways; w++) begin
+      b = env.read(addr_t'(ms.la[w]) << 6, 0, 6, INCR, rand_id(16), 0);
+      env.wait_done(b, 4000);
+    end
+    env.drain();
+    foreach (ms.rrpv[i]) old_victims.push_back(rrip_victim(ms, ms.rrpv[i]));
+
+    env.apb.wr(slice_reg(s, SREG_ERR_INFO), 32'h3);
+    env.apb.rd(slice_reg(s, SREG_ERR_COUNT), count0);
+    rstate_inject(s, st);
+    // a hit way whose reset state gives a victim that the old state would not
+    if (lookup) begin
+      int useful[$];
+      for (int w = 0; w < ms.ways; w++) if (!(((w == 0) ? 1 : 0) inside {old_victims})) useful.push_back(w);
+      hit_way = (useful.size() != 0) ? useful[$urandom_range(useful.size() - 1)] : $urandom_range(ms.ways - 1);
+      b = env.read(addr_t'(ms.la[hit_way]) << 6, 0, 6, INCR, rand_id(16), 0);
+      env.wait_done(b, 4000);
+    end
+    expect_way = (hit_way == 0) ? 1 : 0;
+    do a = cfg.line_in_set(s, st); while (ms.find(a >> 6) >= 0);
+    b = env.read(a, 0, 6, INCR, rand_id(16), 0);
+    env.wait_done(b, 4000);
+    env.drain();
+    rstate_log_check(s, '{st}, count0, 1, $sformatf("rstate_errors %s round", lookup ? "lookup" : "replace"));
+
+    got_way = ms.find(a >> 6);
+    if (got_way != expect_way)
+      env.error($sformatf("rstate_errors: slice %0d set %0d, the miss after the parity error took way %0d, expected way %0d",
+                          s, st, got_way, expect_way));
+    else if (!(got_way inside {old_victims})) rstate_reached[lookup ? 0 : 1]++;
+    env.note($sformatf("rstate_errors: slice %0d set %0d %s, victim way %0d, old state's victims %p", s, st,
+                       lookup ? $sformatf("hit way %0d", hit_way) : "no hit", got_way, old_victims));
+  endtask
+
+  // Errors in quiet sets of every slice, found by scrub steps alone. The
+  // steps of the quiet cache also give the exact interval.
+  task rstate_scrub();
+    int sets[][$];
+    bit [31:0] count0[$];
+    int interval = $urandom_range(24, 8);
+    int per_slice = (cfg.sets > 8) ? 3 : 1;
+    longint resets0 = env.model.rstate_scrub_resets;
+    longint from;
+    longint t0;
+    bit pending;
+
+    sets = new[cfg.slices];
+    for (int s = 0; s < cfg.slices; s++) begin
+      bit [31:0] c;
+      env.apb.wr(slice_reg(s, SREG_ERR_INFO), 32'h3);
+      env.apb.rd(slice_reg(s, SREG_ERR_COUNT), c);
+      count0.push_back(c);
+      for (int i = 0; i < per_slice; i++) begin
+        int st;
+        do st = rstate_fresh_set(s); while (st inside {sets[s]});
+        sets[s].push_back(st);
+        rstate_inject(s, st);
+      end
+    end
+
+    // every set of the slice comes once a pass
+    scrub_write(interval, from);
+    t0 = cycle;
+    do begin
+      env.tick(256);
+      pending = 0;
+      for (int s = 0; s < cfg.slices; s++)
+        for (int i = 0; i < sets[s].size(); i++) if (env.model.get_set(s, sets[s][i]).rstate_bad) pending = 1;
+    end while (pending && cycle - t0 < 3 * cfg.sets * interval + 1000);
+    if (pending) env.error($sformatf("rstate_errors: a parity error was not found by the scrubber in %0d cycles", cycle - t0));
+    env.tick(4 * interval);
+    scrub_gaps(from, interval, 1, "rstate_errors quiet scrub");
+    for (int s = 0; s < cfg.slices; s++) rstate_log_check(s, sets[s], count0[s], sets[s].size(), "rstate_errors scrub");
+    rstate_reached[2] += int'(env.model.rstate_scrub_resets - resets0);
+
+    // a scrubber turned off takes no step once the write has arrived
+    scrub_write(0, from);
+    env.tick(64);
+    for (int s = 0; s < cfg.slices; s++) begin
+      longint steps[$];
+      err_injector.take_scrub_steps(s, steps);
+    end
+    env.tick(8 * interval);
+    for (int s = 0; s < cfg.slices; s++) begin
+      longint steps[$];
+      err_injector.take_scrub_steps(s, steps);
+      if (steps.size() != 0)
+        env.error($sformatf("rstate_errors: slice %0d took %0d scrub steps after SCRUB was written 0", s, steps.size()));
+    end
+  endtask
+
+  // reads and writes to a few sets of every slice under the scrubber, with
+  // errors landing between their commits
+  task rstate_traffic();
+    addr_t lines[$];
+    int interval = $urandom_range(6, 1);
+    longint resets0 = env.model.rstate_resets;
+    longint from;
+    longint t0;
+    int injected = 0;
+
+    for (int s = 0; s < cfg.slices; s++)
+      for (int k = 0; k < 4; k++) begin
+        int st = $urandom_range(cfg.sets - 1);
+        for (int i = 0; i < cfg.ways + 2; i++) lines.push_back(cfg.line_in_set(s, st));
+      end
+    scrub_write(interval, from);
+    scrub_stop = 0;
+    scrub_parts = '{0, 0};
+    fork
+      scrub_traffic(lines);
+    join_none
+    t0 = cycle;
+    while (cycle - t0 < 20000) begin
+      addr_t a = lines[$urandom_range(lines.size() - 1)];
+      int s = cfg.slice_of(a);
+      int st = cfg.set_of(a);
+      if (!env.model.get_set(s, st).rstate_bad) begin
+        rstate_inject(s, st);
+        injected++;
+      end
+      env.tick($urandom_range(300, 20));
+    end
+    scrub_stop = 1;
+    env.drain();
+    scrub_gaps(from, interval, 0, "rstate_errors traffic");
+    env.apb.wr(REG_SCRUB, 0);
+    env.note($sformatf("rstate_errors: %0d parity errors injected under traffic, %0d applied at commits", injected,
+                       env.model.rstate_resets - resets0));
+    if (env.model.rstate_resets == resets0) env.error("rstate_errors: no parity error under traffic reached a commit");
+  endtask
+
+  task t_rstate_errors();
+    bit ok;
+    bit [31:0] all_ways = (cfg.ways == 16) ? 32'hFFFF : (32'h1 << cfg.ways) - 1;
+    int rounds = (cfg.slices > 2) ? 2 : (cfg.sets <= 4) ? 4 : 6;
+    string names[3] = '{"lookup", "replacement", "scrub"};
+    need_injector(ok);
+    if (!ok) return;
+    err_injector.tell_model = 1;
+    rstate_reached = '{default: 0};
+    env.set_memory(10, 60, 100);
+    all_pf_fixed(0);
+    env.part_write(0, PREG_WAYS, all_ways);
+    for (int p = 1; p < cfg.parts; p++) env.part_write(p, PREG_WAYS, 0);
+    env.apb.wr(REG_INT_ENABLE, 32'h7F);
+    settle();
+
+    for (int s = 0; s < cfg.slices; s++)
+      for (int round = 0; round < rounds; round++) rstate_round(s, round % 2 == 0);
+    env.check_errors("rstate_errors lookups and replacements");
+    for (int s = 0; s < cfg.slices; s++) env.apb.wr(slice_reg(s, SREG_ERR_INFO), 32'h3);
+    env.apb.wr(REG_INT_STATUS, 32'h7F);
+
+    rstate_scrub();
+    env.check_errors("rstate_errors scrub");
+    for (int s = 0; s < cfg.slices; s++) env.apb.wr(slice_reg(s, SREG_ERR_INFO), 32'h3);
+    env.apb.wr(REG_INT_STATUS, 32'h7F);
+
+    rstate_traffic();
+    env.check_errors("rstate_errors traffic");
+    err_injector.tell_model = 0;
+
+    env.note($sformatf("rstate_errors: parity errors that changed the victim after a lookup %0d, after no lookup %0d, found by scrub steps %0d",
+                       rstate_reached[0], rstate_reached[1], rstate_reached[2]));
+    foreach (rstate_reached[i])
+      if (rstate_reached[i] == 0) env.error($sformatf("rstate_errors: the %s case was not reached", names[i]));
   endtask

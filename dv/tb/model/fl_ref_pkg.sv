@@ -771,6 +771,9 @@ package fl_ref_pkg;
     longint scrub_finds_maint[SCRUB_KINDS];
     int scrub_last[][2];
     bit scrub_since_reset;
+    // replacement-state parity errors applied at a commit, and those applied at a scrub step
+    longint rstate_resets;
+    longint rstate_scrub_resets;
 
     function new(int build);
       cfg = new(build);
@@ -1755,6 +1758,7 @@ package fl_ref_pkg;
                   $countones(lost & ~fresh), !refused, cycle);
         if (lost != 0) raise_int(INT_UE, fresh != 0, cycle);
         if (!refused) begin
+          rstate_resets++;
           st.rrpv.delete();
           st.rrpv.push_back('1);
           for (int w = 0; w < st.ways; w++) begin
@@ -2234,6 +2238,7 @@ package fl_ref_pkg;
       st = get_set(e.slice, set);
       tag_ce = st.tag_ce;
       lost_fresh = st.lost_mask() & ~st.lost_logged;
+      if (scrub_step && st.rstate_bad) rstate_scrub_resets++;
       tag_detect(e.slice, set, 0, e.cycle);
       take_busy(e, st);
       if (pf_quiet) pf_before(e, st);
@@ -3320,6 +3325,9 @@ package fl_ref_pkg;
                  scrub_finds[SCRUB_DATA_UE], scrub_finds_maint.sum());
       if (poison_takeovers > 0)
         $display("[model] %0d poisoned lines taken over from the write-back buffer", poison_takeovers);
+      if (rstate_resets > 0)
+        $display("[model] %0d replacement-state parity errors applied, %0d of them at a scrub step", rstate_resets,
+                 rstate_scrub_resets);
     endfunction
   endclass
 
