@@ -173,9 +173,11 @@
     longint pf_cycle[$];
     bit pf_alloc[$];
     bit newer_waited[addr_t];
+    bit newer_arrived[addr_t];
     bit control_waited[int];
     int newer_reads = 0;
     int newer_writes = 0;
+    int newer_commits = 0;
     int lines_refused = 0;
     int most_waiting = 0;
     int pf_probes = 0;
@@ -246,13 +248,17 @@
       lines_refused++;
       open = refused[l] + QUOTA_HOLD_WINDOW;
 
+      foreach (first[x])
+        if (quota_kinds[owner[x]] != QUOTA_OLD && quota_bursts[owner[x]].t_addr > open &&
+            quota_bursts[owner[x]].t_addr < committed[l])
+          newer_arrived[x] = 1;
+
       // newer misses are refused at their first commit
       foreach (first[x]) begin
         if (quota_kinds[owner[x]] == QUOTA_OLD || first[x] <= open || first[x] >= committed[l]) continue;
         if (!newer_waited.exists(x)) begin
           newer_waited[x] = 1;
-          if (quota_kinds[owner[x]] == QUOTA_READ) newer_reads++;
-          else newer_writes++;
+          newer_commits++;
         end
         if (quota_takes_mshr(quota_kinds[owner[x]], first_out[x])) begin
           violations++;
@@ -306,6 +312,10 @@
           control_waited[i] = 1;
     end
 
+    foreach (newer_arrived[x])
+      if (quota_kinds[owner[x]] == QUOTA_READ) newer_reads++;
+      else newer_writes++;
+
     // commits of P while the old read was in flight, other than its own
     foreach (committed[x])
       if (quota_kinds[owner[x]] != QUOTA_OLD && committed[x] > old.t_addr && committed[x] < old.t_done) overtaken++;
@@ -322,8 +332,8 @@
 
     $display("quota_wait: round %0d slice %0d, old read of %0d lines answered %0d cycles after its AR, %0d of its lines refused, at most %0d lines of partition %0d waiting at once",
              round, s, old.nreq(), old.done ? old.t_done - old.t_addr : -1, lines_refused, most_waiting, quota_part);
-    $display("quota_wait: round %0d, %0d newer reads and %0d newer writes reached commit while an old line waited, %0d prefetch probes of partition %0d in those waits (%0d allocated), %0d lines and prefetches of the partition committed while the old read was in flight",
-             round, newer_reads, newer_writes, pf_probes, quota_part, pf_allocs, overtaken);
+    $display("quota_wait: round %0d, %0d newer reads and %0d newer writes accepted while an old line waited, %0d newer lines first reaching commit in such a wait, %0d prefetch probes of partition %0d in those waits (%0d allocated), %0d lines and prefetches of the partition committed while the old read was in flight",
+             round, newer_reads, newer_writes, newer_commits, pf_probes, quota_part, pf_allocs, overtaken);
     $display("quota_wait: round %0d, longest wait of an old line %0d cycles (largest bound %0d), %0d rule violations, partition %0d answered %0d reads during the waits, slowest %0d cycles (bound %0d)",
              round, worst_wait, worst_bound, violations, quota_control, control_waited.num(), control_worst,
              control_bound);
@@ -376,7 +386,7 @@
 
     for (int r = 0; r < rounds; r++) quota_round(r, r % cfg.slices);
 
-    $display("quota_wait: %0d rounds, %0d newer reads and %0d newer writes reached commit while an old line waited, %0d prefetch probes of partition %0d in those waits, %0d reads of partition %0d answered in them, %0d rule violations",
+    $display("quota_wait: %0d rounds, %0d newer reads and %0d newer writes accepted while an old line waited, %0d prefetch probes of partition %0d in those waits, %0d reads of partition %0d answered in them, %0d rule violations",
              rounds, quota_newer_reads, quota_newer_writes, quota_pf_probes, quota_part, quota_control_served,
              quota_control, quota_violations);
     if (quota_newer_reads < 2 || quota_newer_writes < 1 || quota_pf_probes < 1 || quota_control_served < 1)
