@@ -56,7 +56,8 @@
     bit [63:0] dem;
     int twice;
     page_allocs(base >> 12, first, pf, dem, twice);
-    if (twice != 0 && cfg.sets >= 64) env.error($sformatf("%s: page 0x%0h has %0d lines allocated twice", phase, base >> 12, twice));
+    if (twice != 0 && cfg.sets >= 64)
+      env.error($sformatf("%s: page 0x%0h has %0d lines allocated twice", phase, base >> 12, twice));
     if ((pf | dem) != '1)
       env.error($sformatf("%s: lines %016h of page 0x%0h never allocated", phase, ~(pf | dem), base >> 12));
     if (pf != env.model.pf_predicted(base >> 12))
@@ -109,13 +110,13 @@
         share_trigger[s].push_back(trigger);
         share_last[s].push_back(last);
         share_page_check(pages[s][k], first, phase);
-        $display("pf_token_share: %s, slice %0d page 0x%0h: B's stream took %0d cycles from its trigger to its last prefetch",
+        $display("pf_token_share: %s, slice %0d page 0x%0h, B's stream %0d cycles from its trigger to its last prefetch",
                  phase, s, pages[s][k] >> 12, last - trigger);
-        if (trigger < 0 || last < 0) env.error($sformatf("%s: slice %0d page 0x%0h has no trigger or no prefetch", phase,
-                                                         s, pages[s][k] >> 12));
+        if (trigger < 0 || last < 0)
+          env.error($sformatf("%s: slice %0d page 0x%0h has no trigger or no prefetch", phase, s, pages[s][k] >> 12));
       end
-      $display("pf_token_share: %s, slice %0d, partition %0d read %0d pages: %0d hits, %0d misses, PF_ISSUED %0d", phase, s,
-               share_b, pages[s].size(), share_hits[s], share_misses[s], share_issued[s]);
+      $display("pf_token_share: %s, slice %0d, partition %0d read %0d pages, %0d hits, %0d misses, PF_ISSUED %0d",
+               phase, s, share_b, pages[s].size(), share_hits[s], share_misses[s], share_issued[s]);
       if (share_hits[s] + share_misses[s] != 64 * pages[s].size())
         env.error($sformatf("%s: slice %0d HIT and MISS rose by %0d for %0d line requests", phase, s,
                             share_hits[s] + share_misses[s], 64 * pages[s].size()));
@@ -236,8 +237,10 @@
         shared_pages[s].push_back(x);
         a_pages[s].push_back(y);
       end
-    $display("pf_token_share: partition A %0d with PF_TOKENS N %0d P %0d at level %0d, %0d streams per slice, partition B %0d at level %0d, %0d pages per phase and slice, %0d idle cycles between reads",
-             share_a, share_tokens, SHARE_WINDOW, SHARE_A_LEVEL, a_streams, share_b, share_b_level, b_pages, share_gap);
+    $display("pf_token_share: partition A %0d, PF_TOKENS N %0d P %0d, level %0d, %0d streams per slice", share_a,
+             share_tokens, SHARE_WINDOW, SHARE_A_LEVEL, a_streams);
+    $display("pf_token_share: partition B %0d, level %0d, %0d pages per run and slice, %0d idle cycles between reads",
+             share_b, share_b_level, b_pages, share_gap);
 
     // B alone
     share_phase_b(control_pages, "control");
@@ -246,7 +249,8 @@
       control_issued[s] = share_issued[s];
       control_span[s] = 0;
       foreach (share_last[s][k])
-        if (share_last[s][k] - share_trigger[s][k] > control_span[s]) control_span[s] = share_last[s][k] - share_trigger[s][k];
+        if (share_last[s][k] - share_trigger[s][k] > control_span[s])
+          control_span[s] = share_last[s][k] - share_trigger[s][k];
       // B's stream ahead of its reads
       if (control_issued[s] < b_pages * (63 - SHARE_MARGIN))
         env.error($sformatf("control: slice %0d PF_ISSUED %0d for %0d pages, so B's stream fell behind its reads", s,
@@ -274,8 +278,7 @@
           env.model.commit_log[j].part == share_a)
         refused++;
     env.model.commit_log.delete();
-    $display("pf_token_share: %0d probes of A sent back at commit from its first stream to the end of B's shared phase",
-             refused);
+    $display("pf_token_share: %0d probes of A sent back at commit up to the end of B's run beside it", refused);
 
     for (int s = 0; s < cfg.slices; s++) begin
       int windows;
@@ -285,7 +288,7 @@
       // A had lines waiting for tokens
       cnt(s, share_a, CNT_PF_ISSUED, a_issued_after);
       share_full_windows(s, shared_from, shared_to, windows, full);
-      $display("pf_token_share: slice %0d, A allocated its N in %0d of the %0d windows inside B's shared phase and %0d of its %0d stream lines by its end",
+      $display("pf_token_share: slice %0d, A spent its N in %0d of %0d windows of B's run beside it, %0d of %0d lines issued",
                s, full, windows, a_issued_after - a_issued_before[s], 63 * a_pages[s].size());
       if (windows == 0) env.error($sformatf("slice %0d: B's shared phase holds no whole window of A", s));
       else if (2 * full < windows)
@@ -312,7 +315,7 @@
         longint shared_tokens = share_token_cycles(s, share_trigger[s][k], share_last[s][k]);
         longint bound = (control_span[s] * pool + pool - share_tokens - 1) / (pool - share_tokens) +
             2 * SHARE_MEM_LATENCY + shared_tokens;
-        $display("pf_token_share: slice %0d page 0x%0h: B's stream took %0d cycles beside A, bound %0d (alone %0d, A held tokens for %0d of them)",
+        $display("pf_token_share: slice %0d page 0x%0h, B's stream %0d cycles beside A, bound %0d, alone %0d, A's tokens %0d",
                  s, shared_pages[s][k] >> 12, span, bound, control_span[s], shared_tokens);
         if (span > bound)
           env.error($sformatf("slice %0d page 0x%0h: B's stream took %0d cycles beside A, %0d alone, bound %0d", s,
