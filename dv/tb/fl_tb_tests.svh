@@ -70,6 +70,7 @@ class fl_tests;
       "random_init": t_random(1500);
       "mem_errors": t_mem_errors();
       "registers": t_registers();
+      "registers_directed": t_registers_directed();
       "review_r1": t_r1();
       "review_r2": t_r2();
       "review_r3": t_r3();
@@ -2826,6 +2827,7 @@ class fl_tests;
   `include "fl_tb_tests_collisions.svh"
   `include "fl_tb_tests_held.svh"
   `include "fl_tb_tests_errors.svh"
+  `include "fl_tb_tests_registers.svh"
   `include "fl_tb_tests_quota.svh"
   `include "fl_tb_tests_token_share.svh"
 endclass
