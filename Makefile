@@ -339,7 +339,7 @@ $(GLS_OUT)/netlist.done: FORCE
 	  { echo "gls: synthesis failed, see $(@D)/synth.log"; exit 1; }
 	@touch $@
 
-$(GLS_OUT)/smoke.f: $(GLS_OUT)/netlist.done
+$(GLS_OUT)/tb.f: $(GLS_OUT)/netlist.done
 	@{ echo $(abspath $(GLS_NETLIST)); for model in $(GLS_CELL_MODELS); do echo $$model; done; \
 	  awk -v dir=$(CURDIR)/$(dir $(TB_LIST)) '/^ *(#|\/\/|$$)/ || /rtl\/fl_(rtl|chk)\.f/ {next} \
 	    /^-F / {print "-F " dir $$2; next} /^\+incdir\+/ {print "+incdir+" dir substr($$0, 9); next} {print dir $$0}' \
@@ -349,20 +349,29 @@ $(GLS_OUT)/reset.f: $(GLS_OUT)/netlist.done
 	@{ echo $(abspath $(GLS_NETLIST)); for model in $(GLS_CELL_MODELS); do echo $$model; done; \
 	  echo $(CURDIR)/$(GLS_RESET_TB); echo +incdir+$(CURDIR)/rtl/include; } > $@
 
-# $(call run_gls,FILELIST,TOP,EXTRA_ARGS,LABEL)
+# tests of the list that run on the netlist; without commits the model takes each request when the testbench
+# reports it, so these tests wait for every answer before the next request
+GLS_TESTS := smoke registers_directed
+
+# $(call run_gls,FILELIST,TOP,EXTRA_ARGS,LOG) sets result
 define run_gls
-	@log=$(basename $(1)).log; \
+	log=$(4); \
 	timeout $(SIM_TIMEOUT) $(call gls_cmd,$(1),$(2),$(SEED),$(BUILD_NUM),$(3)) > $$log 2>&1; rc=$$?; \
-	$(sim_result); \
-	echo "$$result  $(4)  $$log"; \
-	[ "$$result" = PASS ]
+	$(sim_result)
 endef
 
-gls: $(GLS_OUT)/smoke.f
-	$(call run_gls,$<,$(TB_TOP),+TEST=smoke,netlist smoke)
+$(GLS_OUT)/%.result: $(GLS_OUT)/tb.f FORCE
+	@$(call run_gls,$<,$(TB_TOP),+TEST=$*,$(basename $@).log); \
+	echo "$$result" > $@; \
+	echo "$$result  netlist $*  $(basename $@).log"
+
+gls: $(GLS_TESTS:%=$(GLS_OUT)/%.result)
+	@failed=0; for result in $^; do [ "$$(cat $$result)" = PASS ] || failed=1; done; exit $$failed
 
 gls-reset: $(GLS_OUT)/reset.f
-	$(call run_gls,$<,tb_gls_reset,,netlist reset)
+	@$(call run_gls,$<,tb_gls_reset,,$(GLS_OUT)/reset.log); \
+	echo "$$result  netlist reset  $(GLS_OUT)/reset.log"; \
+	[ "$$result" = PASS ]
 
 # proofs at the formal build, each one must end PASS
 formal:
