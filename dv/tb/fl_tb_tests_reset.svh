@@ -52,6 +52,10 @@
     end
   endtask
 
+  // written from a fork, so kept in the class for the coverage simulator
+  fl_thr_exp computing[$];
+  bit computation_cut;
+
   // Reset lands while misses, write-backs, a throttle computation and a
   // clean-all walk are under way, and in the second round the scrubber too.
   // Afterwards every port takes an access in its first ready cycle, the
@@ -68,7 +72,6 @@
       bit scrub = (round == 1);
       bit scrubbing = 0;
       bit [31:0] status;
-      fl_thr_exp computing[$];
       longint t0;
       longint waited;
 
@@ -133,14 +136,15 @@
       fork
         begin
           @(posedge apb_vif.clk);
-          seen_thr = 0;
+          computation_cut = 0;
           foreach (computing[k])
             for (int s = 0; s < cfg.slices; s++)
               for (int i = 0; i < env.model.thr_exp[s].size(); i++)
-                if (env.model.thr_exp[s][i] == computing[k]) seen_thr = 1;
+                if (env.model.thr_exp[s][i] == computing[k]) computation_cut = 1;
         end
       join_none
       env.reset_dut($urandom_range(20, 2));
+      seen_thr = computation_cut;
       env.note($sformatf("reset_all_work: round %0d reset %0d cycles into the wait with misses %0b, write-backs %0b, %s %0b, throttle computation %0b",
                          round, waited, seen_miss, seen_wb, scrub ? "walk and scrub" : "walk", seen_walk, seen_thr));
       if (!(seen_miss && seen_wb && seen_walk && seen_thr))
