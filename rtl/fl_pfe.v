@@ -369,7 +369,10 @@ module fl_pfe (
   reg [PQ_DEPTH-1:0] pq_back;
   reg [PQ_DEPTH-1:0] pq_hold_ready;
   reg [PQ_DEPTH-1:0] pq_hold_dry;
+  reg [PQ_DEPTH-1:0] pq_idle;
+  reg [PQ_DEPTH-1:0] pq_held;
   reg [PQ_W-1:0] pq_free_idx;
+  reg [PQ_W-1:0] dup_idx;
   reg [PQ_W-1:0] hold_idx;
   reg [PQ_CNT_W-1:0] pq_sent_count;
 
@@ -385,6 +388,7 @@ module fl_pfe (
   always @(*) begin
     pq_free_idx = {PQ_W{1'b0}};
     hold_idx = {PQ_W{1'b0}};
+    dup_idx = {PQ_W{1'b0}};
     pq_sent_count = {PQ_CNT_W{1'b0}};
     for (n = PQ_DEPTH - 1; n >= 0; n = n - 1) begin
       if (pq_state_q[n*2+:2] == PQ_FREE) pq_free_idx = n[PQ_W-1:0];
@@ -398,6 +402,10 @@ module fl_pfe (
       pq_back[n] = pq_done[n] && (pq_pipe_q[n] ? tag_prb_retry[1] : tag_prb_retry[0]);
       pq_hold_ready[n] = pq_state_q[n*2+:2] == PQ_HOLD && qos_pf_token[pq_part_q[n*PART_W+:PART_W]];
       pq_hold_dry[n] = pq_state_q[n*2+:2] == PQ_HOLD && part_dry[pq_part_q[n*PART_W+:PART_W]];
+      pq_held[n] = pq_state_q[n*2+:2] == PQ_HOLD;
+      pq_idle[n] = (pq_state_q[n*2+:2] == PQ_WAIT || pq_held[n]) &&
+          !qos_pf_token[pq_part_q[n*PART_W+:PART_W]] && !dry_q[pq_part_q[n*PART_W+:PART_W]];
+      if (pq_dup[n]) dup_idx = dup_idx | n[PQ_W-1:0];
       pq_sent_count = pq_sent_count + {{(PQ_CNT_W - 1) {1'b0}}, pq_state_q[n*2+:2] == PQ_SENT};
     end
     for (n = PQ_DEPTH - 1; n >= 0; n = n - 1) begin
@@ -453,6 +461,29 @@ module fl_pfe (
 
   // lines sent back by the pipe go first, once their partition holds a token again
   wire hold_any = |pq_hold_ready;
+
+  // Lines waiting for a partition without a token give way to the streams of other partitions.
+  // A new line whose address such a line holds takes over its entry, because that line may be
+  // dropped next and the new one would otherwise be lost as its duplicate.
+  wire [PQ_DEPTH-1:0] pq_orphan = pq_idle & ~pq_gone;
+  wire cand_adopt = cand_valid_q & (|(pq_dup & pq_orphan));
+  wire adopt_push = cand_adopt & (pq_state_q[dup_idx*2+:2] == PQ_HOLD);
+
+  // With nothing left to send and a ready stream held back by a full queue, one held line of a
+  // partition without a token is dropped. Lines of a dry partition are left to the dry drop and
+  // dead lines to their own drop, so that no entry is released twice.
+  wire [PQ_DEPTH-1:0] cand_dup = cand_valid_q ? pq_dup : {PQ_DEPTH{1'b0}};
+  wire [PQ_DEPTH-1:0] pq_spare = pq_orphan & pq_held & ~cand_dup;
+  wire share_drop = issue_any & pool_open & ~queue_open & (sendq_count_q == {PQ_CNT_W{1'b0}}) &
+      ~hold_any & (|pq_spare);
+  reg [PQ_W-1:0] share_idx;
+
+  always @(*) begin
+    share_idx = {PQ_W{1'b0}};
+    for (n = PQ_DEPTH - 1; n >= 0; n = n - 1) begin
+      if (pq_spare[n]) share_idx = n[PQ_W-1:0];
+    end
+  end
   wire hold_in_range = pq_gone[hold_idx];
   wire hold_take = hold_any & send_open;
   wire hold_send = hold_take & ~hold_in_range;
@@ -493,7 +524,7 @@ module fl_pfe (
 
   always @(*) begin
     pq_released = {{(PQ_CNT_W - 1) {1'b0}}, pop_drop} + {{(PQ_CNT_W - 1) {1'b0}}, prb_withdraw} +
-        {{(PQ_CNT_W - 1) {1'b0}}, hold_drop};
+        {{(PQ_CNT_W - 1) {1'b0}}, hold_drop} + {{(PQ_CNT_W - 1) {1'b0}}, share_drop};
     for (n = 0; n < PQ_DEPTH; n = n + 1) begin
       pq_released = pq_released + {{(PQ_CNT_W - 1) {1'b0}}, pq_done[n] & ~pq_back[n]} +
           {{(PQ_CNT_W - 1) {1'b0}}, pq_hold_dry[n]};
@@ -517,11 +548,14 @@ module fl_pfe (
         else if (prb_withdraw && prb_idx_q == n[PQ_W-1:0]) pq_state_q[n*2+:2] <= PQ_FREE;
         else if (pq_done[n]) pq_state_q[n*2+:2] <= pq_back[n] ? PQ_HOLD : PQ_FREE;
         else if (pq_hold_dry[n]) pq_state_q[n*2+:2] <= PQ_FREE;
+        else if (share_drop && share_idx == n[PQ_W-1:0]) pq_state_q[n*2+:2] <= PQ_FREE;
+        else if (adopt_push && dup_idx == n[PQ_W-1:0]) pq_state_q[n*2+:2] <= PQ_WAIT;
       end
       pq_count_q <= pq_count_q + {{(PQ_CNT_W - 1) {1'b0}}, pq_insert} - pq_released;
-      if (pq_insert) sendq_tail_q <= sendq_tail_q + 1'b1;
+      if (pq_insert || adopt_push) sendq_tail_q <= sendq_tail_q + 1'b1;
       if (pq_pop) sendq_head_q <= sendq_head_q + 1'b1;
-      sendq_count_q <= sendq_count_q + {{(PQ_CNT_W - 1) {1'b0}}, pq_insert} - {{(PQ_CNT_W - 1) {1'b0}}, pq_pop};
+      sendq_count_q <= sendq_count_q + {{(PQ_CNT_W - 1) {1'b0}}, pq_insert | adopt_push} -
+          {{(PQ_CNT_W - 1) {1'b0}}, pq_pop};
     end
   end
 
@@ -532,6 +566,8 @@ module fl_pfe (
       pq_pipe_q[pq_free_idx] <= cand_set[0];
       sendq_idx_q[sendq_tail_q*PQ_W+:PQ_W] <= pq_free_idx;
     end
+    if (cand_adopt) pq_part_q[dup_idx*PART_W+:PART_W] <= cand_part_q;
+    if (adopt_push) sendq_idx_q[sendq_tail_q*PQ_W+:PQ_W] <= dup_idx;
   end
 
   assign pfe_prb_valid = {prb_valid_q & prb_pipe_q, prb_valid_q & ~prb_pipe_q};

@@ -24,11 +24,16 @@ module fl_pfe_chk #(
     st_next_q,
     st_target_q,
     st_rank_q,
+    st_part_q,
     issue_go,
     issue_grant,
     pq_state_q,
     pq_addr_q,
     pq_count_q,
+    cand_valid_q,
+    cand_addr_q,
+    cand_part_q,
+    pq_dead_q,
     sendq_count_q,
     pq_part_q,
     hold_take,
@@ -72,11 +77,16 @@ module fl_pfe_chk #(
   input logic [STREAMS*NEXT_W-1:0] st_next_q;
   input logic [STREAMS*LINE_W-1:0] st_target_q;
   input logic [STREAMS*RANK_W-1:0] st_rank_q;
+  input logic [STREAMS*PART_W-1:0] st_part_q;
   input logic issue_go;
   input logic [STREAMS-1:0] issue_grant;
   input logic [PQ_DEPTH*2-1:0] pq_state_q;
   input logic [PQ_DEPTH*LA_W-1:0] pq_addr_q;
   input logic [PQ_CNT_W-1:0] pq_count_q;
+  input logic cand_valid_q;
+  input logic [LA_W-1:0] cand_addr_q;
+  input logic [PART_W-1:0] cand_part_q;
+  input logic [PQ_DEPTH-1:0] pq_dead_q;
   input logic [PQ_CNT_W-1:0] sendq_count_q;
   input logic [PQ_DEPTH*PART_W-1:0] pq_part_q;
   input logic hold_take;
@@ -221,26 +231,98 @@ module fl_pfe_chk #(
     end
   end
 
+  // a stream of a partition with a token that could issue but for a full queue, while no queued
+  // line can be sent
+  logic share_need;
+
+  always_comb begin
+    logic ready_any;
+    logic sendable;
+    ready_any = 1'b0;
+    sendable  = 1'b0;
+    for (int i = 0; i < STREAMS; i++) begin
+      if (st_valid_q[i] && st_next_q[i*NEXT_W+:NEXT_W] <= {1'b0, st_target_q[i*LINE_W+:LINE_W]} &&
+          qos_pf_token[st_part_q[i*PART_W+:PART_W]])
+        ready_any = 1'b1;
+    end
+    for (int e = 0; e < PQ_DEPTH; e++) begin
+      if (pq_state_q[e*2+:2] == PQ_WAIT) sendable = 1'b1;
+      if (pq_state_q[e*2+:2] == PQ_HOLD && qos_pf_token[pq_part_q[e*PART_W+:PART_W]])
+        sendable = 1'b1;
+    end
+    share_need = ready_any && !sendable && msh_free_cnt > MSHR_RSV &&
+        int'(pq_count_q) + int'(cand_valid_q) >= PQ_DEPTH;
+  end
+
+  // queued lines of a partition without a token, those of them that cannot be dry yet and are
+  // neither dead nor the new line's address, and those that left the queue
+  logic [PQ_DEPTH-1:0] held_idle;
+  logic [PQ_DEPTH-1:0] held_spare;
+  logic [PQ_DEPTH-1:0] held_idle_q;
+  logic [PQ_DEPTH-1:0] held_old_q;
+  logic [PQ_DEPTH-1:0] share_q;
+  logic [PQ_DEPTH-1:0] left_idle;
+  logic [PQ_DEPTH-1:0] adopt_held_q;
+
   for (genvar e = 0; e < PQ_DEPTH; e++) begin : g_hold
     wire held_now = pq_state_q[e*2+:2] == PQ_HOLD;
+    wire waiting_now = pq_state_q[e*2+:2] == PQ_WAIT;
+    wire [LA_W-1:0] addr = pq_addr_q[e*LA_W+:LA_W];
     wire [PART_W-1:0] part = pq_part_q[e*PART_W+:PART_W];
     wire [RUN_W-1:0] dry_run = no_token_q[part*RUN_W+:RUN_W];
+    wire in_range_now = mnt_rng_active && in_range(addr, mnt_rng_base, mnt_rng_limit);
+    wire live = !pq_dead_q[e] && !in_range_now && !qos_pf_token[part] && dry_run < DRY_MIN;
+    wire adoptable = cand_valid_q && addr == cand_addr_q && (held_now || waiting_now) && live;
     logic held_quiet_q;
     logic [RUN_W-1:0] dry_run_q;
+    logic adopt_q;
+    logic [PART_W-1:0] adopt_part_q;
+    assign held_idle[e]  = held_now && !qos_pf_token[part];
+    assign held_spare[e] = held_now && live && !(cand_valid_q && addr == cand_addr_q);
+    assign left_idle[e]  = held_idle_q[e] && pq_state_q[e*2+:2] == PQ_FREE;
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         held_quiet_q <= 1'b0;
         dry_run_q <= '0;
+        held_idle_q[e] <= 1'b0;
+        held_old_q[e] <= 1'b0;
+        share_q[e] <= 1'b0;
+        adopt_q <= 1'b0;
+        adopt_held_q[e] <= 1'b0;
+        adopt_part_q <= '0;
       end else begin
         held_quiet_q <= held_now && !(hold_take && hold_idx == PQ_W'(e));
         dry_run_q <= dry_run;
+        held_idle_q[e] <= held_idle[e];
+        held_old_q[e] <= held_idle[e] && dry_run >= DRY_MIN;
+        share_q[e] <= held_idle[e] && share_need;
+        adopt_q <= adoptable;
+        adopt_held_q[e] <= adoptable && held_now;
+        adopt_part_q <= cand_part_q;
       end
     end
     a_hold_dry_drop :
-    assert property (held_quiet_q && pq_state_q[e*2+:2] == PQ_FREE |-> dry_run_q >= DRY_MIN);
+    assert property (held_quiet_q && pq_state_q[e*2+:2] == PQ_FREE |-> dry_run_q >= DRY_MIN || share_q[e]);
     a_hold_dry_bound :
     assert property (held_now |-> dry_run < DRY_MAX);
+    // a new line on the address of a line waiting for a partition without a token takes it over
+    a_adopt_part :
+    assert property (adopt_q |-> pq_state_q[e*2+:2] != PQ_FREE && pq_part_q[e*PART_W+:PART_W] == adopt_part_q);
+    a_adopt_send :
+    assert property (adopt_held_q[e] |-> pq_state_q[e*2+:2] == PQ_WAIT);
   end
+
+  // held lines of partitions without a token never keep a stream with a token from the queue once
+  // nothing else can be sent: one of them leaves in each cycle of need, and never more than one
+  // that is not dry
+  a_share_drop :
+  assert property (share_need && |held_spare |=> |left_idle);
+  a_share_one :
+  assert property ($countones(left_idle & ~held_old_q) <= 1);
+  c_share_drop :
+  cover property (share_need && |held_spare ##1 |left_idle);
+  c_adopt :
+  cover property (|adopt_held_q);
 endmodule
 
 bind fl_pfe fl_pfe_chk #(
@@ -267,11 +349,16 @@ bind fl_pfe fl_pfe_chk #(
     .st_next_q(st_next_q),
     .st_target_q(st_target_q),
     .st_rank_q(st_rank_q),
+    .st_part_q(st_part_q),
     .issue_go(issue_go),
     .issue_grant(issue_grant),
     .pq_state_q(pq_state_q),
     .pq_addr_q(pq_addr_q),
     .pq_count_q(pq_count_q),
+    .cand_valid_q(cand_valid_q),
+    .cand_addr_q(cand_addr_q),
+    .cand_part_q(cand_part_q),
+    .pq_dead_q(pq_dead_q),
     .sendq_count_q(sendq_count_q),
     .pq_part_q(pq_part_q),
     .hold_take(hold_take),

@@ -107,7 +107,6 @@ module tb_pfe;
     int target;
     int high;
     int part;
-    int prior_part;
     longint stamp;
   } stream_t;
 
@@ -116,12 +115,21 @@ module tb_pfe;
   bit range_seen;
   longint stamp_now;
   int probes_by_page[longint][$];
-  // lines a stream has passed that may still be probed: sent back by the pipe, or held for a token
-  bit owed[longint][int];
+  // lines a stream has passed that may still be probed (sent back by the pipe, or held for a
+  // token), with a mask of the partitions that may own them
+  int owed[longint][int];
+  // owed lines that the queue may have given up to a stream of a partition with a token, the
+  // cycle from which each line of a page could be taken, and the last cycle in which a partition
+  // had no token while a stream of another one with a token was active
+  bit excused[longint][int];
+  int line_since[longint][int];
+  int line_parts[longint][int];
+  int share_last[PARTS];
   int retry_pct;
   int retry_count;
   int probe_count;
   int part_seen[PARTS];
+  int given_up;
 
   function automatic int find_stream(longint page);
     for (int s = 0; s < STREAMS; s++) if (streams[s].valid && streams[s].page == page) return s;
@@ -147,25 +155,54 @@ module tb_pfe;
       streams[s].page  = page;
       streams[s].next  = line + 1;
       streams[s].high  = target;
+      for (int l = line + 1; l <= target; l++) begin
+        line_since[page][l] = cycle;
+        line_parts[page][l] = 0;
+        // the new stream takes the line again
+        if (owed.exists(page)) owed[page].delete(l);
+      end
     end else begin
       if (line + 1 > streams[s].next) streams[s].next = line + 1;
+      for (int l = streams[s].high + 1; l <= target; l++) begin
+        line_since[page][l] = cycle;
+        line_parts[page][l] = 0;
+      end
       if (target > streams[s].high) streams[s].high = target;
     end
+    // every partition the stream has while a line waits may own that line's queue entry
+    for (int l = streams[s].next; l <= streams[s].high; l++) line_parts[page][l] |= 1 << part;
     streams[s].target = target;
-    streams[s].prior_part = streams[s].part;
-    streams[s].part = part;
-    streams[s].stamp = stamp_now++;
+    streams[s].part   = part;
+    streams[s].stamp  = stamp_now++;
   endfunction
 
   // tag pipe stand-in: random ready, completion after a random delay
   int ready_pct;
   typedef struct {
     logic [LA_W-1:0] addr;
+    int part;
     int due;
   } done_t;
   done_t done_q[PIPES][$];
   bit range_open;
   int range_cycle;
+  int done_min;
+  int done_max;
+
+  // token windows of the partitions with a modelled PF_TOKENS (N below 0 for the others), reloaded
+  // in the last cycle of a window and taken by each probe that commits
+  int token_n[PARTS];
+  int token_p[PARTS];
+  int token_left[PARTS];
+  int token_pos[PARTS];
+  int token_allocs[PARTS];
+
+  task automatic set_tokens(int part, int n, int p);
+    token_n[part] = n;
+    token_p[part] = p;
+    token_left[part] = n;
+    token_pos[part] = 0;
+  endtask
 
   function automatic bit in_range(logic [LA_W-1:0] addr);
     return addr >= mnt_rng_base && addr <= mnt_rng_limit;
@@ -197,6 +234,7 @@ module tb_pfe;
             streams[s].next++;
             if (line < streams[s].next && owed.exists(page) && owed[page].exists(line)) begin
               owed[page].delete(line);
+              if (excused.exists(page)) excused[page].delete(line);
             end else begin
               if (line < streams[s].next || line > streams[s].high)
                 fail($sformatf(
@@ -205,11 +243,19 @@ module tb_pfe;
                      streams[s].next,
                      streams[s].high
                      ));
-              if (pfe_prb_part != streams[s].part && pfe_prb_part != streams[s].prior_part)
+              // any partition the stream had while the line waited
+              if (!(line_parts[page].exists(line) && line_parts[page][line][pfe_prb_part]))
                 fail($sformatf("probe %h part %0d", pfe_prb_addr, pfe_prb_part));
               // lines passed over were held back and must still come
               for (int l = streams[s].next; l < line; l++) begin
-                if (!(range_seen && in_range(line_addr(page, l)))) owed[page][l] = 1'b1;
+                if (!(range_seen && in_range(line_addr(page, l)))) begin
+                  automatic int since = line_since[page].exists(l) ? line_since[page][l] : cycle;
+                  owed[page][l] = line_parts[page].exists(l) ? line_parts[page][l] :
+                      1 << pfe_prb_part;
+                  for (int p = 0; p < PARTS; p++) begin
+                    if (owed[page][l][p] && share_last[p] >= since) excused[page][l] = 1'b1;
+                  end
+                end
               end
               streams[s].next = line + 1;
             end
@@ -217,7 +263,8 @@ module tb_pfe;
           probes_by_page[page].push_back(line);
           probe_count++;
           part_seen[pfe_prb_part]++;
-          done_q[q].push_back('{pfe_prb_addr, cycle + $urandom_range(2, 10)});
+          automatic int due = cycle + $urandom_range(done_min, done_max);
+          done_q[q].push_back('{pfe_prb_addr, pfe_prb_part, due});
         end
       end
 
@@ -227,6 +274,21 @@ module tb_pfe;
           automatic int part = tag_trig_part[q*PART_W+:PART_W];
           apply_trigger(tag_trig_addr[q*LA_W+:LA_W] >> LINE_W, tag_trig_addr[q*LA_W+:LINE_W], part,
                         thr_level[part*LEVEL_W+:LEVEL_W]);
+        end
+      end
+
+      // an owed line of a partition without a token may be given up while a stream of a partition
+      // with a token is active
+      begin
+        automatic bit wanted = 0;
+        for (int s = 0; s < STREAMS; s++)
+        if (streams[s].valid && streams[s].next <= streams[s].high && qos_pf_token[streams[s].part])
+          wanted = 1;
+        if (wanted) begin
+          foreach (owed[page, line]) begin
+            if ((owed[page][line] & ~int'(qos_pf_token)) != 0) excused[page][line] = 1'b1;
+          end
+          for (int p = 0; p < PARTS; p++) if (!qos_pf_token[p]) share_last[p] = cycle;
         end
       end
 
@@ -255,15 +317,22 @@ module tb_pfe;
       if (done_q[q].size() != 0 && done_q[q][0].due <= cycle) begin
         automatic done_t d = done_q[q].pop_front();
         automatic bit back = $urandom_range(99) < retry_pct;
+        if (token_n[d.part] >= 0) begin
+          back = token_left[d.part] == 0;
+          if (!back) begin
+            token_left[d.part]--;
+            token_allocs[d.part]++;
+          end
+        end
         tag_prb_done[q] <= 1'b1;
-        tag_prb_alloc[q] <= back ? 1'b0 : 1'($urandom_range(1));
+        tag_prb_alloc[q] <= back ? 1'b0 : (token_n[d.part] >= 0) ? 1'b1 : 1'($urandom_range(1));
         tag_prb_retry[q] <= back;
         tag_prb_addr[q*LA_W+:LA_W] <= d.addr;
         // the line is owed again, as the pipe sent it back
         if (back) begin
           automatic longint page = d.addr >> LINE_W;
           automatic int line = d.addr[LINE_W-1:0];
-          owed[page][line] = 1'b1;
+          owed[page][line] = 1 << d.part;
           retry_count++;
           if (probes_by_page.exists(page)) begin
             for (int k = 0; k < probes_by_page[page].size(); k++) begin
@@ -274,6 +343,18 @@ module tb_pfe;
             end
           end
         end
+      end
+    end
+
+    for (int p = 0; p < PARTS; p++) begin
+      if (token_n[p] >= 0) begin
+        if (token_pos[p] == token_p[p] - 1) begin
+          token_pos[p]  = 0;
+          token_left[p] = token_n[p];
+        end else begin
+          token_pos[p]++;
+        end
+        qos_pf_token[p] = token_left[p] != 0;
       end
     end
   end
@@ -303,14 +384,35 @@ module tb_pfe;
     end
   endtask
 
+  function automatic int probed_lines(longint page);
+    return probes_by_page.exists(page) ? probes_by_page[page].size() : 0;
+  endfunction
+
+  function automatic bit given_up_line(longint page, int line);
+    if (!owed.exists(page) || !excused.exists(page)) return 0;
+    return owed[page].exists(line) && excused[page].exists(line);
+  endfunction
+
+  // owed lines of a page that nothing allowed the queue to give up
+  function automatic int unexcused(longint page);
+    int count = 0;
+    if (owed.exists(page)) begin
+      foreach (owed[page][line]) if (!(excused.exists(page) && excused[page].exists(line))) count++;
+    end
+    return count;
+  endfunction
+
   function automatic void expect_lines(longint page, int first, int last, string what);
     int got [$];
     int want[$];
     if (probes_by_page.exists(page)) got = probes_by_page[page];
     got.sort();
-    for (int l = first; l <= last; l++) want.push_back(l);
-    if (owed.exists(page) && owed[page].num() != 0)
-      fail($sformatf("%s: page %h has %0d lines never probed again", what, page, owed[page].num()));
+    // a line given up to another partition's stream is not expected
+    for (int l = first; l <= last; l++) begin
+      if (!given_up_line(page, l)) want.push_back(l);
+    end
+    if (unexcused(page) != 0)
+      fail($sformatf("%s: page %h has %0d lines never probed again", what, page, unexcused(page)));
     if (got != want)
       fail($sformatf("%s: page %h got %p, expected %0d..%0d", what, page, got, first, last));
   endfunction
@@ -359,8 +461,13 @@ module tb_pfe;
     tag_prb_retry  = '0;
     retry_pct      = 0;
     retry_count    = 0;
-    tag_prb_alloc  = '0;
-    tag_prb_addr   = '0;
+    given_up       = 0;
+    for (int p = 0; p < PARTS; p++) share_last[p] = -1;
+    done_min = 2;
+    done_max = 10;
+    for (int p = 0; p < PARTS; p++) set_tokens(p, -1, 1);
+    tag_prb_alloc = '0;
+    tag_prb_addr  = '0;
     all_open();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -581,9 +688,214 @@ module tb_pfe;
     qos_pf_token[0] = 1'b1;
     drain();
 
-    // random triggers over many streams, with pauses and backpressure
+    // Partition 0 has one token per 64-cycle window and its streams queue lines beyond it, which
+    // come back and wait. A stream of partition 1, which has tokens, then starts and must not
+    // wait for those lines.
+    probes_by_page.delete();
+    all_open();
+    retry_pct = 0;
+    done_min  = 4;
+    done_max  = 6;
+    set_level(0, 5);
+    set_level(1, 5);
+    begin
+      automatic int streams_a = (STREAMS >= 8) ? 6 : 1;
+      automatic longint pages_a[$];
+      automatic int held_most = 0;
+      automatic int start_b;
+      automatic int end_b = -1;
+      automatic int allocs_a;
+      automatic int alone_b;
+
+      // partition 1 alone, as the reference for its stream's time
+      page_b = fresh_page();
+      trigger(0, page_b, 0, 1);
+      start_b = cycle;
+      @(negedge clk);
+      clear_triggers();
+      while (probed_lines(page_b) < 63 && cycle < start_b + 4096) @(negedge clk);
+      alone_b = cycle - start_b;
+      drain();
+      expect_lines(page_b, 1, 63, "stream of partition 1 alone");
+
+      // partition 0's streams under one token a window
+      probes_by_page.delete();
+      set_tokens(0, 1, 64);
+      for (int k = 0; k < streams_a; k++) begin
+        pages_a.push_back(fresh_page());
+        trigger(0, pages_a[k], 0, 0);
+        @(negedge clk);
+      end
+      clear_triggers();
+      repeat (8 * 64) begin
+        automatic int held = 0;
+        for (int e = 0; e < dut.PQ_DEPTH; e++) if (dut.pq_state_q[e*2+:2] == dut.PQ_HOLD) held++;
+        if (held > held_most) held_most = held;
+        @(negedge clk);
+      end
+      if (held_most < dut.PQ_DEPTH - 2)
+        fail($sformatf(
+             "only %0d lines of partition 0 held for a token, the case was not reached", held_most
+             ));
+
+      // partition 1's stream beside them
+      allocs_a = token_allocs[0];
+      page_b   = fresh_page();
+      trigger(0, page_b, 0, 1);
+      start_b = cycle;
+      @(negedge clk);
+      clear_triggers();
+      while (probed_lines(page_b) < 63 && cycle < start_b + 64 * 64) @(negedge clk);
+      end_b = cycle;
+      allocs_a = token_allocs[0] - allocs_a;
+      $display("token share: %0d held, stream %0d cycles beside them and %0d alone", held_most,
+               end_b - start_b, alone_b);
+      $display("token share: partition 0 allocated %0d in %0d windows", allocs_a,
+               (end_b - start_b) / 64);
+      if (end_b - start_b > alone_b + 64)
+        fail($sformatf(
+             "partition 1's stream took %0d cycles beside partition 0's held lines, %0d alone",
+             end_b - start_b,
+             alone_b
+             ));
+      if (allocs_a + 1 < (end_b - start_b) / 64)
+        fail($sformatf(
+             "partition 0 allocated %0d lines in %0d windows", allocs_a, (end_b - start_b) / 64));
+
+      // partition 0 still spends its token in every window afterwards
+      allocs_a = token_allocs[0];
+      repeat (4 * 64) @(negedge clk);
+      allocs_a = token_allocs[0] - allocs_a;
+      if (allocs_a < 3)
+        fail($sformatf("partition 0 allocated %0d lines in the next 4 windows", allocs_a));
+
+      // the rest of partition 0's lines with tokens open again
+      set_tokens(0, -1, 1);
+      qos_pf_token[0] = 1'b1;
+      drain();
+      expect_lines(page_b, 1, 63, "stream of partition 1 beside held lines");
+      foreach (pages_a[k]) begin
+        automatic int missing = unexcused(pages_a[k]);
+        if (missing != 0)
+          fail($sformatf(
+               "page %h of partition 0: %0d lines neither probed nor given up", pages_a[k], missing
+               ));
+        if (owed.exists(pages_a[k])) begin
+          given_up += owed[pages_a[k]].num();
+          owed.delete(pages_a[k]);
+        end
+      end
+    end
+    done_min = 2;
+    done_max = 10;
+
+    // Lines of partition 0 held without a token are taken over by a new stream of partition 1 on
+    // their page, rather than dropped as its duplicates.
+    probes_by_page.delete();
+    if (STREAMS >= 4) begin
+      automatic int sent_back = retry_count;
+      all_open();
+      set_level(0, 2);
+      set_level(1, 2);
+      page_a = fresh_page();
+      retry_pct = 100;
+      trigger(0, page_a, 0, 0);
+      @(negedge clk);
+      clear_triggers();
+      repeat (30) @(negedge clk);
+      qos_pf_token[0] = 1'b0;
+      repeat (30) @(negedge clk);
+      retry_pct = 0;
+      if (retry_count - sent_back < 8) fail("partition 0's lines were not all sent back");
+      set_level(0, 0);
+      for (int s = 0; s < STREAMS; s++) begin
+        trigger(0, fresh_page(), 0, 0);
+        @(negedge clk);
+      end
+      clear_triggers();
+      if (find_stream(page_a) >= 0) fail("partition 0's stream still in the table");
+      probes_by_page.delete();
+      trigger(0, page_a, 0, 1);
+      @(negedge clk);
+      clear_triggers();
+      repeat (60) @(negedge clk);
+      expect_lines(page_a, 1, 8, "lines held for partition 0 taken over by partition 1");
+      qos_pf_token[0] = 1'b1;
+      drain();
+    end
+
+    // Partition 1's stream is bound by the MSHRs, so its own lines wait to be sent and the held
+    // lines of partition 0 are not in its way. A held line may then be dropped only in a cycle in
+    // which nothing is left to send. The formal build's four entries leave too few cycles to tell.
+    probes_by_page.delete();
+    all_open();
+    retry_pct = 0;
+    done_min  = 4;
+    done_max  = 6;
+    set_level(0, 5);
+    set_level(1, 5);
+    begin : mshr_bound
+      automatic longint page_held = fresh_page();
+      automatic longint pages_b[$];
+      automatic int exposed = 0;
+      automatic int guarded = 0;
+      automatic int lost;
+      if (dut.PQ_DEPTH < 16) begin
+        $display("mshr bound: not run with %0d queue entries", dut.PQ_DEPTH);
+        disable mshr_bound;
+      end
+      set_tokens(0, 1, 64);
+      trigger(0, page_held, 0, 0);
+      @(negedge clk);
+      clear_triggers();
+      repeat (4 * 64) @(negedge clk);
+      msh_free_cnt = MSHR_RSV + 2;
+      done_min = 40;
+      done_max = 60;
+      for (int k = 0; k < ((STREAMS >= 4) ? 2 : 1); k++) begin
+        pages_b.push_back(fresh_page());
+        trigger(0, pages_b[k], 0, 1);
+        @(negedge clk);
+      end
+      clear_triggers();
+      repeat (6 * 64) begin
+        automatic bit held = 0;
+        for (int e = 0; e < dut.PQ_DEPTH; e++)
+        if (dut.pq_state_q[e*2+:2] == dut.PQ_HOLD && dut.pq_part_q[e*PART_W+:PART_W] == 0) held = 1;
+        if (held && dut.sendq_count_q == 0) exposed++;
+        if (held && dut.sendq_count_q != 0) guarded++;
+        @(negedge clk);
+      end
+      set_tokens(0, -1, 1);
+      qos_pf_token[0] = 1'b1;
+      msh_free_cnt = MSHRS;
+      done_min = 2;
+      done_max = 10;
+      drain();
+      lost = 63 - probed_lines(page_held);
+      $display(
+          "mshr bound: held lines beside a busy send order %0d cycles, beside an empty one %0d",
+          guarded, exposed);
+      $display("mshr bound: partition 0 lost %0d lines", lost);
+      if (guarded < 64)
+        fail("partition 1's lines did not wait beside partition 0's, the case was not reached");
+      if (lost > exposed)
+        fail($sformatf(
+             "partition 0 lost %0d lines in %0d cycles with nothing to send", lost, exposed));
+      foreach (pages_b[k]) expect_lines(pages_b[k], 1, 63, "mshr-bound stream of partition 1");
+      if (owed.exists(page_held)) begin
+        given_up += owed[page_held].num();
+        owed.delete(page_held);
+      end
+    end
+    done_min = 2;
+    done_max = 10;
+
+    // random triggers over many streams, with pauses and backpressure; the queue has drained, so
+    // no line is dropped for the earlier range any more
     probes_by_page.delete();
     ghosts.delete();
+    range_seen = 0;
     for (int n = 0; n < 40000; n++) begin
       @(negedge clk);
       clear_triggers();
@@ -625,10 +937,13 @@ module tb_pfe;
              ));
     end
     if (dut.pq_count_q != 0) fail("prefetch queue not empty at the end");
-    foreach (owed[page])
-    if (owed[page].num() != 0) fail($sformatf("page %h: lines sent back never came again", page));
+    foreach (owed[page]) begin
+      if (unexcused(page) != 0) fail($sformatf("page %h: lines sent back never came again", page));
+      given_up += owed[page].num();
+    end
 
-    $display("cycles %0d probes %0d sent back %0d", cycle, probe_count, retry_count);
+    $display("cycles %0d probes %0d sent back %0d given up %0d", cycle, probe_count, retry_count,
+             given_up);
     if (probe_count < ((STREAMS >= 4) ? 2000 : 300)) fail("too few probes");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
