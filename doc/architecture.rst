@@ -657,9 +657,10 @@ the least recent one, is allocated.
 A stream is ready while its next line is at or below its target and its
 partition has a token. Ready streams are granted round-robin, one line per
 cycle, while ``msh_free_cnt`` is above ``MSHR_RSV`` and the probe queue has
-room. A line already queued is dropped. The queue has 16 entries (4 in the
-formal build), sent in arrival order through one probe register toward the pipe
-of the set, and an entry is freed by ``tag_prb_done`` for its address. A line
+room. A line already queued is dropped, unless its entry is idle (see below).
+The queue has 16 entries (4 in the formal build), sent in arrival order through
+one probe register toward the pipe of the set, and an entry is freed by
+``tag_prb_done`` for its address. A line
 in the range of a running maintenance operation is dropped at the queue head or
 withdrawn from the probe register. Each queue entry has a dead bit, set at
 insertion or while the range is active for a line in the range, and a dead
@@ -681,16 +682,54 @@ is dropped.
 A probe is loaded only while its partition holds a token and the free MSHRs
 exceed ``MSHR_RSV`` plus the probes already in flight. A probe that the commit
 still refuses for want of a token or of an MSHR above the reservation comes back
-with ``tag_prb_retry``. Its queue entry is held, counts as a duplicate, and is
-sent again, ahead of new lines, once the partition has a token. A pause
-therefore loses no line, and a held entry at the head lets the lines behind
-it go. ``fl_pfe`` keeps a free-running 16-bit span counter and per partition a
-token-seen bit and a dry bit. Dry is set at the end of a span in which the
-partition showed no token and cleared by any token, so only N = 0 makes a
-partition dry, and every held entry of a dry partition is freed in one cycle
-without a probe. A probe over the partition's MSHR_MAX is dropped, as
-the specification requires. The commit monitor records a sent-back probe as
-REFUSE.
+with ``tag_prb_retry``. Its queue entry is held and is sent again, ahead of new
+lines, once the partition has a token. A head whose partition has no token is
+held in the same way, so it lets the lines behind it go. A probe over the
+partition's MSHR_MAX is dropped, as the specification requires. The commit
+monitor records a sent-back probe as REFUSE.
+
+``fl_pfe`` keeps a free-running 16-bit span counter and per partition a
+token-seen bit and a dry bit. The dry bit is written at the end of a span in
+which the partition showed no token, is used from the next cycle and is cleared
+by any token, so only N = 0 makes a partition dry. Every held entry of a
+partition whose dry bit is set and which shows no token is freed in one cycle
+without a probe.
+
+A partition with a small N takes more lines from its streams than its tokens
+allow, because the token count falls only at the commit. Those lines leave about
+N per window, so over a few windows they would fill the queue and stall the
+streams of every other partition. An entry is therefore idle while it is waiting
+or held, its partition shows no token, its partition's dry bit is clear and it
+is not dead. Idle entries give way in two ways.
+
+* Share drop. The lowest held idle entry is freed without a probe in a cycle in
+  which a stream is ready, ``msh_free_cnt`` is above ``MSHR_RSV``, the queue has
+  no room (counting the candidate register), the send order is empty and no
+  held entry has a token. The entry of the candidate's line is not taken. A
+  ready stream's partition has a token, so the dropped line is always of
+  another partition. A stream that is bound by the MSHRs keeps lines in the
+  send order and causes no drop.
+* Takeover. A candidate whose line is in an idle entry is not dropped as a
+  duplicate. It takes the entry over with its own partition, and a held entry
+  becomes waiting and is pushed to the send order. Without this the line would
+  be lost to both partitions if the share drop took the entry next.
+
+A pause therefore loses no line while no stream of another partition with a
+token is ready. An entry leaves the queue by one of the following paths, and
+their conditions on state and token make them exclusive in any one cycle. The
+pfe checker compares ``pq_count_q`` with the entries in every cycle.
+
+================  ============================  ====================================
+Path              Entry                         Condition
+================  ============================  ====================================
+Head drop         Waiting, at the head          Dead or in the running range
+Withdraw          Sent, in the probe register   Not taken and in the running range
+Hold pick drop    Held, lowest with a token     Dead or in the running range
+Probe done        Sent                          ``tag_prb_done`` for its address
+                                                without ``tag_prb_retry``
+Dry drop          Held                          Dry bit set and no token
+Share drop        Held, lowest idle             Those of the share drop above
+================  ============================  ====================================
 
 The tag pipe keeps the partition controls that its stage-4 decision used: the
 way mask, RETAIN.QUOTA and PF.NEAR. A demand miss (ALLOC, FULLWRITE or

@@ -611,13 +611,25 @@ cycle.
 
 A line that the prefetcher has taken from a stream but cannot probe for want of
 a token waits for the partition's next token, and the lines behind it go on.
+A waiting line holds an entry of the prefetcher's queue and counts as a
+duplicate of its line until it is probed or dropped.
+
 The waiting lines of a partition are all dropped in one cycle once the
 partition has had no token through a whole span of 65,536 cycles, counted from
 reset in spans of fixed length. Because every window starts with N tokens and P
 is below 65,536, this happens only while N is 0. The drop comes at least 65,536
 and at most 131,072 cycles after the last cycle in which the partition had a
-token. Until then the lines hold their queue entries and count as duplicates of
-their lines.
+token.
+
+Waiting lines must not keep the streams of other partitions out of the queue.
+A waiting line of partition ``p`` may therefore be dropped without a probe in
+any cycle in which ``p`` has no token and a stream of another partition that has
+a token is active. A partition whose streams meet no such stream loses no
+waiting line before the span drop. A line that a stream takes while the same
+line waits for a partition without a token is not dropped as a duplicate. It
+takes the waiting line's place and is probed for its own stream's partition.
+Neither the drop nor the takeover reaches the tag pipe, so neither changes a
+counter.
 
 Occupancy
 ---------
@@ -687,7 +699,9 @@ A stream is active while its next line is at or below its target. Each cycle
 the prefetcher may take one line from an active stream, chosen round-robin over
 the table, and advance that stream's next line by one. It takes none for a
 stream whose partition has no token, and none at all while the slice's free
-MSHRs are at or below MSHR_RSV. Those conditions pause a stream and lose nothing.
+MSHRs are at or below MSHR_RSV. Those conditions pause a stream, and a paused
+stream loses no line other than the waiting lines that Token windows allows to
+be dropped.
 A line is dropped (the stream still advances) when it is already in the tags, in
 an MSHR, in the write-back buffer or in the prefetcher's own queue, or when it lies in the range of a
 running range maintenance operation. A probe that misses and finds a candidate
