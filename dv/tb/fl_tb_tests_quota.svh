@@ -20,7 +20,8 @@
   localparam int QUOTA_MEM_LATENCY = 200;
 
   // Q's misses never meet its quota or an empty pool, so a Q read is granted within the grant bound of
-  // the specification and answered one miss later.
+  // the specification and answered one miss later. Where the lines of P can fill the reorder buffer, a Q
+  // read may first wait for one of them, which is answered within the bound of a waiting line.
   localparam int QUOTA_GRANT_BOUND = 2000;
 
   // The stream runs until the old read is answered and this long after, or until the cap. The cap keeps
@@ -86,11 +87,12 @@
   endfunction
 
   // Newer single-line reads and partial writes of P, and single-line reads of Q, each kept at its count.
-  // A free place waits a random gap, so that newer lines reach the port at every point of a wait.
+  // A free place waits a random gap, so that newer lines reach the port at every point of a wait. The
+  // first ones go at once, so that a newer line of P can reach its commit beside the old read's lines.
   task quota_stream(int s);
     fl_burst reads[$];
     fl_burst writes[$];
-    int gap = $urandom_range(QUOTA_MEM_LATENCY);
+    int gap = 0;
     while (!quota_stop) begin
       if (gap > 0) gap--;
       else begin
@@ -140,16 +142,15 @@
     old.expect_resp = OKAY;
     quota_bursts.push_back(old);
     quota_kinds.push_back(QUOTA_OLD);
-    t0 = cycle;
-    while (old.t_addr == 0 && cycle - t0 < 1000) env.tick();
-    if (old.t_addr == 0) env.error($sformatf("quota_wait round %0d: the old read's AR was not taken", round));
 
-    // newer traffic starts after the old read's AR
+    // newer reads queue behind the old read's AR
     quota_stop = 0;
     fork
       quota_stream(s);
     join_none
     t0 = cycle;
+    while (old.t_addr == 0 && cycle - t0 < 1000) env.tick();
+    if (old.t_addr == 0) env.error($sformatf("quota_wait round %0d: the old read's AR was not taken", round));
     while (!old.done && cycle - t0 < QUOTA_CAP) env.tick();
     if (old.done) env.tick(QUOTA_TAIL);
     quota_stop = 1;
@@ -185,11 +186,15 @@
     int overtaken = 0;
     int violations = 0;
     int newer_out = quota_reads_out + quota_writes_out;
+    int ahead_most = (quota_old_lines - 1) + 3 * newer_out;
     longint worst_wait = 0;
     longint worst_bound = 0;
     longint control_worst = 0;
-    longint control_bound = QUOTA_GRANT_BOUND + QUOTA_MEM_LATENCY + QUOTA_MISS_MARGIN;
     longint miss_time = QUOTA_MEM_LATENCY + QUOTA_MISS_MARGIN;
+    longint control_bound = QUOTA_GRANT_BOUND + miss_time;
+
+    if (quota_old_lines + quota_reads_out + quota_control_out > cfg.robs)
+      control_bound += QUOTA_HOLD_WINDOW + (ahead_most + 1) * miss_time;
 
     // line requests of P by line address
     foreach (quota_bursts[i])
@@ -243,7 +248,7 @@
       longint served = -1;
       bit alone = 1;
       longint bound;
-      int ahead = (quota_old_lines - 1) + 3 * newer_out;
+      int ahead = ahead_most;
       if (refused[l] < 0 || committed[l] < 0) continue;
       lines_refused++;
       open = refused[l] + QUOTA_HOLD_WINDOW;
@@ -349,7 +354,7 @@
   endtask
 
   task t_quota_wait();
-    int rounds = (cfg.robs >= 32) ? 2 : 4;
+    int rounds = (cfg.robs >= 32) ? 2 : 6;
     int parts[$];
     void'($value$plusargs("rounds=%d", rounds));
     for (int p = 0; p < cfg.parts; p++) parts.push_back(p);
@@ -357,9 +362,9 @@
     quota_part = parts[0];
     quota_control = parts[1];
 
-    // the formal build's four reorder-buffer entries take the old read, one newer read and one of Q
+    // the formal build has four reorder-buffer entries
     quota_old_lines = (cfg.robs >= 32) ? 8 : 2;
-    quota_reads_out = (cfg.robs >= 32) ? 2 : 1;
+    quota_reads_out = 2;
     quota_writes_out = 1;
     quota_control_out = (cfg.robs >= 32) ? 3 : 1;
     quota_newer_reads = 0;
