@@ -6,13 +6,14 @@
   // commits it shares l's round, which is then being served. Once l's round is served, a line first
   // refused later waits for a later round and cannot take an MSHR before l. Each rule applies from
   // QUOTA_HOLD_WINDOW cycles after the refusal or allocation it starts from, which covers the answer, the
-  // slave's registers and the lines already past them.
+  // slave's registers and the lines already past them. Every line is fresh and the two partitions cannot
+  // empty the MSHR pool, so each refusal of a line of P is taken to be on its quota.
   localparam int QUOTA_HOLD_WINDOW = 8;
 
   // Every line of P that allocates while l waits belongs to l's round or to the round before it. With
-  // the test's own limits (the old read's other lines and at most quota_newer_out newer lines of P
-  // outstanding) that is at most (old lines - 1) + 2 x newer, plus one more newer line per stream slot
-  // in the window, plus the prefetches of the window. With MSHR_MAX 1 each of them holds the quota for
+  // the test's own limits (the old read's other lines and at most quota_reads_out + quota_writes_out
+  // newer lines of P outstanding) that is at most (old lines - 1) + 2 x newer, plus one more newer line
+  // per stream slot in the window, plus the prefetches of the window. With MSHR_MAX 1 each of them holds the quota for
   // one miss, and one miss held it at t, so l commits by t + window + (ahead + 1) x miss time. The miss
   // time is the memory latency plus this allowance for the memory port queue, the fill, the MSHR
   // release, the wake register and the retry's pass through the pipe.
