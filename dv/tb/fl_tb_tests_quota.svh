@@ -1,22 +1,22 @@
-  // Demand lines refused on MSHR_MAX are served in rounds. While a line l of partition P waits after its
-  // first refusal at cycle t, a newer miss of P that needs an MSHR (a read miss, allocating or not, or an
-  // allocating partial write) is refused at its first commit, and a prefetch of P does not allocate. A
-  // line refused while no other line of P waits is in the round being served. Otherwise a newer line
-  // refused during the wait joins the round that collects refusals, and if it takes an MSHR before l
-  // commits it shares l's round, which is then being served. Once l's round is served, a line first
-  // refused later waits for a later round and cannot take an MSHR before l. Each rule applies from
-  // QUOTA_HOLD_WINDOW cycles after the refusal or allocation it starts from, which covers the answer, the
-  // slave's registers and the lines already past them. Every line is fresh and the two partitions cannot
-  // empty the MSHR pool, so each refusal of a line of P is taken to be on its quota.
-  localparam int QUOTA_HOLD_WINDOW = 8;
+  // A demand line of partition P refused on MSHR_MAX goes ahead of P's newer lines. While a line l waits
+  // after its first refusal at cycle t, no newer miss of P that needs an MSHR (a read miss, allocating or
+  // not, or an allocating partial write) takes one, and no prefetch of P allocates. Refused lines are
+  // served in turns. A line refused while no other line of P waits has its turn at once, and a line
+  // refused during l's wait that takes an MSHR before l shares l's turn, which has then come. Once l's
+  // turn has come, a line first refused later cannot take an MSHR before l. Each rule applies from
+  // QUOTA_HOLD_WINDOW cycles after the refusal or allocation it starts from, which covers the start of
+  // the hold and the lines already offered to a pipe (its stages and skid registers). Every line is fresh
+  // and the two partitions cannot empty the MSHR pool, so each refusal of a line of P is taken to be on
+  // its quota.
+  localparam int QUOTA_HOLD_WINDOW = 16;
 
-  // Every line of P that allocates while l waits belongs to l's round or to the round before it. With
-  // the test's own limits (the old read's other lines and at most quota_reads_out + quota_writes_out
-  // newer lines of P outstanding) that is at most (old lines - 1) + 2 x newer, plus one more newer line
-  // per stream slot in the window, plus the prefetches of the window. With MSHR_MAX 1 each of them holds the quota for
-  // one miss, and one miss held it at t, so l commits by t + window + (ahead + 1) x miss time. The miss
-  // time is the memory latency plus this allowance for the memory port queue, the fill, the MSHR
-  // release, the wake register and the retry's pass through the pipe.
+  // Every line of P that allocates while l waits belongs to l's turn or to the turn before it. With the
+  // test's own limits (the old read's other lines and at most quota_reads_out + quota_writes_out newer
+  // lines of P outstanding) that is at most (old lines - 1) + 2 x newer, plus one more newer line per
+  // stream slot in the window, plus the prefetches of the window. With MSHR_MAX 1 each of them holds the
+  // quota for one miss, and one miss held it at t, so l commits by t + window + (ahead + 1) x miss time.
+  // The miss time is the memory latency plus this allowance for the memory port queue, the fill, the
+  // MSHR release, the wake register and the retry's pass through the pipe.
   localparam int QUOTA_MISS_MARGIN = 150;
   localparam int QUOTA_MEM_LATENCY = 200;
 
@@ -48,7 +48,7 @@
   fl_burst quota_control_bursts[$];
   int quota_issued;
 
-  // totals over the rounds
+  // totals over the runs
   int quota_newer_reads;
   int quota_newer_writes;
   int quota_pf_probes;
@@ -130,7 +130,7 @@
     end
   endtask
 
-  task quota_round(int round, int s);
+  task quota_run(int run, int s);
     fl_burst old;
     longint t0;
     quota_bursts.delete();
@@ -151,19 +151,19 @@
     join_none
     t0 = cycle;
     while (old.t_addr == 0 && cycle - t0 < 1000) env.tick();
-    if (old.t_addr == 0) env.error($sformatf("quota_wait round %0d: the old read's AR was not taken", round));
+    if (old.t_addr == 0) env.error($sformatf("quota_wait run %0d: the old read's AR was not taken", run));
     while (!old.done && cycle - t0 < QUOTA_CAP) env.tick();
     if (old.done) env.tick(QUOTA_TAIL);
     quota_stop = 1;
     env.drain(100000);
     env.tick(50);
 
-    quota_check(round, s, old);
+    quota_check(run, s, old);
     env.model.log_commits = 0;
     env.model.commit_log.delete();
   endtask
 
-  task quota_check(int round, int s, fl_burst old);
+  task quota_check(int run, int s, fl_burst old);
     addr_t mask = cfg.pa_mask() >> 6;
     int owner[addr_t];
     longint first[addr_t];
@@ -231,7 +231,7 @@
     foreach (committed[la]) begin
       took[la] = committed[la] >= 0 && quota_takes_mshr(quota_kinds[owner[la]], commit_out[la]);
       if (committed[la] < 0 && !quota_bursts[owner[la]].aborted)
-        env.error($sformatf("quota_wait round %0d: line 0x%0h of partition %0d has no commit", round, la << 6,
+        env.error($sformatf("quota_wait run %0d: line 0x%0h of partition %0d has no commit", run, la << 6,
                             quota_part));
     end
 
@@ -269,13 +269,13 @@
         if (quota_takes_mshr(quota_kinds[owner[x]], first_out[x])) begin
           violations++;
           if (violations <= 10)
-            env.error($sformatf("quota_wait round %0d: newer %s of line 0x%0h allocated at its first commit in cycle %0d, while old line 0x%0h waited from cycle %0d to %0d",
-                                round, quota_kinds[owner[x]] == QUOTA_READ ? "read" : "write", x << 6, first[x],
+            env.error($sformatf("quota_wait run %0d: newer %s of line 0x%0h allocated at its first commit in cycle %0d, while old line 0x%0h waited from cycle %0d to %0d",
+                                run, quota_kinds[owner[x]] == QUOTA_READ ? "read" : "write", x << 6, first[x],
                                 l << 6, refused[l], committed[l]));
         end
       end
 
-      // when l's round is served
+      // when l's turn comes
       foreach (refused[y])
         if (y != l && refused[y] >= 0 && refused[y] < refused[l] && committed[y] > refused[l]) alone = 0;
       if (alone) served = refused[l];
@@ -287,8 +287,8 @@
           if (refused[x] > served + QUOTA_HOLD_WINDOW && took[x] && committed[x] < committed[l]) begin
             violations++;
             if (violations <= 10)
-              env.error($sformatf("quota_wait round %0d: line 0x%0h first refused in cycle %0d allocated in cycle %0d, a round ahead of old line 0x%0h, whose round was served from cycle %0d",
-                                  round, x << 6, refused[x], committed[x], l << 6, served));
+              env.error($sformatf("quota_wait run %0d: line 0x%0h first refused in cycle %0d allocated in cycle %0d, a turn ahead of old line 0x%0h, whose turn came in cycle %0d",
+                                  run, x << 6, refused[x], committed[x], l << 6, served));
           end
 
       // prefetches of P do not allocate
@@ -300,8 +300,8 @@
           pf_allocs++;
           violations++;
           if (violations <= 10)
-            env.error($sformatf("quota_wait round %0d: prefetch of partition %0d allocated in cycle %0d while old line 0x%0h waited from cycle %0d to %0d",
-                                round, quota_part, pf_cycle[k], l << 6, refused[l], committed[l]));
+            env.error($sformatf("quota_wait run %0d: prefetch of partition %0d allocated in cycle %0d while old line 0x%0h waited from cycle %0d to %0d",
+                                run, quota_part, pf_cycle[k], l << 6, refused[l], committed[l]));
         end
       end
 
@@ -309,8 +309,8 @@
       if (committed[l] - refused[l] > worst_wait) worst_wait = committed[l] - refused[l];
       if (bound > worst_bound) worst_bound = bound;
       if (committed[l] - refused[l] > bound)
-        env.error($sformatf("quota_wait round %0d: old line 0x%0h waited %0d cycles from its first refusal in cycle %0d, bound %0d",
-                            round, l << 6, committed[l] - refused[l], refused[l], bound));
+        env.error($sformatf("quota_wait run %0d: old line 0x%0h waited %0d cycles from its first refusal in cycle %0d, bound %0d",
+                            run, l << 6, committed[l] - refused[l], refused[l], bound));
 
       foreach (quota_control_bursts[i])
         if (quota_control_bursts[i].done && quota_control_bursts[i].t_done > open &&
@@ -332,16 +332,16 @@
       if (!c.done) continue;
       if (c.t_done - c.t_addr > control_worst) control_worst = c.t_done - c.t_addr;
       if (c.t_done - c.t_addr > control_bound)
-        env.error($sformatf("quota_wait round %0d: read of partition %0d took %0d cycles from its AR, bound %0d, %s",
-                            round, quota_control, c.t_done - c.t_addr, control_bound, c.describe()));
+        env.error($sformatf("quota_wait run %0d: read of partition %0d took %0d cycles from its AR, bound %0d, %s",
+                            run, quota_control, c.t_done - c.t_addr, control_bound, c.describe()));
     end
 
-    $display("quota_wait: round %0d slice %0d, old read of %0d lines answered %0d cycles after its AR, %0d of its lines refused, at most %0d lines of partition %0d waiting at once",
-             round, s, old.nreq(), old.done ? old.t_done - old.t_addr : -1, lines_refused, most_waiting, quota_part);
-    $display("quota_wait: round %0d, %0d newer reads and %0d newer writes accepted while an old line waited, %0d newer lines first reaching commit in such a wait, %0d prefetch probes of partition %0d in those waits (%0d allocated), %0d lines and prefetches of the partition committed while the old read was in flight",
-             round, newer_reads, newer_writes, newer_commits, pf_probes, quota_part, pf_allocs, overtaken);
-    $display("quota_wait: round %0d, longest wait of an old line %0d cycles (largest bound %0d), %0d rule violations, partition %0d answered %0d reads during the waits, slowest %0d cycles (bound %0d)",
-             round, worst_wait, worst_bound, violations, quota_control, control_waited.num(), control_worst,
+    $display("quota_wait: run %0d slice %0d, old read of %0d lines answered %0d cycles after its AR, %0d of its lines refused, at most %0d lines of partition %0d waiting at once",
+             run, s, old.nreq(), old.done ? old.t_done - old.t_addr : -1, lines_refused, most_waiting, quota_part);
+    $display("quota_wait: run %0d, %0d newer reads and %0d newer writes accepted while an old line waited, %0d newer lines first reaching commit in such a wait, %0d prefetch probes of partition %0d in those waits (%0d allocated), %0d lines and prefetches of the partition committed while the old read was in flight",
+             run, newer_reads, newer_writes, newer_commits, pf_probes, quota_part, pf_allocs, overtaken);
+    $display("quota_wait: run %0d, longest wait of an old line %0d cycles (largest bound %0d), %0d rule violations, partition %0d answered %0d reads during the waits, slowest %0d cycles (bound %0d)",
+             run, worst_wait, worst_bound, violations, quota_control, control_waited.num(), control_worst,
              control_bound);
     quota_newer_reads += newer_reads;
     quota_newer_writes += newer_writes;
@@ -350,14 +350,14 @@
     quota_violations += violations;
 
     if (lines_refused < 1 || most_waiting < 2)
-      env.error($sformatf("quota_wait round %0d: not reached, %0d old lines refused and at most %0d lines waiting at once",
-                          round, lines_refused, most_waiting));
+      env.error($sformatf("quota_wait run %0d: not reached, %0d old lines refused and at most %0d lines waiting at once",
+                          run, lines_refused, most_waiting));
   endtask
 
   task t_quota_wait();
-    int rounds = (cfg.robs >= 32) ? 2 : 6;
+    int runs = (cfg.robs >= 32) ? 2 : 6;
     int parts[$];
-    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("runs=%d", runs));
     for (int p = 0; p < cfg.parts; p++) parts.push_back(p);
     parts.shuffle();
     quota_part = parts[0];
@@ -390,10 +390,10 @@
                        quota_part, quota_old_lines, quota_reads_out, quota_writes_out, quota_control_out,
                        quota_control));
 
-    for (int r = 0; r < rounds; r++) quota_round(r, r % cfg.slices);
+    for (int r = 0; r < runs; r++) quota_run(r, r % cfg.slices);
 
-    $display("quota_wait: %0d rounds, %0d newer reads and %0d newer writes accepted while an old line waited, %0d prefetch probes of partition %0d in those waits, %0d reads of partition %0d answered in them, %0d rule violations",
-             rounds, quota_newer_reads, quota_newer_writes, quota_pf_probes, quota_part, quota_control_served,
+    $display("quota_wait: %0d runs, %0d newer reads and %0d newer writes accepted while an old line waited, %0d prefetch probes of partition %0d in those waits, %0d reads of partition %0d answered in them, %0d rule violations",
+             runs, quota_newer_reads, quota_newer_writes, quota_pf_probes, quota_part, quota_control_served,
              quota_control, quota_violations);
     if (quota_newer_reads < 2 || quota_newer_writes < 1 || quota_pf_probes < 1 || quota_control_served < 1)
       env.error("quota_wait: not reached, too few newer lines, prefetch probes or control reads while an old line waited");
