@@ -56,12 +56,14 @@ module fl_axs (
     tag_rans_resp,
     tag_rans_wake,
     tag_rans_now,
+    tag_rans_quota,
     tag_wans_valid,
     tag_wans_wdb,
     tag_wans_kind,
     tag_wans_resp,
     tag_wans_wake,
     tag_wans_now,
+    tag_wans_quota,
     dat_rret_valid,
     axs_dret_ready,
     dat_rret_rob,
@@ -77,6 +79,8 @@ module fl_axs (
     msh_wdone_resp,
     msh_free_evt,
     wbb_free_evt,
+    msh_rel_part,
+    axs_quota_wait,
     axs_misroute_evt
 );
   parameter integer BUILD = 0;
@@ -154,6 +158,7 @@ module fl_axs (
   input wire [PIPES*2-1:0] tag_rans_resp;
   input wire [PIPES*WAKE_W-1:0] tag_rans_wake;
   input wire [PIPES-1:0] tag_rans_now;
+  input wire [PIPES-1:0] tag_rans_quota;
 
   // write answers per pipe
   input wire [PIPES-1:0] tag_wans_valid;
@@ -162,6 +167,7 @@ module fl_axs (
   input wire [PIPES*2-1:0] tag_wans_resp;
   input wire [PIPES*WAKE_W-1:0] tag_wans_wake;
   input wire [PIPES-1:0] tag_wans_now;
+  input wire [PIPES-1:0] tag_wans_quota;
 
   // read data of hits
   input wire dat_rret_valid;
@@ -183,6 +189,10 @@ module fl_axs (
   // free events that wake refused requests
   input wire msh_free_evt;
   input wire wbb_free_evt;
+  input wire [PART_W-1:0] msh_rel_part;
+
+  // partitions with a line refused on MSHR_MAX and not yet committed
+  output wire [PARTS-1:0] axs_quota_wait;
 
   // misrouted burst accepted
   output wire axs_misroute_evt;
@@ -218,16 +228,36 @@ module fl_axs (
   // parked entry in the next cycle, and tag_*ans_now already covers the cycle before
   reg msh_free_q;
   reg wbb_free_q;
+  reg [PART_W-1:0] rel_part_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       msh_free_q <= 1'b0;
       wbb_free_q <= 1'b0;
+      rel_part_q <= {PART_W{1'b0}};
     end else begin
       msh_free_q <= msh_free_evt;
       wbb_free_q <= wbb_free_evt;
+      rel_part_q <= msh_rel_part;
     end
   end
+
+  // quota wait per partition, registered because it reaches the splitters, the mshr owner and
+  // both pipes
+  wire [PARTS-1:0] rob_quota_part;
+  wire [PARTS-1:0] wr_quota_part;
+  wire [PARTS-1:0] quota_wait_d = rob_quota_part | wr_quota_part;
+  reg  [PARTS-1:0] quota_wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quota_wait_q <= {PARTS{1'b0}};
+    end else begin
+      quota_wait_q <= quota_wait_d;
+    end
+  end
+
+  assign axs_quota_wait = quota_wait_q;
 
   // exclusive accesses are performed as normal ones and answered okay
   wire unused_lock = s_arlock ^ s_awlock;
@@ -243,6 +273,7 @@ module fl_axs (
   wire [LA_W-1:0] alloc_addr;
   wire [PART_W-1:0] alloc_part;
   wire alloc_pipe;
+  wire alloc_held;
   wire retry_valid;
   wire [LA_W-1:0] retry_addr;
   wire [PART_W-1:0] retry_part;
@@ -280,6 +311,8 @@ module fl_axs (
       .alloc_addr(alloc_addr),
       .alloc_part(alloc_part),
       .alloc_pipe(alloc_pipe),
+      .alloc_held(alloc_held),
+      .quota_wait(quota_wait_q),
       .retry_valid(retry_valid),
       .retry_addr(retry_addr),
       .retry_part(retry_part),
@@ -304,6 +337,7 @@ module fl_axs (
       .alloc_addr(alloc_addr),
       .alloc_part(alloc_part),
       .alloc_pipe(alloc_pipe),
+      .alloc_held(alloc_held),
       .retry_valid(retry_valid),
       .retry_addr(retry_addr),
       .retry_part(retry_part),
@@ -316,8 +350,13 @@ module fl_axs (
       .tag_rans_resp(tag_rans_resp),
       .tag_rans_wake(tag_rans_wake),
       .tag_rans_now(tag_rans_now),
+      .tag_rans_quota(tag_rans_quota),
       .msh_free_evt(msh_free_q),
       .wbb_free_evt(wbb_free_q),
+      .rel_part(rel_part_q),
+      .quota_wait(quota_wait_q),
+      .quota_wait_next(quota_wait_d),
+      .rob_quota_part(rob_quota_part),
       .dat_rret_valid(dat_rret_valid),
       .axs_dret_ready(axs_dret_ready),
       .dat_rret_rob(dat_rret_rob),
@@ -377,11 +416,15 @@ module fl_axs (
       .tag_wans_resp(tag_wans_resp),
       .tag_wans_wake(tag_wans_wake),
       .tag_wans_now(tag_wans_now),
+      .tag_wans_quota(tag_wans_quota),
       .msh_wdone_valid(msh_wdone_valid),
       .msh_wdone_wdb(msh_wdone_wdb),
       .msh_wdone_resp(msh_wdone_resp),
       .msh_free_evt(msh_free_q),
       .wbb_free_evt(wbb_free_q),
+      .rel_part(rel_part_q),
+      .quota_wait(quota_wait_q),
+      .wr_quota_part(wr_quota_part),
       .aw_misroute(aw_misroute)
   );
 

@@ -11,6 +11,7 @@ module fl_axs_rob (
     alloc_addr,
     alloc_part,
     alloc_pipe,
+    alloc_held,
     retry_valid,
     retry_addr,
     retry_part,
@@ -23,8 +24,13 @@ module fl_axs_rob (
     tag_rans_resp,
     tag_rans_wake,
     tag_rans_now,
+    tag_rans_quota,
     msh_free_evt,
     wbb_free_evt,
+    rel_part,
+    quota_wait,
+    quota_wait_next,
+    rob_quota_part,
     dat_rret_valid,
     axs_dret_ready,
     dat_rret_rob,
@@ -54,6 +60,7 @@ module fl_axs_rob (
   localparam [1:0] ST_WAIT = 2'd0;
   localparam [1:0] ST_PARK = 2'd1;
   localparam [1:0] ST_RETRY = 2'd2;
+  localparam [1:0] ST_HELD = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -68,6 +75,7 @@ module fl_axs_rob (
   input wire [LA_W-1:0] alloc_addr;
   input wire [PART_W-1:0] alloc_part;
   input wire alloc_pipe;
+  input wire alloc_held;
 
   output wire retry_valid;
   output wire [LA_W-1:0] retry_addr;
@@ -82,8 +90,15 @@ module fl_axs_rob (
   input wire [PIPES*2-1:0] tag_rans_resp;
   input wire [PIPES*WAKE_W-1:0] tag_rans_wake;
   input wire [PIPES-1:0] tag_rans_now;
+  input wire [PIPES-1:0] tag_rans_quota;
   input wire msh_free_evt;
   input wire wbb_free_evt;
+
+  // partition of the mshr release that raised msh_free_evt, and the quota hold per partition
+  input wire [PART_W-1:0] rel_part;
+  input wire [PARTS-1:0] quota_wait;
+  input wire [PARTS-1:0] quota_wait_next;
+  output reg [PARTS-1:0] rob_quota_part;
 
   input wire dat_rret_valid;
   output wire axs_dret_ready;
@@ -112,6 +127,8 @@ module fl_axs_rob (
   reg [ROBS-1:0] ent_sent;
   reg [ROBS-1:0] ent_predv;
   reg [ROBS-1:0] ent_tail;
+  reg [ROBS-1:0] ent_mark;
+  reg [ROBS-1:0] ent_pwake;
   reg [AXI_ID_W-1:0] ent_id[0:ROBS-1];
   reg [BEAT_W-1:0] ent_beats[0:ROBS-1];
   reg [1:0] ent_resp[0:ROBS-1];
@@ -225,24 +242,53 @@ module fl_axs_rob (
       .rdata(addr_ram_rdata)
   );
 
-  // retry pick and hold
+  // retry pick and hold; a held line joins the retries once its partition no longer waits
+  // the pick is round-robin, so a woken entry is issued within one pass over the buffer
   reg [ROBS-1:0] retry_req;
   always @(*) begin
     for (i = 0; i < ROBS; i = i + 1) begin
-      retry_req[i] = ent_valid[i] && (ent_state[i] == ST_RETRY);
+      retry_req[i] = ent_valid[i] &&
+          ((ent_state[i] == ST_RETRY) || ((ent_state[i] == ST_HELD) && !quota_wait[ent_part[i]]));
     end
-    retry_pick_idx = onehot_idx(retry_req & ~lower_any(retry_req));
   end
-  wire retry_any = |retry_req;
+
+  wire [ROBS-1:0] retry_grant;
+  wire [ROB_W-1:0] retry_grant_idx;
+  wire retry_any;
+
+  fl_axs_arb #(
+      .N(ROBS)
+  ) u_retry_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(retry_req),
+      .advance(retry_pick_en),
+      .grant(retry_grant),
+      .grant_idx(retry_grant_idx),
+      .any(retry_any)
+  );
+
+  always @(*) retry_pick_idx = retry_grant_idx;
+  wire unused_retry = ^retry_grant;
 
   reg hold_valid_q;
   reg hold_first_q;
   reg [ROB_W-1:0] hold_idx_q;
   reg [ADDR_RAM_W-1:0] hold_q;
-  assign retry_pick_en = retry_any && (!hold_valid_q || retry_fire);
+
+  // a held line picked just before its partition starts to wait goes back to held; the block bit
+  // is registered from the next quota wait, so the retry valid gains one gate only
+  reg hold_new_q;
+  reg [PART_W-1:0] hold_part_q;
+  reg hold_block_q;
+  wire hold_cancel = hold_valid_q && hold_block_q;
+  wire hold_new_next = retry_pick_en ? (ent_state[retry_pick_idx] == ST_HELD) : hold_new_q;
+  wire [PART_W-1:0] hold_part_next = retry_pick_en ? ent_part[retry_pick_idx] : hold_part_q;
+
+  assign retry_pick_en = retry_any && (!hold_valid_q || retry_fire || hold_cancel);
   wire [ADDR_RAM_W-1:0] hold_word = hold_first_q ? addr_ram_rdata : hold_q;
 
-  assign retry_valid = hold_valid_q;
+  assign retry_valid = hold_valid_q && !hold_block_q;
   assign retry_idx   = hold_idx_q;
   assign retry_addr  = hold_word[LA_W-1:0];
   assign retry_part  = hold_word[LA_W+:PART_W];
@@ -254,17 +300,23 @@ module fl_axs_rob (
       hold_first_q <= 1'b0;
       hold_idx_q <= {ROB_W{1'b0}};
       hold_q <= {ADDR_RAM_W{1'b0}};
+      hold_new_q <= 1'b0;
+      hold_part_q <= {PART_W{1'b0}};
+      hold_block_q <= 1'b0;
     end else begin
       if (hold_first_q) begin
         hold_q <= addr_ram_rdata;
       end
+      hold_new_q   <= hold_new_next;
+      hold_part_q  <= hold_part_next;
+      hold_block_q <= hold_new_next && quota_wait_next[hold_part_next];
       if (retry_pick_en) begin
         hold_valid_q <= 1'b1;
         hold_first_q <= 1'b1;
         hold_idx_q   <= retry_pick_idx;
       end else begin
         hold_first_q <= 1'b0;
-        if (retry_fire) begin
+        if (retry_fire || hold_cancel) begin
           hold_valid_q <= 1'b0;
         end
       end
@@ -480,10 +532,33 @@ module fl_axs_rob (
   assign s_rdata = r_nodata_q ? {DATA_W{1'b0}} : r_first_q ? ram_rdata : r_data_q;
 
   // a refusal that already saw its wake event retries at once
+  // a refusal on the partition's MSHR_MAX waits for a release of its own partition instead of any
+  // release, and ignores now: the quota was judged at commit, so only a release in the commit
+  // cycle, seen here one cycle later, is missing from it
+  localparam [WAKE_W-1:0] WAKE_NO_MSHR = ~({{(WAKE_W - 1) {1'b0}}, 1'b1} << WAKE_MSHR);
+  wire rel_evt = msh_free_evt;
   reg [PIPES-1:0] ans_retry;
+  reg [PIPES-1:0] ans_own_rel;
+  reg [ROBS-1:0] ent_own_rel;
   always @(*) begin
     for (i = 0; i < PIPES; i = i + 1) begin
-      ans_retry[i] = tag_rans_now[i] || (|(tag_rans_wake[i*WAKE_W+:WAKE_W] & wake_evt));
+      ans_own_rel[i] = rel_evt && (ent_part[tag_rans_rob[i*ROB_W+:ROB_W]] == rel_part);
+      ans_retry[i] = tag_rans_quota[i] ? ans_own_rel[i] :
+          (tag_rans_now[i] || (|(tag_rans_wake[i*WAKE_W+:WAKE_W] & wake_evt)));
+    end
+    for (i = 0; i < ROBS; i = i + 1) begin
+      ent_own_rel[i] = ent_pwake[i] && rel_evt && (ent_part[i] == rel_part);
+    end
+  end
+
+  // marked lines per partition
+  integer q;
+  always @(*) begin
+    rob_quota_part = {PARTS{1'b0}};
+    for (q = 0; q < PARTS; q = q + 1) begin
+      for (i = 0; i < ROBS; i = i + 1) begin
+        if (ent_mark[i] && (ent_part[i] == q[PART_W-1:0])) rob_quota_part[q] = 1'b1;
+      end
     end
   end
 
@@ -499,6 +574,8 @@ module fl_axs_rob (
       ent_sent   <= {ROBS{1'b0}};
       ent_predv  <= {ROBS{1'b0}};
       ent_tail   <= {ROBS{1'b0}};
+      ent_mark   <= {ROBS{1'b0}};
+      ent_pwake  <= {ROBS{1'b0}};
       for (i = 0; i < ROBS; i = i + 1) begin
         ent_id[i] <= {AXI_ID_W{1'b0}};
         ent_beats[i] <= {BEAT_W{1'b0}};
@@ -511,7 +588,7 @@ module fl_axs_rob (
     end else begin
       // wake parked entries
       for (i = 0; i < ROBS; i = i + 1) begin
-        if ((ent_state[i] == ST_PARK) && (|(ent_wake[i] & wake_evt))) begin
+        if ((ent_state[i] == ST_PARK) && ((|(ent_wake[i] & wake_evt)) || ent_own_rel[i])) begin
           ent_state[i] <= ST_RETRY;
         end
       end
@@ -519,20 +596,29 @@ module fl_axs_rob (
       if (retry_pick_en) begin
         ent_state[retry_pick_idx] <= ST_WAIT;
       end
+      if (hold_cancel) begin
+        ent_state[hold_idx_q] <= ST_HELD;
+      end
 
       // answers from the pipes
       for (p = 0; p < PIPES; p = p + 1) begin
         if (tag_rans_valid[p]) begin
           if (tag_rans_kind[p*2+:2] != RANS_REFUSE) begin
-            ent_acc[tag_rans_rob[p*ROB_W+:ROB_W]] <= 1'b1;
+            ent_acc[tag_rans_rob[p*ROB_W+:ROB_W]]  <= 1'b1;
+            ent_mark[tag_rans_rob[p*ROB_W+:ROB_W]] <= 1'b0;
           end
           if (tag_rans_kind[p*2+:2] == RANS_ERROR) begin
             ent_ready[tag_rans_rob[p*ROB_W+:ROB_W]]  <= 1'b1;
             ent_nodata[tag_rans_rob[p*ROB_W+:ROB_W]] <= 1'b1;
             ent_resp[tag_rans_rob[p*ROB_W+:ROB_W]]   <= tag_rans_resp[p*2+:2];
           end else if (tag_rans_kind[p*2+:2] == RANS_REFUSE) begin
-            ent_wake[tag_rans_rob[p*ROB_W+:ROB_W]]  <= tag_rans_wake[p*WAKE_W+:WAKE_W];
+            ent_wake[tag_rans_rob[p*ROB_W+:ROB_W]] <= tag_rans_quota[p] ?
+                (tag_rans_wake[p*WAKE_W+:WAKE_W] & WAKE_NO_MSHR) : tag_rans_wake[p*WAKE_W+:WAKE_W];
+            ent_pwake[tag_rans_rob[p*ROB_W+:ROB_W]] <= tag_rans_quota[p];
             ent_state[tag_rans_rob[p*ROB_W+:ROB_W]] <= ans_retry[p] ? ST_RETRY : ST_PARK;
+            if (tag_rans_quota[p]) begin
+              ent_mark[tag_rans_rob[p*ROB_W+:ROB_W]] <= 1'b1;
+            end
           end
         end
       end
@@ -568,7 +654,8 @@ module fl_axs_rob (
         ent_tail[pre_idx_q] <= 1'b1;
         ent_pred[pre_idx_q] <= tail_idx;
         ent_predv[pre_idx_q] <= |tail_hit;
-        ent_state[pre_idx_q] <= ST_WAIT;
+        ent_state[pre_idx_q] <= alloc_held ? ST_HELD : ST_WAIT;
+        ent_pwake[pre_idx_q] <= 1'b0;
         ent_resp[pre_idx_q] <= alloc_resp;
         ent_ready[pre_idx_q] <= (alloc_resp != RESP_OKAY);
         ent_acc[pre_idx_q] <= (alloc_resp != RESP_OKAY);

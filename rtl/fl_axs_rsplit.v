@@ -25,6 +25,8 @@ module fl_axs_rsplit (
     alloc_addr,
     alloc_part,
     alloc_pipe,
+    alloc_held,
+    quota_wait,
     retry_valid,
     retry_addr,
     retry_part,
@@ -77,6 +79,8 @@ module fl_axs_rsplit (
   output wire [LA_W-1:0] alloc_addr;
   output wire [PART_W-1:0] alloc_part;
   output wire alloc_pipe;
+  output wire alloc_held;
+  input wire [PARTS-1:0] quota_wait;
 
   input wire retry_valid;
   input wire [LA_W-1:0] retry_addr;
@@ -154,15 +158,21 @@ module fl_axs_rsplit (
   wire [LPG_W-1:0] ar_wmask = ar_wrap ? {1'b0, ar_cont[10:OFF_W]} : {LPG_W{1'b1}};
 
   // split arbitration
+  // a line of a partition that waits on its MSHR_MAX is split into a held reorder-buffer entry
+  // in its partition's turn without a line request, so its burst does not keep the slot
   wire [SLOTS-1:0] slot_head;
   wire [SLOTS-1:0] slot_err;
+  wire [SLOTS-1:0] slot_held;
   wire [SLOTS-1:0] port_cand;
+  wire [SLOTS-1:0] port_new;
   genvar g;
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_cand
       assign slot_head[g] = slot_valid[g] && !(|(slot_wait[g] & slot_valid));
       assign slot_err[g]  = (slot_resp[g] != RESP_OKAY);
+      assign slot_held[g] = quota_wait[slot_part[g]];
       assign port_cand[g] = slot_head[g] && !slot_err[g] && rob_free_valid;
+      assign port_new[g]  = port_cand[g] && !slot_held[g];
     end
   endgenerate
 
@@ -175,7 +185,7 @@ module fl_axs_rsplit (
   // the valid never looks at the pipe's ready, which depends on it
   wire rd_accept = |(axs_rd_valid & tag_rd_ready);
   wire retry_can = retry_valid;
-  wire retry_go = retry_can && (retry_turn || !(|port_cand));
+  wire retry_go = retry_can && (retry_turn || !(|port_new));
   assign retry_fire = retry_go && rd_accept;
 
   always @(posedge clk or negedge rst_n) begin
@@ -210,7 +220,7 @@ module fl_axs_rsplit (
     end
   end
 
-  wire [SLOTS-1:0] split_req = (port_pick & {SLOTS{!retry_go}}) |
+  wire [SLOTS-1:0] split_req = (port_pick & ({SLOTS{!retry_go}} | slot_held)) |
       (slot_head & slot_err & {SLOTS{rob_free_valid}});
   wire [SLOTS-1:0] split_grant;
   wire [SLOT_W-1:0] split_idx;
@@ -259,6 +269,7 @@ module fl_axs_rsplit (
   // flags and partition of the granted slot by its one-hot grant, which arrives before the
   // encoded index
   wire sel_err = |(split_grant & slot_err);
+  wire sel_held = |(split_grant & slot_held);
   reg [PART_W-1:0] sel_part;
   always @(*) begin
     sel_part = {PART_W{1'b0}};
@@ -267,7 +278,7 @@ module fl_axs_rsplit (
     end
   end
 
-  assign split_take = split_fire && (sel_err || (!retry_go && rd_accept));
+  assign split_take = split_fire && (sel_err || sel_held || (!retry_go && rd_accept));
   wire [SLOTS-1:0] slot_done = split_grant & {SLOTS{split_take && sel_fits}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -280,7 +291,7 @@ module fl_axs_rsplit (
 
   // outputs
   wire sel_pipe = |(split_grant & slot_pipe);
-  wire split_port = split_fire && !sel_err;
+  wire split_port = split_fire && !sel_err && !sel_held;
 
   assign axs_rd_valid[0] = retry_go ? !retry_pipe : (split_port && !sel_pipe);
   assign axs_rd_valid[1] = retry_go ? retry_pipe : (split_port && sel_pipe);
@@ -296,6 +307,7 @@ module fl_axs_rsplit (
   assign alloc_addr = sel_addr[PA_W-1:OFF_W];
   assign alloc_part = sel_part;
   assign alloc_pipe = sel_pipe;
+  assign alloc_held = sel_held && !sel_err;
 
   // slot state
   integer s;

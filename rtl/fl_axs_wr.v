@@ -35,11 +35,15 @@ module fl_axs_wr (
     tag_wans_resp,
     tag_wans_wake,
     tag_wans_now,
+    tag_wans_quota,
     msh_wdone_valid,
     msh_wdone_wdb,
     msh_wdone_resp,
     msh_free_evt,
     wbb_free_evt,
+    rel_part,
+    quota_wait,
+    wr_quota_part,
     aw_misroute
 );
   parameter integer BUILD = 0;
@@ -101,11 +105,15 @@ module fl_axs_wr (
   input wire [PIPES*2-1:0] tag_wans_resp;
   input wire [PIPES*WAKE_W-1:0] tag_wans_wake;
   input wire [PIPES-1:0] tag_wans_now;
+  input wire [PIPES-1:0] tag_wans_quota;
   input wire msh_wdone_valid;
   input wire [WDB_W-1:0] msh_wdone_wdb;
   input wire [1:0] msh_wdone_resp;
   input wire msh_free_evt;
   input wire wbb_free_evt;
+  input wire [PART_W-1:0] rel_part;
+  input wire [PARTS-1:0] quota_wait;
+  output reg [PARTS-1:0] wr_quota_part;
   output wire aw_misroute;
 
   integer i;
@@ -121,6 +129,10 @@ module fl_axs_wr (
   reg [WDBS-1:0] sl_full;
   reg [WDBS-1:0] sl_predv;
   reg [WDBS-1:0] sl_tail;
+  reg [WDBS-1:0] sl_sent;
+  reg [WDBS-1:0] sl_mark;
+  reg [WDBS-1:0] sl_pwake;
+  reg [WDBS-1:0] sl_xsucc;
   reg [LA_W-1:0] sl_la[0:WDBS-1];
   reg [PART_W-1:0] sl_part[0:WDBS-1];
   reg [BT_W-1:0] sl_bt[0:WDBS-1];
@@ -263,6 +275,8 @@ module fl_axs_wr (
   reg [ WDBS-1:0] commit_now;
   reg [ WDBS-1:0] line_hit;
   reg [WDB_W-1:0] line_idx;
+  reg [ WDBS-1:0] line_xpart;
+  wire [PART_W-1:0] mk_part = awq_part[awq_rd_q];
   always @(*) begin
     commit_now = {WDBS{1'b0}};
     for (p = 0; p < PIPES; p = p + 1) begin
@@ -274,6 +288,7 @@ module fl_axs_wr (
     line_idx = {WDB_W{1'b0}};
     for (i = 0; i < WDBS; i = i + 1) begin
       line_hit[i] = sl_valid[i] && sl_tail[i] && (sl_la[i] == w_la) && !commit_now[i];
+      line_xpart[i] = sl_valid[i] && (sl_la[i] == w_la) && !commit_now[i] && (sl_part[i] != mk_part);
       if (line_hit[i]) begin
         line_idx = line_idx | i[WDB_W-1:0];
       end
@@ -303,10 +318,15 @@ module fl_axs_wr (
   endgenerate
 
   // write line issue
+  // a partial write not sent before is held while its partition waits on its MSHR_MAX; a
+  // full-line write never allocates an mshr, and a write with a younger write of another
+  // partition to its line behind it goes, so that the other partition is not held too
   reg [WDBS-1:0] iss_req;
+  reg [WDBS-1:0] sl_held;
   always @(*) begin
     for (i = 0; i < WDBS; i = i + 1) begin
-      iss_req[i] = sl_valid[i] && (sl_state[i] == ST_ISSUE) && !sl_predv[i] && !pend[i];
+      sl_held[i] = quota_wait[sl_part[i]] && !sl_sent[i] && !sl_full[i] && !sl_xsucc[i];
+      iss_req[i] = sl_valid[i] && (sl_state[i] == ST_ISSUE) && !sl_predv[i] && !pend[i] && !sl_held[i];
     end
   end
 
@@ -433,10 +453,32 @@ module fl_axs_wr (
   end
 
   // write lines
+  // a refusal on the partition's MSHR_MAX waits for a release of its own partition, as in the
+  // reorder buffer
+  localparam [WAKE_W-1:0] WAKE_NO_MSHR = ~({{(WAKE_W - 1) {1'b0}}, 1'b1} << WAKE_MSHR);
+  wire rel_evt = msh_free_evt;
   reg [PIPES-1:0] ans_retry;
+  reg [PIPES-1:0] ans_own_rel;
+  reg [WDBS-1:0] sl_own_rel;
   always @(*) begin
     for (p = 0; p < PIPES; p = p + 1) begin
-      ans_retry[p] = tag_wans_now[p] || (|(tag_wans_wake[p*WAKE_W+:WAKE_W] & wake_evt));
+      ans_own_rel[p] = rel_evt && (sl_part[tag_wans_wdb[p*WDB_W+:WDB_W]] == rel_part);
+      ans_retry[p] = tag_wans_quota[p] ? ans_own_rel[p] :
+          (tag_wans_now[p] || (|(tag_wans_wake[p*WAKE_W+:WAKE_W] & wake_evt)));
+    end
+    for (i = 0; i < WDBS; i = i + 1) begin
+      sl_own_rel[i] = sl_pwake[i] && rel_evt && (sl_part[i] == rel_part);
+    end
+  end
+
+  // marked lines per partition
+  integer q;
+  always @(*) begin
+    wr_quota_part = {PARTS{1'b0}};
+    for (q = 0; q < PARTS; q = q + 1) begin
+      for (i = 0; i < WDBS; i = i + 1) begin
+        if (sl_mark[i] && (sl_part[i] == q[PART_W-1:0])) wr_quota_part[q] = 1'b1;
+      end
     end
   end
 
@@ -447,6 +489,10 @@ module fl_axs_wr (
       sl_full <= {WDBS{1'b0}};
       sl_predv <= {WDBS{1'b0}};
       sl_tail <= {WDBS{1'b0}};
+      sl_sent <= {WDBS{1'b0}};
+      sl_mark <= {WDBS{1'b0}};
+      sl_pwake <= {WDBS{1'b0}};
+      sl_xsucc <= {WDBS{1'b0}};
       pend <= {WDBS{1'b0}};
       sl_pre_valid_q <= 1'b0;
       sl_pre_idx_q <= {WDB_W{1'b0}};
@@ -466,12 +512,14 @@ module fl_axs_wr (
       end
 
       for (i = 0; i < WDBS; i = i + 1) begin
-        if ((sl_state[i] == ST_PARK) && (|(sl_wake[i] & wake_evt))) begin
+        if ((sl_state[i] == ST_PARK) && ((|(sl_wake[i] & wake_evt)) || sl_own_rel[i])) begin
           sl_state[i] <= ST_ISSUE;
         end
         if (commit_now[i]) begin
           sl_valid[i] <= 1'b0;
           sl_tail[i]  <= 1'b0;
+          sl_mark[i]  <= 1'b0;
+          sl_xsucc[i] <= 1'b0;
         end
         if (sl_predv[i] && commit_now[sl_pred[i]]) begin
           sl_predv[i] <= 1'b0;
@@ -480,6 +528,7 @@ module fl_axs_wr (
 
       if (iss_fire) begin
         sl_state[iss_idx] <= ST_WAIT;
+        sl_sent[iss_idx]  <= 1'b1;
       end
 
       for (p = 0; p < PIPES; p = p + 1) begin
@@ -488,8 +537,13 @@ module fl_axs_wr (
             pend[tag_wans_wdb[p*WDB_W+:WDB_W]] <= 1'b1;
             pend_bt[tag_wans_wdb[p*WDB_W+:WDB_W]] <= sl_bt[tag_wans_wdb[p*WDB_W+:WDB_W]];
           end else if (tag_wans_kind[p*2+:2] == WANS_REFUSE) begin
-            sl_wake[tag_wans_wdb[p*WDB_W+:WDB_W]]  <= tag_wans_wake[p*WAKE_W+:WAKE_W];
+            sl_wake[tag_wans_wdb[p*WDB_W+:WDB_W]] <= tag_wans_quota[p] ?
+                (tag_wans_wake[p*WAKE_W+:WAKE_W] & WAKE_NO_MSHR) : tag_wans_wake[p*WAKE_W+:WAKE_W];
+            sl_pwake[tag_wans_wdb[p*WDB_W+:WDB_W]] <= tag_wans_quota[p];
             sl_state[tag_wans_wdb[p*WDB_W+:WDB_W]] <= ans_retry[p] ? ST_ISSUE : ST_PARK;
+            if (tag_wans_quota[p]) begin
+              sl_mark[tag_wans_wdb[p*WDB_W+:WDB_W]] <= 1'b1;
+            end
           end
         end
       end
@@ -503,14 +557,19 @@ module fl_axs_wr (
         sl_pipe[mk_slot] <= mk_set[0];
         sl_full[mk_slot] <= &mk_strb;
         sl_la[mk_slot] <= w_la;
-        sl_part[mk_slot] <= awq_part[awq_rd_q];
+        sl_part[mk_slot] <= mk_part;
         sl_bt[mk_slot] <= head_bt;
         sl_state[mk_slot] <= ST_ISSUE;
         sl_tail[mk_slot] <= 1'b1;
+        sl_sent[mk_slot] <= 1'b0;
+        sl_pwake[mk_slot] <= 1'b0;
         sl_pred[mk_slot] <= line_idx;
         sl_predv[mk_slot] <= |line_hit;
         if (|line_hit) begin
           sl_tail[line_idx] <= 1'b0;
+        end
+        for (i = 0; i < WDBS; i = i + 1) begin
+          if (line_xpart[i]) sl_xsucc[i] <= 1'b1;
         end
       end
     end

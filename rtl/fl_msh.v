@@ -33,6 +33,7 @@ module fl_msh (
     msh_mcmd_alloc_idx,
     qos_mshr_room,
     qos_pf_room,
+    axs_quota_wait,
     msh_free_cnt,
     msh_free_evt,
     msh_alloc_evt,
@@ -123,6 +124,7 @@ module fl_msh (
   // partition quotas
   input wire [PARTS*2-1:0] qos_mshr_room;
   input wire [PARTS*2-1:0] qos_pf_room;
+  input wire [PARTS-1:0] axs_quota_wait;
 
   // pool state and events
   output wire [MSHR_CNT_W-1:0] msh_free_cnt;
@@ -274,6 +276,7 @@ module fl_msh (
       .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
       .qos_mshr_room(qos_mshr_room),
       .qos_pf_room(qos_pf_room),
+      .axs_quota_wait(axs_quota_wait),
       .msh_free_cnt(msh_free_cnt),
       .mq_used_pipe(mq_used_pipe),
       .go_alloc(go_alloc),

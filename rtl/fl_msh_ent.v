@@ -31,6 +31,7 @@ module fl_msh_ent (
     msh_mcmd_alloc_idx,
     qos_mshr_room,
     qos_pf_room,
+    axs_quota_wait,
     msh_free_cnt,
     mq_used_pipe,
     go_alloc,
@@ -128,6 +129,7 @@ module fl_msh_ent (
   // partition quotas and merge queue use
   input wire [PARTS*2-1:0] qos_mshr_room;
   input wire [PARTS*2-1:0] qos_pf_room;
+  input wire [PARTS-1:0] axs_quota_wait;
   output wire [MSHR_CNT_W-1:0] msh_free_cnt;
   input wire [MQ_CNT_W+1:0] mq_used_pipe;
 
@@ -398,7 +400,7 @@ module fl_msh_ent (
       cmd_part = tag_mcmd_part[p*PART_W+:PART_W];
       room_mshr = qos_mshr_room[cmd_part*2+:2];
       room_pf = qos_pf_room[cmd_part*2+:2];
-      room_ok[p] = (room_mshr != 2'd0) & (~cmd_pf[p] | (room_pf != 2'd0));
+      room_ok[p] = (room_mshr != 2'd0) & (~cmd_pf[p] | ((room_pf != 2'd0) & ~axs_quota_wait[cmd_part]));
       pool_ok[p] = cmd_pf[p] ? (free_cnt_q > POOL_RSV) : (free_cnt_q != {MSHR_CNT_W{1'b0}});
       mq_ok[p] = ~cmd_write[p] | (mq_used_pipe < MQ_LIMIT);
       if (cmd_merge[p]) begin
@@ -451,11 +453,15 @@ module fl_msh_ent (
 
   // a maintenance step refused because of a prefetch's way raises that read to demand order; the
   // entry stays a prefetch for lookups and events
+  // the prefetches of a partition whose demand lines wait on its MSHR_MAX are raised too, because
+  // their release is what the waiting lines need and demand reads of others would keep them unsent
   assign ent_demand = ~ent_pf_q | ent_boost_q;
   reg  [MSHRS-1:0] promote_hit;
 
   always @(*) begin
-    promote_hit = {MSHRS{1'b0}};
+    for (e = 0; e < MSHRS; e = e + 1) begin
+      promote_hit[e] = ent_live_q[e] & ent_pf_q[e] & axs_quota_wait[ent_part_q[e]];
+    end
     for (p = 0; p < PIPES; p = p + 1) begin
       for (e = 0; e < MSHRS; e = e + 1) begin
         if (tag_mcmd_promote[p] && ent_busy[e] && ent_pf_q[e] &&

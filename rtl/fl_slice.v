@@ -190,12 +190,15 @@ module fl_slice (
   wire [PIPES*2-1:0] tag_rans_resp;
   wire [PIPES*WAKE_W-1:0] tag_rans_wake;
   wire [PIPES-1:0] tag_rans_now;
+  wire [PIPES-1:0] tag_rans_quota;
   wire [PIPES-1:0] tag_wans_valid;
   wire [PIPES*WDB_W-1:0] tag_wans_wdb;
   wire [PIPES*2-1:0] tag_wans_kind;
   wire [PIPES*2-1:0] tag_wans_resp;
   wire [PIPES*WAKE_W-1:0] tag_wans_wake;
   wire [PIPES-1:0] tag_wans_now;
+  wire [PIPES-1:0] tag_wans_quota;
+  wire [PARTS-1:0] axs_quota_wait;
   wire dat_rret_valid;
   wire axs_dret_ready;
   wire [ROB_W-1:0] dat_rret_rob;
@@ -545,12 +548,14 @@ module fl_slice (
       .tag_rans_resp(tag_rans_resp),
       .tag_rans_wake(tag_rans_wake),
       .tag_rans_now(tag_rans_now),
+      .tag_rans_quota(tag_rans_quota),
       .tag_wans_valid(tag_wans_valid),
       .tag_wans_wdb(tag_wans_wdb),
       .tag_wans_kind(tag_wans_kind),
       .tag_wans_resp(tag_wans_resp),
       .tag_wans_wake(tag_wans_wake),
       .tag_wans_now(tag_wans_now),
+      .tag_wans_quota(tag_wans_quota),
       .dat_rret_valid(dat_rret_valid),
       .axs_dret_ready(axs_dret_ready),
       .dat_rret_rob(dat_rret_rob),
@@ -566,6 +571,8 @@ module fl_slice (
       .msh_wdone_resp(msh_wdone_resp),
       .msh_free_evt(msh_free_evt),
       .wbb_free_evt(wake_wbb_evt),
+      .msh_rel_part(msh_rel_part),
+      .axs_quota_wait(axs_quota_wait),
       .axs_misroute_evt(axs_misroute_evt)
   );
 
@@ -602,12 +609,14 @@ module fl_slice (
           .tag_rans_resp(tag_rans_resp[pipe*2+:2]),
           .tag_rans_wake(tag_rans_wake[pipe*WAKE_W+:WAKE_W]),
           .tag_rans_now(tag_rans_now[pipe]),
+          .tag_rans_quota(tag_rans_quota[pipe]),
           .tag_wans_valid(tag_wans_valid[pipe]),
           .tag_wans_wdb(tag_wans_wdb[pipe*WDB_W+:WDB_W]),
           .tag_wans_kind(tag_wans_kind[pipe*2+:2]),
           .tag_wans_resp(tag_wans_resp[pipe*2+:2]),
           .tag_wans_wake(tag_wans_wake[pipe*WAKE_W+:WAKE_W]),
           .tag_wans_now(tag_wans_now[pipe]),
+          .tag_wans_quota(tag_wans_quota[pipe]),
           .msh_fupd_valid(msh_fupd_valid[pipe]),
           .tag_fupd_ready(tag_fupd_ready[pipe]),
           .msh_fupd_set(msh_fupd_set),
@@ -710,6 +719,7 @@ module fl_slice (
           .qos_ret_mode(qos_ret_mode),
           .qos_pf_near(qos_pf_near),
           .qos_mshr_room(qos_mshr_room),
+          .axs_quota_wait(axs_quota_wait),
           .qos_lfsr(qos_lfsr[pipe*16+:16]),
           .tag_lfsr_step(tag_lfsr_step[pipe]),
           .tag_ev_valid(tag_ev_valid[pipe]),
@@ -833,6 +843,7 @@ module fl_slice (
       .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
       .qos_mshr_room(qos_mshr_room),
       .qos_pf_room(qos_pf_room),
+      .axs_quota_wait(axs_quota_wait),
       .msh_free_cnt(msh_free_cnt),
       .msh_free_evt(msh_free_evt),
       .msh_alloc_evt(msh_alloc_evt),

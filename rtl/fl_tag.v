@@ -24,12 +24,14 @@ module fl_tag (
     tag_rans_resp,
     tag_rans_wake,
     tag_rans_now,
+    tag_rans_quota,
     tag_wans_valid,
     tag_wans_wdb,
     tag_wans_kind,
     tag_wans_resp,
     tag_wans_wake,
     tag_wans_now,
+    tag_wans_quota,
     msh_fupd_valid,
     tag_fupd_ready,
     msh_fupd_set,
@@ -132,6 +134,7 @@ module fl_tag (
     qos_ret_mode,
     qos_pf_near,
     qos_mshr_room,
+    axs_quota_wait,
     qos_lfsr,
     tag_lfsr_step,
     tag_ev_valid,
@@ -214,6 +217,7 @@ module fl_tag (
   output wire [1:0] tag_rans_resp;
   output wire [WAKE_W-1:0] tag_rans_wake;
   output wire tag_rans_now;
+  output wire tag_rans_quota;
 
   // write answers
   output wire tag_wans_valid;
@@ -222,6 +226,7 @@ module fl_tag (
   output wire [1:0] tag_wans_resp;
   output wire [WAKE_W-1:0] tag_wans_wake;
   output wire tag_wans_now;
+  output wire tag_wans_quota;
 
   // fill-side updates
   input wire msh_fupd_valid;
@@ -353,6 +358,7 @@ module fl_tag (
   input wire [PARTS*2-1:0] qos_ret_mode;
   input wire [PARTS-1:0] qos_pf_near;
   input wire [PARTS*2-1:0] qos_mshr_room;
+  input wire [PARTS-1:0] axs_quota_wait;
   input wire [15:0] qos_lfsr;
   output wire tag_lfsr_step;
 
@@ -901,6 +907,7 @@ module fl_tag (
       .qos_pf_near(qos_pf_near),
       .qos_ret_mode(qos_ret_mode),
       .qos_mshr_room(qos_mshr_room),
+      .axs_quota_wait(axs_quota_wait),
       .qos_lfsr(qos_lfsr),
       .tag_lfsr_step(tag_lfsr_step),
       .tag_twb_room(tag_twb_room),
@@ -957,12 +964,14 @@ module fl_tag (
       .tag_rans_resp(tag_rans_resp),
       .tag_rans_wake(tag_rans_wake),
       .tag_rans_now(tag_rans_now),
+      .tag_rans_quota(tag_rans_quota),
       .tag_wans_valid(tag_wans_valid),
       .tag_wans_wdb(tag_wans_wdb),
       .tag_wans_kind(tag_wans_kind),
       .tag_wans_resp(tag_wans_resp),
       .tag_wans_wake(tag_wans_wake),
       .tag_wans_now(tag_wans_now),
+      .tag_wans_quota(tag_wans_quota),
       .tag_mans_valid(tag_mans_valid),
       .tag_mans_retry(tag_mans_retry),
       .tag_prb_done(tag_prb_done),

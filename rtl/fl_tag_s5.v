@@ -65,6 +65,7 @@ module fl_tag_s5 (
     qos_pf_near,
     qos_ret_mode,
     qos_mshr_room,
+    axs_quota_wait,
     qos_lfsr,
     tag_lfsr_step,
     tag_twb_room,
@@ -121,12 +122,14 @@ module fl_tag_s5 (
     tag_rans_resp,
     tag_rans_wake,
     tag_rans_now,
+    tag_rans_quota,
     tag_wans_valid,
     tag_wans_wdb,
     tag_wans_kind,
     tag_wans_resp,
     tag_wans_wake,
     tag_wans_now,
+    tag_wans_quota,
     tag_mans_valid,
     tag_mans_retry,
     tag_prb_done,
@@ -259,6 +262,7 @@ module fl_tag_s5 (
   input wire [PARTS-1:0] qos_pf_near;
   input wire [PARTS*2-1:0] qos_ret_mode;
   input wire [PARTS*2-1:0] qos_mshr_room;
+  input wire [PARTS-1:0] axs_quota_wait;
   // adoption reads the feedback taps and bit 0 only
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [15:0] qos_lfsr;
@@ -328,12 +332,14 @@ module fl_tag_s5 (
   output wire [1:0] tag_rans_resp;
   output wire [WAKE_W-1:0] tag_rans_wake;
   output wire tag_rans_now;
+  output wire tag_rans_quota;
   output wire tag_wans_valid;
   output wire [WDB_W-1:0] tag_wans_wdb;
   output wire [1:0] tag_wans_kind;
   output wire [1:0] tag_wans_resp;
   output wire [WAKE_W-1:0] tag_wans_wake;
   output wire tag_wans_now;
+  output wire tag_wans_quota;
   output wire tag_mans_valid;
   output wire tag_mans_retry;
   output wire tag_prb_done;
@@ -558,8 +564,9 @@ module fl_tag_s5 (
   wire tag_fail = tag_m_soft | tag_b_soft | tag_m_pool | tag_b_pool | tag_stale_s5 | tag_rng_s5;
 
   // a probe refused for a token or for the reservation goes back to the prefetcher; one
-  // refused for the partition's MSHR_MAX is dropped
-  wire tag_m_token = tag_m_soft & (msh_mcmd_nak == NAK_PART) & (qos_mshr_room[tag_part_s5*2+:2] != 2'd0);
+  // refused for the partition's MSHR_MAX, or while a line of the partition waits on it, is dropped
+  wire tag_m_part = tag_m_soft & (msh_mcmd_nak == NAK_PART);
+  wire tag_m_token = tag_m_part & (qos_mshr_room[tag_part_s5*2+:2] != 2'd0) & ~axs_quota_wait[tag_part_s5];
   wire tag_prb_back = tag_is_prb_s5 & ~tag_all_ok & ~tag_rng_s5 & (tag_m_pool | tag_m_token | tag_stale_s5);
 
   // a demand or maintenance request waiting for a pool gives way to a fill-side update, and
@@ -573,6 +580,9 @@ module fl_tag_s5 (
   wire [WAKE_W-1:0] tag_wake_now = tag_refuse_s5 ? tag_wake_s5 :
       {tag_b_soft | (tag_pool_refuse & tag_b_pool), tag_m_soft | (tag_pool_refuse & tag_m_pool)};
   wire tag_refused_out = tag_refuse_s5 | tag_refuse_now;
+
+  // a demand line refused on its partition's MSHR_MAX is marked in the slave
+  wire tag_quota_out = tag_refuse_now & ~tag_refuse_s5 & tag_m_part;
 
   assign tag_leave_s5 = tag_all_ok | tag_refuse_now | tag_drop_now;
 
@@ -688,6 +698,7 @@ module fl_tag_s5 (
   reg [1:0] tag_wans_resp_q;
   reg [WAKE_W-1:0] tag_wake_q;
   reg tag_now_q;
+  reg tag_quota_q;
   reg [ROB_W-1:0] tag_rob_q;
   reg [WDB_W-1:0] tag_wdb_q;
   reg tag_mans_valid_q;
@@ -757,6 +768,7 @@ module fl_tag_s5 (
       tag_wans_resp_q <= tag_slverr_s5 ? RESP_SLVERR : RESP_OKAY;
       tag_wake_q <= tag_refused_out ? tag_wake_now : {WAKE_W{1'b0}};
       tag_now_q <= tag_refused_out & tag_now_s5;
+      tag_quota_q <= tag_quota_out;
       tag_rob_q <= tag_req_s5[R_ROB+:ROB_W];
       tag_wdb_q <= tag_req_s5[R_WDB+:WDB_W];
       tag_mans_retry_q <= tag_retry;
@@ -791,12 +803,14 @@ module fl_tag_s5 (
   assign tag_rans_resp = tag_rans_resp_q;
   assign tag_rans_wake = tag_wake_q;
   assign tag_rans_now = tag_now_q;
+  assign tag_rans_quota = tag_quota_q;
   assign tag_wans_valid = tag_wans_valid_q;
   assign tag_wans_wdb = tag_wdb_q;
   assign tag_wans_kind = tag_wans_kind_q;
   assign tag_wans_resp = tag_wans_resp_q;
   assign tag_wans_wake = tag_wake_q;
   assign tag_wans_now = tag_now_q;
+  assign tag_wans_quota = tag_quota_q;
   assign tag_mans_valid = tag_mans_valid_q;
   assign tag_mans_retry = tag_mans_valid_q & tag_mans_retry_q;
   assign tag_prb_done = tag_prb_done_q;

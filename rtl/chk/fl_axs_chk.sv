@@ -1,5 +1,8 @@
 module fl_axs_chk #(
-    parameter integer BUILD = 0
+    parameter integer BUILD = 0,
+    parameter integer PART_BITS = 4,
+    parameter integer PART_N = 16,
+    parameter integer WDB_N = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,7 +58,22 @@ module fl_axs_chk #(
     input logic [7:0] rob_release_idx,
     input logic wr_make,
     input logic [7:0] wr_make_slot,
-    input logic [63:0] wr_make_la
+    input logic [63:0] wr_make_la,
+    input logic [PART_BITS-1:0] axs_rd_part,
+    input logic [PART_BITS-1:0] axs_wr_part,
+    input logic axs_wr_full,
+    input logic [3:0] tag_rans_kind,
+    input logic [1:0] tag_rans_quota,
+    input logic [1:0] tag_wans_quota,
+    input logic [PART_N-1:0] quota_wait,
+    input logic rd_new,
+    input logic rd_held_sent,
+    input logic hold_cancel,
+    input logic wr_first,
+    input logic [PART_BITS-1:0] rob_alloc_part,
+    input logic [PART_BITS-1:0] wr_make_part,
+    input logic [255:0] rob_mark,
+    input logic [WDB_N-1:0] wr_mark
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -122,6 +140,8 @@ module fl_axs_chk #(
   bit [WDBS-1:0] wr_open;
   bit [WDBS-1:0] wr_pend;
   bit [LA_W-1:0] wr_la[WDBS];
+  bit [PART_W-1:0] wr_pt[WDBS];
+  bit [PART_W-1:0] rob_pt[ROBS];
   longint wr_seq[WDBS];
   longint seq;
   always @(posedge clk or negedge rst_n) begin
@@ -145,7 +165,10 @@ module fl_axs_chk #(
           else $error("r line of id %0h with no entry", s_rid);
         end
       end
-      if (rob_alloc) id_order[int'(rob_alloc_id)].push_back(int'(rob_alloc_idx));
+      if (rob_alloc) begin
+        id_order[int'(rob_alloc_id)].push_back(int'(rob_alloc_idx));
+        rob_pt[rob_alloc_idx[ROB_W-1:0]] = rob_alloc_part;
+      end
 
       for (int p = 0; p < PIPES; p++) begin
         if (tag_rans_valid[p]) begin
@@ -194,16 +217,106 @@ module fl_axs_chk #(
       if (wr_make) begin
         wr_open[wr_make_slot[WDB_W-1:0]] = 1'b1;
         wr_la[wr_make_slot[WDB_W-1:0]]   = wr_make_la[LA_W-1:0];
+        wr_pt[wr_make_slot[WDB_W-1:0]]   = wr_make_part;
         wr_seq[wr_make_slot[WDB_W-1:0]]  = seq;
         seq++;
       end
     end
   end
 
+  // quota wait: the marked lines of each partition, registered once
+  logic [PARTS-1:0] marked;
+  logic [WDBS-1:0] wr_other_behind;
+  always_comb begin
+    marked = '0;
+    for (int i = 0; i < ROBS; i++) if (rob_mark[i]) marked[rob_pt[i]] = 1'b1;
+    for (int i = 0; i < WDBS; i++) if (wr_mark[i]) marked[wr_pt[i]] = 1'b1;
+  end
+
+  a_quota_wait_reg :
+  assert property (@(posedge clk) disable iff (!rst_n) quota_wait == $past(marked));
+
+  // no new line of a waiting partition enters a pipe; a full-line write needs no mshr, and a
+  // write with a younger write of another partition to its line waiting on it may go
+  always_comb begin
+    for (int j = 0; j < WDBS; j++) begin
+      wr_other_behind[j] = wr_open[j] && j != int'(axs_wr_wdb[WDB_W-1:0]) &&
+          wr_la[j] == axs_wr_addr[LA_W-1:0] && wr_pt[j] != axs_wr_part;
+    end
+  end
+
+  a_hold_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|(axs_rd_valid & tag_rd_ready)) && rd_new |-> !quota_wait[axs_rd_part]);
+  a_hold_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|(axs_wr_valid & tag_wr_ready)) && wr_first && !axs_wr_full |->
+      !quota_wait[axs_wr_part] || (|wr_other_behind));
+
+  // a mark is set only by a refusal on the quota, cleared only by a commit, and kept only by a
+  // live line
+  logic [ROBS-1:0] rob_mark_q;
+  logic [ROBS-1:0] rob_commit_q;
+  logic [ROBS-1:0] rob_quota_q;
+  logic [WDBS-1:0] wr_mark_q;
+  logic [WDBS-1:0] wr_commit_q;
+  logic [WDBS-1:0] wr_quota_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_mark_q <= '0;
+      rob_commit_q <= '0;
+      rob_quota_q <= '0;
+      wr_mark_q <= '0;
+      wr_commit_q <= '0;
+      wr_quota_q <= '0;
+    end else begin
+      rob_mark_q <= rob_mark[ROBS-1:0];
+      wr_mark_q <= wr_mark;
+      rob_commit_q <= '0;
+      rob_quota_q <= '0;
+      wr_commit_q <= '0;
+      wr_quota_q <= '0;
+      for (int p = 0; p < PIPES; p++) begin
+        if (tag_rans_valid[p] && tag_rans_kind[p*2+:2] != RANS_REFUSE)
+          rob_commit_q[tag_rans_rob[p*ROB_W+:ROB_W]] <= 1'b1;
+        if (tag_rans_valid[p] && tag_rans_kind[p*2+:2] == RANS_REFUSE && tag_rans_quota[p])
+          rob_quota_q[tag_rans_rob[p*ROB_W+:ROB_W]] <= 1'b1;
+        if (tag_wans_valid[p] && tag_wans_kind[p*2+:2] != WANS_REFUSE)
+          wr_commit_q[tag_wans_wdb[p*WDB_W+:WDB_W]] <= 1'b1;
+        if (tag_wans_valid[p] && tag_wans_kind[p*2+:2] == WANS_REFUSE && tag_wans_quota[p])
+          wr_quota_q[tag_wans_wdb[p*WDB_W+:WDB_W]] <= 1'b1;
+      end
+    end
+  end
+
+  a_rob_mark_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) (rob_mark_q & ~rob_mark[ROBS-1:0] & ~rob_commit_q) == '0);
+  a_rob_mark_set :
+  assert property (@(posedge clk) disable iff (!rst_n) (rob_mark[ROBS-1:0] & ~rob_mark_q & ~rob_quota_q) == '0);
+  a_rob_mark_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (rob_mark[ROBS-1:0] & ~rob_valid[ROBS-1:0]) == '0);
+  a_wr_mark_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_mark_q & ~wr_mark & ~wr_commit_q) == '0);
+  a_wr_mark_set :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_mark & ~wr_mark_q & ~wr_quota_q) == '0);
+  a_wr_mark_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_mark & ~wr_open) == '0);
+
+  // a quota wait that ends, a held read line sent once its partition is free, and one put back
+  c_quota_wait_ended :
+  cover property (@(posedge clk) disable iff (!rst_n) (|quota_wait) ##1 (quota_wait == '0));
+  c_held_read_sent :
+  cover property (@(posedge clk) disable iff (!rst_n) (|(axs_rd_valid & tag_rd_ready)) && rd_held_sent);
+  c_held_read_put_back :
+  cover property (@(posedge clk) disable iff (!rst_n) hold_cancel);
+
 endmodule
 
 bind fl_axs fl_axs_chk #(
-    .BUILD(BUILD)
+    .BUILD(BUILD),
+    .PART_BITS(PART_W),
+    .PART_N(PARTS),
+    .WDB_N(WDBS)
 ) u_axs_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -259,5 +372,20 @@ bind fl_axs fl_axs_chk #(
     .rob_release_idx(8'(u_rob.r_idx_q)),
     .wr_make(u_wr.mk_fire),
     .wr_make_slot(8'(u_wr.mk_slot)),
-    .wr_make_la(64'(u_wr.w_la))
+    .wr_make_la(64'(u_wr.w_la)),
+    .axs_rd_part(axs_rd_part),
+    .axs_wr_part(axs_wr_part),
+    .axs_wr_full(axs_wr_full),
+    .tag_rans_kind(tag_rans_kind),
+    .tag_rans_quota(tag_rans_quota),
+    .tag_wans_quota(tag_wans_quota),
+    .quota_wait(axs_quota_wait),
+    .rd_new(!u_rsplit.retry_go || u_rob.hold_new_q),
+    .rd_held_sent(u_rsplit.retry_go && u_rob.hold_new_q),
+    .hold_cancel(u_rob.hold_cancel),
+    .wr_first(!u_wr.sl_sent[axs_wr_wdb]),
+    .rob_alloc_part(u_rob.alloc_part),
+    .wr_make_part(u_wr.mk_part),
+    .rob_mark(256'(u_rob.ent_mark)),
+    .wr_mark(u_wr.sl_mark)
 );

@@ -60,8 +60,17 @@ module fl_tag_chk #(
     input logic [63:0] mon_addr,
     input logic rng_active,
     input logic [63:0] rng_base,
-    input logic [63:0] rng_limit
+    input logic [63:0] rng_limit,
+    input logic [1:0] rans_kind,
+    input logic rans_quota,
+    input logic [1:0] wans_kind,
+    input logic wans_quota,
+    input logic prb_back_s5,
+    input logic prb_waiting_s5,
+    input logic prb_pool_s5
 );
+  `include "fl_defs.vh"
+
   localparam int GRANT_BOUND = 48;
 
   default clocking cb @(posedge clk);
@@ -173,6 +182,15 @@ module fl_tag_chk #(
   ) && mon_addr <= $past(
       rng_limit, 2
   )));
+
+  // the quota cause comes only with a refusal, and a probe of a partition whose demand lines
+  // wait on its MSHR_MAX goes back to the prefetcher only for the pool or changed controls
+  a_rans_quota_refuse :
+  assert property (tag_rans_valid && rans_quota |-> rans_kind == RANS_REFUSE);
+  a_wans_quota_refuse :
+  assert property (tag_wans_valid && wans_quota |-> wans_kind == WANS_REFUSE);
+  a_prb_waiting_dropped :
+  assert property (prb_back_s5 && prb_waiting_s5 |-> prb_pool_s5);
 endmodule
 
 bind fl_tag fl_tag_chk #(
@@ -233,5 +251,12 @@ bind fl_tag fl_tag_chk #(
     .mon_addr(64'(tag_mon_addr)),
     .rng_active(mnt_rng_active),
     .rng_base(64'(mnt_rng_base)),
-    .rng_limit(64'(mnt_rng_limit))
+    .rng_limit(64'(mnt_rng_limit)),
+    .rans_kind(tag_rans_kind),
+    .rans_quota(tag_rans_quota),
+    .wans_kind(tag_wans_kind),
+    .wans_quota(tag_wans_quota),
+    .prb_back_s5(tag_valid_s5 && u_s5.tag_leave_s5 && u_s5.tag_prb_back),
+    .prb_waiting_s5(axs_quota_wait[tag_req_s5[R_PART+:PART_W]]),
+    .prb_pool_s5(u_s5.tag_m_pool || u_s5.tag_stale_s5)
 );

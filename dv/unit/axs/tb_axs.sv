@@ -58,12 +58,14 @@ module tb_axs;
   logic [PIPES*2-1:0] tag_rans_resp = 0;
   logic [PIPES*WAKE_W-1:0] tag_rans_wake = 0;
   logic [PIPES-1:0] tag_rans_now = 0;
+  logic [PIPES-1:0] tag_rans_quota = 0;
   logic [PIPES-1:0] tag_wans_valid = 0;
   logic [PIPES*WDB_W-1:0] tag_wans_wdb = 0;
   logic [PIPES*2-1:0] tag_wans_kind = 0;
   logic [PIPES*2-1:0] tag_wans_resp = 0;
   logic [PIPES*WAKE_W-1:0] tag_wans_wake = 0;
   logic [PIPES-1:0] tag_wans_now = 0;
+  logic [PIPES-1:0] tag_wans_quota = 0;
   logic dat_rret_valid = 0, axs_dret_ready;
   logic [ROB_W-1:0] dat_rret_rob = 0;
   logic [DATA_W-1:0] dat_rret_data = 0;
@@ -76,6 +78,8 @@ module tb_axs;
   logic [WDB_W-1:0] msh_wdone_wdb = 0;
   logic [1:0] msh_wdone_resp = 0;
   logic msh_free_evt = 0, wbb_free_evt = 0;
+  logic [PART_W-1:0] msh_rel_part = 0;
+  logic [PARTS-1:0] axs_quota_wait;
   logic axs_misroute_evt;
 
   fl_axs #(
@@ -296,6 +300,32 @@ module tb_axs;
   bit [LA_W-1:0] req_log[$];
   longint first_rvalid[int];
 
+  // quota model: lines of quota_part that are not full-line writes each need one of quota_max
+  // slots, held from their commit for a random time; a line refused for want of one is marked
+  // until it commits, and no new line of its partition may be sent from the third cycle on
+  int quota_part = -1;
+  int quota_max = 1;
+  int quota_held = 0;
+  longint quota_rel[$];
+  bit rd_open[int];
+  bit wr_open[int];
+  bit rd_mark[int];
+  bit wr_mark[int];
+  int mark_count[PARTS];
+  bit [PARTS-1:0] mark_h[3] = '{default: '0};
+  int n_quota_refuse = 0;
+  int n_quota_alloc = 0;
+  int n_quota_full = 0;
+  int n_other_in_wait = 0;
+  longint wait_start = 0;
+  longint wait_max = 0;
+
+  function automatic bit [PARTS-1:0] marked_now();
+    bit [PARTS-1:0] m = '0;
+    for (int q = 0; q < PARTS; q++) m[q] = (mark_count[q] > 0);
+    return m;
+  endfunction
+
   // new lines that went ahead of a waiting retry since the last retry
   localparam int RETRY_PASS_MAX = 3;
   bit refused_rob[int];
@@ -457,7 +487,13 @@ module tb_axs;
         if (int'(set_of(r.la) [0]) != p) fail($sformatf("read line %0h sent to pipe %0d", r.la, p));
         if (r.part != int'(r.la[PAGE_W-OFF_W+:PART_W]))
           fail($sformatf("read line %0h partition %0d", r.la, r.part));
-        if (refused_rob.exists(r.idx)) begin
+        if (!rd_open.exists(r.idx)) begin
+          if (mark_h[2][r.part])
+            fail($sformatf("new read line %0h of partition %0d sent while it waits on its quota", r.la, r.part));
+          if (quota_part >= 0 && r.part != quota_part && mark_h[2][quota_part]) n_other_in_wait++;
+        end
+        rd_open[r.idx] = 1;
+        if (refused_rob.exists(r.idx) || dut.u_rsplit.retry_go) begin
           refused_rob.delete(r.idx);
           retry_passed = 0;
         end else if (dut.retry_valid) begin
@@ -487,6 +523,12 @@ module tb_axs;
         if (r.part != int'(r.la[PAGE_W-OFF_W+:PART_W]))
           fail($sformatf("write line %0h partition %0d", r.la, r.part));
         n_wr_req++;
+        if (!wr_open.exists(r.idx)) begin
+          if (mark_h[2][r.part] && !axs_wr_full)
+            fail($sformatf("new write line %0h of partition %0d sent while it waits on its quota", r.la, r.part));
+          if (mark_h[2][r.part] && axs_wr_full) n_quota_full++;
+        end
+        wr_open[r.idx] = 1;
         foreach (wdone_l[i])
         if (wdone_l[i].wdb == r.idx)
           fail($sformatf("wdb %0d issued again before its merged write completed", r.idx));
@@ -498,8 +540,21 @@ module tb_axs;
       end
     end
 
+    // releases: a quota slot when one is due, otherwise a release of another partition
+    if (axs_quota_wait != mark_h[2])
+      fail($sformatf("quota wait %b, marked lines three cycles ago %b", axs_quota_wait, mark_h[2]));
     evt[WAKE_MSHR] = chance(evt_pct);
     evt[WAKE_WBB]  = chance(evt_pct);
+    if (quota_part >= 0) begin
+      if (quota_rel.size() > 0 && quota_rel[0] <= cyc) begin
+        void'(quota_rel.pop_front());
+        quota_held--;
+        evt[WAKE_MSHR] = 1'b1;
+        msh_rel_part <= PART_W'(quota_part);
+      end else begin
+        msh_rel_part <= PART_W'(quota_part + 1 + $urandom_range(PARTS - 2));
+      end
+    end
     msh_free_evt <= evt[WAKE_MSHR];
     wbb_free_evt <= evt[WAKE_WBB];
 
@@ -518,6 +573,7 @@ module tb_axs;
         bit refuse;
         bit [WAKE_W-1:0] wake = $urandom_range(1) ? 2'b01 : 2'b10;
         bit now = chance(now_pct);
+        bit quota = 0;
         pipe_q.delete(i);
         i--;
         refuse = r.wr ? chance(wr_refuse_pct) : chance(rd_refuse_pct);
@@ -525,13 +581,49 @@ module tb_axs;
           refuse = 1;
           force_refuse--;
         end
+        if (!refuse && r.part == quota_part &&
+            !(r.wr && exp_w.exists(r.la) && exp_w[r.la].size() > 0 && (&exp_w[r.la][0].strb))) begin
+          if (quota_held >= quota_max) begin
+            refuse = 1;
+            quota = 1;
+            wake = 2'b01;
+            n_quota_refuse++;
+          end else begin
+            quota_held++;
+            n_quota_alloc++;
+            quota_rel.push_back(cyc + 20 + $urandom_range(60));
+          end
+        end
         n_refuse += int'(refuse);
         if (!r.wr && refuse) refused_rob[r.idx] = 1;
+
+        // marks as the slave keeps them
+        if (quota && !(r.wr ? wr_mark.exists(r.idx) : rd_mark.exists(r.idx))) begin
+          if (mark_count[r.part] == 0) wait_start = cyc;
+          mark_count[r.part]++;
+          if (r.wr) wr_mark[r.idx] = 1;
+          else rd_mark[r.idx] = 1;
+        end
+        if (!refuse) begin
+          if (r.wr ? wr_mark.exists(r.idx) : rd_mark.exists(r.idx)) begin
+            mark_count[r.part]--;
+            if (mark_count[r.part] == 0 && cyc - wait_start > wait_max) wait_max = cyc - wait_start;
+          end
+          if (r.wr) begin
+            wr_mark.delete(r.idx);
+            wr_open.delete(r.idx);
+          end else begin
+            rd_mark.delete(r.idx);
+            rd_open.delete(r.idx);
+          end
+        end
+
         if (!r.wr) begin
           tag_rans_valid[r.pipe] <= 1'b1;
           tag_rans_rob[r.pipe*ROB_W+:ROB_W] <= ROB_W'(r.idx);
           tag_rans_wake[r.pipe*WAKE_W+:WAKE_W] <= wake;
           tag_rans_now[r.pipe] <= now;
+          tag_rans_quota[r.pipe] <= quota;
           tag_rans_resp[r.pipe*2+:2] <= RESP_OKAY;
           if (refuse) tag_rans_kind[r.pipe*2+:2] <= RANS_REFUSE;
           else if (err_ans(r.la)) begin
@@ -558,6 +650,7 @@ module tb_axs;
           tag_wans_wdb[r.pipe*WDB_W+:WDB_W] <= WDB_W'(r.idx);
           tag_wans_wake[r.pipe*WAKE_W+:WAKE_W] <= wake;
           tag_wans_now[r.pipe] <= now;
+          tag_wans_quota[r.pipe] <= quota;
           tag_wans_resp[r.pipe*2+:2] <= RESP_OKAY;
           if (refuse) tag_wans_kind[r.pipe*2+:2] <= WANS_REFUSE;
           else begin
@@ -656,6 +749,10 @@ module tb_axs;
       tag_rd_ready[p] <= chance(ready_pct);
       tag_wr_ready[p] <= chance(ready_pct);
     end
+
+    mark_h[2] = mark_h[1];
+    mark_h[1] = mark_h[0];
+    mark_h[0] = marked_now();
   endtask
 
   // dat_rret holds its item until taken, so a queue head that is not yet due is never shown
@@ -973,6 +1070,65 @@ module tb_axs;
       while (ar_q.size() > 8 || aw_q.size() > 8) @(posedge clk);
     end
     wait_idle(100000);
+
+    // a partition at a quota of one: its refused lines are marked, and its new lines other than
+    // full-line writes wait until every marked line has committed, while other partitions go on
+    begin
+      bit [PA_W-1:0] q_page = rd_pages[1];
+      bit [PA_W-1:0] q_wpage;
+      bit [PA_W-1:0] o_page[2];
+      bit [PA_W-PAGE_W-1:0] pn = 36'h1400;
+      quota_part = int'(q_page[PAGE_W+:PART_W]);
+      // the testbench checks read data against memory at R, so reads and writes use other pages
+      for (int i = 0; i < 2; i++) begin
+        do begin
+          o_page[i] = page_addr(pn, 1);
+          pn++;
+        end while (int'(o_page[i][PAGE_W+:PART_W]) == quota_part || (i == 1 && o_page[1] == o_page[0]));
+      end
+      do begin
+        q_wpage = page_addr(pn, 1);
+        pn++;
+      end while (int'(q_wpage[PAGE_W+:PART_W]) != quota_part || q_wpage == q_page);
+      quota_max = 1;
+      err_mode = 0;
+      rd_refuse_pct = 5;
+      wr_refuse_pct = 5;
+      rready_pct = 90;
+      bready_pct = 90;
+      ready_pct = 90;
+      for (int n = 0; n < 80; n++) begin
+        int id = $urandom_range(IDS - 1);
+        int k = $urandom_range(99);
+        if (k < 30) begin
+          b = rand_burst(q_page, id, (k < 10) ? 16 : 2);
+          send_read(b);
+        end else if (k < 45) begin
+          b = rand_burst(q_wpage, id, 2);
+          send_write(b, 30);
+        end else if (k < 55) begin
+          b = mk(id, q_wpage | PA_W'($urandom_range(63) * 64), 0, 6, 1);
+          send_write(b, 0);
+        end else if (k < 85) begin
+          b = rand_burst(o_page[0], id, 2);
+          send_read(b);
+        end else begin
+          b = rand_burst(o_page[1], id, 2);
+          send_write(b, 20);
+        end
+        if ($urandom_range(3) == 0) repeat ($urandom_range(30)) @(posedge clk);
+        while (ar_q.size() > 8 || aw_q.size() > 8) @(posedge clk);
+      end
+      wait_idle(200000);
+      quota_part = -1;
+      $display(
+          "quota of one: %0d lines refused on it, %0d allocations, longest wait %0d cycles, %0d new lines of other partitions and %0d full-line writes sent during a wait",
+          n_quota_refuse, n_quota_alloc, wait_max, n_other_in_wait, n_quota_full);
+      if (n_quota_refuse < 50) fail("too few refusals on the quota");
+      if (n_other_in_wait < 50) fail("too few lines of other partitions sent during a quota wait");
+      if (n_quota_full == 0) fail("no full-line write sent during a quota wait");
+      if (axs_quota_wait != '0) fail("quota wait still set at the end");
+    end
 
     // read back everything written
     err_mode = 0;

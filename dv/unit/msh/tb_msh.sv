@@ -48,6 +48,7 @@ module tb_msh;
   logic [PIPES*MSHR_W-1:0] msh_mcmd_alloc_idx;
   logic [PARTS*2-1:0] qos_mshr_room;
   logic [PARTS*2-1:0] qos_pf_room;
+  logic [PARTS-1:0] axs_quota_wait;
   logic [MSHR_CNT_W-1:0] msh_free_cnt;
   logic msh_free_evt;
   logic [PIPES-1:0] msh_alloc_evt;
@@ -137,6 +138,7 @@ module tb_msh;
       .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
       .qos_mshr_room(qos_mshr_room),
       .qos_pf_room(qos_pf_room),
+      .axs_quota_wait(axs_quota_wait),
       .msh_free_cnt(msh_free_cnt),
       .msh_free_evt(msh_free_evt),
       .msh_alloc_evt(msh_alloc_evt),
@@ -334,6 +336,9 @@ module tb_msh;
   int stat_promote;
   int stat_mnt_promote;
   int stat_contest;
+  int stat_wait_promote;
+  int stat_wait_raise;
+  int stat_wait_pf_nak;
   int prio_pipe;
   bit directed_on;
   int max_fill_to_rel;
@@ -443,8 +448,10 @@ module tb_msh;
           end else begin
             automatic int room = qos_mshr_room[part*2+:2];
             automatic int pfroom = qos_pf_room[part*2+:2];
-            if (nak == NAK_PART && room != 0 && !(pf && pfroom == 0))
+            automatic bit waiting = axs_quota_wait[part];
+            if (nak == NAK_PART && room != 0 && !(pf && (pfroom == 0 || waiting)))
               fail($sformatf("pipe %0d NAK_PART with room", p));
+            if (nak == NAK_PART && room != 0 && pf && pfroom != 0) stat_wait_pf_nak++;
             if (nak == NAK_LINE) fail($sformatf("pipe %0d alloc answered NAK_LINE", p));
             // an empty pool makes a demand miss wait in stage 5 even at its quota
             if (!pf && free_model == 0 && nak != NAK_POOL)
@@ -452,6 +459,8 @@ module tb_msh;
             if (nak == NAK_NONE) begin
               if (room == 0 || (pf && pfroom == 0))
                 fail($sformatf("pipe %0d alloc granted over quota", p));
+              if (pf && waiting)
+                fail($sformatf("pipe %0d prefetch of partition %0d granted while its lines wait", p, part));
               if (free_model == 0) fail($sformatf("pipe %0d alloc granted with no free mshr", p));
               if (pf && free_model <= MSHR_RSV)
                 fail($sformatf("pipe %0d prefetch granted in the reserve", p));
@@ -535,6 +544,16 @@ module tb_msh;
             ents[e].pend_since = cycle;
             if (ents[e].rd_pend) stat_mnt_promote++;
           end
+        end
+      end
+
+      // the prefetches of a partition whose demand lines wait on its quota are raised as well
+      for (int e = 0; e < MSHRS; e++) begin
+        if (ents[e].live && ents[e].pf && !ents[e].boost && axs_quota_wait[ents[e].part]) begin
+          ents[e].boost = 1;
+          ents[e].pend_since = cycle;
+          stat_wait_raise++;
+          if (ents[e].rd_pend) stat_wait_promote++;
         end
       end
 
@@ -751,11 +770,13 @@ module tb_msh;
       mem_mrsp_valid <= 1'b0;
       wbb_fwd_valid <= 1'b0;
     end else begin
-      // quotas from the model counts
+      // quotas from the model counts, and now and then a partition whose demand lines wait
       for (int q = 0; q < PARTS; q++) begin
         qos_mshr_room[q*2+:2] <= 2'(room_of(q));
         if ($urandom_range(0, 63) == 0 && !directed_on)
           qos_pf_room[q*2+:2] <= 2'($urandom_range(0, 2));
+        if (!generate_on || directed_on) axs_quota_wait[q] <= 1'b0;
+        else if ($urandom_range(0, 127) == 0) axs_quota_wait[q] <= ($urandom_range(0, 3) == 0);
       end
 
       // requesters
@@ -1025,6 +1046,7 @@ module tb_msh;
     end
     qos_mshr_room = '1;
     qos_pf_room = '1;
+    axs_quota_wait = '0;
     mem_mrd_ready = 1'b0;
     dat_fill_ready = 1'b0;
     axs_mret_ready = 1'b0;
@@ -1088,7 +1110,13 @@ module tb_msh;
         stat_alloc, stat_merge, stat_rret, stat_wdone, stat_err, stat_fwd, stat_promote);
     $display("prefetch reads raised by maintenance %0d", stat_mnt_promote);
     $display("allocations waiting on the other pipe's claim %0d", stat_contest);
+    $display(
+        "prefetches raised while their partition waits %0d (%0d with the read unsent), prefetches refused for it %0d",
+        stat_wait_raise, stat_wait_promote, stat_wait_pf_nak);
     if (stat_contest < 10) fail("too few allocations waiting on the other pipe's claim");
+    if (stat_wait_raise < 10 || stat_wait_promote < 2)
+      fail("too few prefetches raised while their partition waits");
+    if (stat_wait_pf_nak < 10) fail("too few prefetches refused while their partition waits");
     if (stat_mnt_promote < 10) fail("too few prefetch reads raised by maintenance");
     $display(
         "naks none %0d pool %0d part %0d line %0d, fill to bank write max %0d, fill to release max %0d",

@@ -41,12 +41,14 @@ module tb_tag;
   logic [1:0] tag_rans_resp;
   logic [WAKE_W-1:0] tag_rans_wake;
   logic tag_rans_now;
+  logic tag_rans_quota;
   logic tag_wans_valid;
   logic [WDB_W-1:0] tag_wans_wdb;
   logic [1:0] tag_wans_kind;
   logic [1:0] tag_wans_resp;
   logic [WAKE_W-1:0] tag_wans_wake;
   logic tag_wans_now;
+  logic tag_wans_quota;
   logic msh_fupd_valid;
   logic tag_fupd_ready;
   logic [SET_W-1:0] msh_fupd_set;
@@ -149,6 +151,7 @@ module tb_tag;
   logic [PARTS*2-1:0] qos_ret_mode;
   logic [PARTS-1:0] qos_pf_near;
   logic [PARTS*2-1:0] qos_mshr_room;
+  logic [PARTS-1:0] axs_quota_wait;
   logic [15:0] qos_lfsr;
   logic tag_lfsr_step;
   logic tag_ev_valid;
@@ -253,6 +256,7 @@ module tb_tag;
   int cfg_mode[PARTS];
   bit cfg_near[PARTS];
   int cfg_mroom[PARTS];
+  bit cfg_qwait[PARTS];
 
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
@@ -261,6 +265,7 @@ module tb_tag;
       qos_ret_mode[p*2+:2] = 2'(cfg_mode[p]);
       qos_pf_near[p] = cfg_near[p];
       qos_mshr_room[p*2+:2] = 2'(cfg_mroom[p]);
+      axs_quota_wait[p] = cfg_qwait[p];
     end
   end
 
@@ -896,6 +901,7 @@ module tb_tag;
   int n_err_ue;
   int last_refuse_now;
   int last_refuse_wake;
+  int last_refuse_quota;
 
   always @(posedge clk) begin
     if (rst_n && tag_bcmd_fire) begin
@@ -939,9 +945,13 @@ module tb_tag;
     end
     if (rst_n && ((tag_rans_valid && tag_rans_kind == RANS_REFUSE) ||
                   (tag_wans_valid && tag_wans_kind == WANS_REFUSE))) begin
-      last_refuse_now  = tag_rans_valid ? tag_rans_now : tag_wans_now;
-      last_refuse_wake = tag_rans_valid ? tag_rans_wake : tag_wans_wake;
+      last_refuse_now   = tag_rans_valid ? tag_rans_now : tag_wans_now;
+      last_refuse_wake  = tag_rans_valid ? tag_rans_wake : tag_wans_wake;
+      last_refuse_quota = tag_rans_valid ? tag_rans_quota : tag_wans_quota;
     end
+    if (rst_n && ((tag_rans_valid && tag_rans_quota && tag_rans_kind != RANS_REFUSE) ||
+                  (tag_wans_valid && tag_wans_quota && tag_wans_kind != WANS_REFUSE)))
+      fail("quota cause on an answer that is not a refusal");
   end
 
   // the scrub way as the interface document walks it: one way per pass over the pipe's sets
@@ -1072,6 +1082,7 @@ module tb_tag;
       cfg_mode[p]  = 0;
       cfg_near[p]  = 0;
       cfg_mroom[p] = 2;
+      cfg_qwait[p] = 0;
     end
     for (int s = 0; s < SETS; s++)
     for (int w = 0; w < WAYS; w++) ref_way[s][w] = '{default: 0, tag: '0, rrpv: 3};
@@ -1394,12 +1405,14 @@ module tb_tag;
     now0 = n_now;
     force_mnak = NAK_PART;
     force_mnak_cycles = 100000;
+    last_refuse_quota = 0;
     rd(addr_in(test_set(2), 6100), 0);
     while (n_refused == n_before && cycle < WATCHDOG) @(posedge clk);
     force_mnak_cycles = 0;
     quiesce();
     wait_fills();
     if (n_refused == n_before) fail("partition nak did not refuse");
+    if (last_refuse_quota != 1) fail("demand refusal on the partition nak without the quota cause");
     // a pool wait gives way to a fill-side update
     force_mnak = NAK_POOL;
     force_mnak_cycles = 100000;
@@ -1409,9 +1422,11 @@ module tb_tag;
     repeat (5) @(posedge clk);
     if (!(dut.tag_valid_s5 && tag_mcmd_valid)) fail("pool nak did not hold stage 5");
     fupd(test_set(0), 0, addr_in(test_set(0), 9999));
+    last_refuse_quota = 1;
     while (n_refused == n_before && cycle < WATCHDOG) @(posedge clk);
     force_mnak_cycles = 0;
     if (n_refused == n_before) fail("pool wait not refused for a fill-side update");
+    if (last_refuse_quota != 0) fail("pool refusal carries the quota cause");
     if (last_refuse_now != 1) fail("refusal for a fill-side update does not retry at once");
     quiesce();
     wait_fills();
@@ -1465,6 +1480,19 @@ module tb_tag;
       if (n_prb_drop == drop0) fail("probe over the partition's MSHR_MAX was not dropped");
       if (hit_way(test_set(1), TAG_W'(6302)) >= 0)
         fail("probe over the partition's MSHR_MAX allocated");
+      // with room left, a token nak of a partition whose demand lines wait drops the probe too
+      back0 = n_prb_back;
+      drop0 = n_prb_drop;
+      cfg_qwait[1] = 1;
+      force_mnak = NAK_PART;
+      force_mnak_cycles = 60;
+      prb(addr_in(test_set(1), 6303), 1);
+      quiesce();
+      force_mnak_cycles = 0;
+      cfg_qwait[1] = 0;
+      if (n_prb_back != back0) fail("probe of a waiting partition was sent back");
+      if (n_prb_drop == drop0) fail("probe of a waiting partition was not dropped");
+      if (hit_way(test_set(1), TAG_W'(6303)) >= 0) fail("probe of a waiting partition allocated");
     end
 
     // a miss held in stage 5 across a WAYS change commits with the new mask
