@@ -125,11 +125,13 @@ splitters answer SLVERR for an INCR burst that crosses 4 KiB and for a WRAP
 whose start is not aligned to the beat size.
 
 A refused read waits in its reorder-buffer entry, parked on its wake class or
-marked for retry, and the lowest-numbered entry marked for retry is issued next,
-its address read back from a small address RAM. A retry takes the pipe port
-when no new line request is ready, and otherwise after three new line requests
-in a row have passed it. An even share would hand half of the port to the
-retries of a partition at its MSHR quota, which are mostly refused again.
+ready for retry. The entries ready for retry are picked round-robin by
+``u_retry_arb``, so a woken entry is issued within one pass over the buffer,
+and the picked entry's address is read back from a small address RAM into the
+retry register. A retry takes the pipe port when no new line request is ready,
+and otherwise after three new line requests in a row have passed it. An even
+share would hand half of the port to the retries of a partition at its MSHR
+quota, which are mostly refused again.
 
 The reorder buffer links the entries of one ARID in arrival order. An entry is
 sent only after its commit answer, because a stage-4 bank read can return while
@@ -154,6 +156,46 @@ slot is freed by the DONE or PENDING answer. A PENDING slot keeps a flag until
 before that. A burst's B is sent when all its line requests are complete and the
 previous B of the same AWID has been sent. The burst table and the B register
 are in ``fl_axs_burst``.
+
+Quota wait
+~~~~~~~~~~
+
+A refusal answer carries ``tag_rans_quota`` or ``tag_wans_quota`` when stage 5
+refused a demand line because ``fl_msh`` answered ``NAK_PART``, which for a
+demand miss means the partition's MSHR room is zero. The slave then sets the
+line's mark (``ent_mark`` in the reorder buffer, ``sl_mark`` in the write line
+slots). A later refusal for any cause leaves the mark, and the line's commit
+answer clears it. The marks are ORed per partition in ``fl_axs_rob`` and
+``fl_axs_wr`` and registered once in ``fl_axs`` as ``quota_wait_q``, which
+goes out as ``axs_quota_wait`` to ``fl_msh`` and both pipes. It is registered
+because the OR of up to 160 marks per partition feeds every split slot, write
+slot and reorder-buffer entry. The hold therefore starts two cycles after the
+refusal answer and ends two cycles after the last commit answer.
+
+The read splitter still serves a waiting partition in its partition turn, but
+a line of it takes a reorder-buffer entry in state ``ST_HELD`` and is not
+offered to a pipe (``alloc_held``). The burst thus leaves its split slot at
+the usual rate, and the port is free for a retry in that cycle. A held entry
+joins the retry candidates once its partition no longer waits. The retry
+register keeps whether its entry was held and registers a block bit from the
+next value of ``quota_wait_q``. A held entry picked in the cycle before its
+partition starts to wait is put back to ``ST_HELD`` instead of being offered,
+and the block bit adds only one gate to ``retry_valid``.
+
+A write line slot records whether it has been issued (``sl_sent``). A partial
+write that has not been issued is not requested while its partition waits. A
+full-line write needs no MSHR and is not held. A slot that a newer write of
+another partition to the same line waits behind (``sl_xsucc``, set for every
+older slot of the line when the newer write is made) is not held either,
+because that write can only be issued after it commits.
+
+A refusal with the quota bit parks on a release of its own partition rather
+than on ``WAKE_MSHR``. ``fl_axs`` registers ``msh_rel_part`` beside
+``msh_free_evt``, and a marked entry or slot wakes when the registered release
+is of its partition. The answer's ``now`` is ignored for these refusals,
+because the room was judged at the commit and a release in the commit cycle is
+seen with the answer. Releases of other partitions therefore no longer send a
+partition's refused lines round the pipes.
 
 
 Tag pipe
@@ -462,6 +504,14 @@ The commit priority bit resets to pipe 0. Pipe 0 is judged alone in the first
 cycle after reset, pipe 1 in the second, and so on. The unit test checks this
 phase.
 
+While ``axs_quota_wait`` is set for a partition, ``fl_msh`` answers a prefetch
+allocation of that partition with ``NAK_PART``, and stage 5 drops the probe
+instead of returning it to the prefetcher as a token refusal
+(``tag_m_token`` excludes the waiting partition). A prefetch that finds the
+pool at ``MSHR_RSV`` is answered ``NAK_POOL`` first and still goes back. The
+checker asserts that no prefetch of a waiting partition allocates
+(``a_pf_waiting_no_alloc``).
+
 Merge buffer
 ------------
 
@@ -504,8 +554,10 @@ offered index. The entry on offer is left out of the next pick, so a read that
 MERGE clears the current prefetch flag, which promotes an unsent prefetch read
 to demand priority. ``tag_mcmd_promote`` sets the promoted flag of a busy
 prefetch entry on the named set and way, which gives its read demand priority
-while the entry stays a prefetch for lookups and events. Entries allocated with
-``from_wbb`` send no read.
+while the entry stays a prefetch for lookups and events. Every live prefetch
+entry of a partition with ``axs_quota_wait`` set is promoted in the same way,
+because the partition's marked lines wait for its releases. Entries allocated
+with ``from_wbb`` send no read.
 
 
 Write-back buffer

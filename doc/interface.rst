@@ -570,9 +570,10 @@ WAYS                  Ways in which the partition may allocate. Lookups search
                       all ways.
 MSHR_MAX              The partition's demand and prefetch misses waiting for a
                       fill in the slice never exceed MSHR_MAX. A demand miss
-                      that would exceed it is refused and retried. A prefetch
-                      that would exceed it is dropped. The value 0 acts as 1,
-                      and values above MSHRS act as MSHRS.
+                      that would exceed it is refused and retried ahead of
+                      the partition's newer line requests (see Quota wait). A
+                      prefetch that would exceed it is dropped. The value 0
+                      acts as 1, and values above MSHRS act as MSHRS.
 PF_TOKENS             N tokens per window of P cycles. Each prefetch
                       allocation by the partition takes one token, and the
                       prefetcher makes no candidate for a partition without a
@@ -594,6 +595,28 @@ partitions that must not disturb each other sum to at most WBBS, no request of
 one of them ever waits for write-back buffer room taken by another, so one
 tenant's dirty evictions never stall another tenant. The same holds for the
 MSHR pool when their MSHR_MAX values sum to at most MSHRS.
+
+Quota wait
+----------
+
+A demand line request refused at its commit because its partition already
+holds MSHR_MAX misses is marked, and it stays marked through any later refusal
+until it commits. A partition waits on its quota while any of its line requests
+is marked. The wait begins in the third cycle after the commit that marks the
+first line and ends in the third cycle after the commit of the last marked
+line. During the wait the slave offers no new line request of the partition to
+the tag pipes, and every prefetch of the partition that would allocate an MSHR
+is dropped. Full-line writes, which need no MSHR, are offered as usual, and so
+is a write that a younger write of another partition to the same line waits
+behind. Hits of the partition's held line requests wait as well. Other
+partitions are not held, but the held writes keep their write-data buffer
+slots, so writes behind them in W order can wait for a slot.
+
+Only line requests that the slave had offered to the tag pipes before the wait
+began, and writes offered for a younger write of another partition, can
+therefore take one of the partition's MSHRs ahead of a marked line. A held
+line request is not next in line for its tag pipe, so the entry bound of
+Commit does not count the cycles of the wait.
 
 Token windows
 -------------
