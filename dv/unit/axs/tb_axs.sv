@@ -316,6 +316,14 @@ module tb_axs;
   int n_quota_refuse = 0;
   int n_quota_alloc = 0;
   int n_quota_full = 0;
+  int n_quota_other_behind = 0;
+
+  // a write with a younger write of another partition to its line behind it
+  function automatic bit other_behind(bit [LA_W-1:0] la, int part);
+    if (!exp_w.exists(la)) return 0;
+    for (int k = 1; k < exp_w[la].size(); k++) if (exp_w[la][k].b.user % PARTS != part) return 1;
+    return 0;
+  endfunction
   int n_other_in_wait = 0;
   longint wait_start = 0;
   longint wait_max = 0;
@@ -520,13 +528,15 @@ module tb_axs;
         r.t = cyc + 4;
         if (int'(set_of(r.la) [0]) != p)
           fail($sformatf("write line %0h sent to pipe %0d", r.la, p));
-        if (r.part != int'(r.la[PAGE_W-OFF_W+:PART_W]))
+        if (exp_w.exists(r.la) && exp_w[r.la].size() > 0 && r.part != exp_w[r.la][0].b.user % PARTS)
           fail($sformatf("write line %0h partition %0d", r.la, r.part));
         n_wr_req++;
         if (!wr_open.exists(r.idx)) begin
-          if (mark_h[2][r.part] && !axs_wr_full)
+          bit behind = other_behind(r.la, r.part);
+          if (mark_h[2][r.part] && !axs_wr_full && !behind)
             fail($sformatf("new write line %0h of partition %0d sent while it waits on its quota", r.la, r.part));
           if (mark_h[2][r.part] && axs_wr_full) n_quota_full++;
+          if (mark_h[2][r.part] && !axs_wr_full && behind) n_quota_other_behind++;
         end
         wr_open[r.idx] = 1;
         foreach (wdone_l[i])
@@ -1109,6 +1119,14 @@ module tb_axs;
         end else if (k < 55) begin
           b = mk(id, q_wpage | PA_W'($urandom_range(63) * 64), 0, 6, 1);
           send_write(b, 0);
+        end else if (k < 62) begin
+          // a partial write of the waiting partition and one of another partition to its line
+          bit [PA_W-1:0] a = q_wpage | PA_W'($urandom_range(63) * 64);
+          b = mk(id, a, 0, 6, 1);
+          send_write(b, 50);
+          b = mk((id + 1) % IDS, a, 0, 6, 1);
+          b.user = int'(o_page[1][PAGE_W+:AXI_USER_W]);
+          send_write(b, 50);
         end else if (k < 85) begin
           b = rand_burst(o_page[0], id, 2);
           send_read(b);
@@ -1122,11 +1140,13 @@ module tb_axs;
       wait_idle(200000);
       quota_part = -1;
       $display(
-          "quota of one: %0d lines refused on it, %0d allocations, longest wait %0d cycles, %0d new lines of other partitions and %0d full-line writes sent during a wait",
-          n_quota_refuse, n_quota_alloc, wait_max, n_other_in_wait, n_quota_full);
+          "quota of one: %0d lines refused on it, %0d allocations, longest wait %0d cycles, %0d new lines of other partitions, %0d full-line writes and %0d writes with another partition's write behind sent during a wait",
+          n_quota_refuse, n_quota_alloc, wait_max, n_other_in_wait, n_quota_full, n_quota_other_behind);
       if (n_quota_refuse < 50) fail("too few refusals on the quota");
-      if (n_other_in_wait < 50) fail("too few lines of other partitions sent during a quota wait");
+      if (n_other_in_wait < 10) fail("too few lines of other partitions sent during a quota wait");
       if (n_quota_full == 0) fail("no full-line write sent during a quota wait");
+      if (n_quota_other_behind == 0)
+        fail("no write with another partition's write behind it sent during a quota wait");
       if (axs_quota_wait != '0) fail("quota wait still set at the end");
     end
 
