@@ -1061,8 +1061,12 @@ A scrub step shares the slice's maintenance issue slot with the walk of a
 running operation. When both a scrub step and a walk step are ready, they take
 turns, so a walk step waits behind at most one scrub step and every operation
 completes at any INTERVAL. During a walk the scrubber can therefore fall behind
-its interval, down to one step in two issue slots at INTERVAL 1. A step that
-comes due while the previous one still waits is not counted twice.
+its interval, down to one step in two issue slots at INTERVAL 1. One step can
+wait for the issue slot while the next one is already due, and a step that
+comes due while both wait is not counted again. After such a wait up to three
+steps of a slice can therefore come within INTERVAL cycles, and any four steps
+of a slice span at least INTERVAL cycles. Steps of a slice whose issue slot is
+free come exactly INTERVAL cycles apart.
 
 
 Errors
