@@ -1,22 +1,20 @@
-  // A demand line of partition P refused on MSHR_MAX goes ahead of P's newer lines. While a line l waits
-  // after its first refusal at cycle t, no newer miss of P that needs an MSHR (a read miss, allocating or
-  // not, or an allocating partial write) takes one, and no prefetch of P allocates. Refused lines are
-  // served in turns. A line refused while no other line of P waits has its turn at once, and a line
-  // refused during l's wait that takes an MSHR before l shares l's turn, which has then come. Once l's
-  // turn has come, a line first refused later cannot take an MSHR before l. Each rule applies from
-  // QUOTA_HOLD_WINDOW cycles after the refusal or allocation it starts from, which covers the start of
-  // the hold and the lines already offered to a pipe (its stages and skid registers). Every line is fresh
-  // and the two partitions cannot empty the MSHR pool, so each refusal of a line of P is taken to be on
-  // its quota.
+  // While a line of partition P refused on MSHR_MAX is marked, P waits on its quota (interface
+  // specification, Quota wait): the slave offers no new line request of P to the tag pipes, and no
+  // prefetch of P allocates an MSHR. The wait begins in the third cycle after the refusing commit. Take an
+  // old line l first refused at cycle t. Nothing in this test stalls a pipe, so a line offered before the
+  // wait reaches its first commit by t + QUOTA_HOLD_WINDOW, which covers the start of the wait, the
+  // pipe's stages and its skid registers. A line of P whose first commit comes later and before l commits
+  // was offered during the wait. The test makes no full-line write and no two writes of one line, which
+  // the wait does not hold. Every line is fresh and the two partitions cannot empty the MSHR pool, so each
+  // refusal of a line of P is taken to be on its quota.
   localparam int QUOTA_HOLD_WINDOW = 16;
 
-  // Every line of P that allocates while l waits belongs to l's turn or to the turn before it. With the
-  // test's own limits (the old read's other lines and at most quota_reads_out + quota_writes_out newer
-  // lines of P outstanding) that is at most (old lines - 1) + 2 x newer, plus one more newer line per
-  // stream slot in the window, plus the prefetches of the window. With MSHR_MAX 1 each of them holds the
-  // quota for one miss, and one miss held it at t, so l commits by t + window + (ahead + 1) x miss time.
-  // The miss time is the memory latency plus this allowance for the memory port queue, the fill, the
-  // MSHR release, the wake register and the retry's pass through the pipe.
+  // Only lines offered before the wait began can take an MSHR ahead of l. They are at most the old read's
+  // other lines and the quota_reads_out + quota_writes_out newer lines of P that the stream keeps
+  // outstanding, plus the prefetches of the window. With MSHR_MAX 1 each of them holds the quota for one
+  // miss, and one miss held it at t, so l commits by t + window + (ahead + 1) x miss time. The miss time
+  // is the memory latency plus this allowance for the memory port queue, the fill, the MSHR release, the
+  // wake register and the retry's pass through the pipe.
   localparam int QUOTA_MISS_MARGIN = 150;
   localparam int QUOTA_MEM_LATENCY = 200;
 
@@ -80,11 +78,6 @@
     int n = 0;
     foreach (list[i]) if (!list[i].done && !list[i].aborted) n++;
     return n;
-  endfunction
-
-  // full-line writes and writes with no candidate way take no MSHR
-  function bit quota_takes_mshr(int kind, int outcome);
-    return outcome == MOUT_ALLOC || (kind != QUOTA_WRITE && outcome == MOUT_NOALLOC);
   endfunction
 
   // Newer single-line reads and partial writes of P, and single-line reads of Q, each kept at its count.
@@ -170,16 +163,13 @@
     longint refused[addr_t];
     longint committed[addr_t];
     int first_out[addr_t];
-    int commit_out[addr_t];
-    bit took[addr_t];
     longint pf_cycle[$];
     bit pf_alloc[$];
-    bit newer_waited[addr_t];
+    bit offered_in_wait[addr_t];
     bit newer_arrived[addr_t];
     bit control_waited[int];
     int newer_reads = 0;
     int newer_writes = 0;
-    int newer_commits = 0;
     int lines_refused = 0;
     int most_waiting = 0;
     int pf_probes = 0;
@@ -187,7 +177,7 @@
     int overtaken = 0;
     int violations = 0;
     int newer_out = quota_reads_out + quota_writes_out;
-    int ahead_most = (quota_old_lines - 1) + 3 * newer_out;
+    int ahead_most = (quota_old_lines - 1) + newer_out;
     longint worst_wait = 0;
     longint worst_bound = 0;
     longint control_worst = 0;
@@ -222,18 +212,14 @@
         first[la] = e.cycle;
         first_out[la] = e.out;
       end
-      if (e.out != MOUT_REFUSE) begin
-        committed[la] = e.cycle;
-        commit_out[la] = e.out;
-      end else if (refused[la] < 0) refused[la] = e.cycle;
+      if (e.out != MOUT_REFUSE) committed[la] = e.cycle;
+      else if (refused[la] < 0) refused[la] = e.cycle;
     end
 
-    foreach (committed[la]) begin
-      took[la] = committed[la] >= 0 && quota_takes_mshr(quota_kinds[owner[la]], commit_out[la]);
+    foreach (committed[la])
       if (committed[la] < 0 && !quota_bursts[owner[la]].aborted)
         env.error($sformatf("quota_wait run %0d: line 0x%0h of partition %0d has no commit", run, la << 6,
                             quota_part));
-    end
 
     // lines of P waiting at once
     foreach (refused[x]) begin
@@ -246,8 +232,6 @@
     for (int r = 0; r < old.nreq(); r++) begin
       addr_t l = old.req_la[r] & mask;
       longint open;
-      longint served = -1;
-      bit alone = 1;
       longint bound;
       int ahead = ahead_most;
       if (refused[l] < 0 || committed[l] < 0) continue;
@@ -259,37 +243,16 @@
             quota_bursts[owner[x]].t_addr < committed[l])
           newer_arrived[x] = 1;
 
-      // newer misses are refused at their first commit
+      // no line of P is offered during the wait
       foreach (first[x]) begin
-        if (quota_kinds[owner[x]] == QUOTA_OLD || first[x] <= open || first[x] >= committed[l]) continue;
-        if (!newer_waited.exists(x)) begin
-          newer_waited[x] = 1;
-          newer_commits++;
-        end
-        if (quota_takes_mshr(quota_kinds[owner[x]], first_out[x])) begin
-          violations++;
-          if (violations <= 10)
-            env.error($sformatf("quota_wait run %0d: newer %s of line 0x%0h allocated at its first commit in cycle %0d, while old line 0x%0h waited from cycle %0d to %0d",
-                                run, quota_kinds[owner[x]] == QUOTA_READ ? "read" : "write", x << 6, first[x],
-                                l << 6, refused[l], committed[l]));
-        end
+        if (x == l || first[x] <= open || first[x] >= committed[l] || offered_in_wait.exists(x)) continue;
+        offered_in_wait[x] = 1;
+        violations++;
+        if (violations <= 10)
+          env.error($sformatf("quota_wait run %0d: %s of line 0x%0h reached its first commit in cycle %0d (%s), while old line 0x%0h waited from cycle %0d to %0d",
+                              run, quota_kinds[owner[x]] == QUOTA_WRITE ? "write" : "read", x << 6, first[x],
+                              outcome_name(first_out[x]), l << 6, refused[l], committed[l]));
       end
-
-      // when l's turn comes
-      foreach (refused[y])
-        if (y != l && refused[y] >= 0 && refused[y] < refused[l] && committed[y] > refused[l]) alone = 0;
-      if (alone) served = refused[l];
-      else foreach (refused[x])
-        if (refused[x] > open && took[x] && committed[x] < committed[l] && (served < 0 || committed[x] < served))
-          served = committed[x];
-      if (served >= 0)
-        foreach (refused[x])
-          if (refused[x] > served + QUOTA_HOLD_WINDOW && took[x] && committed[x] < committed[l]) begin
-            violations++;
-            if (violations <= 10)
-              env.error($sformatf("quota_wait run %0d: line 0x%0h first refused in cycle %0d allocated in cycle %0d, a turn ahead of old line 0x%0h, whose turn came in cycle %0d",
-                                  run, x << 6, refused[x], committed[x], l << 6, served));
-          end
 
       // prefetches of P do not allocate
       foreach (pf_cycle[k]) begin
@@ -338,8 +301,8 @@
 
     $display("quota_wait: run %0d slice %0d, old read of %0d lines answered %0d cycles after its AR, %0d of its lines refused, at most %0d lines of partition %0d waiting at once",
              run, s, old.nreq(), old.done ? old.t_done - old.t_addr : -1, lines_refused, most_waiting, quota_part);
-    $display("quota_wait: run %0d, %0d newer reads and %0d newer writes accepted while an old line waited, %0d newer lines first reaching commit in such a wait, %0d prefetch probes of partition %0d in those waits (%0d allocated), %0d lines and prefetches of the partition committed while the old read was in flight",
-             run, newer_reads, newer_writes, newer_commits, pf_probes, quota_part, pf_allocs, overtaken);
+    $display("quota_wait: run %0d, %0d newer reads and %0d newer writes accepted while an old line waited, %0d prefetch probes of partition %0d in those waits (%0d allocated), %0d lines and prefetches of the partition committed while the old read was in flight",
+             run, newer_reads, newer_writes, pf_probes, quota_part, pf_allocs, overtaken);
     $display("quota_wait: run %0d, longest wait of an old line %0d cycles (largest bound %0d), %0d rule violations, partition %0d answered %0d reads during the waits, slowest %0d cycles (bound %0d)",
              run, worst_wait, worst_bound, violations, quota_control, control_waited.num(), control_worst,
              control_bound);
