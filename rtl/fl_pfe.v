@@ -470,10 +470,11 @@ module fl_pfe (
   wire adopt_push = cand_adopt & (pq_state_q[dup_idx*2+:2] == PQ_HOLD);
 
   // With nothing left to send and a ready stream held back by a full queue, one held line of a
-  // partition without a token is dropped. Lines of a dry partition are left to the dry drop and
-  // dead lines to their own drop, so that no entry is released twice.
+  // partition without a token is dropped. Lines of a dry partition are left to the dry drop, so
+  // that no entry is released twice. Dead lines are taken too, because the hold pick that would
+  // drop them waits for a token.
   wire [PQ_DEPTH-1:0] cand_dup = cand_valid_q ? pq_dup : {PQ_DEPTH{1'b0}};
-  wire [PQ_DEPTH-1:0] pq_spare = pq_orphan & pq_held & ~cand_dup;
+  wire [PQ_DEPTH-1:0] pq_spare = pq_idle & pq_held & ~cand_dup;
   wire share_drop = issue_any & pool_open & ~queue_open & (sendq_count_q == {PQ_CNT_W{1'b0}}) &
       ~hold_any & (|pq_spare);
   reg [PQ_W-1:0] share_idx;

@@ -254,8 +254,8 @@ module fl_pfe_chk #(
         int'(pq_count_q) + int'(cand_valid_q) >= PQ_DEPTH;
   end
 
-  // queued lines of a partition without a token, those of them that cannot be dry yet and are
-  // neither dead nor the new line's address, and those that left the queue
+  // held lines of a partition without a token, those of them that cannot be dry yet and are not
+  // the new line's address, and those that left the queue
   logic [PQ_DEPTH-1:0] held_idle;
   logic [PQ_DEPTH-1:0] held_spare;
   logic [PQ_DEPTH-1:0] held_idle_q;
@@ -277,9 +277,10 @@ module fl_pfe_chk #(
     logic [RUN_W-1:0] dry_run_q;
     logic adopt_q;
     logic [PART_W-1:0] adopt_part_q;
-    assign held_idle[e]  = held_now && !qos_pf_token[part];
-    assign held_spare[e] = held_now && live && !(cand_valid_q && addr == cand_addr_q);
-    assign left_idle[e]  = held_idle_q[e] && pq_state_q[e*2+:2] == PQ_FREE;
+    assign held_idle[e] = held_now && !qos_pf_token[part];
+    assign held_spare[e] = held_now && !qos_pf_token[part] && dry_run < DRY_MIN &&
+        !(cand_valid_q && addr == cand_addr_q);
+    assign left_idle[e] = held_idle_q[e] && pq_state_q[e*2+:2] == PQ_FREE;
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         held_quiet_q <= 1'b0;

@@ -388,6 +388,15 @@ module tb_pfe;
     return probes_by_page.exists(page) ? probes_by_page[page].size() : 0;
   endfunction
 
+  // a line its partitions may have lost to another partition's stream since it could be taken
+  function automatic bit could_give_up(longint page, int line);
+    if (!line_parts.exists(page) || !line_parts[page].exists(line)) return 0;
+    for (int p = 0; p < PARTS; p++) begin
+      if (line_parts[page][line][p] && share_last[p] >= line_since[page][line]) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit given_up_line(longint page, int line);
     if (!owed.exists(page) || !excused.exists(page)) return 0;
     return owed[page].exists(line) && excused[page].exists(line);
@@ -824,6 +833,59 @@ module tb_pfe;
       drain();
     end
 
+    // Lines held for partition 0 in a range, and so dead, give way to partition 1's stream like
+    // other held lines, rather than waiting for partition 0's next token.
+    probes_by_page.delete();
+    begin
+      automatic int held_most = 0;
+      automatic int start_b;
+      all_open();
+      set_level(0, 3);
+      set_level(1, 5);
+      page_a = fresh_page();
+      retry_pct = 100;
+      trigger(0, page_a, 0, 0);
+      @(negedge clk);
+      clear_triggers();
+      repeat (40) @(negedge clk);
+      qos_pf_token[0] = 1'b0;
+      repeat (30) @(negedge clk);
+      retry_pct = 0;
+      for (int e = 0; e < dut.PQ_DEPTH; e++) if (dut.pq_state_q[e*2+:2] == dut.PQ_HOLD) held_most++;
+      if (held_most < dut.PQ_DEPTH)
+        fail($sformatf("only %0d lines of partition 0 held", held_most));
+      mnt_rng_base   = line_addr(page_a, 0);
+      mnt_rng_limit  = line_addr(page_a, 63);
+      mnt_rng_active = 1'b1;
+      probes_by_page.delete();
+      repeat (5) @(negedge clk);
+      mnt_rng_active = 1'b0;
+      done_min = 40;
+      done_max = 60;
+      page_b = fresh_page();
+      trigger(0, page_b, 0, 1);
+      start_b = cycle;
+      @(negedge clk);
+      clear_triggers();
+      while (probed_lines(page_b) < 63 && cycle < start_b + 4096) @(negedge clk);
+      $display("dead lines: stream of partition 1 took %0d cycles beside %0d dead lines",
+               cycle - start_b, held_most);
+      // each line needs at most done_max cycles and a few more with the other entries in flight
+      if (cycle - start_b > 63 * 70 / (dut.PQ_DEPTH - 1) + 200)
+        fail($sformatf(
+             "partition 1's stream took %0d cycles beside dead held lines", cycle - start_b));
+      done_min = 2;
+      done_max = 10;
+      qos_pf_token[0] = 1'b1;
+      drain();
+      expect_lines(page_b, 1, 63, "stream of partition 1 beside dead held lines");
+      if (probed_lines(page_a) != 0) fail("a line of the range was probed after its range");
+      if (owed.exists(page_a)) begin
+        given_up += owed[page_a].num();
+        owed.delete(page_a);
+      end
+    end
+
     // Partition 1's stream is bound by the MSHRs, so its own lines wait to be sent and the held
     // lines of partition 0 are not in its way. A held line may then be dropped only in a cycle in
     // which nothing is left to send. The formal build's four entries leave too few cycles to tell.
@@ -926,8 +988,14 @@ module tb_pfe;
     end
     all_open();
     drain();
+    // the last lines of a stream may have been given up with no later probe to show it
     for (int s = 0; s < STREAMS; s++) begin
-      if (streams[s].valid && streams[s].next <= streams[s].target)
+      automatic int tail = streams[s].next;
+      while (streams[s].valid && tail <= streams[s].target && could_give_up(
+          streams[s].page, tail
+      ))
+      tail++;
+      if (streams[s].valid && tail <= streams[s].target)
         fail($sformatf(
              "stream %0d page %h stopped at %0d before %0d",
              s,
