@@ -751,20 +751,22 @@ A partition with a small N takes more lines from its streams than its tokens
 allow, because the token count falls only at the commit. Those lines leave about
 N per window, so over a few windows they would fill the queue and stall the
 streams of every other partition. An entry is therefore idle while it is waiting
-or held, its partition shows no token, its partition's dry bit is clear and it
-is not dead. Idle entries give way in two ways.
+or held, its partition shows no token and its partition's dry bit is clear. Idle
+entries give way in two ways.
 
 * Share drop. The lowest held idle entry is freed without a probe in a cycle in
   which a stream is ready, ``msh_free_cnt`` is above ``MSHR_RSV``, the queue has
   no room (counting the candidate register), the send order is empty and no
   held entry has a token. The entry of the candidate's line is not taken. A
-  ready stream's partition has a token, so the dropped line is always of
-  another partition. A stream that is bound by the MSHRs keeps lines in the
-  send order and causes no drop.
-* Takeover. A candidate whose line is in an idle entry is not dropped as a
-  duplicate. It takes the entry over with its own partition, and a held entry
-  becomes waiting and is pushed to the send order. Without this the line would
-  be lost to both partitions if the share drop took the entry next.
+  dead entry is taken like any other, because the hold pick that would drop it
+  waits for a token. A ready stream's partition has a token, so the dropped
+  line is always of another partition. A stream that is bound by the MSHRs
+  keeps lines in the send order and causes no drop.
+* Takeover. A candidate whose line is in an idle entry that is neither dead nor
+  in the running range is not dropped as a duplicate. It takes the entry over
+  with its own partition, and a held entry becomes waiting and is pushed to
+  the send order. Without this the line would be lost to both partitions if
+  the share drop took the entry next.
 
 A pause therefore loses no line while no stream of another partition with a
 token is ready. An entry leaves the queue by one of the following paths, and
