@@ -605,12 +605,12 @@ until it commits. A partition waits on its quota while any of its line requests
 is marked. The wait begins in the third cycle after the commit that marks the
 first line and ends in the third cycle after the commit of the last marked
 line. During the wait the slave offers no new line request of the partition to
-the tag pipes, and every prefetch of the partition that would allocate an MSHR
-is dropped. Full-line writes, which need no MSHR, are offered as usual, and so
-is a write that a younger write of another partition to the same line waits
-behind. Hits of the partition's held line requests wait as well. Other
-partitions are not held, but the held writes keep their write-data buffer
-slots, so writes behind them in W order can wait for a slot.
+the tag pipes, and no prefetch of the partition allocates an MSHR (a probe
+refused for the wait is dropped). Full-line writes, which need no MSHR, are
+offered as usual, and so is a write that a younger write of another partition
+to the same line waits behind. Hits of the partition's held line requests wait
+as well. Other partitions are not held, but the held writes keep their
+write-data buffer slots, so writes behind them in W order can wait for a slot.
 
 Only line requests that the slave had offered to the tag pipes before the wait
 began, and writes offered for a younger write of another partition, can
