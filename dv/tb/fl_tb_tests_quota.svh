@@ -13,7 +13,7 @@
   // other lines and the quota_reads_out + quota_writes_out newer lines of P that the stream keeps
   // outstanding, plus the prefetches of the window. With MSHR_MAX 1 each of them holds the quota for one
   // miss, and one miss held it at t, so l commits by t + window + (ahead + 1) x miss time. The miss time
-  // is the memory latency plus this allowance for the memory port queue, the fill, the MSHR release, the
+  // is the longest memory latency plus this allowance for the memory port queue, the fill, the MSHR release, the
   // wake register and the retry's pass through the pipe.
   localparam int QUOTA_MISS_MARGIN = 150;
   localparam int QUOTA_MEM_LATENCY = 200;
@@ -339,7 +339,7 @@
     quota_issued = 0;
     quota_used.delete();
 
-    // P has one miss and half the ways, Q a normal quota and the other half; MSHR_MAX 0 acts as 1
+    // P gets one miss (MSHR_MAX 0 acts as 1) and half the ways, Q a normal quota and the other half
     env.part_write(quota_part, PREG_WAYS, (32'h1 << (cfg.ways / 2)) - 1);
     env.part_write(quota_control, PREG_WAYS, (32'h1 << cfg.ways) - (32'h1 << (cfg.ways / 2)));
     env.part_write(quota_part, PREG_MSHR_MAX, $urandom_range(1));
@@ -347,7 +347,7 @@
     all_pf_fixed(0);
     pf_fixed(quota_part, 2);
     settle();
-    env.set_memory(QUOTA_MEM_LATENCY, QUOTA_MEM_LATENCY, 100);
+    env.set_memory(QUOTA_MEM_LATENCY / 2, QUOTA_MEM_LATENCY, 100);
     env.set_backpressure(100, 100);
     env.note($sformatf("quota_wait: partition %0d at MSHR_MAX 1 with an old read of %0d lines, %0d reads and %0d writes of its own and %0d reads of partition %0d outstanding",
                        quota_part, quota_old_lines, quota_reads_out, quota_writes_out, quota_control_out,
