@@ -1893,7 +1893,7 @@ class fl_tests;
   task t_way_masks();
     int n = 1500 * cfg.slices;
     bit [31:0] full = (32'h1 << cfg.ways) - 1;
-    int q = cfg.ways / 4;
+    int q = (cfg.ways < 4) ? 1 : cfg.ways / 4;
     int moved[2];
     int taken[2];
     int count[2];
