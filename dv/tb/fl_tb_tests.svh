@@ -2238,16 +2238,21 @@ class fl_tests;
 
   task t_throttle();
     int floor = 64 * cfg.parts;
-    int reuse_part = 1;
-    int acc_part = 2;
+    bit two_parts = (cfg.parts == 2);
+    int reuse_part = two_parts ? 0 : 1;
+    int acc_part = two_parts ? 1 : 2;
+    int reuse_ways = two_parts ? cfg.ways / 2 : 2;
+    int pool_sets = (cfg.sets < 16) ? cfg.sets : 16;
     int requests = 4 * floor;
     env.set_memory(10, 40, 100);
     env.set_backpressure(100, 100);
     all_pf_fixed(0);
-    env.part_write(0, PREG_WAYS, 32'h0);
-    env.part_write(3, PREG_WAYS, 32'h0);
-    env.part_write(reuse_part, PREG_WAYS, 32'h3);
-    env.part_write(acc_part, PREG_WAYS, 32'h4);
+    if (!two_parts) begin
+      env.part_write(0, PREG_WAYS, 32'h0);
+      env.part_write(3, PREG_WAYS, 32'h0);
+    end
+    env.part_write(reuse_part, PREG_WAYS, (32'h1 << reuse_ways) - 1);
+    env.part_write(acc_part, PREG_WAYS, 32'h1 << reuse_ways);
     // the reuse partition prefetches nothing, so its hits are its own
     env.part_write(reuse_part, PREG_PF_TOKENS, 32'h0040_0000);
     env.part_write(reuse_part, PREG_PF_REUSE, {1'b0, 7'd5, 1'b0, 7'd25, 16'(floor)});
@@ -2269,10 +2274,10 @@ class fl_tests;
         begin
           addr_t pool[$];
           int sets_of[$];
-          for (int k = 0; k < 16; k++) begin
-            int st = $urandom_range(cfg.sets - 1);
+          for (int k = 0; k < pool_sets; k++) begin
+            int st = (pool_sets < 16) ? k : $urandom_range(cfg.sets - 1);
             sets_of.push_back(st);
-            for (int i = 0; i < 4; i++) pool.push_back(cfg.line_in_set(ss, st, 8));
+            for (int i = 0; i < 2 * reuse_ways; i++) pool.push_back(cfg.line_in_set(ss, st, 8));
           end
           // reuse: a pool of twice the partition's ways per set, then a stream of fresh lines
           reuse_traffic(ss, reuse_part, pool, 3 * requests / 2, 0, sets_of);
