@@ -860,12 +860,15 @@ class fl_tests;
   task t_r9();
     real rate;
     real need;
+    int window = (cfg.mshrs < 8) ? 20000 : 2000;
     // misses hold an MSHR for the memory latency plus at most the 12-cycle fill window
     need = real'(cfg.mshrs) / real'(100 + 12 + 4);
     if (need > 0.75) need = 0.75;
     all_pf_fixed(0);
     settle();
-    miss_bandwidth_run(0, 2000, rate);
+    // Four MSHRs answer together, so a 2,000-cycle window can count a whole round less than the rate, which is more
+    // than the margin over the need. The formal build measures for ten times as long.
+    miss_bandwidth_run(0, window, rate);
     $display("review_r9: %.3f lines per cycle per slice with the MSHR pool saturated, need %.3f", rate, need);
     if (rate < need) env.error($sformatf("miss bandwidth %.3f below %.3f", rate, need));
   endtask
