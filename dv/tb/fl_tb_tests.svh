@@ -875,13 +875,14 @@ class fl_tests;
 
   // S1: a no-allocate read copies a buffered dirty line and leaves it
   task t_s1();
+    int no_ways_part = (cfg.parts > 2) ? 2 : 0;
     foreach (env.mem[s]) begin
       env.mem[s].aw_pct = 5;
       env.mem[s].lat_min = 200;
       env.mem[s].lat_max = 400;
     end
     env.part_write(1, PREG_WAYS, 32'h1);
-    env.part_write(2, PREG_WAYS, 32'h0);
+    env.part_write(no_ways_part, PREG_WAYS, 32'h0);
     all_pf_fixed(0);
     settle();
     for (int s = 0; s < cfg.slices; s++)
@@ -893,12 +894,12 @@ class fl_tests;
         env.wait_done(b);
         b = env.write(cfg.line_in_set(s, st), 0, 6, INCR, 2, 1);
         env.wait_done(b);
-        b = env.read(x, 0, 6, INCR, 3, 2);
+        b = env.read(x, 0, 6, INCR, 3, no_ways_part);
         env.wait_done(b);
-        b = env.write(x, 0, 6, INCR, 4, 2);
+        b = env.write(x, 0, 6, INCR, 4, no_ways_part);
         b.wstrb[0] = 64'hF0;
         b.compute();
-        b = env.read(x, 0, 6, INCR, 5, 2);
+        b = env.read(x, 0, 6, INCR, 5, no_ways_part);
       end
     env.drain();
     foreach (env.mem[s]) env.mem[s].aw_pct = 100;
