@@ -994,24 +994,31 @@ class fl_tests;
   // S5: one tenant's write-backs never stall another's
   task t_s5();
     int bound = 1500;
+    bit small_pools = (cfg.ways < 8);
+    int b_ways = small_pools ? cfg.ways / 2 : 4;
+    int b_wbbs = small_pools ? cfg.wbbs / 2 : 4;
+    int b_mshrs = small_pools ? cfg.mshrs / 4 : 4;
+    int b_lines = (b_wbbs < b_ways) ? b_wbbs : b_ways;
+    // the formal build's slave buffers the data of four write line requests, so A keeps two there to leave B room
+    int a_writes = small_pools ? 2 : 24;
     load_stop = 0;
     foreach (env.mem[s]) begin
       env.mem[s].lat_min = 3000;
       env.mem[s].lat_max = 3000;
     end
-    env.part_write(0, PREG_WAYS, 32'hF0);
-    env.part_write(1, PREG_WAYS, 32'h0F);
-    env.part_write(0, PREG_WB_MAX, cfg.wbbs - 4);
-    env.part_write(1, PREG_WB_MAX, 4);
-    env.part_write(0, PREG_MSHR_MAX, cfg.mshrs - 4);
-    env.part_write(1, PREG_MSHR_MAX, 4);
+    env.part_write(0, PREG_WAYS, ((32'h1 << b_ways) - 1) << b_ways);
+    env.part_write(1, PREG_WAYS, (32'h1 << b_ways) - 1);
+    env.part_write(0, PREG_WB_MAX, cfg.wbbs - b_wbbs);
+    env.part_write(1, PREG_WB_MAX, b_wbbs);
+    env.part_write(0, PREG_MSHR_MAX, cfg.mshrs - b_mshrs);
+    env.part_write(1, PREG_MSHR_MAX, b_mshrs);
     all_pf_fixed(0);
     settle();
     for (int s = 0; s < cfg.slices; s++) begin
       int st = $urandom_range(cfg.sets - 1);
       addr_t bl[$];
       // B's ways in one set hold dirty lines
-      for (int k = 0; k < 4; k++) bl.push_back(cfg.line_in_set(s, st));
+      for (int k = 0; k < b_lines; k++) bl.push_back(cfg.line_in_set(s, st));
       foreach (bl[k]) void'(env.write(bl[k], 0, 6, INCR, 12'h40, 1));
       env.tick(50);
       // A fills the write-back buffer with its own dirty evictions
@@ -1020,7 +1027,7 @@ class fl_tests;
           int sa = s;
           int n = 0;
           while (!load_stop && n < 400) begin
-            if (env.mst[sa].wr_out < 24) begin
+            if (env.mst[sa].wr_out < a_writes) begin
               void'(env.write(cfg.rand_line(sa), 0, 6, INCR, 12'h41, 0));
               n++;
             end
@@ -1030,7 +1037,7 @@ class fl_tests;
       join_none
       env.tick(800);
       // B's full-line write misses each evict one of its dirty lines
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < b_lines; k++) begin
         fl_burst w = env.write(cfg.line_in_set(s, st), 0, 6, INCR, 12'h42, 1);
         env.wait_done(w, 6000);
         if (w.done && w.t_done - w.t_addr > bound)
