@@ -1156,7 +1156,9 @@ class fl_tests;
     foreach (env.mem[s]) begin
       env.mem[s].lat_min = 100;
       env.mem[s].lat_max = 100;
-      env.mem[s].ar_pct = 20;
+      // With four MSHRs the stream's reads would mostly sit in memory with none waiting at the port, so memory
+      // takes reads more slowly there.
+      env.mem[s].ar_pct = (cfg.mshrs < 8) ? 2 : 20;
     end
     env.part_write(1, PREG_WAYS, 32'h0);
     env.part_write(1, PREG_WB_MAX, 1);
