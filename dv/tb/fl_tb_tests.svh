@@ -1219,17 +1219,18 @@ class fl_tests;
 
   // Fills the memory write tracker with no-allocate writes of the given
   // partition, whose B comes back only after `hold` cycles, and leaves two more
-  // entries behind them. The first of those sits in the send offer, which
-  // fl_mem cannot take while the tracker is full, so every later entry stays
-  // unsent and live in the buffer until the first B. t_free is the earliest
-  // cycle at which a B may arrive.
+  // entries behind them, or one where the buffer holds only two. The first of
+  // those sits in the send offer, which fl_mem cannot take while the tracker is
+  // full, so every later entry stays unsent and live in the buffer until the
+  // first B. t_free is the earliest cycle at which a B may arrive.
   task automatic block_write_port(int s, int part, int hold, output longint t_free);
     longint t0 = cycle;
     fl_burst last;
     env.mem[s].lat_min = hold;
     env.mem[s].lat_max = hold;
     env.mem[s].aw_pct = 100;
-    for (int k = 0; k < cfg.mwrs + 2; k++) last = full_write(cfg.rand_line(s), 12'h6E0, part);
+    int behind = (cfg.wbbs > 2) ? 2 : 1;
+    for (int k = 0; k < cfg.mwrs + behind; k++) last = full_write(cfg.rand_line(s), 12'h6E0, part);
     env.wait_done(last, 2000);
     while (env.mem[s].wr_id.num() < cfg.mwrs && cycle - t0 < 2000) env.tick();
     t_free = t0 + hold;
@@ -1350,9 +1351,10 @@ class fl_tests;
     int found_held = 0;
     int rounds = 0;
     int per_slice = (cfg.slices > 2) ? 2 : 6;
+    int block_part = (cfg.parts > 2) ? 2 : 1;
     env.set_memory(60, 60, 100);
     env.part_write(1, PREG_WAYS, 32'h0);
-    env.part_write(2, PREG_WAYS, 32'h0);
+    env.part_write(block_part, PREG_WAYS, 32'h0);
     all_pf_fixed(0);
     settle();
     start_aw_watch();
@@ -1368,7 +1370,7 @@ class fl_tests;
         longint t_free;
 
         // x waits unsent in the buffer behind a full write tracker
-        block_write_port(s, 2, hold, t_free);
+        block_write_port(s, block_part, hold, t_free);
         w = full_write(x, 12'h720, 1);
         env.wait_done(w, 2000);
         env.apb.wr(REG_MAINT_ADDR_LO, 32'(base) & 32'hFFFF_FFC0);
