@@ -107,7 +107,8 @@
     int raced = 0;
     int dropped = 0;
     int rounds = 0;
-    int per_slice = (cfg.slices > 2) ? 1 : 4;
+    bit few_mshrs = (cfg.mshrs < 8);
+    int per_slice = few_mshrs ? 24 : ((cfg.slices > 2) ? 1 : 4);
     env.set_memory(60, 60, 100, 1);
     all_pf_fixed(0);
     pf_fixed(0, 5);
@@ -141,7 +142,9 @@
         r = env.read(page, 0, 6, INCR, 12'h740, 0);
         r.expect_resp = OKAY;
         while (r.t_addr == 0) env.tick();
-        env.tick(2 + 3 * (s * per_slice + round) % 24);
+        // With four MSHRs the stream stops after two probes until a fill frees one, so there the command is moved
+        // across the whole miss to meet the next probes in the pipe.
+        env.tick(few_mshrs ? 2 + 5 * round : 2 + 3 * (s * per_slice + round) % 24);
 
         // t_cmd and t_busy are the cycles of the APB transfers, and a commit
         // record carries the cycle after its commit
