@@ -1424,7 +1424,11 @@ class fl_tests;
   task warm(ref addr_t ws[int][$], input int lines);
     for (int s = 0; s < cfg.slices; s++) begin
       ws[s] = {};
-      for (int k = 0; k < lines; k++) ws[s].push_back(cfg.rand_line(s));
+      // a set at a time where random lines would not fit
+      if (lines > cfg.sets * cfg.ways / 4)
+        for (int k = 0; k < lines && k < cfg.sets * cfg.ways; k++) ws[s].push_back(cfg.line_in_set(s, k % cfg.sets));
+      else
+        for (int k = 0; k < lines; k++) ws[s].push_back(cfg.rand_line(s));
       for (int k = 0; k < ws[s].size(); k++) void'(env.read(ws[s][k], 0, 6, INCR, rand_id(64), 0));
     end
     env.drain();
