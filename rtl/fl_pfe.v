@@ -413,7 +413,7 @@ module fl_pfe (
     end
   end
 
-  wire pq_insert = cand_valid_q & ~(|pq_dup);
+  wire pq_alloc = cand_valid_q & ~(|pq_dup);
 
   // range test of every queued line at once, so that a pick only selects a result
   reg [PQ_DEPTH-1:0] pq_in_range;
@@ -435,7 +435,7 @@ module fl_pfe (
       pq_dead_q <= {PQ_DEPTH{1'b0}};
     end else begin
       for (n = 0; n < PQ_DEPTH; n = n + 1) begin
-        if (pq_insert && pq_free_idx == n[PQ_W-1:0]) pq_dead_q[n] <= cand_in_range;
+        if (pq_alloc && pq_free_idx == n[PQ_W-1:0]) pq_dead_q[n] <= cand_in_range;
         else if (pq_in_range[n]) pq_dead_q[n] <= 1'b1;
       end
     end
@@ -468,6 +468,9 @@ module fl_pfe (
   wire [PQ_DEPTH-1:0] pq_orphan = pq_idle & ~pq_gone;
   wire cand_adopt = cand_valid_q & (|(pq_dup & pq_orphan));
   wire adopt_push = cand_adopt & (pq_state_q[dup_idx*2+:2] == PQ_HOLD);
+
+  // entries that join the send order
+  wire pq_insert = pq_alloc | adopt_push;
 
   // With nothing left to send and a ready stream held back by a full queue, one held line of a
   // partition without a token is dropped. Lines of a dry partition are left to the dry drop, so
@@ -541,7 +544,7 @@ module fl_pfe (
       sendq_count_q <= {PQ_CNT_W{1'b0}};
     end else begin
       for (n = 0; n < PQ_DEPTH; n = n + 1) begin
-        if (pq_insert && pq_free_idx == n[PQ_W-1:0]) pq_state_q[n*2+:2] <= PQ_WAIT;
+        if (pq_alloc && pq_free_idx == n[PQ_W-1:0]) pq_state_q[n*2+:2] <= PQ_WAIT;
         else if (pq_pop && head_idx == n[PQ_W-1:0])
           pq_state_q[n*2+:2] <= pop_drop ? PQ_FREE : pop_park ? PQ_HOLD : PQ_SENT;
         else if (hold_take && hold_idx == n[PQ_W-1:0])
@@ -552,16 +555,15 @@ module fl_pfe (
         else if (share_drop && share_idx == n[PQ_W-1:0]) pq_state_q[n*2+:2] <= PQ_FREE;
         else if (adopt_push && dup_idx == n[PQ_W-1:0]) pq_state_q[n*2+:2] <= PQ_WAIT;
       end
-      pq_count_q <= pq_count_q + {{(PQ_CNT_W - 1) {1'b0}}, pq_insert} - pq_released;
-      if (pq_insert || adopt_push) sendq_tail_q <= sendq_tail_q + 1'b1;
+      pq_count_q <= pq_count_q + {{(PQ_CNT_W - 1) {1'b0}}, pq_alloc} - pq_released;
+      if (pq_insert) sendq_tail_q <= sendq_tail_q + 1'b1;
       if (pq_pop) sendq_head_q <= sendq_head_q + 1'b1;
-      sendq_count_q <= sendq_count_q + {{(PQ_CNT_W - 1) {1'b0}}, pq_insert | adopt_push} -
-          {{(PQ_CNT_W - 1) {1'b0}}, pq_pop};
+      sendq_count_q <= sendq_count_q + {{(PQ_CNT_W - 1) {1'b0}}, pq_insert} - {{(PQ_CNT_W - 1) {1'b0}}, pq_pop};
     end
   end
 
   always @(posedge clk) begin
-    if (pq_insert) begin
+    if (pq_alloc) begin
       pq_addr_q[pq_free_idx*LA_W+:LA_W] <= cand_addr_q;
       pq_part_q[pq_free_idx*PART_W+:PART_W] <= cand_part_q;
       pq_pipe_q[pq_free_idx] <= cand_set[0];
