@@ -2218,13 +2218,27 @@ class fl_tests;
     end
   endtask
 
+  // In an address space too small for regions, the reuse partition's stream walks the upper half in order and
+  // the accuracy partition keeps to the lower half. Random fresh lines there meet resident lines often enough
+  // to keep the stream's reuse from falling to a phase reset.
+  bit thr_halves;
+
+  function addr_t lower_half(addr_t a);
+    if (thr_halves) a[cfg.pa_w-1] = 1'b0;
+    return a;
+  endfunction
+
   // full-line writes and some reads over a few sets per slice; fresh lines only when streaming
-  task reuse_traffic(int s, int part, addr_t pool[$], int requests, bit stream, int sets_of[$]);
+  task reuse_traffic(int s, int part, addr_t pool[$], int requests, bit stream, int sets_of[$], addr_t walk[$]);
     int sent = 0;
+    int step = 0;
     while (sent < requests) begin
       if (env.mst[s].outstanding() < 24) begin
         addr_t a;
-        if (stream) a = cfg.line_in_set(s, sets_of[$urandom_range(sets_of.size() - 1)], 8);
+        if (stream && walk.size() > 0) begin
+          a = walk[step];
+          step = (step + 1) % walk.size();
+        end else if (stream) a = cfg.line_in_set(s, sets_of[$urandom_range(sets_of.size() - 1)], 8);
         else a = pool[$urandom_range(pool.size() - 1)];
         if ($urandom_range(3) == 0) void'(env.read(a, 0, 6, INCR, rand_id(32), part));
         else void'(env.write(a, 0, 6, INCR, rand_id(32), part));
@@ -2236,7 +2250,7 @@ class fl_tests;
   // reads through whole pages in order, or single reads of fresh lines
   task accuracy_traffic(int s, int part, int lines, bit sequential);
     int sent = 0;
-    addr_t page = cfg.rand_line(s, 9) & ~48'hFFF;
+    addr_t page = lower_half(cfg.rand_line(s, 9) & ~48'hFFF);
     int index = 0;
     while (sent < lines) begin
       if (env.mst[s].outstanding() < 8) begin
@@ -2246,9 +2260,9 @@ class fl_tests;
           index++;
           if (index == 64) begin
             index = 0;
-            page = cfg.rand_line(s, 9) & ~48'hFFF;
+            page = lower_half(cfg.rand_line(s, 9) & ~48'hFFF);
           end
-        end else a = cfg.rand_line(s, 10);
+        end else a = lower_half(cfg.rand_line(s, 10));
         void'(env.read(a, 0, 6, INCR, rand_id(32), part));
         sent++;
       end else env.tick();
@@ -2263,6 +2277,7 @@ class fl_tests;
     int reuse_ways = two_parts ? cfg.ways / 2 : 2;
     int pool_sets = (cfg.sets < 16) ? cfg.sets : 16;
     int requests = 4 * floor;
+    thr_halves = (cfg.pa_w < 48);
     env.set_memory(10, 40, 100);
     env.set_backpressure(100, 100);
     all_pf_fixed(0);
@@ -2293,15 +2308,19 @@ class fl_tests;
         begin
           addr_t pool[$];
           int sets_of[$];
+          addr_t walk[$];
           for (int k = 0; k < pool_sets; k++) begin
             int st = (pool_sets < 16) ? k : $urandom_range(cfg.sets - 1);
             sets_of.push_back(st);
             for (int i = 0; i < 2 * reuse_ways; i++) pool.push_back(cfg.line_in_set(ss, st, 8));
           end
+          if (thr_halves)
+            for (addr_t a = addr_t'(1) << (cfg.pa_w - 1); a < (addr_t'(1) << cfg.pa_w); a += 64)
+              if (cfg.slice_of(a) == ss && !(a inside {pool})) walk.push_back(a);
           // reuse: a pool of twice the partition's ways per set, then a stream of fresh lines
-          reuse_traffic(ss, reuse_part, pool, 3 * requests / 2, 0, sets_of);
-          reuse_traffic(ss, reuse_part, pool, 3 * requests, 1, sets_of);
-          reuse_traffic(ss, reuse_part, pool, requests, 0, sets_of);
+          reuse_traffic(ss, reuse_part, pool, 3 * requests / 2, 0, sets_of, walk);
+          reuse_traffic(ss, reuse_part, pool, 3 * requests, 1, sets_of, walk);
+          reuse_traffic(ss, reuse_part, pool, requests, 0, sets_of, walk);
           traffic_done++;
         end
         begin
