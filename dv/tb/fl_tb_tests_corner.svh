@@ -287,6 +287,7 @@
   task t_retained_poison();
     bit ok;
     int rounds = 0;
+    int last_set = -1;
     need_injector(ok);
     if (!ok) return;
     env.set_memory(40, 40, 100);
@@ -300,7 +301,9 @@
     // so that build runs the set/way variant in one slice.
     for (int s = 0; s < ((cfg.slices > 2) ? 1 : cfg.slices); s++)
       for (int by_release = 0; by_release < ((cfg.slices > 2) ? 1 : 2); by_release++) begin
-        int st = $urandom_range(cfg.sets - 1);
+        // the closing read adopts the line again, so the second round of a slice takes another set
+        int st = (by_release == 0) ? $urandom_range(cfg.sets - 1) :
+                                     (last_set + 1 + $urandom_range(cfg.sets - 2)) % cfg.sets;
         addr_t l = cfg.line_in_set(s, st);
         int word = $urandom_range(7);
         int way;
@@ -310,6 +313,7 @@
         bit [31:0] count0;
         fl_burst b;
         fl_set ms;
+        last_set = st;
 
         // l is adopted at its allocation and made dirty
         b = full_write(l, 12'h750, 1);
@@ -328,8 +332,11 @@
         // replacement takes the other way every time
         env.model.log_allocs = 1;
         first = env.model.alloc_log.size();
+        // a full-line write of l itself would clear its poison
         for (int k = 0; k < 6; k++) begin
-          b = full_write(cfg.line_in_set(s, st), 12'h752, 1);
+          addr_t other;
+          do other = cfg.line_in_set(s, st); while (other == l);
+          b = full_write(other, 12'h752, 1);
           env.wait_done(b, 2000);
         end
         for (int j = first; j < env.model.alloc_log.size(); j++)
@@ -349,7 +356,9 @@
         if (by_release) begin
           env.maint(MOP_RELEASE_PART, 1);
           for (int k = 0; k < 6 && env.model.get_set(s, st).find(l >> 6) >= 0; k++) begin
-            b = full_write(cfg.line_in_set(s, st), 12'h754, 1);
+            addr_t other;
+            do other = cfg.line_in_set(s, st); while (other == l);
+            b = full_write(other, 12'h754, 1);
             env.wait_done(b, 2000);
           end
         end else begin
