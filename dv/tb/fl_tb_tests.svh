@@ -29,8 +29,9 @@ class fl_tests;
       "perf_miss_random", "perf_stream", "perf_isolation", "review_r9", "review_r10": return 300000;
       "prefetch_stream", "way_masks": return 600000;
       "throttle", "maintenance": return 400000;
+      // twice the budget in the formal build, whose four MSHRs stretched a run to 1.11 million cycles at seed 12
       "random_config_a", "random_config_b", "random_config_c", "random_config_errors", "random_config_large":
-      return 1000000;
+      return (build == 2) ? 2000000 : 1000000;
       "reset_all_work": return 400000;
       "scrub_errors": return 1500000;
       "scrub_walk_progress": return 800000;
