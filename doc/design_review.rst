@@ -29,8 +29,15 @@ M4 come from the review of a change that gives range maintenance a fixed start
 and end as seen by the prefetcher. Both reviews worked from the specification,
 the microarchitecture manual and the change alone. Rows N1 to N3 were found by
 the reference model's tests and by the second of those reviews, and rows N4 and
-N5 by the review of their fixes. Row Q1 was found by ``random_config_c`` and is
-not fixed.
+N5 by the review of their fixes. Row Q1 was found by ``random_config_c``. Rows
+Q2 to Q7 come from the review of its fix, the quota wait, which worked from the
+specification, the microarchitecture manual and the change alone. A second
+version of that change, which refused the partition's new misses at the MSHR
+owner in rounds instead of holding them at the slave, was reviewed as well and
+not built, because its review found a lost wake when a round ended while a
+refused line was in the pipe and a retry priority that lines refused on the
+write-back room could hold. Rows N6 to N9 come from the review of the fix of
+N4.
 
 .. list-table::
    :header-rows: 1
@@ -354,19 +361,59 @@ not fixed.
        windows they can fill the shared 16-entry prefetch queue and pause the
        streams of every other partition.
      - Performance (isolation)
-     - Not fixed. The prefetcher sees only whether a partition has a token,
-       and counting its queued lines against the tokens needs the count at a
-       new slice port. Listed as a known issue.
-     - None
+     - A waiting line of a partition without a token is dropped without a
+       probe when a ready stream of another partition finds the queue full
+       and nothing queued can be sent, and a stream's copy of a line that
+       waits for a partition without a token takes over its entry. The
+       specification gives the drop as a free outcome. Before the fix a
+       partition's stream took 290 to 626 cycles beside such lines in
+       ``pf_token_share`` against 174 alone, and after it 176 to 182.
+     - ``pf_token_share`` (small build, seeds 11 to 13), the prefetcher's
+       unit test (token share case), prefetcher checker ``a_share_drop``
    * - N5
      - With the fixed bound gone, the occupancy checker builds its count from
        the same events as the design, so a spurious or repeated allocation
        event is not caught by it.
      - Verification gap
      - Not fixed in the checker. The reference model catches it wherever a
-       test reads OCCUPANCY. Listed as a known issue.
+       test reads OCCUPANCY, and the testbench bounds each slice's sum of
+       OCCUPANCY counts by SETS x WAYS plus the UEs of its ERR_COUNT wherever
+       it reads them with no traffic running. What stays unchecked is listed
+       as a known issue.
      - The register check at the end of every top-level test, which reads
        OCCUPANCY
+   * - N6
+     - The first version of the N4 fix dropped on any full queue. A stream
+       held back by the MSHRs keeps the queue full, so it took another
+       partition's waiting lines with nothing gained.
+     - Performance
+     - The drop fires only when nothing queued can be sent.
+     - The prefetcher's unit test (MSHR-bound case), ``a_share_drop``
+   * - N7
+     - A waiting line of a partition without a token suppresses another
+       stream's copy of the same line as a duplicate and is then dropped, so
+       neither partition prefetches the line.
+     - Performance
+     - The stream's copy takes over the waiting entry. The same case with
+       the line already in flight as a probe remains and is listed as a known
+       issue.
+     - The prefetcher's unit test (takeover case), ``a_adopt_part``,
+       ``a_adopt_send``
+   * - N8
+     - The specification still said that a paused stream loses nothing and
+       that waiting lines count as duplicates until their partition's next
+       token.
+     - Documentation
+     - Both sentences restate the drop as a free outcome.
+     - None
+   * - N9
+     - That no queue entry is released twice in one cycle rested on timings
+       of the dry drop and the hold pick that the manual did not state.
+     - Documentation
+     - The manual lists every way an entry leaves the queue, and dead held
+       lines leave by the share drop. A unit case with a share drop in the
+       cycle a dry span ends was not written.
+     - The prefetcher's unit test (dead lines case), checker ``a_queue``
    * - Q1
      - A read burst of a partition with MSHR_MAX 1 has its lines refused on
        the quota. Every MSHR release wakes every parked request, but new
@@ -375,9 +422,71 @@ not fixed.
        traffic of the partition a line can wait without bound (one read
        waited about 20,800 cycles until a register write raised the quota).
      - Starvation
-     - Not fixed. Candidate rules are to keep a freed quota slot for the
-       partition's oldest refused demand line, or to give a woken retry
-       precedence over new requests of its partition. Either needs a review.
-       Listed as a known issue.
-     - ``random_config_c`` (small build, seed 11), which fails on the slice
-       checker's answer bound
+     - A demand line refused on MSHR_MAX is marked until it commits, and
+       while a line of a partition is marked the slave offers none of the
+       partition's new line requests to the tag pipes and the partition's
+       prefetches allocate no MSHR (Quota wait in the specification). Before
+       the fix ``quota_wait`` saw an old line wait 16,226 cycles against its
+       bound of 3,866, and after it at most 1,008 (seeds 11 to 13).
+     - ``random_config_c`` (small build, seed 11) and ``quota_wait``
+   * - Q2
+     - During a wait, a held partial write of the waiting partition and a
+       younger write of another partition to the same line. The same-line
+       rule keeps the younger write behind the held one, so the other
+       partition's write waits for the whole quota wait.
+     - Isolation
+     - A held write is offered to its tag pipe when a younger write of
+       another partition to its line waits behind it. Full-line writes, which
+       need no MSHR, are never held.
+     - The slave's unit test (quota section)
+   * - Q3
+     - Every MSHR release wakes every parked line, and retries were taken
+       lowest reorder index first, one in four slots while new lines are
+       ready. Lines of another partition at its quota circulate in the low
+       entries, so a marked line in a higher entry is never retried, its
+       partition's wait never ends, and every new line of that partition is
+       held for good.
+     - Hang
+     - A line refused on the quota wakes only on a release of its own
+       partition, also one in its commit cycle, and retries are picked
+       round-robin, so a woken line is offered within one pass over the
+       buffer.
+     - ``quota_wait``, the slave's unit test, the slave checker
+   * - Q4
+     - The waiting partition's MSHRs are prefetches whose reads wait behind
+       other partitions' demand reads at the memory read picker. No MSHR of
+       the partition is released while memory is busy, so its wait has no
+       bound.
+     - Hang (isolation)
+     - While a partition waits, its prefetch MSHRs are offered to memory in
+       demand order.
+     - The MSHR unit test, the MSHR checker
+   * - Q5
+     - Held read bursts stay in the eight split slots and block every other
+       partition's AR, and held writes fill the write slots.
+     - Isolation
+     - A read burst of a waiting partition is split as usual and each held
+       line waits in its reorder entry, so the split slots are free. Held
+       partial writes still keep their write slots, which the specification
+       states. That a waiting partition can fill the reorder buffer or the
+       write slots is listed as a known issue.
+     - ``quota_wait`` (the control partition's reads stay within their bound)
+   * - Q6
+     - The proposed text gave no window for the wait and left held hits of
+       the partition inside the 2,000-cycle entry bound of Commit, which a
+       wait can exceed. The commit monitor gives no refusal cause, so the
+       reference model cannot check the wait.
+     - Rule broken (documentation)
+     - The specification states the window (from the third cycle after the
+       refusing commit to the third cycle after the last marked line's
+       commit) and takes held line requests out of the entry bound. The
+       slave's checker checks the window. The monitor's refusal cause is not
+       added and is listed as a known issue.
+     - The slave checker, ``quota_wait``
+   * - Q7
+     - A miss whose dirty victim is refused on its partition's WB_MAX can be
+       overtaken by the partition's newer misses in the same way as Q1.
+     - Starvation
+     - Not fixed. The quota wait covers MSHR_MAX only. Listed as a known
+       issue.
+     - None
