@@ -113,6 +113,11 @@ module tb_lib_ram #(
           p_we = 1'b0;
         end
       endcase
+      // a two-row ram can be written whole before its first read, so the first cycle reads
+      if (n == 0) begin
+        p_en = 1'b1;
+        p_we = 1'b0;
+      end
       p_addr  = rand_addr();
       p_wdata = rand_word();
 
