@@ -113,7 +113,8 @@
     rc_phase_ops = 0;
     while (!rc_stop) begin
       env.tick($urandom_range(600, 200));
-      if (!rc_stop && $urandom_range(1) == 0) random_maint();
+      // a large-build phase can end within a few waits, so its first chance always takes an op
+      if (!rc_stop && (rc_phase_ops == 0 || $urandom_range(1) == 0)) random_maint();
     end
     rc_maint_busy = 0;
   endtask
