@@ -2,38 +2,122 @@ set clock_period 2222
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# port delays count from a virtual clock of the same waveform, because a neighbour's registers
-# sit on the same balanced tree; layout counts these delays from the clock's arrival at the
-# unit's earliest and latest register, so that port paths are not charged with the tree twice
+# port delays count from a virtual clock of the same waveform, so that both ends of a crossing
+# count from the clock edge at their own registers; the units sit on one balanced tree, and a
+# delay on the real clock would charge the sender with its insertion delay and credit the
+# receiver with it
 create_clock -name clk_ports -period $clock_period
 
-# port budgets in ps
-# the interconnect registers each channel at its own edge and keeps 30% of the cycle for the wire
+# unit boundaries in ps
+# a registered output is valid at boundary_valid after the edge at the sender's registers, and
+# reaches the receiver boundary_wire later
+set boundary_valid 250
+set boundary_wire 300
+set boundary_arrival [expr {$boundary_valid + $boundary_wire}]
+
+# the interconnect, the memory network and the APB bridge register each channel at their own
+# edge and keep 30% of the cycle for the wire
 set interconnect_max 667
-# the memory network toward the DDR controllers does the same
 set memory_max 667
-# the APB bridge is a register stage outside the cache, with the same wire share
 set apb_max 667
-# inside the design a neighbour launches or captures from its own register close by
-set local_max 400
-# the launching register's clock-to-output at the fast corner with a short wire
+
+# hold: the launching register's clock-to-output at the fast corner with a short wire, and the
+# capturing register's hold plus skew between the two trees
 set input_min 50
-# hold of the capturing register plus skew between the two clock trees, so outputs must stay 50 ps
 set output_min -50
 
-proc port_budget {name} {
-  global interconnect_max memory_max apb_max local_max
+# exception pairs: sender unit and port, receiver unit and port, the time at which the sender's
+# output is valid and the time at which the receiver's input arrives, both counted from the edge
+# at the unit's own registers; the receiver's share is the period less its arrival, and the wire
+# gets at least boundary_wire in between
+# fl_top stands for the APB decode on the far side of the slice's register ports
+set boundary_exceptions {
+}
+
+proc design_name {} {
+  set design [current_design]
+  if {[catch {get_name $design} name]} {
+    set name $design
+  }
+  return $name
+}
+
+# exception times of the design's own ports, the tightest where a port has several pairs
+proc exception_times {design} {
+  global boundary_exceptions boundary_wire clock_period
+  set times [dict create]
+  foreach pair $boundary_exceptions {
+    lassign $pair sender receiver valid arrival
+    if {$arrival - $valid < $boundary_wire || $arrival > $clock_period} {
+      error "fl.sdc: the split of $sender -> $receiver leaves the wire less than $boundary_wire ps"
+    }
+    lassign [split $sender .] sender_unit sender_port
+    lassign [split $receiver .] receiver_unit receiver_port
+    set slice_side [expr {$design eq "fl_slice"}]
+    if {$sender_unit eq $design || ($slice_side && $receiver_unit eq "fl_top")} {
+      set key output,$sender_port
+      if {![dict exists $times $key] || [dict get $times $key] > $valid} {
+        dict set times $key $valid
+      }
+    }
+    if {$receiver_unit eq $design || ($slice_side && $sender_unit eq "fl_top")} {
+      set key input,$receiver_port
+      if {![dict exists $times $key] || [dict get $times $key] < $arrival} {
+        dict set times $key $arrival
+      }
+    }
+  }
+  return $times
+}
+
+# bus bits take the budget of their bus
+proc bus_name {name} {
+  regsub {\[[0-9]+\]$} $name "" name
+  return $name
+}
+
+proc input_budget {design times name} {
+  global interconnect_max memory_max apb_max boundary_arrival
+  if {$design eq "fl_top"} {
+    if {[regexp {^(s_|m_)} $name]} {
+      return $interconnect_max
+    }
+    return $apb_max
+  }
+  if {[dict exists $times input,[bus_name $name]]} {
+    return [dict get $times input,[bus_name $name]]
+  }
   if {[string match s_* $name]} {
     return $interconnect_max
   }
   if {[string match m_* $name]} {
     return $memory_max
   }
-  if {[regexp {^p(sel|enable|write|addr|wdata|strb|prot|ready|rdata|slverr)} $name]} {
-    return $apb_max
-  }
-  return $local_max
+  return $boundary_arrival
 }
+
+proc output_valid {design times name} {
+  global interconnect_max memory_max apb_max boundary_valid clock_period
+  if {$design eq "fl_top"} {
+    if {[regexp {^(s_|m_)} $name]} {
+      return [expr {$clock_period - $interconnect_max}]
+    }
+    return [expr {$clock_period - $apb_max}]
+  }
+  if {[dict exists $times output,[bus_name $name]]} {
+    return [dict get $times output,[bus_name $name]]
+  }
+  if {[string match s_* $name]} {
+    return [expr {$clock_period - $interconnect_max}]
+  }
+  if {[string match m_* $name]} {
+    return [expr {$clock_period - $memory_max}]
+  }
+  return $boundary_valid
+}
+
+set design [design_name]
+set times [exception_times $design]
 
 # data ports
 foreach port [all_inputs] {
@@ -41,12 +125,12 @@ foreach port [all_inputs] {
   if {$name eq "clk"} {
     continue
   }
-  set_input_delay -clock clk_ports -max [port_budget $name] $port
+  set_input_delay -clock clk_ports -max [input_budget $design $times $name] $port
   set_input_delay -clock clk_ports -min $input_min $port
 }
 foreach port [all_outputs] {
   set name [get_full_name $port]
-  set_output_delay -clock clk_ports -max [port_budget $name] $port
+  set_output_delay -clock clk_ports -max [expr {$clock_period - [output_valid $design $times $name]}] $port
   set_output_delay -clock clk_ports -min $output_min $port
 }
 
