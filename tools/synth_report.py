@@ -186,6 +186,21 @@ def trial_limit(lines):
             print(f"note: a trial, arrays of up to {match.group(1)} bits were built from flops")
 
 
+def read_alone(path):
+    """Figures of one run of a module alone: estimate and its worst listed path."""
+    lines, sections = read_log(path)
+    trial_limit(lines)
+    need_sections(path, sections, ["results", "estimate", "memories", "cells", "end"])
+    check_lines(path, "results", sections["results"], [])
+    check_lines(path, "memories", sections["memories"], [])
+    estimate = estimate_figures(path, lines)
+    paths = estimate_paths(path, sections)
+    latest_path(path, lines)
+    if not paths:
+        raise ReportError(f"{path}: the estimate shows no path")
+    return estimate, paths
+
+
 def check_slice(args):
     units = args.units.split()
     lines, sections = read_log(args.slice)
@@ -197,12 +212,14 @@ def check_slice(args):
     latest = latest_path(args.slice, lines)
     paths = estimate_paths(args.slice, sections)
     _, slice_total, slice_macros, slice_registers = totals(args.slice, sections, "fl_slice")
+    # each unit must stand as a block in the slice run; its paths there follow guessed port shares
     worst = {}
     for path in paths:
         worst.setdefault(path["module"], path)
     missing = [unit for unit in units + ["fl_slice"] if unit not in worst]
     if missing:
         raise ReportError(f"{args.slice}: the estimate shows no path of {' '.join(missing)}")
+    wires = worst["fl_slice"]
 
     top_lines, top_sections = read_log(args.top)
     need_sections(args.top, top_sections, ["results", "estimate", "cells", "end"])
@@ -212,6 +229,11 @@ def check_slice(args):
     _, top_total, top_macros, top_registers = totals(args.top, top_sections, "fl_top")
     # the slices are boxes in the top run, one cell each
     top_cells = top_total["cells"] - top_total["types"].get("fl_slice", 0)
+
+    alone = {}
+    for unit in units:
+        alone[unit] = read_alone(f"{args.unit_dir}/{unit}.log")
+    flat_estimate, flat_paths = read_alone(args.flat)
 
     slices = args.slices
     print(f"slice: {slice_total['cells']} cells, area {slice_total['area']:.1f} um2, "
@@ -225,21 +247,39 @@ def check_slice(args):
     print("whole build macros: " + ", ".join(
         f"{count * slices + top_macros.get(name, 0)} {name}" for name, count in sorted(slice_macros.items())))
 
-    print("worst slack of each unit by the estimate, ps (fl_slice: wires between the units):")
-    for unit in units + ["fl_slice"]:
-        path = worst[unit]
-        print(f"  {unit:9s} {path['slack']:9.1f}  {path['start']} -> {path['end']}")
+    print("worst slack by the estimate, ps (each unit alone under its port budgets, the wires between "
+          "the units and the slice with its units as blocks, the flat slice):")
+    rows = []
+    for unit in units:
+        unit_estimate, unit_paths = alone[unit]
+        rows.append((unit, unit_estimate["slack"], unit_paths[0]))
+    rows.append(("wires", wires["slack"], wires))
+    rows.append(("slice", estimate["slack"], None))
+    rows.append(("flat", flat_estimate["slack"], flat_paths[0]))
+    for name, slack, path in rows:
+        where = f"{path['start']} -> {path['end']}" if path else "units as blocks"
+        print(f"  {name:9s} {slack:9.1f}  {where}")
     start, end, borders = latest
-    print(f"latest path of the whole slice: {start} -> {end}, over {borders} unit borders")
-    print_paths(paths, 10)
+    print(f"latest path of the slice with its units as blocks: {start} -> {end}, over {borders} unit borders")
 
-    failing = [unit for unit in units + ["fl_slice"] if worst[unit]["slack"] < 0]
+    print("worst paths of each unit alone, slack in ps:")
+    for unit in units:
+        for path in alone[unit][1][:3]:
+            print(f"  {path['slack']:9.1f}  {unit:9s} {path['start']} -> {path['end']}")
+    print("worst wires between the units, slack in ps:")
+    for path in [path for path in paths if path["module"] == "fl_slice"][:4]:
+        print(f"  {path['slack']:9.1f}  {path['start']} -> {path['end']}")
+    print("worst paths of the flat slice, slack in ps:")
+    for path in flat_paths[:6]:
+        print(f"  {path['slack']:9.1f}  {path['start']} -> {path['end']}")
+
+    failing = [name for name, slack, _ in rows if slack < 0]
     if top_estimate["slack"] < 0:
-        failing.append("fl_top")
-    if estimate["slack"] < 0 or failing:
-        print(f"synthesis FAILED: negative slack by the estimate in: {' '.join(failing) or 'fl_slice'}")
+        failing.append("top")
+    if failing:
+        print(f"synthesis FAILED: negative slack by the estimate in: {' '.join(failing)}")
         return 1
-    print("synthesis: every unit meets the clock by the estimate")
+    print("synthesis: every unit, the wires, the slice and the flat slice meet the clock by the estimate")
     return 0
 
 
@@ -268,13 +308,15 @@ def main():
     parser.add_argument("--top", help="log of the top run, slices as boxes")
     parser.add_argument("--slices", type=int, default=1, help="slices in the build")
     parser.add_argument("--units", default="", help="unit modules of the slice")
+    parser.add_argument("--unit-dir", help="folder of the logs of each unit alone")
+    parser.add_argument("--flat", help="log of the flat slice")
     parser.add_argument("--unit", help="log of a run of one unit")
     args = parser.parse_args()
     try:
         if args.unit:
             return check_unit(args)
-        if not (args.slice and args.top):
-            parser.error("give --slice and --top, or --unit")
+        if not (args.slice and args.top and args.unit_dir and args.flat):
+            parser.error("give --slice, --top, --unit-dir and --flat, or --unit")
         return check_slice(args)
     except ReportError as error:
         print(f"synthesis report: {error}")
