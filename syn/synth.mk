@@ -43,12 +43,27 @@ endef
 
 .PHONY: synth synth-unit test-macros
 
-# the slice is built once with its units as blocks, then the top with the slices as boxes
-synth:
-	$(call synth_run,fl_slice,$(SYNTH_UNITS),,$(SYNTH_DIR)/fl_slice.log)
-	$(call synth_run,fl_top,,fl_slice,$(SYNTH_DIR)/fl_top.log)
-	@$(synth_check_cmd) --slice $(SYNTH_DIR)/fl_slice.log --top $(SYNTH_DIR)/fl_top.log \
-	  --slices $(SLICE_COUNT_$(BUILD)) --units "$(SYNTH_UNITS)" > $(SYNTH_DIR)/summary.txt; \
+# the slice with its units as blocks, the top with the slices as boxes, every unit alone under
+# its own port budgets, and the flat slice; the units' figures come from their own runs, because
+# the shares that the block run gives to a unit's ports are guessed from the whole slice
+SYNTH_SLICE_LOG = $(SYNTH_DIR)/fl_slice.log
+SYNTH_TOP_LOG = $(SYNTH_DIR)/fl_top.log
+SYNTH_UNIT_LOGS = $(SYNTH_UNITS:%=$(SYNTH_DIR)/unit/%.log)
+SYNTH_FLAT_LOG = $(SYNTH_DIR)/unit/fl_slice.log
+
+$(SYNTH_SLICE_LOG): FORCE
+	$(call synth_run,fl_slice,$(SYNTH_UNITS),,$@)
+
+$(SYNTH_TOP_LOG): FORCE
+	$(call synth_run,fl_top,,fl_slice,$@)
+
+$(SYNTH_UNIT_LOGS) $(SYNTH_FLAT_LOG): $(SYNTH_DIR)/unit/%.log: FORCE
+	$(call synth_run,$*,,,$@)
+
+synth: $(SYNTH_SLICE_LOG) $(SYNTH_TOP_LOG) $(SYNTH_UNIT_LOGS) $(SYNTH_FLAT_LOG)
+	@$(synth_check_cmd) --slice $(SYNTH_SLICE_LOG) --top $(SYNTH_TOP_LOG) \
+	  --slices $(SLICE_COUNT_$(BUILD)) --units "$(SYNTH_UNITS)" --unit-dir $(SYNTH_DIR)/unit \
+	  --flat $(SYNTH_FLAT_LOG) > $(SYNTH_DIR)/summary.txt; \
 	  status=$$?; cat $(SYNTH_DIR)/summary.txt; exit $$status
 
 # one module alone, flat, with the stages beside its netlist for the equivalence check
