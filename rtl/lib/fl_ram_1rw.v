@@ -65,7 +65,6 @@ module fl_ram_1rw #(
       wire [          SEL_W-1:0] tile_sel;
       wire [          ROW_W-1:0] tile_wdata;
       wire [ROW_TILES*ROW_W-1:0] tile_rdata;
-      reg  [          SEL_W-1:0] tile_sel_q;
 
       // address split
       if (ADDR_W > MACRO_AW) begin : g_split
@@ -122,27 +121,40 @@ module fl_ram_1rw #(
         end
       end
 
-      // the select follows every access, so that read data after a write come from the written
-      // tile and stay unknown, as in the flop model
-      always @(posedge clk) begin
-        if (en) begin
-          tile_sel_q <= tile_sel;
-        end
-      end
+      // read select per column tile
+      if (ROW_TILES == 1) begin : g_one_row
+        assign rdata = tile_rdata[WIDTH-1:0];
+      end else begin : g_rows
+        // each column tile keeps its own copy of the select, kept apart in synthesis, because one
+        // register fanned out to the whole row took about 420 ps of buffering in the large tag bank;
+        // the copies follow every access, so that read data after a write come from the written tile
+        // and stay unknown, as in the flop model
+        for (col = 0; col < COL_TILES; col = col + 1) begin : g_sel
+          localparam integer COL_LOW = col * MACRO_WIDTH;
+          localparam integer COL_BITS = (WIDTH - COL_LOW < MACRO_WIDTH) ? WIDTH - COL_LOW : MACRO_WIDTH;
 
-      reg     [WIDTH-1:0] tile_rdata_mux;
-      integer             tile;
+          (* keep = "true" *) reg [SEL_W-1:0] tile_sel_q;
+          reg     [COL_BITS-1:0] tile_rdata_mux;
+          integer                tile;
 
-      always @(*) begin
-        tile_rdata_mux = tile_rdata[WIDTH-1:0];
-        for (tile = 1; tile < ROW_TILES; tile = tile + 1) begin
-          if (tile_sel_q == tile) begin
-            tile_rdata_mux = tile_rdata[tile*ROW_W+:WIDTH];
+          always @(posedge clk) begin
+            if (en) begin
+              tile_sel_q <= tile_sel;
+            end
           end
+
+          always @(*) begin
+            tile_rdata_mux = tile_rdata[COL_LOW+:COL_BITS];
+            for (tile = 1; tile < ROW_TILES; tile = tile + 1) begin
+              if (tile_sel_q == tile) begin
+                tile_rdata_mux = tile_rdata[tile*ROW_W+COL_LOW+:COL_BITS];
+              end
+            end
+          end
+
+          assign rdata[COL_LOW+:COL_BITS] = tile_rdata_mux;
         end
       end
-
-      assign rdata = tile_rdata_mux;
     end
   endgenerate
 `endif

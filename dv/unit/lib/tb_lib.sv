@@ -1,6 +1,6 @@
 module tb_lib;
 
-  localparam int PARTS = 13;
+  localparam int PARTS = 14;
 
   logic             clk = 1'b0;
   logic [PARTS-1:0] done;
@@ -95,6 +95,16 @@ module tb_lib;
       .clk   (clk),
       .done  (done[10]),
       .errors(errors[10])
+  );
+
+  // rows and columns of macros, with a part-filled last column
+  tb_lib_ram #(
+      .DEPTH(512),
+      .WIDTH(300)
+  ) u_ram_tiled (
+      .clk   (clk),
+      .done  (done[13]),
+      .errors(errors[13])
   );
 
   tb_lib_sync u_sync (
