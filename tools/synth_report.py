@@ -81,6 +81,18 @@ def need_sections(path, sections, names):
     missing = [name for name in names if name not in sections]
     if missing:
         raise ReportError(f"{path}: missing report sections: {' '.join(missing)}")
+    check_constraints(path, sections["head"])
+
+
+# a command of the constraints that fails only warns (SDC-002) and ends the command around it, and
+# ports without a delay (SDC-006) are not timed, so either one leaves a slack that means nothing
+CONSTRAINT_NOTE = re.compile(r"\[SDC-0(02|06)\]")
+
+
+def check_constraints(path, lines):
+    for line in lines:
+        if CONSTRAINT_NOTE.search(line):
+            raise ReportError(f"{path}: the constraints were not all applied: {line[:200]}")
 
 
 def check_lines(path, name, lines, parsers):
