@@ -32,6 +32,13 @@ set output_min -50
 # gets at least boundary_wire in between
 # fl_top stands for the APB decode on the far side of the slice's register ports
 set boundary_exceptions {
+  {fl_msh.msh_mcmd_nak fl_tag.msh_mcmd_nak 1000 1300}
+  {fl_tag.tag_mcmd_fire fl_msh.tag_mcmd_fire 1550 1850}
+  {fl_tag.tag_bcmd_fire fl_wbb.tag_bcmd_fire 1550 1850}
+  {fl_tag.tag_dop_fire fl_dat.tag_dop_fire 1550 1850}
+  {fl_dat.dat_fill_ready fl_msh.dat_fill_ready 1400 1700}
+  {fl_axs.axs_mret_ready fl_msh.axs_mret_ready 1400 1700}
+  {fl_tag.tag_fupd_ready fl_msh.tag_fupd_ready 1800 2100}
 }
 
 proc design_name {} {
@@ -118,6 +125,19 @@ proc output_valid {design times name} {
 
 set design [design_name]
 set times [exception_times $design]
+
+# a pair that names a port the design lacks is an error, so that a renamed port is never left
+# on the plain budget
+set port_names {}
+foreach port [concat [all_inputs] [all_outputs]] {
+  lappend port_names [bus_name [get_full_name $port]]
+}
+foreach key [dict keys $times] {
+  set name [lindex [split $key ,] 1]
+  if {[lsearch -exact $port_names $name] < 0} {
+    error "fl.sdc: $design has no port $name of an exception pair"
+  }
+}
 
 # data ports
 foreach port [all_inputs] {
