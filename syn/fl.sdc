@@ -30,15 +30,41 @@ set output_min -50
 # output is valid and the time at which the receiver's input arrives, both counted from the edge
 # at the unit's own registers; the receiver's share is the period less its arrival, and the wire
 # gets at least boundary_wire in between
-# fl_top stands for the APB decode on the far side of the slice's register ports
+# fl_top stands for the APB decode on the far side of the slice's register ports; fl_apb drives
+# top_reg_* from the APB inputs (667 ps) in the cycle and returns csr_reg_* to prdata (needed at
+# 1555 ps), so these rows give the times that the APB read has today and fl_csr cannot meet them
 set boundary_exceptions {
   {fl_msh.msh_mcmd_nak fl_tag.msh_mcmd_nak 1000 1300}
+  {fl_wbb.wbb_bcmd_nak fl_tag.wbb_bcmd_nak 1000 1300}
+  {fl_dat.dat_dop_ready fl_tag.dat_dop_ready 1000 1300}
+  {fl_dat.dat_drd_ready fl_tag.dat_drd_ready 1000 1300}
   {fl_tag.tag_mcmd_fire fl_msh.tag_mcmd_fire 1550 1850}
   {fl_tag.tag_bcmd_fire fl_wbb.tag_bcmd_fire 1550 1850}
   {fl_tag.tag_dop_fire fl_dat.tag_dop_fire 1550 1850}
   {fl_dat.dat_fill_ready fl_msh.dat_fill_ready 1400 1700}
   {fl_axs.axs_mret_ready fl_msh.axs_mret_ready 1400 1700}
+  {fl_axs.axs_dret_ready fl_dat.axs_dret_ready 1400 1700}
   {fl_tag.tag_fupd_ready fl_msh.tag_fupd_ready 1800 2100}
+  {fl_top.top_reg_wr fl_csr.top_reg_wr 767 1067}
+  {fl_top.top_reg_rd fl_csr.top_reg_rd 767 1067}
+  {fl_top.top_reg_addr fl_csr.top_reg_addr 767 1067}
+  {fl_top.top_reg_wdata fl_csr.top_reg_wdata 767 1067}
+  {fl_top.top_reg_strb fl_csr.top_reg_strb 767 1067}
+  {fl_csr.csr_reg_rdata fl_top.csr_reg_rdata 1155 1455}
+  {fl_csr.csr_reg_err fl_top.csr_reg_err 1155 1455}
+}
+
+# blocks laid out in place of their unit take the unit's rows on ports of the same name, and
+# these times on ports that fl_dat joins to its own with a gate or a bank select (about 50 ps)
+# or a bank mux and an and (about 100 ps)
+set inner_blocks {fl_axs_rob fl_axs fl_dat_bank fl_dat}
+set inner_ports {
+  {fl_dat_bank output dop_ready 950}
+  {fl_dat_bank output drd_ready 950}
+  {fl_dat_bank output fill_ready 1350}
+  {fl_dat_bank input dop_go 1900}
+  {fl_dat_bank input drd_go 1050}
+  {fl_dat_bank input fill_go 1450}
 }
 
 proc design_name {} {
@@ -50,8 +76,16 @@ proc design_name {} {
 }
 
 # exception times of the design's own ports, the tightest where a port has several pairs
+# fl_top's side of its rows is the slice's box pins, which the top's run does not time
 proc exception_times {design} {
-  global boundary_exceptions boundary_wire clock_period
+  global boundary_exceptions boundary_wire clock_period inner_blocks inner_ports
+  if {$design eq "fl_top"} {
+    return [dict create]
+  }
+  set unit $design
+  if {[dict exists $inner_blocks $design]} {
+    set unit [dict get $inner_blocks $design]
+  }
   set times [dict create]
   foreach pair $boundary_exceptions {
     lassign $pair sender receiver valid arrival
@@ -61,17 +95,23 @@ proc exception_times {design} {
     lassign [split $sender .] sender_unit sender_port
     lassign [split $receiver .] receiver_unit receiver_port
     set slice_side [expr {$design eq "fl_slice"}]
-    if {$sender_unit eq $design || ($slice_side && $receiver_unit eq "fl_top")} {
+    if {$sender_unit eq $unit || ($slice_side && $receiver_unit eq "fl_top")} {
       set key output,$sender_port
       if {![dict exists $times $key] || [dict get $times $key] > $valid} {
         dict set times $key $valid
       }
     }
-    if {$receiver_unit eq $design || ($slice_side && $sender_unit eq "fl_top")} {
+    if {$receiver_unit eq $unit || ($slice_side && $sender_unit eq "fl_top")} {
       set key input,$receiver_port
       if {![dict exists $times $key] || [dict get $times $key] < $arrival} {
         dict set times $key $arrival
       }
+    }
+  }
+  foreach row $inner_ports {
+    lassign $row block direction port time
+    if {$block eq $design} {
+      dict set times $direction,$port $time
     }
   }
   return $times
@@ -132,10 +172,13 @@ set port_names {}
 foreach port [concat [all_inputs] [all_outputs]] {
   lappend port_names [bus_name [get_full_name $port]]
 }
-foreach key [dict keys $times] {
-  set name [lindex [split $key ,] 1]
-  if {[lsearch -exact $port_names $name] < 0} {
-    error "fl.sdc: $design has no port $name of an exception pair"
+# a block laid out in place of its unit has only some of the unit's ports
+if {![dict exists $inner_blocks $design]} {
+  foreach key [dict keys $times] {
+    set name [lindex [split $key ,] 1]
+    if {[lsearch -exact $port_names $name] < 0} {
+      error "fl.sdc: $design has no port $name of an exception pair"
+    }
   }
 }
 
