@@ -60,11 +60,18 @@ $(SYNTH_TOP_LOG): FORCE
 $(SYNTH_UNIT_LOGS) $(SYNTH_FLAT_LOG): $(SYNTH_DIR)/unit/%.log: FORCE
 	$(call synth_run,$*,,,$@)
 
+# the port budgets of the constraints are checked against the slice's wiring as well
+SYNTH_RTL_DIR = $(patsubst %/,%,$(dir $(RTL_LIST)))
+SYNTH_BORDER_CHECK = python3 syn/boundary_check.py --sdc $(SYNTH_SDC) --slice $(SYNTH_RTL_DIR)/fl_slice.v \
+  --rtl $(SYNTH_RTL_DIR)
+
 synth: $(SYNTH_SLICE_LOG) $(SYNTH_TOP_LOG) $(SYNTH_UNIT_LOGS) $(SYNTH_FLAT_LOG)
-	@$(synth_check_cmd) --slice $(SYNTH_SLICE_LOG) --top $(SYNTH_TOP_LOG) \
+	@$(SYNTH_BORDER_CHECK) > $(SYNTH_DIR)/borders.txt; borders=$$?; \
+	  $(synth_check_cmd) --slice $(SYNTH_SLICE_LOG) --top $(SYNTH_TOP_LOG) \
 	  --slices $(SLICE_COUNT_$(BUILD)) --units "$(SYNTH_UNITS)" --unit-dir $(SYNTH_DIR)/unit \
-	  --flat $(SYNTH_FLAT_LOG) > $(SYNTH_DIR)/summary.txt; \
-	  status=$$?; cat $(SYNTH_DIR)/summary.txt; exit $$status
+	  --flat $(SYNTH_FLAT_LOG) > $(SYNTH_DIR)/summary.txt; status=$$?; \
+	  cat $(SYNTH_DIR)/borders.txt $(SYNTH_DIR)/summary.txt; \
+	  [ $$borders -eq 0 ] && exit $$status; exit 1
 
 # one module alone, flat, with the stages beside its netlist for the equivalence check
 UNIT ?= fl_slice
