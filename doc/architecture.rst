@@ -1054,6 +1054,100 @@ the planned eight. With ``L = 100`` the 96 MSHRs of the large build sustain
 reorder buffer holds 128 line requests.
 
 
+Timing at unit boundaries
+=========================
+
+Every signal from one unit of the slice to another leaves a flop, with at most
+a gate or two behind it. Each unit can then be synthesized and laid out alone
+against port budgets that add up to the period of 2,222 ps (450 MHz at the
+slow corner). The slice ports toward ``fl_top`` (``top_*``, ``csr_reg_*``,
+``csr_irq_*``, ``mnt_busy`` and ``mnt_done``) follow the same rule, with
+``fl_top`` as the unit on the far side. The ports of ``fl_top`` itself are the
+chip's: the AXI slave (``s_*``), the AXI master (``m_*``), APB and the
+interrupts.
+
+A budget counts from the clock edge at the unit's own registers. The units sit
+on one balanced clock tree, so both ends of a crossing see the same edge. The
+skew between the trees of two units is taken from the wire allowance, which
+gives it no figure of its own.
+
+============================  ==========  ==================================================
+Budget                        Value (ps)  Reason
+============================  ==========  ==================================================
+Registered output valid       250         A flop, its polarity inverter and the output
+                                          buffer take about 200 ps at the slow corner, which
+                                          leaves one or two gates
+Wire between units            300
+Input arrival                 550         The receiver keeps 1,672 ps
+Ports of ``fl_top``, and      667         The interconnect, the memory network and the APB
+``s_*`` and ``m_*`` of the                bridge register each channel at their own edge
+slice and its units
+Input hold, output hold       50, -50     Clock-to-output at the fast corner with a short
+                                          wire; hold of the capturing flop plus skew
+============================  ==========  ==================================================
+
+Where the protocol needs an answer in the same cycle, the pair of ports has a
+split of its own. The sender's output is valid at V, the receiver's input
+arrives at A, at least 300 ps later, and the receiver keeps 2,222 - A. The
+pairs are kept in ``syn/fl.sdc``.
+
+==================================================  ====  ====  ==============================================
+Pair (sender to receiver)                           V     A     Reason
+==================================================  ====  ====  ==============================================
+``msh_mcmd_nak``, ``fl_msh`` to ``fl_tag``          1000  1300  Owners' answers to the stage-5 commands
+``wbb_bcmd_nak``, ``fl_wbb`` to ``fl_tag``                      (Commit protocol)
+``dat_dop_ready``, ``fl_dat`` to ``fl_tag``
+``dat_drd_ready``, ``fl_dat`` to ``fl_tag``         1000  1300  Acceptance of the stage-4 bank read, which
+                                                                holds stages 2 to 4
+``tag_mcmd_fire``, ``fl_tag`` to ``fl_msh``         1550  1850  Fire after every owner has answered
+``tag_bcmd_fire``, ``fl_tag`` to ``fl_wbb``
+``tag_dop_fire``, ``fl_tag`` to ``fl_dat``
+``dat_fill_ready``, ``fl_dat`` to ``fl_msh``        1400  1700  Ready answering ``msh_fill_valid``
+``axs_mret_ready``, ``fl_axs`` to ``fl_msh``        1400  1700  Ready answering ``msh_rret_valid``
+``axs_dret_ready``, ``fl_axs`` to ``fl_dat``        1400  1700  Ready answering ``dat_rret_valid``; both
+                                                                returns share the reorder-buffer write port
+``tag_fupd_ready``, ``fl_tag`` to ``fl_msh``        1800  2100  Ready answering ``msh_fupd_valid``, which
+                                                                reaches two flops in ``fl_msh``
+``top_reg_*``, ``fl_top`` to ``fl_csr``             767   1067  APB access decoded from the APB inputs in the
+                                                                cycle, with zero wait states
+``csr_reg_rdata``, ``csr_reg_err``, ``fl_csr`` to   1155  1455  Read data returned to ``prdata`` in the same
+``fl_top``                                                      cycle
+==================================================  ====  ====  ==============================================
+
+The register read cannot meet its pair. ``fl_csr`` has 88 ps between the
+address and the read data, where its decode and read multiplexer take about
+1,340 ps. It is listed as a known issue.
+
+``fl_dat_bank`` and ``fl_axs_rob`` are laid out in place of their units. They
+take their unit's pairs on ports of the same name, and ``fl_dat_bank`` takes
+times of its own on the ports that ``fl_dat`` joins to the pairs with a bank
+select or a bank multiplexer (50 to 100 ps):
+
+==============  =========  =====
+Port            Direction  Time
+==============  =========  =====
+``dop_ready``   output     950
+``drd_ready``   output     950
+``fill_ready``  output     1350
+``dop_go``      input      1900
+``drd_go``      input      1050
+``fill_go``     input      1450
+==============  =========  =====
+
+``make synth`` synthesizes every unit alone under these budgets, the slice
+with its units as blocks, and the flat slice, and checks that both ends of
+every net between units take their times from the same pair, or both from the
+plain budget, with at least 300 ps between them. The run with the units as
+blocks gives the slice's slack and the wires between the units, but its unit
+ports carry shares that synthesis guesses from the whole slice, not these
+budgets. The top is synthesized with the slices as boxes, whose pins are not
+timed. A unit's layout uses the same constraints and counts its setup port
+delays from the register of median clock arrival, and its hold port delays
+from the earliest register for inputs and the latest for outputs. Most units
+are laid out in the formal build, so the tight receiver shares are met in
+layout only at that size.
+
+
 Deviations from the architecture plan
 =====================================
 
