@@ -37,7 +37,9 @@ owner in rounds instead of holding them at the slave, was reviewed as well and
 not built, because its review found a lost wake when a round ended while a
 refused line was in the pipe and a retry priority that lines refused on the
 write-back room could hold. Rows N6 to N9 come from the review of the fix of
-N4.
+N4. Rows B1 to B13 come from the review of the change that budgets the ports
+between the units of the slice, which worked from the synthesis logs, the
+manual and the change alone.
 
 .. list-table::
    :header-rows: 1
@@ -489,4 +491,122 @@ N4.
      - Starvation
      - Not fixed. The quota wait covers MSHR_MAX only. Listed as a known
        issue.
+     - None
+   * - B1
+     - ``fl_dat_bank`` and ``fl_axs_rob`` are laid out in place of their
+       units but took none of their units' pairs. The bank's ``dop_go`` had
+       the plain 550 ps, so its layout could pass about 1,670 ps from the fire
+       to the macro enables where the slice leaves 372 ps.
+     - Timing escape
+     - Such blocks take their unit's pairs on ports of the same name, and
+       ``fl_dat_bank`` has times of its own on the ports that ``fl_dat`` joins
+       to the pairs. A pair whose port a unit lacks stops the constraints.
+     - ``make synth-unit UNIT=fl_dat_bank BUILD=small``, where ``dop_go`` to
+       the macro enables now misses by 166 ps
+   * - B2
+     - The run with the units as blocks does not check the crossings. Its unit
+       ports carry shares that synthesis guesses and no wire allowance, so a
+       pair given at one end only, or a split that leaves the wire short,
+       passes.
+     - False pass
+     - ``make synth`` checks every net of ``fl_slice`` between two units: both
+       ends take their times from the same pair or both from the plain budget,
+       and the arrival is at least 300 ps after the valid time. A pair that
+       joins no net fails. The block run is quoted for the slice and the wires
+       only. No wire delay is annotated in the block run, because synthesis
+       takes none from the constraints.
+     - ``make synth``, and three planted faults (a renamed port, a short wire,
+       a pair toward another unit) that the check failed
+   * - B3
+     - ``wbb_wb_inc`` and ``wbb_wb_inc_part`` were asked as a pair valid at
+       1,650 ps, but they follow ``tag_bcmd_fire``, which reaches ``fl_wbb``
+       at 1,850 ps, which leaves ``fl_qos`` about 42 ps.
+     - Timing miss
+     - Not granted. They are to leave flops in ``fl_wbb``, with the room
+       correction of B4.
+     - None yet
+   * - B4
+     - The proposed fix for a registered ``msh_alloc_evt``, in which
+       ``fl_msh`` takes its allocations of the last cycle off
+       ``qos_mshr_room``, refuses a demand miss with NAK_PART while 22 of an
+       MSHR_MAX of 24 are held, because the room is capped at 2.
+     - Wrong quota refusal
+     - The rooms are to be sent capped at 4, and the reader takes the minimum
+       of the room less its own allocations of the last cycle and 2. The same
+       holds for the token and write-back rooms, and ``fl_qos`` counts a
+       delayed event in the window in which it was made. Not built in this
+       change.
+     - None yet
+   * - B5
+     - The proposed fix for the register read, one APB wait state, breaks the
+       zero wait states of the specification, and with the address taken in
+       the first access cycle it still misses ``prdata``.
+     - Protocol change not specified
+     - Not made. The read keeps zero wait states and its real times as pairs
+       (B7), which ``fl_csr`` cannot meet. A wait state needs the interface
+       specification, the APB driver and the reset check to change. Listed as
+       a known issue.
+     - ``make synth-unit UNIT=fl_csr``, which misses on the read path
+   * - B6
+     - The pairs left out same-cycle answers: the data banks' acceptance of
+       the stage-4 read, the slave's ready toward the data returns and
+       ``dat_dop_ready``, and the free and release events that follow late
+       inputs.
+     - Timing miss
+     - Pairs for ``dat_drd_ready``, ``axs_dret_ready``, ``dat_dop_ready`` and
+       ``wbb_bcmd_nak``. The free and release events leave flops in their
+       owners' change.
+     - ``make synth``
+   * - B7
+     - The slice ports toward ``fl_top`` were taken as registered at 550 ps,
+       but ``fl_apb`` drives ``top_reg_*`` from the APB inputs in the cycle,
+       so they arrive at 967 ps or later.
+     - Timing escape
+     - ``top_reg_*`` and ``csr_reg_*`` have their real times as pairs.
+     - ``make synth-unit UNIT=fl_csr``, ``make synth``
+   * - B8
+     - The rule's text gave ``s_*`` and ``m_*`` 667 ps and left out APB at
+       ``fl_top``.
+     - Documentation
+     - The manual gives every port of ``fl_top`` 667 ps.
+     - None
+   * - B9
+     - The top is synthesized with the slices as boxes whose pins are not
+       timed, so ``fl_top``'s side of a pair is checked by no run.
+     - Coverage gap
+     - Stated in the manual. Not fixed.
+     - None
+   * - B10
+     - Most units are laid out in the formal build, so the tight receiver
+       shares (372 ps after the fire, 122 ps after ``tag_fupd_ready``) are met
+       in layout only at that size.
+     - Coverage gap
+     - Stated in the manual. The large and small builds are checked in
+       synthesis only.
+     - ``make synth``
+   * - B11
+     - ``tag_rd_ready``, ``tag_wr_ready``, ``tag_prb_ready`` and
+       ``tag_mreq_ready`` come from the same stage-1 grant as
+       ``tag_fupd_ready``. At its 1,800 ps the slave, the prefetcher and the
+       maintenance unit would keep 122 ps.
+     - Timing miss
+     - No pair given. They miss alone until their owners register them or ask
+       for a split.
+     - ``make synth-unit UNIT=fl_tag``
+   * - B12
+     - A room in ``fl_qos`` registered from the current count lets MSHR_MAX,
+       WB_MAX or a token count be passed by 2, and the rule that a register
+       write takes effect four cycles after the transfer must be counted
+       again once ``fl_apb`` and ``fl_qos`` gain registers.
+     - Wrong quota
+     - Passed to the owners of ``fl_qos`` and ``fl_apb`` with B4. Not built in
+       this change.
+     - None yet
+   * - B13
+     - Nothing checks the skew between unit trees built apart or the alignment
+       of their median registers, the skew has no figure inside the 300 ps
+       wire, the OR of ``wbb_free_evt`` and ``mem_wb_done`` in ``fl_slice`` is
+       in no layout, and a pair gives every bit of a bus the same time.
+     - Coverage gap
+     - Stated in the manual. Not fixed.
      - None
