@@ -31,27 +31,28 @@ set output_min -50
 # at the unit's own registers; the receiver's share is the period less its arrival, and the wire
 # gets at least boundary_wire in between
 # fl_top stands for the APB decode on the far side of the slice's register ports; fl_apb drives
-# top_reg_* from the APB inputs (667 ps) in the cycle and returns csr_reg_* to prdata (needed at
-# 1555 ps), so these rows give the times that the APB read has today and fl_csr cannot meet them
+# top_reg_* from the APB inputs (667 ps) in the cycle, so they arrive late, and the read data
+# must leave flops in fl_csr
 set boundary_exceptions {
   {fl_msh.msh_mcmd_nak fl_tag.msh_mcmd_nak 1000 1300}
   {fl_wbb.wbb_bcmd_nak fl_tag.wbb_bcmd_nak 1000 1300}
   {fl_dat.dat_dop_ready fl_tag.dat_dop_ready 1000 1300}
   {fl_dat.dat_drd_ready fl_tag.dat_drd_ready 1000 1300}
+  {fl_mem.mem_mrd_ready fl_msh.mem_mrd_ready 1100 1400}
   {fl_tag.tag_mcmd_fire fl_msh.tag_mcmd_fire 1550 1850}
   {fl_tag.tag_bcmd_fire fl_wbb.tag_bcmd_fire 1550 1850}
   {fl_tag.tag_dop_fire fl_dat.tag_dop_fire 1550 1850}
   {fl_dat.dat_fill_ready fl_msh.dat_fill_ready 1400 1700}
   {fl_axs.axs_mret_ready fl_msh.axs_mret_ready 1400 1700}
   {fl_axs.axs_dret_ready fl_dat.axs_dret_ready 1400 1700}
+  {fl_tag.tag_rd_ready fl_axs.tag_rd_ready 1700 2000}
+  {fl_tag.tag_wr_ready fl_axs.tag_wr_ready 1700 2000}
   {fl_tag.tag_fupd_ready fl_msh.tag_fupd_ready 1800 2100}
   {fl_top.top_reg_wr fl_csr.top_reg_wr 767 1067}
   {fl_top.top_reg_rd fl_csr.top_reg_rd 767 1067}
   {fl_top.top_reg_addr fl_csr.top_reg_addr 767 1067}
   {fl_top.top_reg_wdata fl_csr.top_reg_wdata 767 1067}
   {fl_top.top_reg_strb fl_csr.top_reg_strb 767 1067}
-  {fl_csr.csr_reg_rdata fl_top.csr_reg_rdata 1155 1455}
-  {fl_csr.csr_reg_err fl_top.csr_reg_err 1155 1455}
 }
 
 # blocks laid out in place of their unit take the unit's rows on ports of the same name, and
