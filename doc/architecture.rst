@@ -1102,21 +1102,24 @@ Pair (sender to receiver)                           V     A     Reason
 ``tag_mcmd_fire``, ``fl_tag`` to ``fl_msh``         1550  1850  Fire after every owner has answered
 ``tag_bcmd_fire``, ``fl_tag`` to ``fl_wbb``
 ``tag_dop_fire``, ``fl_tag`` to ``fl_dat``
+``mem_mrd_ready``, ``fl_mem`` to ``fl_msh``         1100  1400  Ready answering ``msh_mrd_valid``, after the
+                                                                tracker and write intake compare its address
 ``dat_fill_ready``, ``fl_dat`` to ``fl_msh``        1400  1700  Ready answering ``msh_fill_valid``
 ``axs_mret_ready``, ``fl_axs`` to ``fl_msh``        1400  1700  Ready answering ``msh_rret_valid``
 ``axs_dret_ready``, ``fl_axs`` to ``fl_dat``        1400  1700  Ready answering ``dat_rret_valid``; both
                                                                 returns share the reorder-buffer write port
+``tag_rd_ready``, ``fl_tag`` to ``fl_axs``          1700  2000  Stage-1 grant answering the slave's offer,
+``tag_wr_ready``, ``fl_tag`` to ``fl_axs``                      which moves only the offer registers
 ``tag_fupd_ready``, ``fl_tag`` to ``fl_msh``        1800  2100  Ready answering ``msh_fupd_valid``, which
                                                                 reaches two flops in ``fl_msh``
 ``top_reg_*``, ``fl_top`` to ``fl_csr``             767   1067  APB access decoded from the APB inputs in the
                                                                 cycle, with zero wait states
-``csr_reg_rdata``, ``csr_reg_err``, ``fl_csr`` to   1155  1455  Read data returned to ``prdata`` in the same
-``fl_top``                                                      cycle
 ==================================================  ====  ====  ==============================================
 
-The register read cannot meet its pair. ``fl_csr`` has 88 ps between the
-address and the read data, where its decode and read multiplexer take about
-1,340 ps. It is listed as a known issue.
+The register read data (``csr_reg_rdata``, ``csr_reg_err``) has no pair, so it
+must leave flops in ``fl_csr``. Its decode and read multiplexer take about
+1,340 ps from ``top_reg_addr``, which leaves no room to return it to
+``prdata`` in the access cycle.
 
 ``fl_dat_bank`` and ``fl_axs_rob`` are laid out in place of their units. They
 take their unit's pairs on ports of the same name, and ``fl_dat_bank`` takes

@@ -542,11 +542,12 @@ manual and the change alone.
        zero wait states of the specification, and with the address taken in
        the first access cycle it still misses ``prdata``.
      - Protocol change not specified
-     - Not made. The read keeps zero wait states and its real times as pairs
-       (B7), which ``fl_csr`` cannot meet. A wait state needs the interface
-       specification, the APB driver and the reset check to change. Listed as
-       a known issue.
-     - ``make synth-unit UNIT=fl_csr``, which misses on the read path
+     - Not made here. The read data gets no pair, so it must leave flops in
+       ``fl_csr``, and the owner of ``fl_csr`` and ``fl_apb`` settles how,
+       together with the interface specification. A wait state would need the
+       specification, the APB driver and the reset check to change.
+     - ``make synth-unit UNIT=fl_csr``, which misses on the read path of
+       main's RTL
    * - B6
      - The pairs left out same-cycle answers: the data banks' acceptance of
        the stage-4 read, the slave's ready toward the data returns and
@@ -562,7 +563,7 @@ manual and the change alone.
        but ``fl_apb`` drives ``top_reg_*`` from the APB inputs in the cycle,
        so they arrive at 967 ps or later.
      - Timing escape
-     - ``top_reg_*`` and ``csr_reg_*`` have their real times as pairs.
+     - ``top_reg_*`` have their real times as a pair (767 ps and 1,067 ps).
      - ``make synth-unit UNIT=fl_csr``, ``make synth``
    * - B8
      - The rule's text gave ``s_*`` and ``m_*`` 667 ps and left out APB at
