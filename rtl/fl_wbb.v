@@ -469,7 +469,19 @@ module fl_wbb (
   assign wbb_perr_addr = perr_addr_q;
 
   // events
-  assign wbb_free_evt = snd_take | (|go_take) | (|go_drop);
+  // the free event leaves a flop, because go_take and go_drop follow the commit fire of the same
+  // cycle; the pipes count it one cycle late in their wake history
+  reg wbb_free_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbb_free_q <= 1'b0;
+    end else begin
+      wbb_free_q <= snd_take | (|go_take) | (|go_drop);
+    end
+  end
+
+  assign wbb_free_evt = wbb_free_q;
   assign wbb_wb_inc = go_push & ~tag_bcmd_mnt;
   assign wbb_wb_inc_part = tag_bcmd_part;
   assign wbb_wb_dec = go_take | go_drop;

@@ -166,6 +166,8 @@ module tb_wbb;
   bit grace_busy[WBBS];
   bit hold_new[WBBS];
   bit urg_before[WBBS];
+  // the free event leaves a flop, so it shows the frees of the cycle before
+  bit free_due;
   longint age_next;
 
   // write-back quota per partition, charged from push to memory acceptance plus a delay for B
@@ -522,11 +524,11 @@ module tb_wbb;
           default: fail("unknown op");
         endcase
       end
-      if (wbb_free_evt != ((wbb_mwr_valid && mem_mwr_ready) || |(tag_bcmd_fire & {
+      if (wbb_free_evt != free_due) fail("free event");
+      free_due = (wbb_mwr_valid && mem_mwr_ready) || |(tag_bcmd_fire & {
           tag_bcmd_op[BCMD_W+:BCMD_W] == BCMD_TAKE || tag_bcmd_op[BCMD_W+:BCMD_W] == BCMD_DROP,
           tag_bcmd_op[0+:BCMD_W] == BCMD_TAKE || tag_bcmd_op[0+:BCMD_W] == BCMD_DROP
-      })))
-        fail("free event");
+      });
 
       // a hold from this cycle's lookup applies to later commands
       for (int e = 0; e < WBBS; e++) begin
