@@ -29,7 +29,7 @@ module fl_msh_prop #(
     msh_rret_rob,
     msh_wdone_valid,
     msh_wdone_wdb,
-    msh_rel_evt,
+    ans_finish,
     msh_free_cnt,
     ent_live_q,
     ent_addr_q,
@@ -45,6 +45,10 @@ module fl_msh_prop #(
     ans_cnt_q,
     ans_set_q,
     ans_tgt,
+    ans_next_valid_q,
+    ans_next_idx_q,
+    ans_next_cnt_q,
+    ans_next_set_q,
     ent_rd_pend_q,
     mq_fill_q,
     mq_idx_q,
@@ -91,7 +95,7 @@ module fl_msh_prop #(
   input logic [ROB_W-1:0] msh_rret_rob;
   input logic msh_wdone_valid;
   input logic [WDB_W-1:0] msh_wdone_wdb;
-  input logic msh_rel_evt;
+  input logic ans_finish;
   input logic [MSHR_CNT_W-1:0] msh_free_cnt;
   input logic [MSHRS-1:0] ent_live_q;
   input logic [LA_W-1:0] ent_addr_q[MSHRS];
@@ -107,6 +111,10 @@ module fl_msh_prop #(
   input logic [TGT_W:0] ans_cnt_q;
   input logic [SET_W-1:0] ans_set_q;
   input logic [TLIST_W-1:0] ans_tgt;
+  input logic ans_next_valid_q;
+  input logic [MSHR_W-1:0] ans_next_idx_q;
+  input logic [TGT_W:0] ans_next_cnt_q;
+  input logic [SET_W-1:0] ans_next_set_q;
   input logic [MSHRS-1:0] ent_rd_pend_q;
   input logic [MQ_DEPTH-1:0] mq_fill_q;
   input logic [MSHR_W-1:0] mq_idx_q[MQ_DEPTH];
@@ -274,13 +282,13 @@ module fl_msh_prop #(
     end
     rd_lost = 1'b0;
     for (int r = 0; r < ROBS; r++) begin
-      if (msh_rel_evt && rd_owed_q[r] && rd_mshr_q[r] == ans_idx_q &&
+      if (ans_finish && rd_owed_q[r] && rd_mshr_q[r] == ans_idx_q &&
           !(rd_answer && msh_rret_rob == r[ROB_W-1:0]))
         rd_lost = 1'b1;
     end
     wr_lost = 1'b0;
     for (int w = 0; w < WDBS; w++) begin
-      if (msh_rel_evt && wr_owed_q[w] && wr_mshr_q[w] == ans_idx_q &&
+      if (ans_finish && wr_owed_q[w] && wr_mshr_q[w] == ans_idx_q &&
           !(wr_answer && msh_wdone_wdb == w[WDB_W-1:0]))
         wr_lost = 1'b1;
     end
@@ -319,6 +327,11 @@ module fl_msh_prop #(
   p_engine_live :
   assert property (@(posedge clk) disable iff (!rst_n) !ans_act_q ||
       (ent_live_q[ans_idx_q] && ent_filled_q[ans_idx_q] && !ent_ans_rdy_q[ans_idx_q]));
+  // the entry picked ahead is ready, not the one being answered, and its copied fields are current
+  p_next_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) !ans_next_valid_q ||
+      (ent_ans_rdy_q[ans_next_idx_q] && !(ans_act_q && ans_idx_q == ans_next_idx_q) &&
+       ans_next_cnt_q == ent_cnt_q[ans_next_idx_q] && ans_next_set_q == ent_set_q[ans_next_idx_q]));
   p_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) msh_free_cnt == MSHRS - $countones(ent_live_q));
 
@@ -436,7 +449,7 @@ module fl_msh_prop #(
   s_write_once :
   assert property (@(posedge clk) disable iff (!rst_n) wr_answer |-> wr_owed_q[msh_wdone_wdb]);
   s_release_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) msh_rel_evt |-> !rd_lost && !wr_lost);
+  assert property (@(posedge clk) disable iff (!rst_n) ans_finish |-> !rd_lost && !wr_lost);
   for (genvar p = 0; p < PIPES; p++) begin : g_sva
     s_alloc_new_line :
     assert property (@(posedge clk) disable iff (!rst_n) go_alloc[p] |-> !line_held[p]);
@@ -476,7 +489,7 @@ bind fl_msh fl_msh_prop #(
     .msh_rret_rob(msh_rret_rob),
     .msh_wdone_valid(msh_wdone_valid),
     .msh_wdone_wdb(msh_wdone_wdb),
-    .msh_rel_evt(msh_rel_evt),
+    .ans_finish(u_ans.ans_finish),
     .msh_free_cnt(msh_free_cnt),
     .ent_live_q(u_ent.ent_live_q),
     .ent_addr_q(u_ent.ent_addr_q),
@@ -492,6 +505,10 @@ bind fl_msh fl_msh_prop #(
     .ans_cnt_q(u_ans.ans_cnt_q),
     .ans_set_q(u_ans.ans_set_q),
     .ans_tgt(u_ans.ans_tgt),
+    .ans_next_valid_q(u_ans.ans_next_valid_q),
+    .ans_next_idx_q(u_ans.ans_next_idx_q),
+    .ans_next_cnt_q(u_ans.ans_next_cnt_q),
+    .ans_next_set_q(u_ans.ans_next_set_q),
     .ent_rd_pend_q(u_ent.ent_rd_pend_q),
     .mq_fill_q(u_buf.mq_fill_q),
     .mq_idx_q(u_buf.mq_idx_q),

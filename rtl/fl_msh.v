@@ -231,6 +231,7 @@ module fl_msh (
   wire [MSHR_W-1:0] buf_ans_raddr;
   wire [DATA_W-1:0] buf_ans_rdata;
   wire [MQ_CNT_W-1:0] mq_count;
+  wire [PARTS-1:0] ans_rel_hot;
 
   // merge queue room: a forwarded fill always has a slot, then memory fills, then pipe writes
   wire [MQ_CNT_W+1:0] mq_used = {2'b00, mq_count} + {{(MQ_CNT_W + 1) {1'b0}}, wbb_fwd_valid};
@@ -277,6 +278,7 @@ module fl_msh (
       .qos_mshr_room(qos_mshr_room),
       .qos_pf_room(qos_pf_room),
       .axs_quota_wait(axs_quota_wait),
+      .ans_rel_hot(ans_rel_hot),
       .msh_free_cnt(msh_free_cnt),
       .mq_used_pipe(mq_used_pipe),
       .go_alloc(go_alloc),
@@ -414,6 +416,8 @@ module fl_msh (
       .view_cnt(view_cnt),
       .view_resp(view_resp),
       .view_poison(view_poison),
+      .buf_done_valid(buf_done_valid),
+      .buf_done_idx(buf_done_idx),
       .buf_rd_busy(buf_rd_busy),
       .buf_ans_ren(buf_ans_ren),
       .buf_ans_raddr(buf_ans_raddr),
@@ -446,13 +450,14 @@ module fl_msh (
       .msh_err_valid(msh_err_valid),
       .msh_err_code(msh_err_code),
       .msh_err_info(msh_err_info),
+      .msh_rel_evt(msh_rel_evt),
       .msh_rel_part(msh_rel_part),
-      .msh_rel_pf(msh_rel_pf)
+      .msh_rel_pf(msh_rel_pf),
+      .ans_rel_hot(ans_rel_hot)
   );
 
-  // events
-  assign msh_free_evt = ans_finish;
-  assign msh_rel_evt = ans_finish;
+  // events; a release goes out a cycle after the entry is freed, the free count moves at once
+  assign msh_free_evt = msh_rel_evt;
   assign msh_alloc_evt = go_alloc;
   assign msh_alloc_part = tag_mcmd_part;
   assign msh_alloc_pf = tag_mcmd_prefetch & go_alloc;

@@ -11,6 +11,8 @@ module fl_msh_ans (
     view_cnt,
     view_resp,
     view_poison,
+    buf_done_valid,
+    buf_done_idx,
     buf_rd_busy,
     buf_ans_ren,
     buf_ans_raddr,
@@ -43,8 +45,10 @@ module fl_msh_ans (
     msh_err_valid,
     msh_err_code,
     msh_err_info,
+    msh_rel_evt,
     msh_rel_part,
-    msh_rel_pf
+    msh_rel_pf,
+    ans_rel_hot
 );
   parameter integer BUILD = 0;
 
@@ -73,6 +77,8 @@ module fl_msh_ans (
   input wire [SLOTS*ECC_WORDS-1:0] view_poison;
 
   // merged line
+  input wire buf_done_valid;
+  input wire [MSHR_W-1:0] buf_done_idx;
   input wire buf_rd_busy;
   output wire buf_ans_ren;
   output wire [MSHR_W-1:0] buf_ans_raddr;
@@ -81,7 +87,7 @@ module fl_msh_ans (
 
   // engine state for the entry table
   output wire ans_start;
-  output reg [MSHR_W-1:0] ans_pick;
+  output wire [MSHR_W-1:0] ans_pick;
   output wire ans_written;
   output wire ans_finish;
   output wire [MSHR_W-1:0] ans_idx;
@@ -115,8 +121,10 @@ module fl_msh_ans (
   output wire msh_err_valid;
   output wire [ERR_W-1:0] msh_err_code;
   output wire [LA_W-1:0] msh_err_info;
-  output wire [PART_W-1:0] msh_rel_part;
-  output wire msh_rel_pf;
+  output reg msh_rel_evt;
+  output reg [PART_W-1:0] msh_rel_part;
+  output reg msh_rel_pf;
+  output reg [PARTS-1:0] ans_rel_hot;
 
   integer e;
   genvar g;
@@ -134,23 +142,43 @@ module fl_msh_ans (
   reg [TLIST_W-1:0] ans_tgt_q;
   reg ans_bw_q;
   reg ans_fu_q;
+  reg ans_fu_taken_q;
   reg ans_err_q;
   reg [1:0] ans_resp_q;
   reg [ECC_WORDS-1:0] ans_poison_q;
   reg [LA_W-1:0] ans_addr_q;
   reg [SET_W-1:0] ans_set_q;
+  reg ans_pipe_q;
   reg [WAY_W-1:0] ans_way_q;
   reg [PART_W-1:0] ans_part_q;
   reg ans_pf_q;
+
+  // next entry, picked a cycle ahead with its fields, so that a start copies flops into flops
+  // and the late readies steer only the enables
+  reg ans_next_valid_q;
+  reg [MSHR_W-1:0] ans_next_idx_q;
+  reg [TCNT_W-1:0] ans_next_cnt_q;
+  reg ans_next_noalloc_q;
+  reg [1:0] ans_next_resp_q;
+  reg [ECC_WORDS-1:0] ans_next_poison_q;
+  reg [LA_W-1:0] ans_next_addr_q;
+  reg [SET_W-1:0] ans_next_set_q;
+  reg [WAY_W-1:0] ans_next_way_q;
+  reg [PART_W-1:0] ans_next_part_q;
+  reg ans_next_pf_q;
+
   reg [MSHRS-1:0] ans_above;
+  reg [MSHRS-1:0] ans_held;
 
   always @(*) begin
     for (e = 0; e < MSHRS; e = e + 1) begin
-      ans_above[e] = e[MSHR_W-1:0] > ans_idx_q;
+      ans_above[e] = e[MSHR_W-1:0] > ans_next_idx_q;
+      ans_held[e] = ans_next_valid_q & (e[MSHR_W-1:0] == ans_next_idx_q);
     end
   end
 
-  // round robin: the lowest ready entry above the last one, else the lowest one
+  // round robin from the last picked entry: the lowest ready entry above it, else the lowest one
+  wire [MSHRS-1:0] ans_ready = ent_ans_rdy_q & ~ans_held;
   wire [MSHRS-1:0] ans_first_hot;
   wire [MSHRS-1:0] ans_next_hot;
   wire [MSHR_W-1:0] ans_first_idx;
@@ -163,7 +191,7 @@ module fl_msh_ans (
       .IDX_W  (MSHR_W),
       .HIGHEST(0)
   ) u_first (
-      .pick_req(ent_ans_rdy_q),
+      .pick_req(ans_ready),
       .pick_hot(ans_first_hot),
       .pick_idx(ans_first_idx),
       .pick_any(ans_any)
@@ -174,18 +202,22 @@ module fl_msh_ans (
       .IDX_W  (MSHR_W),
       .HIGHEST(0)
   ) u_next (
-      .pick_req(ent_ans_rdy_q & ans_above),
+      .pick_req(ans_ready & ans_above),
       .pick_hot(ans_next_hot),
       .pick_idx(ans_next_idx),
       .pick_any(ans_next_any)
   );
 
-  always @(*) begin
-    ans_pick = ans_next_any ? ans_next_idx : ans_first_idx;
-  end
+  // with no other entry ready, a fill that finishes merging is taken in the cycle its
+  // answer-ready bit is set, so the pick costs no cycle on the miss
+  wire [MSHR_W-1:0] ans_take_idx = ans_next_any ? ans_next_idx : ans_any ? ans_first_idx : buf_done_idx;
+  wire ans_take_valid = ans_any | buf_done_valid;
+  wire ans_take_load = ~ans_next_valid_q | ans_start;
+
+  assign ans_pick = ans_next_idx_q;
 
   // the list row comes with the line, from the ram of the entry's pipe
-  wire [TLIST_W-1:0] ans_tgt_row = tgt_rdata[ans_set_q[0]*TLIST_W+:TLIST_W];
+  wire [TLIST_W-1:0] ans_tgt_row = tgt_rdata[ans_pipe_q*TLIST_W+:TLIST_W];
   wire [TLIST_W-1:0] ans_tgt = ans_row_fresh_q ? ans_tgt_row : ans_tgt_q;
   wire [TGT_ENT_W-1:0] ans_cur = ans_tgt[ans_k_q[TGT_W-1:0]*TGT_ENT_W+:TGT_ENT_W];
   wire ans_cur_write = ans_cur[TIDX_W];
@@ -194,17 +226,42 @@ module fl_msh_ans (
   wire ans_wdone = ans_act_q & ans_tgt_left & ans_cur_write;
   wire ans_adv = ans_wdone | (ans_rret & axs_mret_ready);
   wire ans_tgts_done = ~ans_tgt_left | (ans_adv & ((ans_k_q + 1'b1) == ans_cnt_q));
-  wire ans_fupd_ready = tag_fupd_ready[ans_set_q[0]];
+  wire ans_fupd_ready = tag_fupd_ready[ans_pipe_q];
   wire ans_bw_done = ~ans_bw_q | dat_fill_ready;
-  wire ans_fu_done = ~ans_fu_q | ans_fupd_ready;
-  assign ans_finish = ans_act_q & ans_tgts_done & ans_bw_done & ans_fu_done;
-  assign ans_start = ans_any & ~buf_rd_busy & (~ans_act_q | ans_finish);
-  wire ans_pick_err = view_resp[ans_pick*2+1];
-  assign ans_written = ans_act_q & ((ans_bw_q & dat_fill_ready) | (ans_fu_q & ans_fupd_ready));
+
+  // an accepted fill-side update finishes the entry in the next cycle, so the pipe's ready only
+  // reaches two flops here
+  assign ans_finish = ans_act_q & ans_tgts_done & ans_bw_done & ~ans_fu_q;
+  assign ans_start = ans_next_valid_q & ~buf_rd_busy & (~ans_act_q | ans_finish);
+  assign ans_written = ans_act_q & ((ans_bw_q & dat_fill_ready) | ans_fu_taken_q);
   wire [DATA_W-1:0] ans_line = ans_fresh_q ? buf_ans_rdata : ans_line_q;
 
   assign buf_ans_ren   = ans_start;
-  assign buf_ans_raddr = ans_pick;
+  assign buf_ans_raddr = ans_next_idx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ans_next_valid_q <= 1'b0;
+      ans_next_idx_q <= {MSHR_W{1'b0}};
+    end else if (ans_take_load) begin
+      ans_next_valid_q <= ans_take_valid;
+      if (ans_take_valid) ans_next_idx_q <= ans_take_idx;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ans_take_load) begin
+      ans_next_cnt_q <= view_cnt[ans_take_idx*TCNT_W+:TCNT_W];
+      ans_next_noalloc_q <= view_noalloc[ans_take_idx];
+      ans_next_resp_q <= view_resp[ans_take_idx*2+:2];
+      ans_next_poison_q <= view_poison[ans_take_idx*ECC_WORDS+:ECC_WORDS];
+      ans_next_addr_q <= view_addr[ans_take_idx*LA_W+:LA_W];
+      ans_next_set_q <= view_set[ans_take_idx*SET_W+:SET_W];
+      ans_next_way_q <= view_way[ans_take_idx*WAY_W+:WAY_W];
+      ans_next_part_q <= view_part[ans_take_idx*PART_W+:PART_W];
+      ans_next_pf_q <= view_pf_alloc[ans_take_idx];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,18 +273,22 @@ module fl_msh_ans (
       ans_cnt_q <= {TCNT_W{1'b0}};
       ans_bw_q <= 1'b0;
       ans_fu_q <= 1'b0;
+      ans_fu_taken_q <= 1'b0;
       ans_err_q <= 1'b0;
+      ans_pipe_q <= 1'b0;
     end else begin
       ans_fresh_q <= ans_start;
       ans_row_fresh_q <= ans_start;
+      ans_fu_taken_q <= ans_act_q & ans_fu_q & ans_fupd_ready;
       if (ans_start) begin
         ans_act_q <= 1'b1;
-        ans_idx_q <= ans_pick;
+        ans_idx_q <= ans_next_idx_q;
         ans_k_q   <= {TCNT_W{1'b0}};
-        ans_cnt_q <= view_cnt[ans_pick*TCNT_W+:TCNT_W];
-        ans_bw_q  <= ~view_noalloc[ans_pick] & ~ans_pick_err;
-        ans_fu_q  <= ~view_noalloc[ans_pick] & ans_pick_err;
-        ans_err_q <= ans_pick_err;
+        ans_cnt_q <= ans_next_cnt_q;
+        ans_bw_q  <= ~ans_next_noalloc_q & ~ans_next_resp_q[1];
+        ans_fu_q  <= ~ans_next_noalloc_q & ans_next_resp_q[1];
+        ans_err_q <= ans_next_resp_q[1];
+        ans_pipe_q <= ans_next_set_q[0];
       end else begin
         if (ans_finish) ans_act_q <= 1'b0;
         if (ans_adv) ans_k_q <= ans_k_q + 1'b1;
@@ -241,13 +302,33 @@ module fl_msh_ans (
     ans_line_q <= ans_line;
     ans_tgt_q <= ans_tgt;
     if (ans_start) begin
-      ans_resp_q <= view_resp[ans_pick*2+:2];
-      ans_poison_q <= view_poison[ans_pick*ECC_WORDS+:ECC_WORDS];
-      ans_addr_q <= view_addr[ans_pick*LA_W+:LA_W];
-      ans_set_q <= view_set[ans_pick*SET_W+:SET_W];
-      ans_way_q <= view_way[ans_pick*WAY_W+:WAY_W];
-      ans_part_q <= view_part[ans_pick*PART_W+:PART_W];
-      ans_pf_q <= view_pf_alloc[ans_pick];
+      ans_resp_q <= ans_next_resp_q;
+      ans_poison_q <= ans_next_poison_q;
+      ans_addr_q <= ans_next_addr_q;
+      ans_set_q <= ans_next_set_q;
+      ans_way_q <= ans_next_way_q;
+      ans_part_q <= ans_next_part_q;
+      ans_pf_q <= ans_next_pf_q;
+    end
+  end
+
+  // release, a cycle after the finish because the finish follows the readies of this cycle;
+  // the partition also goes back to the commit answers, since the quota count is a cycle behind
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msh_rel_evt <= 1'b0;
+      msh_rel_part <= {PART_W{1'b0}};
+      msh_rel_pf <= 1'b0;
+      ans_rel_hot <= {PARTS{1'b0}};
+    end else begin
+      msh_rel_evt <= ans_finish;
+      if (ans_finish) begin
+        msh_rel_part <= ans_part_q;
+        msh_rel_pf <= ans_pf_q;
+      end
+      for (e = 0; e < PARTS; e = e + 1) begin
+        ans_rel_hot[e] <= ans_finish & (ans_part_q == e[PART_W-1:0]);
+      end
     end
   end
 
@@ -279,7 +360,7 @@ module fl_msh_ans (
   // fill-side update after a fill error
   generate
     for (g = 0; g < PIPES; g = g + 1) begin : g_fupd
-      assign msh_fupd_valid[g] = ans_act_q & ans_fu_q & (ans_set_q[0] == g[0]);
+      assign msh_fupd_valid[g] = ans_act_q & ans_fu_q & (ans_pipe_q == g[0]);
     end
   endgenerate
 
@@ -295,7 +376,5 @@ module fl_msh_ans (
 
   // fields are read by the binary index, the one-hot forms are not needed
   wire unused_ok = &{1'b0, ans_first_hot, ans_next_hot};
-  assign msh_rel_part = ans_part_q;
-  assign msh_rel_pf = ans_pf_q;
 
 endmodule

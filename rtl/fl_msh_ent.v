@@ -32,6 +32,7 @@ module fl_msh_ent (
     qos_mshr_room,
     qos_pf_room,
     axs_quota_wait,
+    ans_rel_hot,
     msh_free_cnt,
     mq_used_pipe,
     go_alloc,
@@ -130,6 +131,7 @@ module fl_msh_ent (
   input wire [PARTS*2-1:0] qos_mshr_room;
   input wire [PARTS*2-1:0] qos_pf_room;
   input wire [PARTS-1:0] axs_quota_wait;
+  input wire [PARTS-1:0] ans_rel_hot;
   output wire [MSHR_CNT_W-1:0] msh_free_cnt;
   input wire [MQ_CNT_W+1:0] mq_used_pipe;
 
@@ -353,6 +355,17 @@ module fl_msh_ent (
   // the allocation index goes out in binary, the one-hot forms and the flags are not needed
   wire unused_ok = &{1'b0, free_lo_hot, free_hi_hot, free_lo_any, free_hi_any};
 
+  // the quota count in fl_qos drops a cycle after the release leaves here, so that release is
+  // added back; the room is then as current as the free count
+  reg [PARTS*2-1:0] mshr_room;
+
+  always @(*) begin
+    for (p = 0; p < PARTS; p = p + 1) begin
+      mshr_room[p*2+:2] = (ans_rel_hot[p] && (qos_mshr_room[p*2+:2] != 2'd2)) ?
+          qos_mshr_room[p*2+:2] + 2'd1 : qos_mshr_room[p*2+:2];
+    end
+  end
+
   // commit answers: the pipe named by prio_q is judged alone, the other one after its claim;
   // the merge re-check and the other pipe's queue claim arrive late from the entry read, so they
   // are applied last
@@ -398,7 +411,7 @@ module fl_msh_ent (
     // stage 5 and takes the next released entry instead of going round the refusal loop
     for (p = 0; p < PIPES; p = p + 1) begin
       cmd_part = tag_mcmd_part[p*PART_W+:PART_W];
-      room_mshr = qos_mshr_room[cmd_part*2+:2];
+      room_mshr = mshr_room[cmd_part*2+:2];
       room_pf = qos_pf_room[cmd_part*2+:2];
       room_ok[p] = (room_mshr != 2'd0) & (~cmd_pf[p] | ((room_pf != 2'd0) & ~axs_quota_wait[cmd_part]));
       pool_ok[p] = cmd_pf[p] ? (free_cnt_q > POOL_RSV) : (free_cnt_q != {MSHR_CNT_W{1'b0}});
@@ -418,7 +431,7 @@ module fl_msh_ent (
     for (p = 0; p < PIPES; p = p + 1) begin
       cmd_part = tag_mcmd_part[p*PART_W+:PART_W];
       other_part = tag_mcmd_part[(PIPES-1-p)*PART_W+:PART_W];
-      room_mshr = qos_mshr_room[cmd_part*2+:2];
+      room_mshr = mshr_room[cmd_part*2+:2];
       room_pf = qos_pf_room[cmd_part*2+:2];
       take_mshr = {1'b0, claim_alloc[PIPES-1-p] & (other_part == cmd_part)};
       take_pf = {1'b0, claim_alloc[PIPES-1-p] & cmd_pf[PIPES-1-p] & (other_part == cmd_part)};

@@ -13,6 +13,7 @@ module fl_msh_chk #(
     msh_alloc_evt,
     msh_alloc_pf,
     msh_rel_evt,
+    ans_finish,
     msh_rret_valid,
     axs_mret_ready,
     msh_rret_rob,
@@ -54,6 +55,8 @@ module fl_msh_chk #(
     mq_count,
     tag_mcmd_part,
     axs_quota_wait,
+    qos_mshr_room,
+    msh_rel_part,
     ent_pf_q,
     ent_boost_q,
     ent_part_q
@@ -75,6 +78,7 @@ module fl_msh_chk #(
   input logic [PIPES-1:0] msh_alloc_evt;
   input logic [PIPES-1:0] msh_alloc_pf;
   input logic msh_rel_evt;
+  input logic ans_finish;
   input logic msh_rret_valid;
   input logic axs_mret_ready;
   input logic [ROB_W-1:0] msh_rret_rob;
@@ -116,6 +120,8 @@ module fl_msh_chk #(
   input logic [2:0] mq_count;
   input logic [PIPES*PART_W-1:0] tag_mcmd_part;
   input logic [PARTS-1:0] axs_quota_wait;
+  input logic [PARTS*2-1:0] qos_mshr_room;
+  input logic [PART_W-1:0] msh_rel_part;
   input logic [MSHRS-1:0] ent_pf_q;
   input logic [MSHRS-1:0] ent_boost_q;
   input logic [PART_W-1:0] ent_part_q[MSHRS];
@@ -205,7 +211,7 @@ module fl_msh_chk #(
     if (!rst_n) begin
       answers <= 0;
       written <= 1'b0;
-    end else if (!ans_act_q || msh_rel_evt) begin
+    end else if (!ans_act_q || ans_finish) begin
       answers <= 0;
       written <= 1'b0;
     end else begin
@@ -215,19 +221,29 @@ module fl_msh_chk #(
   end
 
   a_release_after_answers :
-  assert property (msh_rel_evt |-> ans_act_q && answers + (msh_rret_valid && axs_mret_ready) +
+  assert property (ans_finish |-> ans_act_q && answers + (msh_rret_valid && axs_mret_ready) +
       msh_wdone_valid == ans_cnt_q);
   a_release_after_write :
-  assert property (msh_rel_evt && !ent_noalloc_q[ans_idx_q] |-> written ||
+  assert property (ans_finish && !ent_noalloc_q[ans_idx_q] |-> written ||
       (msh_fill_valid && dat_fill_ready) || (|(msh_fupd_valid & tag_fupd_ready)));
   a_written_live :
-  assert property (msh_rel_evt |=> !ent_live_q[$past(ans_idx_q)]);
+  assert property (ans_finish |=> !ent_live_q[$past(ans_idx_q)]);
+  // the release leaves a flop, a cycle after the entry is freed
+  a_release_registered :
+  assert property (msh_rel_evt == $past(ans_finish));
 
   // while demand lines of a partition wait on its MSHR_MAX, none of its prefetches allocates,
   // and its prefetch mshrs read memory in demand order
   for (genvar p = 0; p < PIPES; p++) begin : g_quota
     a_pf_waiting_no_alloc :
     assert property (msh_alloc_pf[p] |-> !axs_quota_wait[tag_mcmd_part[p*PART_W+:PART_W]]);
+    // the quota count lags the release by a cycle, and a demand miss must not see that lag
+    a_part_after_release :
+    assert property (tag_mcmd_valid[p] && !tag_mcmd_prefetch[p] &&
+        tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_ALLOC &&
+        msh_mcmd_nak[p*NAK_W+:NAK_W] == NAK_PART |->
+        qos_mshr_room[tag_mcmd_part[p*PART_W+:PART_W]*2+:2] == 2'd0 &&
+        !(msh_rel_evt && msh_rel_part == tag_mcmd_part[p*PART_W+:PART_W]));
   end
   for (genvar e = 0; e < MSHRS; e++) begin : g_raise
     a_pf_waiting_raised :
@@ -252,6 +268,7 @@ bind fl_msh fl_msh_chk #(
     .msh_alloc_evt(msh_alloc_evt),
     .msh_alloc_pf(msh_alloc_pf),
     .msh_rel_evt(msh_rel_evt),
+    .ans_finish(ans_finish),
     .msh_rret_valid(msh_rret_valid),
     .axs_mret_ready(axs_mret_ready),
     .msh_rret_rob(msh_rret_rob),
@@ -293,6 +310,8 @@ bind fl_msh fl_msh_chk #(
     .mq_count(mq_count),
     .tag_mcmd_part(tag_mcmd_part),
     .axs_quota_wait(axs_quota_wait),
+    .qos_mshr_room(qos_mshr_room),
+    .msh_rel_part(msh_rel_part),
     .ent_pf_q(u_ent.ent_pf_q),
     .ent_boost_q(u_ent.ent_boost_q),
     .ent_part_q(u_ent.ent_part_q)

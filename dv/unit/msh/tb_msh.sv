@@ -240,6 +240,7 @@ module tb_msh;
     bit filled;
     int fill_cycle;
     bit written;
+    bit written_late;
     logic [DATA_W-1:0] base;
     logic [1:0] resp;
     logic [ECC_WORDS-1:0] poison;
@@ -278,6 +279,18 @@ module tb_msh;
   function automatic int next_target(int e);
     foreach (ents[e].tgts[k]) if (!ents[e].tgts[k].answered) return k;
     return -1;
+  endfunction
+
+  // an accepted fill-side update keeps the way busy one cycle beyond the finish
+  function automatic bit way_busy(int e);
+    return !ents[e].noalloc && (!ents[e].written || ents[e].written_late);
+  endfunction
+
+  // the quota count lags the release by a cycle, which the owner adds back
+  function automatic int room_now(int part);
+    automatic int room = qos_mshr_room[part*2+:2];
+    if (msh_rel_evt && msh_rel_part == part && room < 2) room++;
+    return room;
   endfunction
 
   function automatic bit ent_done(int e);
@@ -342,6 +355,12 @@ module tb_msh;
   int prio_pipe;
   bit directed_on;
   int max_fill_to_rel;
+  // the release is seen a cycle after the entry finishes, an update a cycle after its handshake
+  int rel_due_e = -1;
+  int rel_due_part;
+  bit rel_due_pf;
+  int fu_taken_e = -1;
+  int fu_late_e = -1;
   int max_fill_to_write;
   int last_progress;
   int last_mrd_offer;
@@ -372,7 +391,7 @@ module tb_msh;
         exp_full[p] = ents[e].tgts.size() == TARGETS;
         exp_noalloc[p] = ents[e].noalloc;
       end
-      if (!ents[e].noalloc && !ents[e].written && ents[e].set == set) exp_busy[p][ents[e].way] = 1;
+      if (way_busy(e) && ents[e].set == set) exp_busy[p][ents[e].way] = 1;
     end
   endtask
 
@@ -403,6 +422,16 @@ module tb_msh;
       int grant_part[PIPES];
       bit grant[PIPES];
       cycle++;
+      if (fu_late_e >= 0) begin
+        ents[fu_late_e].written_late = 0;
+        fu_late_e = -1;
+      end
+      if (fu_taken_e >= 0) begin
+        ents[fu_taken_e].written = 1;
+        ents[fu_taken_e].written_late = 1;
+        fu_late_e = fu_taken_e;
+        fu_taken_e = -1;
+      end
 
       for (int p = 0; p < PIPES; p++) check_lookup(p);
       for (int p = 0; p < PIPES; p++) begin
@@ -446,7 +475,7 @@ module tb_msh;
             if (ok && !(nak == NAK_NONE || (wr && nak == NAK_POOL)))
               fail($sformatf("pipe %0d merge into %0d refused with %0d", p, e, nak));
           end else begin
-            automatic int room = qos_mshr_room[part*2+:2];
+            automatic int room = room_now(part);
             automatic int pfroom = qos_pf_room[part*2+:2];
             automatic bit waiting = axs_quota_wait[part];
             if (nak == NAK_PART && room != 0 && !(pf && (pfroom == 0 || waiting)))
@@ -490,7 +519,7 @@ module tb_msh;
         if (na == 2) begin
           if (msh_mcmd_alloc_idx[0+:MSHR_W] == msh_mcmd_alloc_idx[MSHR_W+:MSHR_W])
             fail("both pipes got one index");
-          if (grant_part[0] == grant_part[1] && qos_mshr_room[grant_part[0]*2+:2] < 2)
+          if (grant_part[0] == grant_part[1] && room_now(grant_part[0]) < 2)
             fail("two grants over a room of one");
           if (tag_mcmd_prefetch[0] && tag_mcmd_prefetch[1] && grant_part[0] == grant_part[1] &&
               qos_pf_room[grant_part[0]*2+:2] < 2)
@@ -538,7 +567,7 @@ module tb_msh;
       for (int p = 0; p < PIPES; p++) begin
         if (!tag_mcmd_promote[p]) continue;
         for (int e = 0; e < MSHRS; e++) begin
-          if (ents[e].live && !ents[e].noalloc && !ents[e].written && ents[e].pf && !ents[e].boost &&
+          if (ents[e].live && way_busy(e) && ents[e].pf && !ents[e].boost &&
               ents[e].set == tag_mcmd_set[p*SET_W+:SET_W] && ents[e].way == tag_mcmd_way[p*WAY_W+:WAY_W]) begin
             ents[e].boost = 1;
             ents[e].pend_since = cycle;
@@ -589,6 +618,7 @@ module tb_msh;
             ents[e].pend_since = cycle;
             ents[e].filled = 0;
             ents[e].written = 0;
+            ents[e].written_late = 0;
             ents[e].poison = '0;
             ents[e].resp = RESP_OKAY;
             ents[e].tgts.delete();
@@ -682,7 +712,7 @@ module tb_msh;
           else begin
             if (msh_fupd_set != ents[found].set || msh_fupd_way != ents[found].way || ents[found].set[0] != p)
               fail("fill-side update fields");
-            ents[found].written = 1;
+            fu_taken_e = found;
           end
         end
       end
@@ -741,20 +771,23 @@ module tb_msh;
           end
         end
         if (msh_rel_evt != msh_free_evt) fail("free and release events differ");
-        if (msh_rel_evt) begin
-          if (done_n != 1) fail($sformatf("release with %0d finished mshrs", done_n));
-          else begin
-            if (msh_rel_part != ents[done_e].part || msh_rel_pf != ents[done_e].pf_alloc)
-              fail("release event fields");
-            if (ents[done_e].fill_cycle > 0 && cycle - ents[done_e].fill_cycle > max_fill_to_rel)
-              max_fill_to_rel = cycle - ents[done_e].fill_cycle;
-            ents[done_e].live = 0;
-            held[ents[done_e].part]--;
-            free_model++;
-            last_progress = cycle;
-          end
-        end else if (done_n != 0) begin
-          fail($sformatf("mshr %0d finished but not released", done_e));
+        if (msh_rel_evt != (rel_due_e >= 0))
+          fail(msh_rel_evt ? "release with no finished mshr" :
+                             $sformatf("mshr %0d finished but not released", rel_due_e));
+        else if (msh_rel_evt && (msh_rel_part != rel_due_part || msh_rel_pf != rel_due_pf))
+          fail("release event fields");
+        if (rel_due_e >= 0) held[rel_due_part]--;
+        rel_due_e = -1;
+        if (done_n > 1) fail($sformatf("%0d mshrs finished in one cycle", done_n));
+        else if (done_n == 1) begin
+          if (ents[done_e].fill_cycle > 0 && cycle - ents[done_e].fill_cycle > max_fill_to_rel)
+            max_fill_to_rel = cycle - ents[done_e].fill_cycle;
+          ents[done_e].live = 0;
+          free_model++;
+          last_progress = cycle;
+          rel_due_e = done_e;
+          rel_due_part = ents[done_e].part;
+          rel_due_pf = ents[done_e].pf_alloc;
         end
       end
     end
