@@ -439,6 +439,7 @@ module fl_tag_s5 (
   reg [WAYS-1:0] tag_mask_s5;
   reg [1:0] tag_quota_s5;
   reg tag_near_s5;
+  reg [PART_W-1:0] tag_mcmd_part_s5;
 
   wire tag_load_s5 = ~tag_hold_s5;
   wire tag_enter_s5 = tag_valid_s4 & tag_adv;
@@ -505,6 +506,7 @@ module fl_tag_s5 (
       tag_mans_retry_s5 <= tag_mans_retry_s4;
       tag_wdata_s5 <= tag_wdata_s4;
       tag_wstrb_s5 <= tag_wstrb_s4;
+      tag_mcmd_part_s5 <= tag_req_s4[R_PART+:PART_W];
       tag_mask_s5 <= qos_way_mask[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS];
       tag_quota_s5 <= qos_ret_quota[tag_req_s4[R_PART+:PART_W]*2+:2];
       tag_near_s5 <= qos_pf_near[tag_req_s4[R_PART+:PART_W]];
@@ -642,7 +644,9 @@ module fl_tag_s5 (
   assign tag_mcmd_way = tag_way_s5;
   assign tag_mcmd_noalloc = tag_noalloc_s5;
   assign tag_mcmd_prefetch = tag_prefetch_s5;
-  assign tag_mcmd_part = tag_part_s5;
+  // the partition leaves a copy of its own, because the stage-5 field also steers the quota
+  // and adoption muxes
+  assign tag_mcmd_part = tag_mcmd_part_s5;
   assign tag_mcmd_tgt = tag_is_prb_s5 ? TGT_NONE : (tag_src_s5 == MSRC_WRITE) ? TGT_WRITE : TGT_READ;
   assign tag_mcmd_rob = tag_req_s5[R_ROB+:ROB_W];
   assign tag_mcmd_wdb = tag_req_s5[R_WDB+:WDB_W];
