@@ -193,9 +193,11 @@ A refusal with the quota bit parks on a release of its own partition rather
 than on ``WAKE_MSHR``. ``fl_axs`` registers ``msh_rel_part`` beside
 ``msh_free_evt``, and a marked entry or slot wakes when the registered release
 is of its partition. The answer's ``now`` is ignored for these refusals,
-because the room was judged at the commit and a release in the commit cycle is
-seen with the answer. Releases of other partitions therefore no longer send a
-partition's refused lines round the pipes.
+because the room was judged at the commit. ``msh_rel_part`` leaves a flop one
+cycle after the release, so the release of the cycle before the commit is seen
+with the answer and one in the commit cycle wakes the parked line. Releases of
+other partitions therefore no longer send a partition's refused lines round the
+pipes.
 
 
 Tag pipe
@@ -363,19 +365,23 @@ Wake classes and carried events
 
 A refusal carries a wake class: ``WAKE_MSHR`` for ``fl_msh`` (including the
 stage-4 merge refusal) and ``WAKE_WBB`` for ``fl_wbb`` (including the stage-4
-refusals on a buffer entry). ``msh_free_evt`` is raised when an MSHR is
-released. The ``WAKE_WBB`` event is ``wbb_free_evt`` (``fl_mem`` takes an entry,
-or a TAKE or DROP commits) ORed in ``fl_slice`` with ``mem_wb_done``, so a
-request refused on its partition's write-back room also wakes when one of the
-partition's write-backs completes at memory. Every stage register keeps the
-events seen since the request entered stage 2. The answer carries ``now`` when
-an event of its class was seen up to and including the commit cycle, and when
-the request gave way to a fill-side update. ``fl_axs`` takes both events
-through a register, because they come from late handshakes and reach every
-parked entry. It retries at once on ``now`` or on an event of the cycle before
-the answer, and otherwise parks the request. A parked request wakes on an event
-of its class from the previous cycle, so an event in the answer cycle wakes it
-one cycle after the answer.
+refusals on a buffer entry). ``msh_free_evt`` is raised in the cycle after an
+MSHR is released. The ``WAKE_WBB`` event is ``wbb_free_evt``, raised in the
+cycle after ``fl_mem`` takes an entry or a TAKE or DROP commits, ORed in
+``fl_slice`` with ``mem_wb_done``, so a request refused on its partition's
+write-back room also wakes when one of the partition's write-backs completes at
+memory. Both owners register their event because it follows late handshakes
+and the commit fire, while the owner's own state changes at once. Every stage
+register keeps the events seen since the request entered stage 2. The answer
+carries ``now`` when an event of its class was seen up to and including the
+commit cycle, that is, an owner freed an entry in the cycle before stage 2 or
+later, up to the cycle before the commit, and when the request gave way to a
+fill-side update. ``fl_axs`` takes both events through a further register,
+because they reach every parked entry. It retries at once on ``now`` or on an
+event of the cycle before the answer, and otherwise parks the request. A
+parked request wakes on an event of its class from the previous cycle, so an
+entry freed in the commit cycle wakes the request two cycles after the
+answer.
 
 
 Tag write buffer
@@ -530,18 +536,33 @@ Answer engine
 -------------
 
 One MSHR is answered at a time, chosen round-robin among the answer-ready
-entries. The engine starts only in a cycle in which the merge buffer's read
-port is free of merges, and in that cycle it reads the merged line and the
-target-list rows of both pipes at the picked index. In the next cycle it uses
+entries. The pick is made one cycle ahead into a next-entry register, which
+holds the index and the entry's fields, so a start copies flops into flops and
+the late readies only enable it. The register is loaded when it is empty or
+its entry starts, from the entries ready in that cycle other than its own,
+rotating upward from the index it last held. When no other entry is ready, it
+takes the entry whose fill finishes merging in that cycle, so the pick costs no
+cycle on a miss. The fields of an answer-ready entry no longer change: the
+response and poison are written when the fill enters the merge queue, at least
+two cycles earlier, and no target is written after that. The engine starts
+only in a cycle in which the merge buffer's read port is free of merges, and
+in that cycle it reads the merged line and the target-list rows of both pipes
+at the register's index. In the next cycle it uses
 the row of the entry's pipe (stored ``set[0]``) and the line directly and keeps
 copies of both for the later cycles, so the first answer comes one cycle after
 the start as with a list in flops. The target count is copied from the entry
 table at the start. The engine answers the targets in order: a read target on
 ``msh_rret`` with valid/ready, a write target on ``msh_wdone`` in one cycle. In parallel it
 presents the bank write, or after a fill error the fill-side update to the pipe
-of the set. The MSHR is released (``msh_free_evt``, ``msh_rel_evt``) in the
-cycle in which the last target is answered and the bank write or update has
-been accepted. A read answer carries the fill's error response, or SLVERR when
+of the set. The MSHR is freed in the cycle in which the last target is
+answered and the bank write has been accepted, and one cycle after an update
+was accepted, so that ``tag_fupd_ready`` only loads two flops. The free count
+and the entry's live bit change at the end of that cycle, and ``msh_free_evt``,
+``msh_rel_evt`` and ``msh_rel_part`` follow from flops in the next one.
+Because ``fl_qos`` lowers the partition's MSHR count only at the end of that
+next cycle, the commit answers add the registered release back to its
+partition's room, so a demand miss waiting on an empty pool takes the freed
+entry even when its partition was at MSHR_MAX before the release. A read answer carries the fill's error response, or SLVERR when
 the forwarded line had poisoned words.
 
 Memory read picker
@@ -1044,8 +1065,9 @@ c+3+L       R handshake into the response buffer
 c+4+L       Taken into the merge queue
 c+6+L       Fill merged and written to the merge buffer
 c+7+L       Answer engine starts
-c+8+L       Line answered, bank write accepted, MSHR released
-c+9+L       Free count updated, a waiting stage 5 can allocate the entry
+c+8+L       Line answered, bank write accepted, MSHR freed
+c+9+L       Free count updated, a waiting stage 5 can allocate the entry,
+            release event to the pipes and ``fl_qos``
 ==========  ===========================================================
 
 An MSHR is thus held ``L + 9`` cycles from commit to reuse, one cycle more than
@@ -1066,7 +1088,7 @@ The RTL differs from the architecture plan in the points below. Items marked
   count, so the entry turns urgent and is sent even under a constant read
   stream.
 * Answers, events and monitor records appear one cycle after the commit. Free
-  events of that cycle are seen by ``fl_axs`` directly.
+  events leave their owners one cycle after the entry is freed.
 * Stage 5 also waits for data-bank ready and tag write buffer room. The memory
   write tracker is not a stage-5 resource. A full tracker holds the entry in
   the write-back buffer instead.

@@ -37,7 +37,13 @@ owner in rounds instead of holding them at the slave, was reviewed as well and
 not built, because its review found a lost wake when a round ended while a
 refused line was in the pipe and a retry priority that lines refused on the
 write-back room could hold. Rows N6 to N9 come from the review of the fix of
-N4.
+N4. Rows V1 to V3 come from the review of a change that makes the free and
+release events leave flops at their owners and picks the next MSHR to answer
+one cycle ahead, which worked from the specification, the microarchitecture
+manual and the change alone. Its questions on the pick (the engine's own entry
+is no longer answer-ready once it starts, and the response and poison are
+written two cycles before the pick can take a fresh entry), on reset and on
+which outputs become flops were answered in the change and showed no fault.
 
 .. list-table::
    :header-rows: 1
@@ -490,3 +496,36 @@ N4.
      - Not fixed. The quota wait covers MSHR_MAX only. Listed as a known
        issue.
      - None
+   * - V1
+     - A demand miss D waits in stage 5 on an empty pool while its partition
+       holds all 96 MSHRs at MSHR_MAX 96. An MSHR of the partition is freed
+       and D's pool test passes in the next cycle, but the quota count falls
+       only a cycle after the registered release, so D sees a room of zero, is
+       refused with the quota bit and starts a quota wait that no request at
+       MSHR_MAX caused.
+     - Rule broken (quota), target missed
+     - ``fl_msh`` adds its registered release back to the partition's room,
+       so the room is as current as the free count and a waiting demand miss
+       takes the freed MSHR in the same cycle as before.
+     - Checker assertion ``a_part_after_release``, the msh unit test, test
+       perf_stream (large build)
+   * - V2
+     - If ``wbb_wb_inc`` left a flop like the free event, a partition at
+       WB_MAX 1 with a room of 1 could push a second victim in the cycle after
+       the first, because the room is capped at 2 and lags the push by two
+       cycles.
+     - Rule broken (isolation)
+     - Only ``wbb_free_evt`` is registered in ``fl_wbb``. The push event stays
+       one gate after the commit fire, like ``msh_alloc_evt``, and both keep a
+       timing budget of their own.
+     - The qos checker, test perf_isolation (large build)
+   * - V3
+     - The change cited a wake rule of the interface specification, which has
+       none, and left out the manual's text on the commit order of free count
+       and room, the MSHR occupancy table and the quota wait's release at the
+       answer.
+     - Documentation gap
+     - The manual's sections Wake classes and carried events, Quota wait,
+       Answer engine and MSHR occupancy were rewritten for the new timing. The
+       specification is unchanged.
+     - None (documentation)
