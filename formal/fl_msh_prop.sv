@@ -13,6 +13,11 @@ module fl_msh_prop #(
     tag_mcmd_wdb,
     tag_mcmd_from_wbb,
     tag_mcmd_fire,
+    tag_mcmd_idx,
+    tag_mcmd_fresh,
+    tag_mchk_idx,
+    tag_mchk_addr,
+    tag_mchk_write,
     msh_mcmd_nak,
     write_idx,
     tgt_wen,
@@ -46,6 +51,8 @@ module fl_msh_prop #(
     ans_set_q,
     ans_tgt,
     ans_next_valid_q,
+    merge_ok,
+    ent_has_read_q,
     ans_next_idx_q,
     ans_next_cnt_q,
     ans_next_set_q,
@@ -78,6 +85,11 @@ module fl_msh_prop #(
   input logic [PIPES*ROB_W-1:0] tag_mcmd_rob;
   input logic [PIPES*WDB_W-1:0] tag_mcmd_wdb;
   input logic [PIPES-1:0] tag_mcmd_from_wbb;
+  input logic [PIPES*MSHR_W-1:0] tag_mcmd_idx;
+  input logic [PIPES-1:0] tag_mcmd_fresh;
+  input logic [PIPES*MSHR_W-1:0] tag_mchk_idx;
+  input logic [PIPES*LA_W-1:0] tag_mchk_addr;
+  input logic [PIPES-1:0] tag_mchk_write;
   input logic [PIPES-1:0] tag_mcmd_fire;
   input logic [PIPES*NAK_W-1:0] msh_mcmd_nak;
   input logic [PIPES*MSHR_W-1:0] write_idx;
@@ -112,6 +124,8 @@ module fl_msh_prop #(
   input logic [SET_W-1:0] ans_set_q;
   input logic [TLIST_W-1:0] ans_tgt;
   input logic ans_next_valid_q;
+  input logic [PIPES-1:0] merge_ok;
+  input logic [MSHRS-1:0] ent_has_read_q;
   input logic [MSHR_W-1:0] ans_next_idx_q;
   input logic [TGT_W:0] ans_next_cnt_q;
   input logic [SET_W-1:0] ans_next_set_q;
@@ -257,6 +271,43 @@ module fl_msh_prop #(
     m_wdb_free :
     assume property (@(posedge clk) !add_write[p] || !wr_owed_q[tag_mcmd_wdb[p*WDB_W+:WDB_W]]);
   end
+  // the merge re-check is made a cycle ahead: a command that entered stage 5 at the last edge is
+  // the stage-4 request of the last cycle, one that waits is unchanged and did not fire, and
+  // stage 4 never holds the line of stage 5
+  logic [PIPES-1:0] cmd_valid_q;
+  logic [PIPES-1:0] cmd_fire_q;
+  logic [PIPES*MSHR_W-1:0] cmd_idx_q;
+  logic [PIPES*LA_W-1:0] cmd_addr_q;
+  logic [PIPES*TGT_KIND_W-1:0] cmd_tgt_q;
+  logic [PIPES*MSHR_W-1:0] chk_idx_q;
+  logic [PIPES*LA_W-1:0] chk_addr_q;
+  logic [PIPES-1:0] chk_write_q;
+
+  always_ff @(posedge clk) begin
+    cmd_valid_q <= tag_mcmd_valid;
+    cmd_fire_q <= tag_mcmd_fire;
+    cmd_idx_q <= tag_mcmd_idx;
+    cmd_addr_q <= tag_mcmd_addr;
+    cmd_tgt_q <= tag_mcmd_tgt;
+    chk_idx_q <= tag_mchk_idx;
+    chk_addr_q <= tag_mchk_addr;
+    chk_write_q <= tag_mchk_write;
+  end
+
+  for (genvar p = 0; p < PIPES; p++) begin : g_check
+    wire merge = tag_mcmd_valid[p] && tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_MERGE;
+    m_check_next :
+    assume property (@(posedge clk) !merge || !tag_mcmd_fresh[p] ||
+        (tag_mcmd_idx[p*MSHR_W+:MSHR_W] == chk_idx_q[p*MSHR_W+:MSHR_W] &&
+         tag_mcmd_addr[p*LA_W+:LA_W] == chk_addr_q[p*LA_W+:LA_W] &&
+         (tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_WRITE) == chk_write_q[p] &&
+         !(cmd_valid_q[p] && cmd_addr_q[p*LA_W+:LA_W] == tag_mcmd_addr[p*LA_W+:LA_W])));
+    m_check_hold :
+    assume property (@(posedge clk) !merge || tag_mcmd_fresh[p] ||
+        (cmd_valid_q[p] && !cmd_fire_q[p] && tag_mcmd_idx[p*MSHR_W+:MSHR_W] == cmd_idx_q[p*MSHR_W+:MSHR_W] &&
+         tag_mcmd_addr[p*LA_W+:LA_W] == cmd_addr_q[p*LA_W+:LA_W] &&
+         tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == cmd_tgt_q[p*TGT_KIND_W+:TGT_KIND_W]));
+  end
   m_rob_pair :
   assume property (@(posedge clk) !(&add_read) || tag_mcmd_rob[0+:ROB_W] != tag_mcmd_rob[ROB_W+:ROB_W]);
   m_wdb_pair :
@@ -332,6 +383,24 @@ module fl_msh_prop #(
   assert property (@(posedge clk) disable iff (!rst_n) !ans_next_valid_q ||
       (ent_ans_rdy_q[ans_next_idx_q] && !(ans_act_q && ans_idx_q == ans_next_idx_q) &&
        ans_next_cnt_q == ent_cnt_q[ans_next_idx_q] && ans_next_set_q == ent_set_q[ans_next_idx_q]));
+  // the merge answer registered a cycle ahead still holds for the entry as it is now
+  logic merge_current;
+
+  always_comb begin
+    merge_current = 1'b1;
+    for (int p = 0; p < PIPES; p++) begin
+      logic [MSHR_W-1:0] idx;
+      idx = tag_mcmd_idx[p*MSHR_W+:MSHR_W];
+      if (tag_mcmd_valid[p] && tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_MERGE && merge_ok[p] &&
+          !(idx < MSHRS && ent_live_q[idx] && ent_addr_q[idx] == tag_mcmd_addr[p*LA_W+:LA_W] &&
+            !ent_filled_q[idx] && ent_cnt_q[idx] != TARGETS &&
+            !(tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_WRITE && ent_has_read_q[idx])))
+        merge_current = 1'b0;
+    end
+  end
+
+  p_merge_current :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_current);
   p_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) msh_free_cnt == MSHRS - $countones(ent_live_q));
 
@@ -469,6 +538,11 @@ bind fl_msh fl_msh_prop #(
     .tag_mcmd_set(tag_mcmd_set),
     .tag_mcmd_prefetch(tag_mcmd_prefetch),
     .tag_mcmd_tgt(tag_mcmd_tgt),
+    .tag_mcmd_idx(tag_mcmd_idx),
+    .tag_mcmd_fresh(tag_mcmd_fresh),
+    .tag_mchk_idx(tag_mchk_idx),
+    .tag_mchk_addr(tag_mchk_addr),
+    .tag_mchk_write(tag_mchk_write),
     .tag_mcmd_rob(tag_mcmd_rob),
     .tag_mcmd_wdb(tag_mcmd_wdb),
     .tag_mcmd_from_wbb(tag_mcmd_from_wbb),
@@ -506,6 +580,8 @@ bind fl_msh fl_msh_prop #(
     .ans_set_q(u_ans.ans_set_q),
     .ans_tgt(u_ans.ans_tgt),
     .ans_next_valid_q(u_ans.ans_next_valid_q),
+    .merge_ok(u_ent.merge_ok),
+    .ent_has_read_q(u_ent.ent_has_read_q),
     .ans_next_idx_q(u_ans.ans_next_idx_q),
     .ans_next_cnt_q(u_ans.ans_next_cnt_q),
     .ans_next_set_q(u_ans.ans_next_set_q),

@@ -29,6 +29,10 @@ module fl_msh (
     tag_mcmd_from_wbb,
     tag_mcmd_fire,
     tag_mcmd_promote,
+    tag_mcmd_fresh,
+    tag_mchk_idx,
+    tag_mchk_addr,
+    tag_mchk_write,
     msh_mcmd_nak,
     msh_mcmd_alloc_idx,
     qos_mshr_room,
@@ -118,8 +122,14 @@ module fl_msh (
   input wire [PIPES-1:0] tag_mcmd_from_wbb;
   input wire [PIPES-1:0] tag_mcmd_fire;
   input wire [PIPES-1:0] tag_mcmd_promote;
+  input wire [PIPES-1:0] tag_mcmd_fresh;
   output wire [PIPES*NAK_W-1:0] msh_mcmd_nak;
   output wire [PIPES*MSHR_W-1:0] msh_mcmd_alloc_idx;
+
+  // stage-4 requests, for the merge re-check a cycle ahead of the commit
+  input wire [PIPES*MSHR_W-1:0] tag_mchk_idx;
+  input wire [PIPES*LA_W-1:0] tag_mchk_addr;
+  input wire [PIPES-1:0] tag_mchk_write;
 
   // partition quotas
   input wire [PARTS*2-1:0] qos_mshr_room;
@@ -273,6 +283,10 @@ module fl_msh (
       .tag_mcmd_from_wbb(tag_mcmd_from_wbb),
       .tag_mcmd_fire(tag_mcmd_fire),
       .tag_mcmd_promote(tag_mcmd_promote),
+      .tag_mcmd_fresh(tag_mcmd_fresh),
+      .tag_mchk_idx(tag_mchk_idx),
+      .tag_mchk_addr(tag_mchk_addr),
+      .tag_mchk_write(tag_mchk_write),
       .msh_mcmd_nak(msh_mcmd_nak),
       .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
       .qos_mshr_room(qos_mshr_room),

@@ -27,6 +27,10 @@ module fl_msh_ent (
     tag_mcmd_from_wbb,
     tag_mcmd_fire,
     tag_mcmd_promote,
+    tag_mcmd_fresh,
+    tag_mchk_idx,
+    tag_mchk_addr,
+    tag_mchk_write,
     msh_mcmd_nak,
     msh_mcmd_alloc_idx,
     qos_mshr_room,
@@ -124,6 +128,10 @@ module fl_msh_ent (
   input wire [PIPES-1:0] tag_mcmd_from_wbb;
   input wire [PIPES-1:0] tag_mcmd_fire;
   input wire [PIPES-1:0] tag_mcmd_promote;
+  input wire [PIPES-1:0] tag_mcmd_fresh;
+  input wire [PIPES*MSHR_W-1:0] tag_mchk_idx;
+  input wire [PIPES*LA_W-1:0] tag_mchk_addr;
+  input wire [PIPES-1:0] tag_mchk_write;
   output wire [PIPES*NAK_W-1:0] msh_mcmd_nak;
   output wire [PIPES*MSHR_W-1:0] msh_mcmd_alloc_idx;
 
@@ -366,9 +374,45 @@ module fl_msh_ent (
     end
   end
 
+  // merge re-check, a cycle ahead of the commit for the stage-4 request and for the stage-5
+  // request in case it waits; a fill taken in the check cycle sets the filled flag at the
+  // commit, so it refuses the merge here. Nothing else can change the answer in between: an
+  // entry that is not filled is never released, an allocation takes a free entry, and the pipe's
+  // stage 5 never holds the set, so never the entry, of its stage-4 request.
+  wire [PIPES-1:0] chk_next_ok;
+  wire [PIPES-1:0] chk_hold_ok;
+  reg [PIPES-1:0] chk_next_ok_q;
+  reg [PIPES-1:0] chk_hold_ok_q;
+
+  generate
+    for (g = 0; g < PIPES; g = g + 1) begin : g_chk
+      wire [MSHR_W-1:0] next_ent = tag_mchk_idx[g*MSHR_W+:MSHR_W];
+      wire [MSHR_W-1:0] hold_ent = tag_mcmd_idx[g*MSHR_W+:MSHR_W];
+      wire hold_write = tag_mcmd_tgt[g*TGT_KIND_W+:TGT_KIND_W] == TGT_WRITE;
+
+      assign chk_next_ok[g] = view_live[next_ent] &
+          (view_addr[next_ent*LA_W+:LA_W] == tag_mchk_addr[g*LA_W+:LA_W]) & ~view_filled[next_ent] &
+          (view_cnt[next_ent*TCNT_W+:TCNT_W] != TGT_MAX) & ~(tag_mchk_write[g] & view_has_read[next_ent]) &
+          ~(mrsp_go & (mem_mrsp_idx == next_ent)) & ~(wbb_fwd_valid & (wbb_fwd_mshr == next_ent));
+      assign chk_hold_ok[g] = view_live[hold_ent] &
+          (view_addr[hold_ent*LA_W+:LA_W] == tag_mcmd_addr[g*LA_W+:LA_W]) & ~view_filled[hold_ent] &
+          (view_cnt[hold_ent*TCNT_W+:TCNT_W] != TGT_MAX) & ~(hold_write & view_has_read[hold_ent]) &
+          ~(mrsp_go & (mem_mrsp_idx == hold_ent)) & ~(wbb_fwd_valid & (wbb_fwd_mshr == hold_ent));
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_next_ok_q <= {PIPES{1'b0}};
+      chk_hold_ok_q <= {PIPES{1'b0}};
+    end else begin
+      chk_next_ok_q <= chk_next_ok;
+      chk_hold_ok_q <= chk_hold_ok;
+    end
+  end
+
   // commit answers: the pipe named by prio_q is judged alone, the other one after its claim;
-  // the merge re-check and the other pipe's queue claim arrive late from the entry read, so they
-  // are applied last
+  // the merge re-check and the other pipe's queue claim are applied last
   reg [PIPES-1:0] cmd_alloc;
   reg [PIPES-1:0] cmd_merge;
   reg [PIPES-1:0] cmd_read;
@@ -383,7 +427,6 @@ module fl_msh_ent (
   reg [PIPES*NAK_W-1:0] nak;
   reg [PIPES-1:0] claim_alloc;
   reg [PIPES-1:0] claim_mq;
-  reg [MSHR_W-1:0] cmd_ent;
   reg [PART_W-1:0] cmd_part;
   reg [PART_W-1:0] other_part;
   reg [1:0] room_mshr;
@@ -395,16 +438,12 @@ module fl_msh_ent (
 
   always @(*) begin
     for (p = 0; p < PIPES; p = p + 1) begin
-      cmd_ent = tag_mcmd_idx[p*MSHR_W+:MSHR_W];
       cmd_alloc[p] = tag_mcmd_valid[p] & (tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_ALLOC);
       cmd_merge[p] = tag_mcmd_valid[p] & (tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_MERGE);
       cmd_write[p] = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_WRITE;
       cmd_read[p] = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_READ;
       cmd_pf[p] = tag_mcmd_prefetch[p];
-      merge_ok[p] = view_live[cmd_ent] &
-          (view_addr[cmd_ent*LA_W+:LA_W] == tag_mcmd_addr[p*LA_W+:LA_W]) &
-          ~view_filled[cmd_ent] & (view_cnt[cmd_ent*TCNT_W+:TCNT_W] != TGT_MAX) &
-          ~(cmd_write[p] & view_has_read[cmd_ent]);
+      merge_ok[p] = tag_mcmd_fresh[p] ? chk_next_ok_q[p] : chk_hold_ok_q[p];
     end
 
     // alone; an empty pool is reported ahead of the partition quota, so the demand miss waits in

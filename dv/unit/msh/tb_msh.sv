@@ -44,6 +44,10 @@ module tb_msh;
   logic [PIPES-1:0] tag_mcmd_from_wbb;
   logic [PIPES-1:0] tag_mcmd_fire;
   logic [PIPES-1:0] tag_mcmd_promote;
+  logic [PIPES-1:0] tag_mcmd_fresh;
+  logic [PIPES*MSHR_W-1:0] tag_mchk_idx;
+  logic [PIPES*LA_W-1:0] tag_mchk_addr;
+  logic [PIPES-1:0] tag_mchk_write;
   logic [PIPES*NAK_W-1:0] msh_mcmd_nak;
   logic [PIPES*MSHR_W-1:0] msh_mcmd_alloc_idx;
   logic [PARTS*2-1:0] qos_mshr_room;
@@ -134,6 +138,10 @@ module tb_msh;
       .tag_mcmd_from_wbb(tag_mcmd_from_wbb),
       .tag_mcmd_fire(tag_mcmd_fire),
       .tag_mcmd_promote(tag_mcmd_promote),
+      .tag_mcmd_fresh(tag_mcmd_fresh),
+      .tag_mchk_idx(tag_mchk_idx),
+      .tag_mchk_addr(tag_mchk_addr),
+      .tag_mchk_write(tag_mchk_write),
       .msh_mcmd_nak(msh_mcmd_nak),
       .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
       .qos_mshr_room(qos_mshr_room),
@@ -313,6 +321,7 @@ module tb_msh;
     G_IDLE,
     G_LOOKED,
     G_WAIT,
+    G_STAGE,
     G_CMD
   } gen_state_t;
   gen_state_t gen_state[PIPES];
@@ -800,6 +809,10 @@ module tb_msh;
       tag_mcmd_valid <= '0;
       tag_mcmd_promote <= '0;
       fire_en <= '0;
+      tag_mcmd_fresh <= '0;
+      tag_mchk_idx <= '0;
+      tag_mchk_addr <= '0;
+      tag_mchk_write <= '0;
       mem_mrsp_valid <= 1'b0;
       wbb_fwd_valid <= 1'b0;
     end else begin
@@ -891,7 +904,10 @@ module tb_msh;
               if ((kind == 0 && rob < 0) || (kind == 1 && wdb < 0) || (lk_hit_c[p] && (lk_filling_c[p] || kind == 2))) begin
                 tag_mcmd_valid[p] <= 1'b0;
               end else begin
-                tag_mcmd_valid[p] <= 1'b1;
+                // the stage-4 copy goes out a cycle before the command
+                tag_mchk_idx[p*MSHR_W+:MSHR_W] <= MSHR_W'(lk_idx_c[p]);
+                tag_mchk_addr[p*LA_W+:LA_W] <= gen_line[p];
+                tag_mchk_write[p] <= kind == 1;
                 tag_mcmd_op[p*MCMD_W+:MCMD_W] <= lk_hit_c[p] ? MCMD_MERGE : MCMD_ALLOC;
                 tag_mcmd_idx[p*MSHR_W+:MSHR_W] <= MSHR_W'(lk_idx_c[p]);
                 tag_mcmd_addr[p*LA_W+:LA_W] <= gen_line[p];
@@ -907,9 +923,18 @@ module tb_msh;
                 tag_mcmd_strb[p*STRB_W+:STRB_W] <= {$urandom, $urandom} & {$urandom, $urandom};
                 tag_mcmd_from_wbb[p] <= (kind != 2) && from_wbb;
                 fire_en[p] <= $urandom_range(0, 9) != 0;
-                gen_state[p] = G_CMD;
+                gen_state[p] = G_STAGE;
               end
             end
+          end
+          G_STAGE: begin
+            tag_mcmd_valid[p] <= 1'b1;
+            tag_mcmd_fresh[p] <= 1'b1;
+            // another request moves into stage 4 behind it
+            tag_mchk_idx[p*MSHR_W+:MSHR_W] <= MSHR_W'($urandom_range(0, MSHRS - 1));
+            tag_mchk_addr[p*LA_W+:LA_W] <= lines[p][$urandom_range(0, LINES_PER_PIPE-1)];
+            tag_mchk_write[p] <= $urandom_range(0, 1);
+            gen_state[p] = G_CMD;
           end
           G_CMD: begin
             // the edge just sampled the answer: fired, waits on the pool, or refused
@@ -921,6 +946,7 @@ module tb_msh;
               gen_state[p] = G_IDLE;
             end else if ((nak == NAK_POOL && gen_kind[p] != 2) || (nak == NAK_NONE)) begin
               fire_en[p] <= $urandom_range(0, 3) != 0;
+              tag_mcmd_fresh[p] <= 1'b0;
             end else begin
               tag_mcmd_valid[p] <= 1'b0;
               gen_state[p] = G_IDLE;
