@@ -408,6 +408,10 @@ module fl_slice (
   wire [PIPES-1:0] tag_blk_mnt;
   wire [PIPES-1:0] tag_bcmd_mnt;
   wire [PIPES-1:0] tag_mcmd_promote;
+  wire [PIPES-1:0] tag_mcmd_fresh;
+  wire [PIPES*MSHR_W-1:0] tag_mchk_idx;
+  wire [PIPES*LA_W-1:0] tag_mchk_addr;
+  wire [PIPES-1:0] tag_mchk_write;
   wire [PIPES-1:0] wbb_wb_inc;
   wire [PIPES*PART_W-1:0] wbb_wb_inc_part;
   wire [PIPES-1:0] wbb_wb_dec;
@@ -681,6 +685,10 @@ module fl_slice (
           .tag_blk_mnt(tag_blk_mnt[pipe]),
           .tag_bcmd_mnt(tag_bcmd_mnt[pipe]),
           .tag_mcmd_promote(tag_mcmd_promote[pipe]),
+          .tag_mcmd_fresh(tag_mcmd_fresh[pipe]),
+          .tag_mchk_idx(tag_mchk_idx[pipe*MSHR_W+:MSHR_W]),
+          .tag_mchk_addr(tag_mchk_addr[pipe*LA_W+:LA_W]),
+          .tag_mchk_write(tag_mchk_write[pipe]),
           .tag_blk_addr(tag_blk_addr[pipe*LA_W+:LA_W]),
           .wbb_blk_hit(wbb_blk_hit[pipe]),
           .wbb_blk_idx(wbb_blk_idx[pipe*WBB_W+:WBB_W]),
@@ -839,6 +847,10 @@ module fl_slice (
       .tag_mcmd_from_wbb(tag_mcmd_from_wbb),
       .tag_mcmd_fire(tag_mcmd_fire),
       .tag_mcmd_promote(tag_mcmd_promote),
+      .tag_mcmd_fresh(tag_mcmd_fresh),
+      .tag_mchk_idx(tag_mchk_idx),
+      .tag_mchk_addr(tag_mchk_addr),
+      .tag_mchk_write(tag_mchk_write),
       .msh_mcmd_nak(msh_mcmd_nak),
       .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
       .qos_mshr_room(qos_mshr_room),

@@ -91,6 +91,10 @@ module fl_tag (
     tag_mcmd_from_wbb,
     tag_mcmd_fire,
     tag_mcmd_promote,
+    tag_mcmd_fresh,
+    tag_mchk_idx,
+    tag_mchk_addr,
+    tag_mchk_write,
     msh_mcmd_nak,
     msh_mcmd_alloc_idx,
     tag_blk_valid,
@@ -305,6 +309,10 @@ module fl_tag (
   output wire tag_mcmd_from_wbb;
   output wire tag_mcmd_fire;
   output wire tag_mcmd_promote;
+  output wire tag_mcmd_fresh;
+  output wire [MSHR_W-1:0] tag_mchk_idx;
+  output wire [LA_W-1:0] tag_mchk_addr;
+  output wire tag_mchk_write;
   input wire [NAK_W-1:0] msh_mcmd_nak;
   input wire [MSHR_W-1:0] msh_mcmd_alloc_idx;
 
@@ -933,6 +941,10 @@ module fl_tag (
       .tag_mcmd_from_wbb(tag_mcmd_from_wbb),
       .tag_mcmd_fire(tag_mcmd_fire),
       .tag_mcmd_promote(tag_mcmd_promote),
+      .tag_mcmd_fresh(tag_mcmd_fresh),
+      .tag_mchk_idx(tag_mchk_idx),
+      .tag_mchk_addr(tag_mchk_addr),
+      .tag_mchk_write(tag_mchk_write),
       .msh_mcmd_nak(msh_mcmd_nak),
       .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
       .tag_bcmd_valid(tag_bcmd_valid),

@@ -91,6 +91,10 @@ module fl_tag_s5 (
     tag_mcmd_from_wbb,
     tag_mcmd_fire,
     tag_mcmd_promote,
+    tag_mcmd_fresh,
+    tag_mchk_idx,
+    tag_mchk_addr,
+    tag_mchk_write,
     msh_mcmd_nak,
     msh_mcmd_alloc_idx,
     tag_bcmd_valid,
@@ -295,6 +299,10 @@ module fl_tag_s5 (
   output wire tag_mcmd_from_wbb;
   output wire tag_mcmd_fire;
   output wire tag_mcmd_promote;
+  output wire tag_mcmd_fresh;
+  output wire [MSHR_W-1:0] tag_mchk_idx;
+  output wire [LA_W-1:0] tag_mchk_addr;
+  output wire tag_mchk_write;
   input wire [NAK_W-1:0] msh_mcmd_nak;
   input wire [MSHR_W-1:0] msh_mcmd_alloc_idx;
 
@@ -654,6 +662,23 @@ module fl_tag_s5 (
   assign tag_mcmd_strb = tag_wstrb_s5;
   assign tag_mcmd_from_wbb = tag_from_wbb_s5;
   assign tag_mcmd_fire = tag_mv_s5 & tag_commit_s5;
+
+  // the mshr owner re-checks a merge a cycle ahead, for the stage-4 request and for the waiting
+  // stage-5 one, and takes the first when stage 5 was loaded at the last edge
+  reg tag_fresh_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_fresh_q <= 1'b0;
+    end else begin
+      tag_fresh_q <= tag_load_s5;
+    end
+  end
+
+  assign tag_mcmd_fresh = tag_fresh_q;
+  assign tag_mchk_idx = tag_midx_s4;
+  assign tag_mchk_addr = tag_req_s4[R_ADDR+:LA_W];
+  assign tag_mchk_write = tag_req_s4[R_SRC+:MSRC_W] == MSRC_WRITE;
 
   assign tag_bcmd_valid = tag_bv_s5;
   assign tag_bcmd_op = tag_bcmd_op_s5;

@@ -29,6 +29,13 @@ module fl_tag_chk #(
     input logic [15:0] tag_drd_rob,
     input logic tag_mcmd_valid,
     input logic tag_mcmd_fire,
+    input logic tag_mcmd_fresh,
+    input logic [15:0] tag_mcmd_idx,
+    input logic [63:0] tag_mcmd_addr,
+    input logic tag_mcmd_write,
+    input logic [15:0] tag_mchk_idx,
+    input logic [63:0] tag_mchk_addr,
+    input logic tag_mchk_write,
     input logic tag_bcmd_valid,
     input logic tag_bcmd_fire,
     input logic tag_dop_valid,
@@ -96,6 +103,15 @@ module fl_tag_chk #(
   assert property ((tag_mcmd_fire || tag_bcmd_fire || tag_dop_fire) |->
       (tag_mcmd_fire == tag_mcmd_valid) && (tag_bcmd_fire == tag_bcmd_valid) &&
       (tag_dop_fire == tag_dop_valid));
+
+  // the mshr owner checked the merge a cycle ahead on what the command now is
+  a_check_ahead :
+  assert property (tag_mcmd_valid && tag_mcmd_fresh |-> tag_mcmd_idx == $past(tag_mchk_idx) &&
+      tag_mcmd_addr == $past(tag_mchk_addr) && tag_mcmd_write == $past(tag_mchk_write));
+  a_check_held :
+  assert property (tag_mcmd_valid && !tag_mcmd_fresh |-> $past(tag_mcmd_valid) &&
+      !$past(tag_mcmd_fire) && $stable(tag_mcmd_idx) && $stable(tag_mcmd_addr) &&
+      $stable(tag_mcmd_write));
 
   // one request per set between the skid register and stage 5, and none of them in the write buffer
   for (genvar i = 0; i < 5; i++) begin : g_one_set
@@ -214,6 +230,13 @@ bind fl_tag fl_tag_chk #(
     .tag_drd_rob(16'(tag_drd_rob)),
     .tag_mcmd_valid(tag_mcmd_valid),
     .tag_mcmd_fire(tag_mcmd_fire),
+    .tag_mcmd_fresh(tag_mcmd_fresh),
+    .tag_mcmd_idx(16'(tag_mcmd_idx)),
+    .tag_mcmd_addr(64'(tag_mcmd_addr)),
+    .tag_mcmd_write(tag_mcmd_tgt == TGT_WRITE),
+    .tag_mchk_idx(16'(tag_mchk_idx)),
+    .tag_mchk_addr(64'(tag_mchk_addr)),
+    .tag_mchk_write(tag_mchk_write),
     .tag_bcmd_valid(tag_bcmd_valid),
     .tag_bcmd_fire(tag_bcmd_fire),
     .tag_dop_valid(tag_dop_valid),
