@@ -339,7 +339,19 @@ prefetch allocation with ``MSHR_RSV`` or fewer free, and for a write target that
 finds no room in the merge queue. It answers ``NAK_PART`` for a partition or
 token room of zero, and ``NAK_LINE`` when the MSHR named by the lookup no longer
 holds the line, is filling, has eight targets, or has a waiting read and the
-target is a write. The free count is tested before the partition room, so a
+target is a write. The merge part of this re-check is made one cycle before the
+commit and registered, because the read of the named entry and its address
+compare would otherwise sit in the loop from the stage-5 registers through the
+owners' answers and the fire back into the MSHR table. ``fl_msh`` checks both
+the stage-4 request (``tag_mchk_idx``, ``tag_mchk_addr``, ``tag_mchk_write``)
+and the stage-5 request as it stands, and uses the first when stage 5 was
+loaded at the last edge (``tag_mcmd_fresh``) and the second while stage 5
+waits. A fill or forward taken into the merge queue in the check cycle refuses
+the merge, since it sets the filled flag at the commit. No other event can
+change the answer in between: an entry that is not filled is never released,
+an allocation takes a free entry, and stage 1 never lets stage 4 hold a set
+that stage 5 holds. The pool, partition and merge-queue rooms are still judged
+in the commit cycle, from registers. The free count is tested before the partition room, so a
 demand miss that finds the pool empty waits in stage 5 and takes the next
 released MSHR, even when its partition is also at its quota. ``fl_wbb`` answers
 ``NAK_POOL`` for a push with no free entry (or a partial push whose per-pipe
