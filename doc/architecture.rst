@@ -335,12 +335,12 @@ Bank not ready, tag write buffer full         Wait             Wait     Wait
 ============================================  ===============  =======  ===============
 
 ``fl_msh`` answers ``NAK_POOL`` for an allocation with no free MSHR, for a
-prefetch allocation with ``MSHR_RSV`` or fewer free, and for a write target that
-finds no room in the merge queue. It answers ``NAK_PART`` for a partition or
-token room of zero, and ``NAK_LINE`` when the MSHR named by the lookup no longer
-holds the line, is filling, has eight targets, or has a waiting read and the
-target is a write. The merge part of this re-check is made one cycle before the
-commit and registered, because the read of the named entry and its address
+prefetch allocation with ``MSHR_RSV`` or fewer free, and for a write target
+that finds no room in the merge queue. It answers ``NAK_PART`` for a partition
+or token room of zero, and ``NAK_LINE`` when the MSHR named by the lookup no
+longer holds the line, is filling, has eight targets, or has a waiting read and
+the target is a write. The merge part of this re-check is made one cycle before
+the commit and registered, because the read of the named entry and its address
 compare would otherwise sit in the loop from the stage-5 registers through the
 owners' answers and the fire back into the MSHR table. ``fl_msh`` checks both
 the stage-4 request (``tag_mchk_idx``, ``tag_mchk_addr``, ``tag_mchk_write``)
@@ -348,17 +348,17 @@ and the stage-5 request as it stands, and uses the first when stage 5 was
 loaded at the last edge (``tag_mcmd_fresh``) and the second while stage 5
 waits. A fill or forward taken into the merge queue in the check cycle refuses
 the merge, since it sets the filled flag at the commit. No other event can
-change the answer in between: an entry that is not filled is never released,
-an allocation takes a free entry, and stage 1 never lets stage 4 hold a set
-that stage 5 holds. The pool, partition and merge-queue rooms are still judged
-in the commit cycle, from registers. The free count is tested before the partition room, so a
-demand miss that finds the pool empty waits in stage 5 and takes the next
-released MSHR, even when its partition is also at its quota. ``fl_wbb`` answers
-``NAK_POOL`` for a push with no free entry (or a partial push whose per-pipe
-hold register is busy), ``NAK_PART`` for a write-back room of zero (never for a
-maintenance push), and ``NAK_LINE`` when a TAKE, COPY or DROP names an entry
-that is no longer live for that line, is staged for memory or is already
-forwarding, and when a TAKE or DROP names a held entry.
+change the answer in between: an entry that is not filled is never released, an
+allocation takes a free entry, and stage 1 never lets stage 4 hold a set that
+stage 5 holds. The pool, partition and merge-queue rooms are still judged in
+the commit cycle, from registers. The free count is tested before the partition
+room, so a demand miss that finds the pool empty waits in stage 5 and takes the
+next released MSHR, even when its partition is also at its quota. ``fl_wbb``
+answers ``NAK_POOL`` for a push with no free entry (or a partial push whose
+per-pipe hold register is busy), ``NAK_PART`` for a write-back room of zero
+(never for a maintenance push), and ``NAK_LINE`` when a TAKE, COPY or DROP
+names an entry that is no longer live for that line, is staged for memory or is
+already forwarding, and when a TAKE or DROP names a held entry.
 
 Both owners judge the two pipes consistently. A priority bit alternates every
 cycle. The pipe it names is judged alone, and the other pipe is judged after
@@ -382,18 +382,17 @@ MSHR is released. The ``WAKE_WBB`` event is ``wbb_free_evt``, raised in the
 cycle after ``fl_mem`` takes an entry or a TAKE or DROP commits, ORed in
 ``fl_slice`` with ``mem_wb_done``, so a request refused on its partition's
 write-back room also wakes when one of the partition's write-backs completes at
-memory. Both owners register their event because it follows late handshakes
-and the commit fire, while the owner's own state changes at once. Every stage
+memory. Both owners register their event because it follows late handshakes and
+the commit fire, while the owner's own state changes at once. Every stage
 register keeps the events seen since the request entered stage 2. The answer
 carries ``now`` when an event of its class was seen up to and including the
-commit cycle, that is, an owner freed an entry in the cycle before stage 2 or
-later, up to the cycle before the commit, and when the request gave way to a
-fill-side update. ``fl_axs`` takes both events through a further register,
-because they reach every parked entry. It retries at once on ``now`` or on an
-event of the cycle before the answer, and otherwise parks the request. A
-parked request wakes on an event of its class from the previous cycle, so an
-entry freed in the commit cycle wakes the request two cycles after the
-answer.
+commit cycle, which covers entries freed from the cycle before stage 2 to the
+cycle before the commit, and also when the request gave way to a fill-side
+update. ``fl_axs`` takes both events through a further register, because they
+reach every parked entry. It retries at once on ``now`` or on an event of the
+cycle before the answer, and otherwise parks the request. A parked request
+wakes on an event of its class from the previous cycle, so an entry freed in
+the commit cycle wakes the request two cycles after the answer.
 
 
 Tag write buffer
@@ -550,32 +549,32 @@ Answer engine
 One MSHR is answered at a time, chosen round-robin among the answer-ready
 entries. The pick is made one cycle ahead into a next-entry register, which
 holds the index and the entry's fields, so a start copies flops into flops and
-the late readies only enable it. The register is loaded when it is empty or
-its entry starts, from the entries ready in that cycle other than its own,
-rotating upward from the index it last held. When no other entry is ready, it
-takes the entry whose fill finishes merging in that cycle, so the pick costs no
-cycle on a miss. The fields of an answer-ready entry no longer change: the
-response and poison are written when the fill enters the merge queue, at least
-two cycles earlier, and no target is written after that. The engine starts
-only in a cycle in which the merge buffer's read port is free of merges, and
-in that cycle it reads the merged line and the target-list rows of both pipes
-at the register's index. In the next cycle it uses
-the row of the entry's pipe (stored ``set[0]``) and the line directly and keeps
-copies of both for the later cycles, so the first answer comes one cycle after
-the start as with a list in flops. The target count is copied from the entry
-table at the start. The engine answers the targets in order: a read target on
-``msh_rret`` with valid/ready, a write target on ``msh_wdone`` in one cycle. In parallel it
-presents the bank write, or after a fill error the fill-side update to the pipe
-of the set. The MSHR is freed in the cycle in which the last target is
-answered and the bank write has been accepted, and one cycle after an update
-was accepted, so that ``tag_fupd_ready`` only loads two flops. The free count
-and the entry's live bit change at the end of that cycle, and ``msh_free_evt``,
-``msh_rel_evt`` and ``msh_rel_part`` follow from flops in the next one.
-Because ``fl_qos`` lowers the partition's MSHR count only at the end of that
-next cycle, the commit answers add the registered release back to its
-partition's room, so a demand miss waiting on an empty pool takes the freed
-entry even when its partition was at MSHR_MAX before the release. A read answer carries the fill's error response, or SLVERR when
-the forwarded line had poisoned words.
+the late readies only enable it. The register is loaded when it is empty or its
+entry starts, from the entries ready in that cycle other than its own, rotating
+upward from the index it last held. When no other entry is ready, it takes the
+entry whose fill finishes merging in that cycle, so the pick costs no cycle on
+a miss. The fields of an answer-ready entry no longer change: the response and
+poison are written when the fill enters the merge queue, at least two cycles
+earlier, and no target is written after that. The engine starts only in a cycle
+in which the merge buffer's read port is free of merges, and in that cycle it
+reads the merged line and the target-list rows of both pipes at the register's
+index. In the next cycle it uses the row of the entry's pipe (stored
+``set[0]``) and the line directly and keeps copies of both for the later
+cycles, so the first answer comes one cycle after the start as with a list in
+flops. The target count is copied from the entry table at the start. The engine
+answers the targets in order: a read target on ``msh_rret`` with valid/ready, a
+write target on ``msh_wdone`` in one cycle. In parallel it presents the bank
+write, or after a fill error the fill-side update to the pipe of the set. The
+MSHR is freed in the cycle in which the last target is answered and the bank
+write has been accepted, and one cycle after an update was accepted, so that
+``tag_fupd_ready`` only loads two flops. The free count and the entry's live
+bit change at the end of that cycle, and ``msh_free_evt``, ``msh_rel_evt`` and
+``msh_rel_part`` follow from flops in the next one. Because ``fl_qos`` lowers
+the partition's MSHR count only at the end of that next cycle, the commit
+answers add the registered release back to its partition's room, so a demand
+miss waiting on an empty pool takes the freed entry even when its partition was
+at MSHR_MAX before the release. A read answer carries the fill's error
+response, or SLVERR when the forwarded line had poisoned words.
 
 Memory read picker
 ------------------
