@@ -44,6 +44,9 @@ manual and the change alone. Its questions on the pick (the engine's own entry
 is no longer answer-ready once it starts, and the response and poison are
 written two cycles before the pick can take a fresh entry), on reset and on
 which outputs become flops were answered in the change and showed no fault.
+The same change moves the MSHR merge re-check one cycle ahead of the commit.
+Its proposed bypass for the pipe's own stage-5 merge into the entry was
+dropped, because stage 1 never lets stage 4 hold a set that stage 5 holds.
 
 .. list-table::
    :header-rows: 1
