@@ -470,7 +470,7 @@ module fl_msh (
       .ans_rel_hot(ans_rel_hot)
   );
 
-  // events; a release goes out a cycle after the entry is freed, the free count moves at once
+  // events
   assign msh_free_evt = msh_rel_evt;
   assign msh_alloc_evt = go_alloc;
   assign msh_alloc_part = tag_mcmd_part;

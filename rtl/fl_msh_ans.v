@@ -177,7 +177,7 @@ module fl_msh_ans (
     end
   end
 
-  // round robin from the last picked entry: the lowest ready entry above it, else the lowest one
+  // round robin from the last picked entry
   wire [MSHRS-1:0] ans_ready = ent_ans_rdy_q & ~ans_held;
   wire [MSHRS-1:0] ans_first_hot;
   wire [MSHRS-1:0] ans_next_hot;
@@ -312,8 +312,8 @@ module fl_msh_ans (
     end
   end
 
-  // release, a cycle after the finish because the finish follows the readies of this cycle;
-  // the partition also goes back to the commit answers, since the quota count is a cycle behind
+  // The release leaves a flop, because the finish follows the readies of the same cycle. Its
+  // partition also goes back to the commit answers, since the quota count is a cycle behind.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       msh_rel_evt <= 1'b0;

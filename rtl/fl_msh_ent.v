@@ -363,8 +363,8 @@ module fl_msh_ent (
   // the allocation index goes out in binary, the one-hot forms and the flags are not needed
   wire unused_ok = &{1'b0, free_lo_hot, free_hi_hot, free_lo_any, free_hi_any};
 
-  // the quota count in fl_qos drops a cycle after the release leaves here, so that release is
-  // added back; the room is then as current as the free count
+  // The quota count in fl_qos drops a cycle after the release leaves here, so that release is
+  // added back to keep the room as current as the free count.
   reg [PARTS*2-1:0] mshr_room;
 
   always @(*) begin
@@ -374,11 +374,9 @@ module fl_msh_ent (
     end
   end
 
-  // merge re-check, a cycle ahead of the commit for the stage-4 request and for the stage-5
-  // request in case it waits; a fill taken in the check cycle sets the filled flag at the
-  // commit, so it refuses the merge here. Nothing else can change the answer in between: an
-  // entry that is not filled is never released, an allocation takes a free entry, and the pipe's
-  // stage 5 never holds the set, so never the entry, of its stage-4 request.
+  // The merge is re-checked a cycle ahead, for the stage-4 request and for a waiting stage 5.
+  // A fill taken in the check cycle refuses it, and nothing else can change the answer because
+  // stage 5 never holds the set of stage 4.
   wire [PIPES-1:0] chk_next_ok;
   wire [PIPES-1:0] chk_hold_ok;
   reg [PIPES-1:0] chk_next_ok_q;

@@ -469,8 +469,8 @@ module fl_wbb (
   assign wbb_perr_addr = perr_addr_q;
 
   // events
-  // the free event leaves a flop, because go_take and go_drop follow the commit fire of the same
-  // cycle; the pipes count it one cycle late in their wake history
+  // The free event leaves a flop, because go_take and go_drop follow the commit fire of the same
+  // cycle.
   reg wbb_free_q;
 
   always @(posedge clk or negedge rst_n) begin
