@@ -27,11 +27,16 @@ module fl_msh_ent (
     tag_mcmd_from_wbb,
     tag_mcmd_fire,
     tag_mcmd_promote,
+    tag_mcmd_fresh,
+    tag_mchk_idx,
+    tag_mchk_addr,
+    tag_mchk_write,
     msh_mcmd_nak,
     msh_mcmd_alloc_idx,
     qos_mshr_room,
     qos_pf_room,
     axs_quota_wait,
+    ans_rel_hot,
     msh_free_cnt,
     mq_used_pipe,
     go_alloc,
@@ -123,6 +128,10 @@ module fl_msh_ent (
   input wire [PIPES-1:0] tag_mcmd_from_wbb;
   input wire [PIPES-1:0] tag_mcmd_fire;
   input wire [PIPES-1:0] tag_mcmd_promote;
+  input wire [PIPES-1:0] tag_mcmd_fresh;
+  input wire [PIPES*MSHR_W-1:0] tag_mchk_idx;
+  input wire [PIPES*LA_W-1:0] tag_mchk_addr;
+  input wire [PIPES-1:0] tag_mchk_write;
   output wire [PIPES*NAK_W-1:0] msh_mcmd_nak;
   output wire [PIPES*MSHR_W-1:0] msh_mcmd_alloc_idx;
 
@@ -130,6 +139,7 @@ module fl_msh_ent (
   input wire [PARTS*2-1:0] qos_mshr_room;
   input wire [PARTS*2-1:0] qos_pf_room;
   input wire [PARTS-1:0] axs_quota_wait;
+  input wire [PARTS-1:0] ans_rel_hot;
   output wire [MSHR_CNT_W-1:0] msh_free_cnt;
   input wire [MQ_CNT_W+1:0] mq_used_pipe;
 
@@ -353,9 +363,54 @@ module fl_msh_ent (
   // the allocation index goes out in binary, the one-hot forms and the flags are not needed
   wire unused_ok = &{1'b0, free_lo_hot, free_hi_hot, free_lo_any, free_hi_any};
 
+  // The quota count in fl_qos drops a cycle after the release leaves here, so that release is
+  // added back to keep the room as current as the free count.
+  reg [PARTS*2-1:0] mshr_room;
+
+  always @(*) begin
+    for (p = 0; p < PARTS; p = p + 1) begin
+      mshr_room[p*2+:2] = (ans_rel_hot[p] && (qos_mshr_room[p*2+:2] != 2'd2)) ?
+          qos_mshr_room[p*2+:2] + 2'd1 : qos_mshr_room[p*2+:2];
+    end
+  end
+
+  // The merge is re-checked a cycle ahead, for the stage-4 request and for a waiting stage 5.
+  // A fill taken in the check cycle refuses it, and nothing else can change the answer because
+  // stage 5 never holds the set of stage 4.
+  wire [PIPES-1:0] chk_next_ok;
+  wire [PIPES-1:0] chk_hold_ok;
+  reg [PIPES-1:0] chk_next_ok_q;
+  reg [PIPES-1:0] chk_hold_ok_q;
+
+  generate
+    for (g = 0; g < PIPES; g = g + 1) begin : g_chk
+      wire [MSHR_W-1:0] next_ent = tag_mchk_idx[g*MSHR_W+:MSHR_W];
+      wire [MSHR_W-1:0] hold_ent = tag_mcmd_idx[g*MSHR_W+:MSHR_W];
+      wire hold_write = tag_mcmd_tgt[g*TGT_KIND_W+:TGT_KIND_W] == TGT_WRITE;
+
+      assign chk_next_ok[g] = view_live[next_ent] &
+          (view_addr[next_ent*LA_W+:LA_W] == tag_mchk_addr[g*LA_W+:LA_W]) & ~view_filled[next_ent] &
+          (view_cnt[next_ent*TCNT_W+:TCNT_W] != TGT_MAX) & ~(tag_mchk_write[g] & view_has_read[next_ent]) &
+          ~(mrsp_go & (mem_mrsp_idx == next_ent)) & ~(wbb_fwd_valid & (wbb_fwd_mshr == next_ent));
+      assign chk_hold_ok[g] = view_live[hold_ent] &
+          (view_addr[hold_ent*LA_W+:LA_W] == tag_mcmd_addr[g*LA_W+:LA_W]) & ~view_filled[hold_ent] &
+          (view_cnt[hold_ent*TCNT_W+:TCNT_W] != TGT_MAX) & ~(hold_write & view_has_read[hold_ent]) &
+          ~(mrsp_go & (mem_mrsp_idx == hold_ent)) & ~(wbb_fwd_valid & (wbb_fwd_mshr == hold_ent));
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_next_ok_q <= {PIPES{1'b0}};
+      chk_hold_ok_q <= {PIPES{1'b0}};
+    end else begin
+      chk_next_ok_q <= chk_next_ok;
+      chk_hold_ok_q <= chk_hold_ok;
+    end
+  end
+
   // commit answers: the pipe named by prio_q is judged alone, the other one after its claim;
-  // the merge re-check and the other pipe's queue claim arrive late from the entry read, so they
-  // are applied last
+  // the merge re-check and the other pipe's queue claim are applied last
   reg [PIPES-1:0] cmd_alloc;
   reg [PIPES-1:0] cmd_merge;
   reg [PIPES-1:0] cmd_read;
@@ -370,7 +425,6 @@ module fl_msh_ent (
   reg [PIPES*NAK_W-1:0] nak;
   reg [PIPES-1:0] claim_alloc;
   reg [PIPES-1:0] claim_mq;
-  reg [MSHR_W-1:0] cmd_ent;
   reg [PART_W-1:0] cmd_part;
   reg [PART_W-1:0] other_part;
   reg [1:0] room_mshr;
@@ -382,23 +436,19 @@ module fl_msh_ent (
 
   always @(*) begin
     for (p = 0; p < PIPES; p = p + 1) begin
-      cmd_ent = tag_mcmd_idx[p*MSHR_W+:MSHR_W];
       cmd_alloc[p] = tag_mcmd_valid[p] & (tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_ALLOC);
       cmd_merge[p] = tag_mcmd_valid[p] & (tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_MERGE);
       cmd_write[p] = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_WRITE;
       cmd_read[p] = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_READ;
       cmd_pf[p] = tag_mcmd_prefetch[p];
-      merge_ok[p] = view_live[cmd_ent] &
-          (view_addr[cmd_ent*LA_W+:LA_W] == tag_mcmd_addr[p*LA_W+:LA_W]) &
-          ~view_filled[cmd_ent] & (view_cnt[cmd_ent*TCNT_W+:TCNT_W] != TGT_MAX) &
-          ~(cmd_write[p] & view_has_read[cmd_ent]);
+      merge_ok[p] = tag_mcmd_fresh[p] ? chk_next_ok_q[p] : chk_hold_ok_q[p];
     end
 
     // alone; an empty pool is reported ahead of the partition quota, so the demand miss waits in
     // stage 5 and takes the next released entry instead of going round the refusal loop
     for (p = 0; p < PIPES; p = p + 1) begin
       cmd_part = tag_mcmd_part[p*PART_W+:PART_W];
-      room_mshr = qos_mshr_room[cmd_part*2+:2];
+      room_mshr = mshr_room[cmd_part*2+:2];
       room_pf = qos_pf_room[cmd_part*2+:2];
       room_ok[p] = (room_mshr != 2'd0) & (~cmd_pf[p] | ((room_pf != 2'd0) & ~axs_quota_wait[cmd_part]));
       pool_ok[p] = cmd_pf[p] ? (free_cnt_q > POOL_RSV) : (free_cnt_q != {MSHR_CNT_W{1'b0}});
@@ -418,7 +468,7 @@ module fl_msh_ent (
     for (p = 0; p < PIPES; p = p + 1) begin
       cmd_part = tag_mcmd_part[p*PART_W+:PART_W];
       other_part = tag_mcmd_part[(PIPES-1-p)*PART_W+:PART_W];
-      room_mshr = qos_mshr_room[cmd_part*2+:2];
+      room_mshr = mshr_room[cmd_part*2+:2];
       room_pf = qos_pf_room[cmd_part*2+:2];
       take_mshr = {1'b0, claim_alloc[PIPES-1-p] & (other_part == cmd_part)};
       take_pf = {1'b0, claim_alloc[PIPES-1-p] & cmd_pf[PIPES-1-p] & (other_part == cmd_part)};
