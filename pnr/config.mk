@@ -17,6 +17,16 @@ export RTLMP_ARGS = -halo_width $(word 1,$(MACRO_PLACE_HALO)) -halo_height $(wor
   -target_util $(PLACE_DENSITY) $(PNR_MACRO_PLACER_ARGS)
 export MACRO_PLACEMENT_TCL = $(wildcard $(PNR_DIR)/macros_$(PNR_UNIT).tcl)
 
+# rows and power straps are cut from a channel this wide on each side of a macro, sized for the
+# pins along its edge (525 on a tag bank, 212 on a register file) and about 64 vertical tracks a
+# micron on M3, M5 and M7
+PNR_MACRO_CHANNEL_fl_tag = 8
+PNR_MACRO_CHANNEL_fl_axs_rob = 5
+export MACRO_ROWS_HALO_X = $(or $(PNR_MACRO_CHANNEL_$(PNR_UNIT)),2)
+
+# no port goes onto the die edge behind a macro that stands near it
+export PRE_IO_PLACEMENT_TCL = $(if $(MACRO_PLACEMENT_TCL),$(PNR_DIR)/pin_keepout.tcl)
+
 # slow corner for the steps, both corners for timing
 export CORNER = WC
 export CORNERS = WC BC

@@ -1,0 +1,75 @@
+# every signal pin of the fakeram and fakeregfile macros lies on M4 along one side edge, the left
+# one at R0, so a column at R0 has its pins toward the left and one at MY toward the right
+set block [ord::get_db_block]
+set core [$block getCoreArea]
+set core_left [ord::dbu_to_microns [$core xMin]]
+set core_right [ord::dbu_to_microns [$core xMax]]
+set core_middle_x [expr {([ord::dbu_to_microns [$core xMin]] + [ord::dbu_to_microns [$core xMax]]) / 2.0}]
+set core_middle_y [expr {([ord::dbu_to_microns [$core yMin]] + [ord::dbu_to_microns [$core yMax]]) / 2.0}]
+
+proc macro_instance {name} {
+  set inst [[ord::get_db_block] findInst $name]
+  if {$inst eq "NULL" || ![[$inst getMaster] isBlock]} {
+    error "macro_columns.tcl: no macro $name in the netlist"
+  }
+  return $inst
+}
+
+proc macro_width {name} {
+  return [ord::dbu_to_microns [[[macro_instance $name] getMaster] getWidth]]
+}
+
+proc column_height {names gap} {
+  set height [expr {$gap * ([llength $names] - 1)}]
+  foreach name $names {
+    set height [expr {$height + [ord::dbu_to_microns [[[macro_instance $name] getMaster] getHeight]]}]
+  }
+  return $height
+}
+
+# stacks the macros upward from bottom; place_macro moves each one up onto the M4 track grid of
+# its pins, so the next one starts from the top of the last as placed
+proc place_column {names left bottom orientation gap} {
+  set y $bottom
+  foreach name $names {
+    set inst [macro_instance $name]
+    place_macro -macro_name [$inst getName] -location [list $left $y] -orientation $orientation
+    set y [expr {[ord::dbu_to_microns [[$inst getBBox] yMax]] + $gap}]
+  }
+}
+
+# a column centred on the core's middle height
+proc place_centred_column {names left orientation gap} {
+  global core_middle_y
+  place_column $names $left [expr {$core_middle_y - [column_height $names $gap] / 2.0}] $orientation $gap
+}
+
+# every macro must be placed here, each with its pins on M4 tracks
+proc check_macros {} {
+  set block [ord::get_db_block]
+  set layer [[ord::get_db_tech] findLayer M4]
+  set grid [$block findTrackGrid $layer]
+  lassign [$grid getGridPatternY 0] origin count step
+  foreach inst [$block getInsts] {
+    if {![[$inst getMaster] isBlock]} {
+      continue
+    }
+    if {[$inst getPlacementStatus] ni {LOCKED FIRM}} {
+      error "macro_columns.tcl: macro [$inst getName] is not placed"
+    }
+    set off 0
+    foreach iterm [$inst getITerms] {
+      if {[[$iterm getMTerm] getSigType] ne "SIGNAL"} {
+        continue
+      }
+      set box [$iterm getBBox]
+      set centre [expr {([$box yMin] + [$box yMax]) / 2}]
+      if {($centre - $origin) % $step != 0} {
+        incr off
+      }
+    }
+    if {$off} {
+      error "macro_columns.tcl: $off pins of [$inst getName] are off the M4 tracks"
+    }
+  }
+}

@@ -1,0 +1,33 @@
+# three columns of three register files: the left one at the core edge with its pins toward the
+# middle, the middle and the right one with their pins toward the left, and the middle column set
+# so that both channels between the columns are equally wide
+source [file join [file dirname [info script]] macro_columns.tcl]
+
+set edge_gap 2.0
+set stack_gap 2.0
+
+set left_column {
+  {u_data_ram.g_macro.g_row[0].g_col[0].g_128x64.u_ram}
+  {u_data_ram.g_macro.g_row[0].g_col[1].g_128x64.u_ram}
+  {u_data_ram.g_macro.g_row[0].g_col[2].g_128x64.u_ram}
+}
+set middle_column {
+  {u_data_ram.g_macro.g_row[0].g_col[3].g_128x64.u_ram}
+  {u_addr_ram.g_macro.g_row[0].g_col[0].g_128x64.u_ram}
+  {u_data_ram.g_macro.g_row[0].g_col[4].g_128x64.u_ram}
+}
+set right_column {
+  {u_data_ram.g_macro.g_row[0].g_col[5].g_128x64.u_ram}
+  {u_data_ram.g_macro.g_row[0].g_col[6].g_128x64.u_ram}
+  {u_data_ram.g_macro.g_row[0].g_col[7].g_128x64.u_ram}
+}
+
+set width [macro_width [lindex $left_column 0]]
+set left_pins [expr {$core_left + $edge_gap + $width}]
+set right_pins [expr {$core_right - $edge_gap - $width}]
+
+place_centred_column $left_column [expr {$core_left + $edge_gap}] MY $stack_gap
+place_centred_column $middle_column [expr {($left_pins + $right_pins - $width) / 2.0}] R0 $stack_gap
+place_centred_column $right_column $right_pins R0 $stack_gap
+
+check_macros
