@@ -2,7 +2,7 @@
 
 # layout: the stock flow scripts, with the router as their executable
 # the flow is a make of its own, so the caller's command-line variables are kept from it
-PNR_CORES ?= 3
+PNR_CORES ?= 2
 
 # the macro placer narrows halos where room is short, which left the pins of facing macros
 # without room to route out, so each macro keeps its whole halo

@@ -13,7 +13,8 @@ SIGNOFF_KEYS = {
 for corner in CORNERS:
     SIGNOFF_KEYS[f"timing {corner}"] = ("setup_ps", "hold_ps")
 
-INFO_KEYS = ("unit", "build", "commit", "flow_exit")
+INFO_KEYS = ("unit", "build", "commit", "synthesis", "flow_exit", "cores", "seconds")
+SYNTHESIS = ("met", "missed", "failed")
 NUMBER = re.compile(r"^-?\d+(\.\d+)?$")
 ROUTE_COUNT = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
 
@@ -93,8 +94,14 @@ def check_layout(work):
     unit = info["unit"]
     reports = work / "reports" / "asap7" / unit / "base"
     logs = work / "logs" / "asap7" / unit / "base"
+    if info["synthesis"] not in SYNTHESIS:
+        raise Unreadable(f"{work}: unknown synthesis result {info['synthesis']!r}")
+    if info["synthesis"] == "failed":
+        raise Unreadable(f"{work}: synthesis wrote no netlist, see {work / 'synth.log'}")
     if info["flow_exit"] != "0":
         raise Unreadable(f"{work}: the flow ended with exit {info['flow_exit']}")
+    if not NUMBER.match(info["seconds"]) or not NUMBER.match(info["cores"]):
+        raise Unreadable(f"{work}: unreadable cores or seconds")
     figures = read_signoff(reports / "6_signoff.rpt")
     drc = read_drc(reports / "5_route_drc.rpt")
     logged = read_route_count(logs / "5_2_route.log")
@@ -124,12 +131,13 @@ def check_layout(work):
     for corner in CORNERS:
         row.append(slack(figures[f"timing {corner}"]["setup_ps"]))
         row.append(slack(figures[f"timing {corner}"]["hold_ps"]))
-    row += [str(drc), str(unrouted), info["commit"]]
+    row += [str(drc), str(unrouted), info["synthesis"], info["cores"], f"{float(info['seconds']) / 60:.1f}",
+            info["commit"]]
     return row, faults
 
 
 HEADER = ["Layout", "Build", "Cells", "Macros", "Area um2", "Util %", "Setup WC", "Hold WC",
-          "Setup BC", "Hold BC", "DRC", "Unrouted", "Commit"]
+          "Setup BC", "Hold BC", "DRC", "Unrouted", "Synthesis", "Cores", "Minutes", "Commit"]
 
 
 def table(rows):
@@ -164,7 +172,7 @@ def main():
     if rows:
         print("Worst slack in ps at the slow (WC) and fast (BC) corner")
         print(table(rows))
-    print("pnr: FAILED" if failed else f"pnr: {len(rows)} layouts pass")
+    print("layouts: FAILED" if failed else f"layouts: {len(rows)} pass")
     return 1 if failed else 0
 
 
