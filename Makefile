@@ -254,8 +254,8 @@ include syn/synth.mk
 # layout of the slice unit by unit, each unit from pnr/config.mk and the synthesis constraints
 # the units whose RAMs are macros in the small build are laid out there, the others in the formal build
 # the largest come first, so that make -j starts them first
-PNR_LAYOUTS := fl_dat_bank.small fl_axs_rob.small fl_tag.small fl_axs.formal fl_msh.formal fl_wbb.formal \
-  fl_mem.formal fl_csr.formal fl_thr.formal fl_mnt.formal fl_pfe.formal fl_qos.formal
+PNR_LAYOUTS := fl_slice.formal fl_dat_bank.small fl_axs_rob.small fl_tag.small fl_axs.formal fl_msh.formal \
+  fl_wbb.formal fl_mem.formal fl_csr.formal fl_thr.formal fl_mnt.formal fl_pfe.formal fl_qos.formal
 PNR_OUT := $(OUT)/pnr
 PNR_CONFIG := pnr/config.mk
 PNR_COMMIT := $(shell git describe --always --dirty=+ 2> /dev/null || echo unknown)
@@ -269,24 +269,43 @@ layout_routed = $(PNR_OUT)/$(1)/results/asap7/$(call layout_unit,$(1))/base/6_fi
 layout_rtl = $(PNR_OUT)/$(1)/rtl/$(notdir $(RTL_LIST))
 layout_libs = $(PNR_CELL_LIBS) $(call pnr_macro_libs,$(call layout_routed,$(1)))
 
-# layout.info records unit, build, commit and the exit of the flow, which the report reads
-# the rtl is copied first, so that synthesis and the equivalence proof read the same sources
+# layout.info records unit, build, commit, the result of synthesis, the exit of the flow, its cores and its
+# wall time, which the report reads
+# the rtl is copied first, so that synthesis and the equivalence proof read the same sources; a netlist
+# that misses the estimate of synthesis is still laid out, so that the layout tells by how much
 $(PNR_OUT)/%/layout.info: FORCE
 	@rm -rf $(@D) && mkdir -p $(@D) && cp -r $(dir $(RTL_LIST)) $(@D)/rtl
 	@echo "pnr $*: synthesis and layout, logs in $(@D)"
-	@if $(MAKE) --no-print-directory synth-unit UNIT=$(call layout_unit,$*) BUILD=$(call layout_build,$*) \
+	@rm -f $(call layout_netlist,$*); \
+	if $(MAKE) --no-print-directory synth-unit UNIT=$(call layout_unit,$*) BUILD=$(call layout_build,$*) \
 	    RTL_LIST=$(call layout_rtl,$*) > $(@D)/synth.log 2>&1; then \
-	  cp -r $(basename $(call layout_netlist,$*))-stages $(@D)/stages 2> /dev/null; \
-	  $(call pnr_flow_cmd,$(PNR_CONFIG),$(@D),$(call layout_unit,$*),$(call layout_netlist,$*)) > $(@D)/flow.log 2>&1; \
-	  status=$$?; \
+	  synthesis=met; \
+	elif [ -s $(call layout_netlist,$*) ]; then \
+	  synthesis=missed; \
 	else \
-	  status=synthesis-failed; \
+	  synthesis=failed; \
 	fi; \
-	printf 'unit %s\nbuild %s\ncommit %s\nflow_exit %s\n' $(call layout_unit,$*) $(call layout_build,$*) \
-	  $(PNR_COMMIT) $$status > $@
+	status=none; seconds=0; \
+	if [ $$synthesis != failed ]; then \
+	  cp -r $(basename $(call layout_netlist,$*))-stages $(@D)/stages 2> /dev/null; \
+	  start=$$(date +%s); \
+	  $(call pnr_flow_cmd,$(PNR_CONFIG),$(@D),$(call layout_unit,$*),$(call layout_netlist,$*)) > $(@D)/flow.log 2>&1; \
+	  status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	fi; \
+	printf 'unit %s\nbuild %s\ncommit %s\nsynthesis %s\nflow_exit %s\ncores %s\nseconds %s\n' \
+	  $(call layout_unit,$*) $(call layout_build,$*) $(PNR_COMMIT) $$synthesis $$status $(PNR_CORES) $$seconds > $@
 
-pnr: $(PNR_RESULTS)
-	@$(call pnr_report_cmd,$(PNR_RESULTS:%/layout.info=%))
+# the release check: every layout, the equivalence of every routed netlist with its rtl, and the netlist
+# simulations of the formal build; each part runs even where an earlier one failed, and any miss fails
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory $(PNR_RESULTS) || status=1; \
+	$(call pnr_report_cmd,$(PNR_RESULTS:%/layout.info=%)) || status=1; \
+	$(MAKE) --no-print-directory equiv || status=1; \
+	$(MAKE) --no-print-directory gls gls-reset BUILD=formal || status=1; \
+	if [ $$status -eq 0 ]; then echo "pnr: layouts, equivalence and netlist simulation pass"; \
+	else echo "pnr: FAILED"; fi; \
+	exit $$status
 
 # one unit of the list, PNR_UNIT=<module>
 pnr-unit:
