@@ -27,6 +27,31 @@ proc column_height {names gap} {
   return $height
 }
 
+# the macro's power pins run on M4 from 48 nm behind its signal pins, so a via on the M5 track
+# just inside the pin edge touches them; the macro is shifted so that an M5 track lies 12 nm
+# outside the pin edge instead, and the track inside is too close to the power pins to be taken
+proc pin_edge_offset {inst} {
+  set width [[$inst getMaster] getWidth]
+  if {[$inst getOrient] in {MY R180}} {
+    return [expr {$width + [ord::microns_to_dbu 0.012]}]
+  }
+  return [expr {-[ord::microns_to_dbu 0.012]}]
+}
+
+proc align_to_track {inst} {
+  set grid [[ord::get_db_block] findTrackGrid [[ord::get_db_tech] findLayer M5]]
+  lassign [$grid getGridPatternX 0] origin count step
+  set box [$inst getBBox]
+  set track [expr {[$box xMin] + [pin_edge_offset $inst]}]
+  set shift [expr {($origin - $track) % $step}]
+  if {$shift > $step / 2} {
+    set shift [expr {$shift - $step}]
+  }
+  $inst setPlacementStatus PLACED
+  place_macro -macro_name [$inst getName] -exact -orientation [$inst getOrient] \
+    -location [list [ord::dbu_to_microns [expr {[$box xMin] + $shift}]] [ord::dbu_to_microns [$box yMin]]]
+}
+
 # stacks the macros upward from bottom; place_macro moves each one up onto the M4 track grid of
 # its pins, so the next one starts from the top of the last as placed
 proc place_column {names left bottom orientation gap} {
@@ -34,6 +59,7 @@ proc place_column {names left bottom orientation gap} {
   foreach name $names {
     set inst [macro_instance $name]
     place_macro -macro_name [$inst getName] -location [list $left $y] -orientation $orientation
+    align_to_track $inst
     set y [expr {[ord::dbu_to_microns [[$inst getBBox] yMax]] + $gap}]
   }
 }
@@ -44,12 +70,13 @@ proc place_centred_column {names left orientation gap} {
   place_column $names $left [expr {$core_middle_y - [column_height $names $gap] / 2.0}] $orientation $gap
 }
 
-# every macro must be placed here, each with its pins on M4 tracks
+# every macro must be placed here, each with its pins on M4 tracks and an M5 track outside them
 proc check_macros {} {
   set block [ord::get_db_block]
-  set layer [[ord::get_db_tech] findLayer M4]
-  set grid [$block findTrackGrid $layer]
+  set grid [$block findTrackGrid [[ord::get_db_tech] findLayer M4]]
   lassign [$grid getGridPatternY 0] origin count step
+  set vertical [$block findTrackGrid [[ord::get_db_tech] findLayer M5]]
+  lassign [$vertical getGridPatternX 0] vertical_origin vertical_count vertical_step
   foreach inst [$block getInsts] {
     if {![[$inst getMaster] isBlock]} {
       continue
@@ -70,6 +97,10 @@ proc check_macros {} {
     }
     if {$off} {
       error "macro_columns.tcl: $off pins of [$inst getName] are off the M4 tracks"
+    }
+    set track [expr {[[$inst getBBox] xMin] + [pin_edge_offset $inst]}]
+    if {($track - $vertical_origin) % $vertical_step != 0} {
+      error "macro_columns.tcl: no M5 track outside the pins of [$inst getName]"
     }
   }
 }
