@@ -15,13 +15,21 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 export RTLMP_ARGS = -halo_width $(word 1,$(MACRO_PLACE_HALO)) -halo_height $(word 2,$(MACRO_PLACE_HALO)) \
   -target_util $(PLACE_DENSITY) $(PNR_MACRO_PLACER_ARGS)
-export MACRO_PLACEMENT_TCL = $(wildcard $(PNR_DIR)/macros_$(PNR_UNIT).tcl)
+
+# macros stand in columns from the unit's own file or else from macros.tcl, except in the data
+# bank, whose 24 macros the macro placer sets in rows that route clean
+PNR_MACRO_PLACER_UNITS := fl_dat_bank
+PNR_MACRO_FILE := $(or $(wildcard $(PNR_DIR)/macros_$(PNR_UNIT).tcl),$(PNR_DIR)/macros.tcl)
+export MACRO_PLACEMENT_TCL = $(if $(filter $(PNR_UNIT),$(PNR_MACRO_PLACER_UNITS)),,$(PNR_MACRO_FILE))
 
 # rows and power straps are cut from a channel this wide on each side of a macro, sized for the
 # pins along its edge (525 on a tag bank, 212 on a register file) and about 64 vertical tracks a
 # micron on M3, M5 and M7
 PNR_MACRO_CHANNEL_fl_tag = 8
 PNR_MACRO_CHANNEL_fl_axs_rob = 5
+PNR_MACRO_CHANNEL_fl_axs = 5
+PNR_MACRO_CHANNEL_fl_msh = 5
+PNR_MACRO_CHANNEL_fl_wbb = 5
 export MACRO_ROWS_HALO_X = $(or $(PNR_MACRO_CHANNEL_$(PNR_UNIT)),2)
 
 # no port goes onto the die edge behind a macro that stands near it
@@ -37,6 +45,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 PNR_UTILIZATION_fl_dat_bank = 25
 PNR_UTILIZATION_fl_tag = 30
 PNR_UTILIZATION_fl_axs_rob = 40
+PNR_UTILIZATION_fl_axs = 30
+PNR_UTILIZATION_fl_wbb = 30
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),50)
 export PLACE_DENSITY = 0.60
 
