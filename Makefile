@@ -251,11 +251,12 @@ coverage:
 
 include syn/synth.mk
 
-# layout of the slice unit by unit, each unit from pnr/config.mk and the synthesis constraints
-# the units whose RAMs are macros in the small build are laid out there, the others in the formal build
+# layout of the slice whole and unit by unit, each from pnr/config.mk and the synthesis constraints
+# every unit is laid out in the small build, which holds under 150,000 cells in each of them, with the
+# data array as one bank of four; the slice, at 317,000 cells there, is laid out in the formal build
 # the largest come first, so that make -j starts them first
-PNR_LAYOUTS := fl_slice.formal fl_dat_bank.small fl_axs_rob.small fl_tag.small fl_axs.formal fl_msh.formal \
-  fl_wbb.formal fl_mem.formal fl_csr.formal fl_thr.formal fl_mnt.formal fl_pfe.formal fl_qos.formal
+PNR_LAYOUTS := fl_slice.formal fl_axs.small fl_dat_bank.small fl_msh.small fl_axs_rob.small fl_tag.small \
+  fl_pfe.small fl_wbb.small fl_mem.small fl_csr.small fl_thr.small fl_mnt.small fl_qos.small
 PNR_OUT := $(OUT)/pnr
 PNR_CONFIG := pnr/config.mk
 PNR_COMMIT := $(shell git describe --always --dirty=+ 2> /dev/null || echo unknown)
