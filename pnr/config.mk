@@ -5,7 +5,8 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_UNIT)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
-export SDC_FILE = $(PNR_DIR)/../syn/fl.sdc
+# the constraints of synthesis, or for a trial the file that PNR_SDC names
+export SDC_FILE = $(or $(PNR_SDC),$(PNR_DIR)/../syn/fl.sdc)
 
 # macros that the netlist instantiates
 PNR_MACROS := $(sort $(shell grep -o -E '\<fake(ram7|regfile)_[0-9]+x[0-9]+\>' $(PNR_NETLIST)))
