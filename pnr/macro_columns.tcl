@@ -54,20 +54,25 @@ proc align_to_track {inst} {
 
 # stacks the macros upward from bottom; place_macro moves each one up onto the M4 track grid of
 # its pins, so the next one starts from the top of the last as placed
-proc place_column {names left bottom orientation gap} {
+# in a column of the given width, macros with their pins to the right keep them on its right side
+proc place_column {names left bottom orientation gap {width 0.0}} {
   set y $bottom
   foreach name $names {
     set inst [macro_instance $name]
-    place_macro -macro_name [$inst getName] -location [list $left $y] -orientation $orientation
+    set x $left
+    if {$width > 0.0 && $orientation in {MY R180}} {
+      set x [expr {$left + $width - [macro_width $name]}]
+    }
+    place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation
     align_to_track $inst
     set y [expr {[ord::dbu_to_microns [[$inst getBBox] yMax]] + $gap}]
   }
 }
 
 # a column centred on the core's middle height
-proc place_centred_column {names left orientation gap} {
+proc place_centred_column {names left orientation gap {width 0.0}} {
   global core_middle_y
-  place_column $names $left [expr {$core_middle_y - [column_height $names $gap] / 2.0}] $orientation $gap
+  place_column $names $left [expr {$core_middle_y - [column_height $names $gap] / 2.0}] $orientation $gap $width
 }
 
 # every macro must be placed here, each with its pins on M4 tracks and an M5 track outside them
