@@ -27,9 +27,9 @@ proc column_height {names gap} {
   return $height
 }
 
-# the macro's power pins run on M4 from 48 nm behind its signal pins, so a via on the M5 track
-# just inside the pin edge touches them; the macro is shifted so that an M5 track lies 12 nm
-# outside the pin edge instead, and the track inside is too close to the power pins to be taken
+# the macro's power pins run on M4 from 24 nm behind the inner end of its signal pins, and a via
+# on an M5 track at that end touches them; the macro is shifted so that an M5 track lies 12 nm
+# outside the pin edge, and the next one, 36 nm inside, is too close to the power pins to be taken
 proc pin_edge_offset {inst} {
   set width [[$inst getMaster] getWidth]
   if {[$inst getOrient] in {MY R180}} {
