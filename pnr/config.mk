@@ -52,7 +52,7 @@ export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),50)
 export PLACE_DENSITY = 0.60
 
 # units with many pins for their size need every track of the edge for them (fl_mem has 2,374)
-PNR_DENSE_PINS := fl_mem fl_wbb fl_csr
+PNR_DENSE_PINS := fl_mem fl_wbb fl_csr fl_msh
 export PLACE_PINS_ARGS = $(if $(filter $(PNR_UNIT),$(PNR_DENSE_PINS)),-min_distance 1 -min_distance_in_tracks)
 
 # repair every failing end, not a share of them
