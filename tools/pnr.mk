@@ -8,10 +8,16 @@ PNR_CORES ?= 2
 # without room to route out, so each macro keeps its whole halo
 PNR_MACRO_PLACER_ARGS := -use_full_halo
 
+# the tree's default limit on skew is a tenth of the period; in fl_wbb it left the register files
+# 180 ps ahead of the registers, and the port holds, counted from the earliest leaf, failed by
+# 112 ps at WC, while a limit of 60 ps gave 50 ps of skew
+PNR_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -max_skew 60
+
 # $(call pnr_flow_cmd,CONFIG,WORK_DIR,UNIT,NETLIST)
 pnr_flow_cmd = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) PNR_UNIT=$(3) PNR_NETLIST=$(abspath $(4)) \
-  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) PNR_MACRO_PLACER_ARGS="$(PNR_MACRO_PLACER_ARGS)"
+  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) PNR_MACRO_PLACER_ARGS="$(PNR_MACRO_PLACER_ARGS)" \
+  PNR_CTS_ARGS="$(PNR_CTS_ARGS)"
 
 # sign-off table and checks of the layouts' reports
 pnr_report_cmd = python3 $(FLOW_TOOLS)/pnr_report.py $(1)
