@@ -55,6 +55,11 @@ export PLACE_DENSITY = 0.60
 PNR_DENSE_PINS := fl_mem fl_wbb fl_csr fl_msh
 export PLACE_PINS_ARGS = $(if $(filter $(PNR_UNIT),$(PNR_DENSE_PINS)),-min_distance 1 -min_distance_in_tracks)
 
+# units whose macros the clock tree would reach far ahead of their registers get a tree with a
+# limit on skew, because the port holds count from the earliest leaf
+PNR_BALANCED_TREE_UNITS := fl_wbb fl_msh
+export CTS_ARGS = $(if $(filter $(PNR_UNIT),$(PNR_BALANCED_TREE_UNITS)),$(PNR_CTS_ARGS))
+
 # repair every failing end, not a share of them
 export TNS_END_PERCENT = 100
 
