@@ -18,12 +18,13 @@ export RTLMP_ARGS = -halo_width $(word 1,$(MACRO_PLACE_HALO)) -halo_height $(wor
   -target_util $(PLACE_DENSITY) $(PNR_MACRO_PLACER_ARGS)
 
 # macros stand in columns from the unit's own file or else from macros.tcl, except in the data
-# bank, whose 24 macros the macro placer sets in rows that route clean
+# bank, whose 24 macros the macro placer sets mostly in rows along the top and bottom core
+# edges, where they route clean
 PNR_MACRO_PLACER_UNITS := fl_dat_bank
 PNR_MACRO_FILE := $(or $(wildcard $(PNR_DIR)/macros_$(PNR_UNIT).tcl),$(PNR_DIR)/macros.tcl)
 export MACRO_PLACEMENT_TCL = $(if $(filter $(PNR_UNIT),$(PNR_MACRO_PLACER_UNITS)),,$(PNR_MACRO_FILE))
 
-# rows and power straps are cut from a channel this wide on each side of a macro, sized for the
+# rows are cut from a channel this wide on each side of a macro, sized for the
 # pins along its edge (525 on a tag bank, 212 on a register file) and about 64 vertical tracks a
 # micron on M3, M5 and M7
 PNR_MACRO_CHANNEL_fl_tag = 8
