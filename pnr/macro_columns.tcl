@@ -1,5 +1,3 @@
-# every signal pin of the fakeram and fakeregfile macros lies on M4 along one side edge, the left
-# one at R0, so a column at R0 has its pins toward the left and one at MY toward the right
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set core_left [ord::dbu_to_microns [$core xMin]]
@@ -52,6 +50,8 @@ proc align_to_track {inst} {
     -location [list [ord::dbu_to_microns [expr {[$box xMin] + $shift}]] [ord::dbu_to_microns [$box yMin]]]
 }
 
+# every signal pin of the fakeram and fakeregfile macros lies on M4 along one side edge, the left
+# one at R0, so a column at R0 has its pins toward the left and one at MY toward the right
 # stacks the macros upward from bottom; place_macro moves each one up onto the M4 track grid of
 # its pins, so the next one starts from the top of the last as placed
 # in a column of the given width, macros with their pins to the right keep them on its right side

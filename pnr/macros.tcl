@@ -1,6 +1,3 @@
-# the macros stand in columns of equal height, taken in the order of their names: the first
-# column at the left core edge with its pins toward the right, every other one with its pins
-# toward the left, and the columns spread so that the channels between them are equally wide
 source [file join [file dirname [info script]] macro_columns.tcl]
 
 set edge_gap 2.0
@@ -13,6 +10,8 @@ foreach inst [$block getInsts] {
   }
 }
 set names [lsort -dictionary $names]
+
+# columns of even height, in the order of the names
 
 # fewest columns that fit the core height, each filled up to an even share of the total
 proc split_columns {names count share} {
@@ -74,6 +73,7 @@ if {$count > 1 && $channel < 4 * $::env(MACRO_ROWS_HALO_X)} {
   error "macros.tcl: channels of [format %.1f $channel] um between $count columns leave no room for cells"
 }
 
+# the first column faces right from the left core edge, the others face left
 set left [expr {$core_left + $edge_gap}]
 set index 0
 foreach column $columns width $widths {

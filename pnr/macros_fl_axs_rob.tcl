@@ -1,6 +1,3 @@
-# three columns of three register files: the left one at the core edge with its pins toward the
-# middle, the middle and the right one with their pins toward the left, and the middle column set
-# so that both channels between the columns are equally wide
 source [file join [file dirname [info script]] macro_columns.tcl]
 
 set edge_gap 2.0
@@ -26,6 +23,7 @@ set width [macro_width [lindex $left_column 0]]
 set left_pins [expr {$core_left + $edge_gap + $width}]
 set right_pins [expr {$core_right - $edge_gap - $width}]
 
+# the left column faces right, the others face left, with channels of equal width
 place_centred_column $left_column [expr {$core_left + $edge_gap}] MY $stack_gap
 place_centred_column $middle_column [expr {($left_pins + $right_pins - $width) / 2.0}] R0 $stack_gap
 place_centred_column $right_column $right_pins R0 $stack_gap

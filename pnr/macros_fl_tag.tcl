@@ -1,5 +1,3 @@
-# the tag banks stand at the left and right core edges with their pins toward the middle, and the
-# replacement state register files back to back in the middle with their pins toward the banks
 source [file join [file dirname [info script]] macro_columns.tcl]
 
 set edge_gap 2.0
@@ -22,6 +20,7 @@ set state_right {
   {u_rstate.g_macro.g_row[3].g_col[0].g_128x64.u_ram}
 }
 
+# banks at the core edges facing in, replacement state back to back in the middle
 place_centred_column $left_bank [expr {$core_left + $edge_gap}] MY $stack_gap
 place_centred_column $right_bank [expr {$core_right - $edge_gap - [macro_width [lindex $right_bank 0]]}] R0 \
   $stack_gap

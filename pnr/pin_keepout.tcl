@@ -1,10 +1,11 @@
-# a macro near the die edge takes the M1 to M4 tracks behind it, so no pin is placed on the
-# stretch of edge beside it
 set block [ord::get_db_block]
 set die [$block getDieArea]
 set reach [ord::microns_to_dbu 12.0]
 set margin [ord::microns_to_dbu 2.0]
 set stretches [dict create left {} right {} bottom {} top {}]
+
+# a macro near the die edge takes the M1 to M4 tracks behind it, so no port is placed on the
+# stretch of edge beside it
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
     continue
