@@ -5,7 +5,8 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_UNIT)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
-export SDC_FILE = $(PNR_DIR)/../syn/fl.sdc
+# the constraints of synthesis, or for a trial the file that PNR_SDC names
+export SDC_FILE = $(or $(PNR_SDC),$(PNR_DIR)/../syn/fl.sdc)
 
 # macros that the netlist instantiates
 PNR_MACROS := $(sort $(shell grep -o -E '\<fake(ram7|regfile)_[0-9]+x[0-9]+\>' $(PNR_NETLIST)))
@@ -15,7 +16,26 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 export RTLMP_ARGS = -halo_width $(word 1,$(MACRO_PLACE_HALO)) -halo_height $(word 2,$(MACRO_PLACE_HALO)) \
   -target_util $(PLACE_DENSITY) $(PNR_MACRO_PLACER_ARGS)
-export MACRO_PLACEMENT_TCL = $(wildcard $(PNR_DIR)/macros_$(PNR_UNIT).tcl)
+
+# macros stand in columns from the unit's own file or else from macros.tcl, except in the data
+# bank, whose 24 macros the macro placer sets mostly in rows along the top and bottom core
+# edges, where they route clean
+PNR_MACRO_PLACER_UNITS := fl_dat_bank
+PNR_MACRO_FILE := $(or $(wildcard $(PNR_DIR)/macros_$(PNR_UNIT).tcl),$(PNR_DIR)/macros.tcl)
+export MACRO_PLACEMENT_TCL = $(if $(filter $(PNR_UNIT),$(PNR_MACRO_PLACER_UNITS)),,$(PNR_MACRO_FILE))
+
+# rows are cut from a channel this wide on each side of a macro, sized for the
+# pins along its edge (525 on a tag bank, 212 on a register file) and about 64 vertical tracks a
+# micron on M3, M5 and M7
+PNR_MACRO_CHANNEL_fl_tag = 8
+PNR_MACRO_CHANNEL_fl_axs_rob = 5
+PNR_MACRO_CHANNEL_fl_axs = 5
+PNR_MACRO_CHANNEL_fl_msh = 5
+PNR_MACRO_CHANNEL_fl_wbb = 5
+export MACRO_ROWS_HALO_X = $(or $(PNR_MACRO_CHANNEL_$(PNR_UNIT)),2)
+
+# no port goes onto the die edge behind a macro that stands near it
+export PRE_IO_PLACEMENT_TCL = $(if $(MACRO_PLACEMENT_TCL),$(PNR_DIR)/pin_keepout.tcl)
 
 # slow corner for the steps, both corners for timing
 export CORNER = WC
@@ -27,12 +47,19 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 PNR_UTILIZATION_fl_dat_bank = 25
 PNR_UTILIZATION_fl_tag = 30
 PNR_UTILIZATION_fl_axs_rob = 40
+PNR_UTILIZATION_fl_axs = 30
+PNR_UTILIZATION_fl_wbb = 30
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),50)
 export PLACE_DENSITY = 0.60
 
 # units with many pins for their size need every track of the edge for them (fl_mem has 2,374)
-PNR_DENSE_PINS := fl_mem fl_wbb fl_csr
+PNR_DENSE_PINS := fl_mem fl_wbb fl_csr fl_msh
 export PLACE_PINS_ARGS = $(if $(filter $(PNR_UNIT),$(PNR_DENSE_PINS)),-min_distance 1 -min_distance_in_tracks)
+
+# units whose macros the clock tree would reach far ahead of their registers get a tree with a
+# limit on skew, because the port holds count from the earliest leaf
+PNR_BALANCED_TREE_UNITS := fl_wbb fl_msh
+export CTS_ARGS = $(if $(filter $(PNR_UNIT),$(PNR_BALANCED_TREE_UNITS)),$(PNR_CTS_ARGS))
 
 # repair every failing end, not a share of them
 export TNS_END_PERCENT = 100
