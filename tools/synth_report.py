@@ -259,8 +259,10 @@ def check_slice(args):
     print("whole build macros: " + ", ".join(
         f"{count * slices + top_macros.get(name, 0)} {name}" for name, count in sorted(slice_macros.items())))
 
-    print("worst slack by the estimate, ps (each unit alone under its port budgets, the wires between "
-          "the units and the slice with its units as blocks, the flat slice):")
+    # a unit that misses far gets its FLOW-040 figure from a timing without wires, so the worst
+    # path of the estimate is printed beside it
+    print("worst slack by the estimate and of its worst listed path, ps (each unit alone under its "
+          "port budgets, the wires between the units and the slice with its units as blocks, the flat slice):")
     rows = []
     for unit in units:
         unit_estimate, unit_paths = alone[unit]
@@ -270,7 +272,8 @@ def check_slice(args):
     rows.append(("flat", flat_estimate["slack"], flat_paths[0]))
     for name, slack, path in rows:
         where = f"{path['start']} -> {path['end']}" if path else "units as blocks"
-        print(f"  {name:9s} {slack:9.1f}  {where}")
+        worst_path = f"{path['slack']:9.1f}" if path else f"{'':9s}"
+        print(f"  {name:9s} {slack:9.1f} {worst_path}  {where}")
     start, end, borders = latest
     print(f"latest path of the slice with its units as blocks: {start} -> {end}, over {borders} unit borders")
 
