@@ -167,6 +167,16 @@ proc output_valid {design times name} {
 set design [design_name]
 set times [exception_times $design]
 
+# the slice's ports toward fl_top lie on the wire between a unit and fl_top, which takes half of
+# its allowance on each side of the slice's edge
+proc slice_edge {design name} {
+  global boundary_wire
+  if {$design ne "fl_slice" || [regexp {^(s_|m_|clk$)} $name]} {
+    return 0
+  }
+  return [expr {$boundary_wire / 2}]
+}
+
 # a pair that names a port the design lacks is an error, so that a renamed port is never left
 # on the plain budget
 set port_names {}
@@ -189,12 +199,13 @@ foreach port [all_inputs] {
   if {$name eq "clk"} {
     continue
   }
-  set_input_delay -clock clk_ports -max [input_budget $design $times $name] $port
+  set_input_delay -clock clk_ports -max [expr {[input_budget $design $times $name] - [slice_edge $design $name]}] $port
   set_input_delay -clock clk_ports -min $input_min $port
 }
 foreach port [all_outputs] {
   set name [get_full_name $port]
-  set_output_delay -clock clk_ports -max [expr {$clock_period - [output_valid $design $times $name]}] $port
+  set valid [expr {[output_valid $design $times $name] + [slice_edge $design $name]}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $valid}] $port
   set_output_delay -clock clk_ports -min $output_min $port
 }
 
