@@ -1062,8 +1062,11 @@ a gate or two behind it. Each unit can then be synthesized and laid out alone
 against port budgets that add up to the period of 2,222 ps (450 MHz at the
 slow corner). The slice ports toward ``fl_top`` (``top_*``, ``csr_reg_*``,
 ``csr_irq_*``, ``mnt_busy`` and ``mnt_done``) follow the same rule, with
-``fl_top`` as the unit on the far side. The ports of ``fl_top`` itself are the
-chip's: the AXI slave (``s_*``), the AXI master (``m_*``), APB and the
+``fl_top`` as the unit on the far side. Such a port lies on the wire between a
+unit and ``fl_top``, so the slice takes half of the wire allowance on each side
+of its edge: a registered output of the slice is valid at 400 ps, and an input
+arrives 150 ps before it reaches the unit. The ports of ``fl_top`` itself are
+the chip's: the AXI slave (``s_*``), the AXI master (``m_*``), APB and the
 interrupts.
 
 A budget counts from the clock edge at the unit's own registers. The units sit
