@@ -38,15 +38,15 @@ set boundary_exceptions {
   {fl_wbb.wbb_bcmd_nak fl_tag.wbb_bcmd_nak 1000 1300}
   {fl_dat.dat_dop_ready fl_tag.dat_dop_ready 1000 1300}
   {fl_dat.dat_drd_ready fl_tag.dat_drd_ready 1000 1300}
-  {fl_mem.mem_mrd_ready fl_msh.mem_mrd_ready 1100 1400}
+  {fl_mem.mem_mrd_ready fl_msh.mem_mrd_ready 1150 1450}
   {fl_tag.tag_mcmd_fire fl_msh.tag_mcmd_fire 1550 1850}
   {fl_tag.tag_bcmd_fire fl_wbb.tag_bcmd_fire 1550 1850}
   {fl_tag.tag_dop_fire fl_dat.tag_dop_fire 1550 1850}
   {fl_dat.dat_fill_ready fl_msh.dat_fill_ready 1400 1700}
   {fl_axs.axs_mret_ready fl_msh.axs_mret_ready 1400 1700}
   {fl_axs.axs_dret_ready fl_dat.axs_dret_ready 1400 1700}
-  {fl_tag.tag_rd_ready fl_axs.tag_rd_ready 1700 2000}
-  {fl_tag.tag_wr_ready fl_axs.tag_wr_ready 1700 2000}
+  {fl_tag.tag_rd_ready fl_axs.tag_rd_ready 1600 1900}
+  {fl_tag.tag_wr_ready fl_axs.tag_wr_ready 1600 1900}
   {fl_tag.tag_fupd_ready fl_msh.tag_fupd_ready 1800 2100}
   {fl_top.top_reg_wr fl_csr.top_reg_wr 767 1067}
   {fl_top.top_reg_rd fl_csr.top_reg_rd 767 1067}
