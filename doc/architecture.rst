@@ -1105,13 +1105,13 @@ Pair (sender to receiver)                           V     A     Reason
 ``tag_mcmd_fire``, ``fl_tag`` to ``fl_msh``         1550  1850  Fire after every owner has answered
 ``tag_bcmd_fire``, ``fl_tag`` to ``fl_wbb``
 ``tag_dop_fire``, ``fl_tag`` to ``fl_dat``
-``mem_mrd_ready``, ``fl_mem`` to ``fl_msh``         1100  1400  Ready answering ``msh_mrd_valid``, after the
+``mem_mrd_ready``, ``fl_mem`` to ``fl_msh``         1150  1450  Ready answering ``msh_mrd_valid``, after the
                                                                 tracker and write intake compare its address
 ``dat_fill_ready``, ``fl_dat`` to ``fl_msh``        1400  1700  Ready answering ``msh_fill_valid``
 ``axs_mret_ready``, ``fl_axs`` to ``fl_msh``        1400  1700  Ready answering ``msh_rret_valid``
 ``axs_dret_ready``, ``fl_axs`` to ``fl_dat``        1400  1700  Ready answering ``dat_rret_valid``; both
                                                                 returns share the reorder-buffer write port
-``tag_rd_ready``, ``fl_tag`` to ``fl_axs``          1700  2000  Stage-1 grant answering the slave's offer,
+``tag_rd_ready``, ``fl_tag`` to ``fl_axs``          1600  1900  Stage-1 grant answering the slave's offer,
 ``tag_wr_ready``, ``fl_tag`` to ``fl_axs``                      which moves only the offer registers
 ``tag_fupd_ready``, ``fl_tag`` to ``fl_msh``        1800  2100  Ready answering ``msh_fupd_valid``, which
                                                                 reaches two flops in ``fl_msh``
