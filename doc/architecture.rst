@@ -1095,8 +1095,11 @@ a gate or two behind it. Each unit can then be synthesized and laid out alone
 against port budgets that add up to the period of 2,222 ps (450 MHz at the
 slow corner). The slice ports toward ``fl_top`` (``top_*``, ``csr_reg_*``,
 ``csr_irq_*``, ``mnt_busy`` and ``mnt_done``) follow the same rule, with
-``fl_top`` as the unit on the far side. The ports of ``fl_top`` itself are the
-chip's: the AXI slave (``s_*``), the AXI master (``m_*``), APB and the
+``fl_top`` as the unit on the far side. Such a port lies on the wire between a
+unit and ``fl_top``, so the slice takes half of the wire allowance on each side
+of its edge: a registered output of the slice is valid at 400 ps, and an input
+arrives 150 ps before it reaches the unit. The ports of ``fl_top`` itself are
+the chip's: the AXI slave (``s_*``), the AXI master (``m_*``), APB and the
 interrupts.
 
 A budget counts from the clock edge at the unit's own registers. The units sit
@@ -1135,13 +1138,13 @@ Pair (sender to receiver)                           V     A     Reason
 ``tag_mcmd_fire``, ``fl_tag`` to ``fl_msh``         1550  1850  Fire after every owner has answered
 ``tag_bcmd_fire``, ``fl_tag`` to ``fl_wbb``
 ``tag_dop_fire``, ``fl_tag`` to ``fl_dat``
-``mem_mrd_ready``, ``fl_mem`` to ``fl_msh``         1100  1400  Ready answering ``msh_mrd_valid``, after the
+``mem_mrd_ready``, ``fl_mem`` to ``fl_msh``         1150  1450  Ready answering ``msh_mrd_valid``, after the
                                                                 tracker and write intake compare its address
 ``dat_fill_ready``, ``fl_dat`` to ``fl_msh``        1400  1700  Ready answering ``msh_fill_valid``
 ``axs_mret_ready``, ``fl_axs`` to ``fl_msh``        1400  1700  Ready answering ``msh_rret_valid``
 ``axs_dret_ready``, ``fl_axs`` to ``fl_dat``        1400  1700  Ready answering ``dat_rret_valid``; both
                                                                 returns share the reorder-buffer write port
-``tag_rd_ready``, ``fl_tag`` to ``fl_axs``          1700  2000  Stage-1 grant answering the slave's offer,
+``tag_rd_ready``, ``fl_tag`` to ``fl_axs``          1600  1900  Stage-1 grant answering the slave's offer,
 ``tag_wr_ready``, ``fl_tag`` to ``fl_axs``                      which moves only the offer registers
 ``tag_fupd_ready``, ``fl_tag`` to ``fl_msh``        1800  2100  Ready answering ``msh_fupd_valid``, which
                                                                 reaches two flops in ``fl_msh``

@@ -38,15 +38,15 @@ set boundary_exceptions {
   {fl_wbb.wbb_bcmd_nak fl_tag.wbb_bcmd_nak 1000 1300}
   {fl_dat.dat_dop_ready fl_tag.dat_dop_ready 1000 1300}
   {fl_dat.dat_drd_ready fl_tag.dat_drd_ready 1000 1300}
-  {fl_mem.mem_mrd_ready fl_msh.mem_mrd_ready 1100 1400}
+  {fl_mem.mem_mrd_ready fl_msh.mem_mrd_ready 1150 1450}
   {fl_tag.tag_mcmd_fire fl_msh.tag_mcmd_fire 1550 1850}
   {fl_tag.tag_bcmd_fire fl_wbb.tag_bcmd_fire 1550 1850}
   {fl_tag.tag_dop_fire fl_dat.tag_dop_fire 1550 1850}
   {fl_dat.dat_fill_ready fl_msh.dat_fill_ready 1400 1700}
   {fl_axs.axs_mret_ready fl_msh.axs_mret_ready 1400 1700}
   {fl_axs.axs_dret_ready fl_dat.axs_dret_ready 1400 1700}
-  {fl_tag.tag_rd_ready fl_axs.tag_rd_ready 1700 2000}
-  {fl_tag.tag_wr_ready fl_axs.tag_wr_ready 1700 2000}
+  {fl_tag.tag_rd_ready fl_axs.tag_rd_ready 1600 1900}
+  {fl_tag.tag_wr_ready fl_axs.tag_wr_ready 1600 1900}
   {fl_tag.tag_fupd_ready fl_msh.tag_fupd_ready 1800 2100}
   {fl_top.top_reg_wr fl_csr.top_reg_wr 767 1067}
   {fl_top.top_reg_rd fl_csr.top_reg_rd 767 1067}
@@ -167,6 +167,16 @@ proc output_valid {design times name} {
 set design [design_name]
 set times [exception_times $design]
 
+# the slice's ports toward fl_top lie on the wire between a unit and fl_top, which takes half of
+# its allowance on each side of the slice's edge
+proc slice_edge {design name} {
+  global boundary_wire
+  if {$design ne "fl_slice" || [regexp {^(s_|m_|clk$)} $name]} {
+    return 0
+  }
+  return [expr {$boundary_wire / 2}]
+}
+
 # a pair that names a port the design lacks is an error, so that a renamed port is never left
 # on the plain budget
 set port_names {}
@@ -189,12 +199,13 @@ foreach port [all_inputs] {
   if {$name eq "clk"} {
     continue
   }
-  set_input_delay -clock clk_ports -max [input_budget $design $times $name] $port
+  set_input_delay -clock clk_ports -max [expr {[input_budget $design $times $name] - [slice_edge $design $name]}] $port
   set_input_delay -clock clk_ports -min $input_min $port
 }
 foreach port [all_outputs] {
   set name [get_full_name $port]
-  set_output_delay -clock clk_ports -max [expr {$clock_period - [output_valid $design $times $name]}] $port
+  set valid [expr {[output_valid $design $times $name] + [slice_edge $design $name]}]
+  set_output_delay -clock clk_ports -max [expr {$clock_period - $valid}] $port
   set_output_delay -clock clk_ports -min $output_min $port
 }
 
