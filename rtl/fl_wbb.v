@@ -155,10 +155,16 @@ module fl_wbb (
   reg [STRB_W-1:0] hold_strb_q[0:PIPES-1];
 
   // memory write offer
+  localparam integer ROW_GROUPS = 8;
+  localparam integer GROUP_W = ROW_W / ROW_GROUPS;
+
   reg snd_valid_q;
-  reg snd_fresh_q;
   reg [WBB_W-1:0] snd_idx_q;
   reg [ROW_W-1:0] snd_row_q;
+  reg [LA_W-1:0] snd_addr_q;
+  reg [PART_W-1:0] snd_part_q;
+  reg snd_chg_q;
+  reg snd_snap_q;
   wire snd_take = snd_valid_q & mem_mwr_ready;
 
   wire [WBBS-1:0] ent_urg = ent_urg_q | {WBBS{mnt_drain}};
@@ -217,28 +223,47 @@ module fl_wbb (
   assign wbb_blk_idx  = lk_idx_q;
   assign wbb_blk_full = lk_full_q;
 
-  // free slots: pipe 0 takes the lowest, pipe 1 the highest
+  // free slots and count, registered from the next occupancy: pipe 0 takes the lowest, pipe 1 the highest
+  reg [WBBS-1:0] occ_next;
+  reg [WBBS-1:0] reclaim;
+  reg [WBBS-1:0] live_next;
+  reg [WBBS-1:0] snap_next;
   reg [WBB_W-1:0] free_lo;
   reg [WBB_W-1:0] free_hi;
   reg [WBB_CNT_W-1:0] occ_cnt;
+  reg [WBB_W-1:0] free_lo_q;
+  reg [WBB_W-1:0] free_hi_q;
+  reg [WBB_CNT_W-1:0] occ_cnt_q;
 
   always @(*) begin
     free_lo = {WBB_W{1'b0}};
     free_hi = {WBB_W{1'b0}};
     occ_cnt = {WBB_CNT_W{1'b0}};
     for (e = WBBS - 1; e >= 0; e = e - 1) begin
-      if (!ent_occ_q[e]) free_lo = e[WBB_W-1:0];
+      if (!occ_next[e]) free_lo = e[WBB_W-1:0];
     end
     for (e = 0; e < WBBS; e = e + 1) begin
-      if (!ent_occ_q[e]) free_hi = e[WBB_W-1:0];
-      occ_cnt = occ_cnt + {{(WBB_CNT_W - 1) {1'b0}}, ent_occ_q[e]};
+      if (!occ_next[e]) free_hi = e[WBB_W-1:0];
+      occ_cnt = occ_cnt + {{(WBB_CNT_W - 1) {1'b0}}, occ_next[e]};
     end
   end
 
-  wire [WBB_CNT_W-1:0] free_cnt = POOL_SIZE - occ_cnt;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_lo_q <= {WBB_W{1'b0}};
+      free_hi_q <= WBBS[WBB_W-1:0] - 1'b1;
+      occ_cnt_q <= {WBB_CNT_W{1'b0}};
+    end else begin
+      free_lo_q <= free_lo;
+      free_hi_q <= free_hi;
+      occ_cnt_q <= occ_cnt;
+    end
+  end
 
-  assign wbb_bcmd_alloc_idx = {free_hi, free_lo};
-  assign wbb_count = occ_cnt;
+  wire [WBB_CNT_W-1:0] free_cnt = POOL_SIZE - occ_cnt_q;
+
+  assign wbb_bcmd_alloc_idx = {free_hi_q, free_lo_q};
+  assign wbb_count = occ_cnt_q;
 
   // commit answers: the pipe named by prio_q is judged alone, the other one after its claim
   reg prio_q;
@@ -418,14 +443,16 @@ module fl_wbb (
   assign wbb_fwd_data   = ram_rdata[DATA_W-1:0];
   assign wbb_fwd_poison = fwd_poison_q;
 
-  // memory write offer holds until taken
+  // memory write offer holds until taken, with its fields loaded beside the ram read
+  wire [WBB_W-1:0] snd_idx_next = snd_go ? snd_pick : snd_idx_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snd_valid_q <= 1'b0;
-      snd_fresh_q <= 1'b0;
       snd_idx_q   <= {WBB_W{1'b0}};
+      snd_snap_q  <= 1'b0;
     end else begin
-      snd_fresh_q <= snd_go;
+      snd_snap_q <= snap_next[snd_idx_next];
       if (snd_go) begin
         snd_valid_q <= 1'b1;
         snd_idx_q   <= snd_pick;
@@ -436,20 +463,43 @@ module fl_wbb (
   end
 
   always @(posedge clk) begin
-    if (snd_fresh_q) snd_row_q <= ram_rdata;
+    if (snd_go) begin
+      snd_addr_q <= ent_addr_q[snd_pick];
+      snd_part_q <= ent_part_q[snd_pick];
+      snd_chg_q  <= ent_chg_q[snd_pick];
+    end
   end
 
-  wire [ROW_W-1:0] snd_row = snd_fresh_q ? ram_rdata : snd_row_q;
+  // The fresh flag selects the ram output over the held row for 576 bits. It is kept as one
+  // flop per group of bits, so that no buffer tree sits between the flop and the port.
+  (* dont_touch = "true" *) reg [ROW_GROUPS-1:0] snd_fresh_q;
+  wire [ROW_W-1:0] snd_row;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snd_fresh_q <= {ROW_GROUPS{1'b0}};
+    else snd_fresh_q <= {ROW_GROUPS{snd_go}};
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < ROW_GROUPS; g = g + 1) begin : g_row
+      always @(posedge clk) begin
+        if (snd_fresh_q[g]) snd_row_q[g*GROUP_W+:GROUP_W] <= ram_rdata[g*GROUP_W+:GROUP_W];
+      end
+
+      assign snd_row[g*GROUP_W+:GROUP_W] = snd_fresh_q[g] ? ram_rdata[g*GROUP_W+:GROUP_W] :
+          snd_row_q[g*GROUP_W+:GROUP_W];
+    end
+  endgenerate
 
   assign wbb_mwr_valid = snd_valid_q;
-  assign wbb_mwr_addr = ent_addr_q[snd_idx_q];
+  assign wbb_mwr_addr = snd_addr_q;
   assign wbb_mwr_data = snd_row[DATA_W-1:0];
   assign wbb_mwr_strb = snd_row[DATA_W+:STRB_W];
-  assign wbb_mwr_part = ent_part_q[snd_idx_q];
+  assign wbb_mwr_part = snd_part_q;
   assign wbb_mwr_urgent = ent_urg[snd_idx_q] | (|(snd_cand & ent_urg));
-  assign wbb_mwr_charged = ent_chg_q[snd_idx_q];
-  assign wbb_mwr_snap = ent_snap_q[snd_idx_q];
-  assign wbb_snap_busy = |(ent_snap_q & ent_live_q);
+  assign wbb_mwr_charged = snd_chg_q;
+  assign wbb_mwr_snap = snd_snap_q;
 
   // poisoned write-back report
   reg perr_valid_q;
@@ -461,7 +511,7 @@ module fl_wbb (
       perr_addr_q  <= {LA_W{1'b0}};
     end else begin
       perr_valid_q <= snd_take & (|ent_poison_q[snd_idx_q]);
-      if (snd_take) perr_addr_q <= ent_addr_q[snd_idx_q];
+      if (snd_take) perr_addr_q <= snd_addr_q;
     end
   end
 
@@ -491,7 +541,6 @@ module fl_wbb (
   reg [WBB_W-1:0] push_idx[0:PIPES-1];
   reg [WBB_W-1:0] cmd_idx[0:PIPES-1];
   reg [WBBS-1:0] push_vec[0:PIPES-1];
-  reg [WBBS-1:0] occ_after;
 
   always @(*) begin
     for (p = 0; p < PIPES; p = p + 1) begin
@@ -500,8 +549,28 @@ module fl_wbb (
       push_vec[p] = {WBBS{1'b0}};
       push_vec[p][push_idx[p]] = go_push[p];
     end
-    occ_after = ent_occ_q | push_vec[0] | push_vec[1];
+    reclaim = ent_occ_q & ~ent_live_q & ent_dat_q & ~ent_fwd_q;
+    occ_next = (ent_occ_q & ~reclaim) | push_vec[0] | push_vec[1];
+    live_next = ent_live_q;
+    if (snd_take) live_next[snd_idx_q] = 1'b0;
+    snap_next = mnt_snap ? ent_live_q : ent_snap_q;
+    for (p = 0; p < PIPES; p = p + 1) begin
+      if (go_push[p]) begin
+        live_next[push_idx[p]] = 1'b1;
+        snap_next[push_idx[p]] = 1'b0;
+      end
+      if (go_take[p] | go_drop[p]) live_next[cmd_idx[p]] = 1'b0;
+    end
   end
+
+  reg snap_busy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snap_busy_q <= 1'b0;
+    else snap_busy_q <= |(snap_next & live_next);
+  end
+
+  assign wbb_snap_busy = snap_busy_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -522,9 +591,11 @@ module fl_wbb (
       prio_q <= 1'b0;
     end else begin
       prio_q <= ~prio_q;
+      ent_occ_q <= occ_next;
+      ent_live_q <= live_next;
+      ent_snap_q <= snap_next;
       ent_urg_q <= ent_urg_q | lk_mark | quota_mark | grace_end | held_urg;
       ent_hold_q <= ent_hold_q | lk_hold;
-      if (mnt_snap) ent_snap_q <= ent_live_q;
       for (e = 0; e < WBBS; e = e + 1) begin
         if (ent_grace_q[e] != {GRACE_W{1'b0}}) ent_grace_q[e] <= ent_grace_q[e] - 1'b1;
         else if (lk_late[e] && !ent_urg_q[e]) ent_grace_q[e] <= GRACE;
@@ -541,18 +612,12 @@ module fl_wbb (
         hold_valid_q[1] <= 1'b0;
       end
 
-      // sent, forwarded, reclaimed
-      if (snd_take) ent_live_q[snd_idx_q] <= 1'b0;
+      // forwarded
       if (fwd_go) ent_fwd_q[fwd_pick] <= 1'b0;
-      for (e = 0; e < WBBS; e = e + 1) begin
-        if (ent_occ_q[e] && !ent_live_q[e] && ent_dat_q[e] && !ent_fwd_q[e]) ent_occ_q[e] <= 1'b0;
-      end
 
       // commands
       for (p = 0; p < PIPES; p = p + 1) begin
         if (go_push[p]) begin
-          ent_occ_q[push_idx[p]]   <= 1'b1;
-          ent_live_q[push_idx[p]]  <= 1'b1;
           ent_full_q[push_idx[p]]  <= ~cmd_partial[p];
           ent_dat_q[push_idx[p]]   <= 1'b0;
           ent_urg_q[push_idx[p]]   <= tag_bcmd_mnt[p];
@@ -560,14 +625,12 @@ module fl_wbb (
           ent_fwd_q[push_idx[p]]   <= 1'b0;
           ent_hold_q[push_idx[p]]  <= tag_bcmd_mnt[p];
           ent_chg_q[push_idx[p]]   <= ~tag_bcmd_mnt[p];
-          ent_snap_q[push_idx[p]]  <= 1'b0;
           for (e = 0; e < WBBS; e = e + 1) begin
             ent_older_q[e][push_idx[p]] <= ent_occ_q[e] | ((p == 1) & push_vec[0][e]);
           end
           ent_older_q[push_idx[p]] <= (p == 0) ? push_vec[1] : {WBBS{1'b0}};
           if (cmd_partial[p]) hold_valid_q[p] <= 1'b1;
         end
-        if (go_take[p] | go_drop[p]) ent_live_q[cmd_idx[p]] <= 1'b0;
         if (go_take[p] | go_copy[p]) ent_fwd_q[cmd_idx[p]] <= 1'b1;
       end
     end
@@ -591,6 +654,6 @@ module fl_wbb (
     end
   end
 
-  wire unused_ok = &{1'b0, occ_after, room_ok};
+  wire unused_ok = &{1'b0, room_ok};
 
 endmodule
