@@ -137,6 +137,7 @@ module fl_mem (
   localparam [2:0] SIZE_LINE = 3'd6;
   localparam [1:0] BURST_INCR = 2'b01;
   localparam integer RSP_W = MSHR_W + 2 + DATA_W;
+  localparam integer INS = 2;
 
   integer i;
 
@@ -150,10 +151,34 @@ module fl_mem (
   reg [MWRS-1:0] trk_wr_match;
   reg [MWR_W-1:0] trk_free_idx;
 
+  // write intake: two entries taken from the write-back buffer, sent in order
+  reg [INS-1:0] in_valid_q;
+  reg [INS-1:0] in_chg_q;
+  reg [INS-1:0] in_snap_q;
+  reg [LA_W-1:0] in_addr_q[0:INS-1];
+  reg [PART_W-1:0] in_part_q[0:INS-1];
+  reg [DATA_W-1:0] in_data_q[0:INS-1];
+  reg [STRB_W-1:0] in_strb_q[0:INS-1];
+  reg in_rd_ptr_q;
+  reg in_wr_ptr_q;
+  reg [1:0] in_count_q;
+  reg in_ready_q;
+  reg [INS-1:0] in_rd_match;
+  reg [INS-1:0] in_valid_next;
+  reg [INS-1:0] in_snap_next;
+  reg [MWRS-1:0] trk_valid_next;
+  reg [MWRS-1:0] trk_snap_next;
+
+  wire in_head_valid = in_valid_q[in_rd_ptr_q];
+  wire [LA_W-1:0] in_head_addr = in_addr_q[in_rd_ptr_q];
+
   always @(*) begin
     for (i = 0; i < MWRS; i = i + 1) begin
       trk_rd_match[i] = trk_valid_q[i] & (trk_addr_q[i*LA_W+:LA_W] == msh_mrd_addr);
-      trk_wr_match[i] = trk_valid_q[i] & (trk_addr_q[i*LA_W+:LA_W] == wbb_mwr_addr);
+      trk_wr_match[i] = trk_valid_q[i] & (trk_addr_q[i*LA_W+:LA_W] == in_head_addr);
+    end
+    for (i = 0; i < INS; i = i + 1) begin
+      in_rd_match[i] = in_valid_q[i] & (in_addr_q[i] == msh_mrd_addr);
     end
   end
 
@@ -165,7 +190,8 @@ module fl_mem (
   end
 
   wire trk_full = &trk_valid_q;
-  wire rd_hazard = |trk_rd_match;
+  // a read also waits for a write of its line still in the intake
+  wire rd_hazard = (|trk_rd_match) | (|in_rd_match);
   wire wr_hazard = |trk_wr_match;
 
   // read address channel
@@ -196,14 +222,14 @@ module fl_mem (
   assign m_arsize = SIZE_LINE;
   assign m_arburst = BURST_INCR;
 
-  // read responses, two-entry buffer
+  // read responses, two-entry buffer whose head stays in one register
   reg [1:0] rsp_count_q;
-  reg rsp_rd_ptr_q;
-  reg rsp_wr_ptr_q;
-  reg [RSP_W-1:0] rsp_slot_q[0:1];
+  reg [RSP_W-1:0] rsp_head_q;
+  reg [RSP_W-1:0] rsp_tail_q;
   wire rsp_push = m_rvalid & m_rready;
   wire rsp_pop = mem_mrsp_valid & msh_mrsp_ready;
-  wire [RSP_W-1:0] rsp_head = rsp_slot_q[rsp_rd_ptr_q];
+  wire [RSP_W-1:0] rsp_new = {m_rid[MSHR_W-1:0], m_rresp, m_rdata};
+  wire [RSP_W-1:0] rsp_head = rsp_head_q;
 
   // ready outputs stay low until the first cycle out of reset
   reg mem_run_q;
@@ -223,25 +249,29 @@ module fl_mem (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_count_q  <= 2'd0;
-      rsp_rd_ptr_q <= 1'b0;
-      rsp_wr_ptr_q <= 1'b0;
+      rsp_count_q <= 2'd0;
     end else begin
-      if (rsp_push) rsp_wr_ptr_q <= ~rsp_wr_ptr_q;
-      if (rsp_pop) rsp_rd_ptr_q <= ~rsp_rd_ptr_q;
       if (rsp_push & ~rsp_pop) rsp_count_q <= rsp_count_q + 2'd1;
       else if (~rsp_push & rsp_pop) rsp_count_q <= rsp_count_q - 2'd1;
     end
   end
 
   always @(posedge clk) begin
-    if (rsp_push) rsp_slot_q[rsp_wr_ptr_q] <= {m_rid[MSHR_W-1:0], m_rresp, m_rdata};
+    if (rsp_pop) begin
+      if (rsp_count_q == 2'd2) rsp_head_q <= rsp_tail_q;
+      else if (rsp_push) rsp_head_q <= rsp_new;
+      if (rsp_push && (rsp_count_q == 2'd2)) rsp_tail_q <= rsp_new;
+    end else if (rsp_push) begin
+      if (rsp_count_q == 2'd0) rsp_head_q <= rsp_new;
+      else rsp_tail_q <= rsp_new;
+    end
   end
 
   // drain watermarks
   wire [7:0] high_mark = {3'b000, csr_drain_cfg[4:0]};
   wire [7:0] low_mark = {3'b000, csr_drain_cfg[12:8]};
-  wire [7:0] wbb_level = {{(8 - WBB_CNT_W) {1'b0}}, wbb_count};
+  // the intake holds writes that the buffer would otherwise still hold
+  wire [7:0] wbb_level = {{(8 - WBB_CNT_W) {1'b0}}, wbb_count} + {6'd0, in_count_q};
   wire over_high = wbb_level >= high_mark;
   reg drain_q;
 
@@ -264,9 +294,42 @@ module fl_mem (
   reg [STRB_W-1:0] w_strb_q;
   wire aw_free = ~aw_valid_q | m_awready;
   wire w_free = ~w_valid_q | m_wready;
-  wire wr_go = wbb_mwr_valid & mem_mwr_ready;
+  wire in_push = wbb_mwr_valid & in_ready_q;
+  wire wr_go = in_head_valid & ~trk_full & ~wr_hazard & aw_free & w_free;
+  wire [1:0] in_count_next = in_count_q + {1'b0, in_push} - {1'b0, wr_go};
 
-  assign mem_mwr_ready = ~trk_full & ~wr_hazard & aw_free & w_free & wr_allowed;
+  // The ready is a flop: the send policy of this cycle, and room in the intake for one more
+  // entry. A write waits in the buffer, where lookups find it and can make it urgent, and once
+  // taken it is sent as soon as the tracker and the channel registers allow.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_ready_q  <= 1'b0;
+      in_count_q  <= 2'd0;
+      in_rd_ptr_q <= 1'b0;
+      in_wr_ptr_q <= 1'b0;
+      in_valid_q  <= {INS{1'b0}};
+      in_snap_q   <= {INS{1'b0}};
+    end else begin
+      in_ready_q <= (in_count_next != 2'd2) & wr_allowed;
+      in_count_q <= in_count_next;
+      if (in_push) in_wr_ptr_q <= ~in_wr_ptr_q;
+      if (wr_go) in_rd_ptr_q <= ~in_rd_ptr_q;
+      in_valid_q <= in_valid_next;
+      in_snap_q  <= in_snap_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_push) begin
+      in_addr_q[in_wr_ptr_q] <= wbb_mwr_addr;
+      in_part_q[in_wr_ptr_q] <= wbb_mwr_part;
+      in_data_q[in_wr_ptr_q] <= wbb_mwr_data;
+      in_strb_q[in_wr_ptr_q] <= wbb_mwr_strb;
+      in_chg_q[in_wr_ptr_q]  <= wbb_mwr_charged;
+    end
+  end
+
+  assign mem_mwr_ready = in_ready_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -281,9 +344,9 @@ module fl_mem (
   always @(posedge clk) begin
     if (wr_go) begin
       aw_idx_q  <= trk_free_idx;
-      aw_addr_q <= wbb_mwr_addr;
-      w_data_q  <= wbb_mwr_data;
-      w_strb_q  <= wbb_mwr_strb;
+      aw_addr_q <= in_head_addr;
+      w_data_q  <= in_data_q[in_rd_ptr_q];
+      w_strb_q  <= in_strb_q[in_rd_ptr_q];
     end
   end
 
@@ -304,30 +367,52 @@ module fl_mem (
 
   assign m_bready = mem_run_q;
 
-  // a write taken in the cycle of a maintenance snapshot is flagged with the ones already out
+  // A write taken in the cycle of a maintenance snapshot is flagged with the ones already out,
+  // in the intake or the tracker. The next values also give the registered snapshot busy.
+  always @(*) begin
+    for (i = 0; i < MWRS; i = i + 1) begin
+      trk_valid_next[i] = trk_valid_q[i];
+      trk_snap_next[i]  = trk_snap_q[i] | mnt_snap;
+      if (wr_go && (trk_free_idx == i[MWR_W-1:0])) begin
+        trk_valid_next[i] = 1'b1;
+        trk_snap_next[i]  = in_snap_q[in_rd_ptr_q] | mnt_snap;
+      end else if (m_bvalid && (b_idx == i[MWR_W-1:0])) begin
+        trk_valid_next[i] = 1'b0;
+      end
+    end
+    for (i = 0; i < INS; i = i + 1) begin
+      in_valid_next[i] = in_valid_q[i];
+      in_snap_next[i]  = in_snap_q[i] | mnt_snap;
+      if (wr_go && (in_rd_ptr_q == i[0])) in_valid_next[i] = 1'b0;
+      if (in_push && (in_wr_ptr_q == i[0])) begin
+        in_valid_next[i] = 1'b1;
+        in_snap_next[i]  = wbb_mwr_snap | mnt_snap;
+      end
+    end
+  end
+
+  reg snap_busy_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_valid_q <= {MWRS{1'b0}};
       trk_chg_q   <= {MWRS{1'b0}};
       trk_snap_q  <= {MWRS{1'b0}};
+      snap_busy_q <= 1'b0;
     end else begin
+      trk_valid_q <= trk_valid_next;
+      trk_snap_q  <= trk_snap_next;
+      snap_busy_q <= (|(trk_valid_next & trk_snap_next)) | (|(in_valid_next & in_snap_next));
       for (i = 0; i < MWRS; i = i + 1) begin
-        if (wr_go && (trk_free_idx == i[MWR_W-1:0])) trk_valid_q[i] <= 1'b1;
-        else if (m_bvalid && (b_idx == i[MWR_W-1:0])) trk_valid_q[i] <= 1'b0;
-        if (wr_go && (trk_free_idx == i[MWR_W-1:0])) begin
-          trk_chg_q[i]  <= wbb_mwr_charged;
-          trk_snap_q[i] <= wbb_mwr_snap | mnt_snap;
-        end else if (mnt_snap) begin
-          trk_snap_q[i] <= 1'b1;
-        end
+        if (wr_go && (trk_free_idx == i[MWR_W-1:0])) trk_chg_q[i] <= in_chg_q[in_rd_ptr_q];
       end
     end
   end
 
   always @(posedge clk) begin
     if (wr_go) begin
-      trk_addr_q[trk_free_idx*LA_W+:LA_W] <= wbb_mwr_addr;
-      trk_part_q[trk_free_idx*PART_W+:PART_W] <= wbb_mwr_part;
+      trk_addr_q[trk_free_idx*LA_W+:LA_W] <= in_head_addr;
+      trk_part_q[trk_free_idx*PART_W+:PART_W] <= in_part_q[in_rd_ptr_q];
     end
   end
 
@@ -355,7 +440,7 @@ module fl_mem (
 
   assign mem_wb_done = done_q;
   assign mem_wb_done_part = done_part_q;
-  assign mem_snap_busy = |(trk_valid_q & trk_snap_q);
+  assign mem_snap_busy = snap_busy_q;
   assign mem_err_valid = err_q;
   assign mem_err_code = ERR_MEM_WRITE;
   assign mem_err_info = err_info_q;

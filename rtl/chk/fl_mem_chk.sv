@@ -39,7 +39,12 @@ module fl_mem_chk #(
     wbb_mwr_snap,
     mnt_snap,
     trk_valid_q,
-    trk_addr_flat
+    trk_addr_flat,
+    wr_go,
+    in_head_addr,
+    in_valid_q,
+    in_addr_q,
+    in_count_q
 );
   `include "fl_params.vh"
 
@@ -82,6 +87,11 @@ module fl_mem_chk #(
   input logic mnt_snap;
   input logic [MWRS-1:0] trk_valid_q;
   input logic [MWRS*LA_W-1:0] trk_addr_flat;
+  input logic wr_go;
+  input logic [LA_W-1:0] in_head_addr;
+  input logic [1:0] in_valid_q;
+  input logic [LA_W-1:0] in_addr_q[2];
+  input logic [1:0] in_count_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -133,7 +143,10 @@ module fl_mem_chk #(
 
   a_one_write_per_line :
   assert property (!tracker_duplicate(trk_valid_q, trk_addr_flat));
-  // per outstanding line: charged to a partition, flagged by the maintenance snapshot
+  // per write in the intake, in order, then per line in the tracker: charged to a partition,
+  // flagged by the maintenance snapshot
+  bit intake_charged[$];
+  bit intake_flagged[$];
   bit charged_of[logic [LA_W-1:0]];
   bit flagged_of[logic [LA_W-1:0]];
   logic [LA_W-1:0] b_line;
@@ -146,6 +159,8 @@ module fl_mem_chk #(
     if (!rst_n) begin
       charged_of.delete();
       flagged_of.delete();
+      intake_charged.delete();
+      intake_flagged.delete();
       done_expect_q  <= 1'b0;
       flagged_open_q <= 1'b0;
     end else begin
@@ -154,13 +169,21 @@ module fl_mem_chk #(
         charged_of.delete(b_line);
         flagged_of.delete(b_line);
       end
-      if (mnt_snap) foreach (flagged_of[line]) flagged_of[line] = 1'b1;
+      if (mnt_snap) begin
+        foreach (flagged_of[line]) flagged_of[line] = 1'b1;
+        foreach (intake_flagged[i]) intake_flagged[i] = 1'b1;
+      end
+      if (wr_go && intake_charged.size() > 0) begin
+        charged_of[in_head_addr] = intake_charged.pop_front();
+        flagged_of[in_head_addr] = intake_flagged.pop_front();
+      end
       if (wbb_mwr_valid && mem_mwr_ready) begin
-        charged_of[wbb_mwr_addr] = wbb_mwr_charged;
-        flagged_of[wbb_mwr_addr] = wbb_mwr_snap | mnt_snap;
+        intake_charged.push_back(wbb_mwr_charged);
+        intake_flagged.push_back(wbb_mwr_snap | mnt_snap);
       end
       flagged_open_q <= 1'b0;
       foreach (flagged_of[line]) if (flagged_of[line]) flagged_open_q <= 1'b1;
+      foreach (intake_flagged[i]) if (intake_flagged[i]) flagged_open_q <= 1'b1;
     end
   end
 
@@ -175,17 +198,19 @@ module fl_mem_chk #(
     else writes_open <= writes_open + (wbb_mwr_valid && mem_mwr_ready) - m_bvalid;
   end
   a_tracker_count :
-  assert property ($countones(trk_valid_q) == writes_open && writes_open <= MWRS);
+  assert property ($countones(trk_valid_q) + in_count_q == writes_open && $countones(trk_valid_q) <= MWRS);
+  a_intake_count :
+  assert property ($countones(in_valid_q) == in_count_q && in_count_q <= 2);
+  a_intake_room :
+  assert property (wbb_mwr_valid && mem_mwr_ready |-> in_count_q < 2);
 
-  // reads and writes held behind an outstanding write of the same line
+  // reads held behind a taken write of the same line, writes sent in line order
   a_read_hold :
   assert property (msh_mrd_valid && mem_mrd_ready |-> !tracker_holds(
       trk_valid_q, trk_addr_flat, msh_mrd_addr
-  ));
+  ) && !(in_valid_q[0] && in_addr_q[0] == msh_mrd_addr) && !(in_valid_q[1] && in_addr_q[1] == msh_mrd_addr));
   a_write_hold :
-  assert property (wbb_mwr_valid && mem_mwr_ready |-> !tracker_holds(
-      trk_valid_q, trk_addr_flat, wbb_mwr_addr
-  ));
+  assert property (wr_go |-> !tracker_holds(trk_valid_q, trk_addr_flat, in_head_addr));
   a_no_same_cycle_line :
   assert property (!(msh_mrd_valid && mem_mrd_ready && wbb_mwr_valid && mem_mwr_ready && msh_mrd_addr == wbb_mwr_addr));
 
@@ -249,5 +274,10 @@ bind fl_mem fl_mem_chk #(
     .wbb_mwr_snap(wbb_mwr_snap),
     .mnt_snap(mnt_snap),
     .trk_valid_q(trk_valid_q),
-    .trk_addr_flat(trk_addr_q)
+    .trk_addr_flat(trk_addr_q),
+    .wr_go(wr_go),
+    .in_head_addr(in_head_addr),
+    .in_valid_q(in_valid_q),
+    .in_addr_q(in_addr_q),
+    .in_count_q(in_count_q)
 );

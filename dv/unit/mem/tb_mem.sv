@@ -199,7 +199,10 @@ module tb_mem;
     logic snap;
   } entry_t;
   entry_t wbb_q[$];
+  // writes taken into the port's intake, in order, until they move to the tracker
+  entry_t intake_q[$];
   int wr_open[logic [LA_W-1:0]];
+  int trk_open[logic [LA_W-1:0]];
   logic [PART_W-1:0] id_part[int];
   bit id_charged[int];
   bit id_flagged[int];
@@ -224,6 +227,10 @@ module tb_mem;
   int n_held;
   int n_drain_writes;
   int n_hyst_writes;
+  int n_intake_full;
+  bit prev_allowed;
+  bit prev_read_waiting;
+  bit prev_hyst;
   int exp_done;
   int exp_err;
   logic [LA_W-1:0] exp_err_info[$];
@@ -259,6 +266,7 @@ module tb_mem;
     if (rst_n) begin
       logic hazard;
       logic allowed;
+      int level;
       cycle++;
       if (cycle > WATCHDOG) begin
         $display("TEST FAILED: watchdog");
@@ -284,31 +292,55 @@ module tb_mem;
         n_reads++;
       end
 
-      // write accepted: policy and write-after-write
+      // write sent from the intake in order, never two of one line to memory at once
+      level = wbb_count + intake_q.size();
+      if (intake_q.size() == 2) n_intake_full++;
+      if (dut.wr_go) begin
+        entry_t head;
+        if (intake_q.size() == 0) begin
+          fail("write sent with an empty intake");
+        end else begin
+          head = intake_q.pop_front();
+          if (trk_open.exists(head.line) && trk_open[head.line] > 0)
+            fail("second write to a line with a write outstanding");
+          if (!trk_open.exists(head.line)) trk_open[head.line] = 0;
+          trk_open[head.line]++;
+          id_charged[dut.trk_free_idx] = head.charged;
+          id_flagged[dut.trk_free_idx] = head.snap | mnt_snap;
+          id_part[dut.trk_free_idx] = head.part;
+        end
+      end
+      if (mnt_snap) begin
+        foreach (id_flagged[id]) id_flagged[id] = 1;
+        foreach (intake_q[i]) intake_q[i].snap = 1'b1;
+        n_snaps++;
+      end
+
+      // write taken into the intake under the policy of the cycle before, with the intake
+      // counted beside the buffer
       if (wbb_mwr_valid && mem_mwr_ready) begin
-        allowed = wbb_mwr_urgent || mnt_drain || drain_model || ({3'd0, wbb_count} >= high_mark) || !(msh_mrd_valid && !hazard);
-        if (!allowed) fail("write sent while a read waited below the watermark");
-        if (msh_mrd_valid && !hazard) n_drain_writes++;
-        if (msh_mrd_valid && !hazard && drain_model && !wbb_mwr_urgent && !mnt_drain && {3'd0, wbb_count} < high_mark)
-          n_hyst_writes++;
-        if (wr_open.exists(wbb_mwr_addr) && wr_open[wbb_mwr_addr] > 0)
-          fail("second write to a line with a write outstanding");
+        entry_t e;
+        if (!prev_allowed) fail("write taken while a read waited below the watermark");
+        if (prev_read_waiting) n_drain_writes++;
+        if (prev_hyst) n_hyst_writes++;
+        e.line = wbb_mwr_addr;
+        e.part = wbb_mwr_part;
+        e.urgent = wbb_mwr_urgent;
+        e.charged = wbb_mwr_charged;
+        e.snap = wbb_mwr_snap | mnt_snap;
+        if (intake_q.size() >= 2) fail("write taken into a full intake");
+        intake_q.push_back(e);
         if (!wr_open.exists(wbb_mwr_addr)) wr_open[wbb_mwr_addr] = 0;
         wr_open[wbb_mwr_addr]++;
         wr_taken = 1'b1;
         n_writes++;
-      end
-      if (mnt_snap) begin
-        foreach (id_flagged[id]) id_flagged[id] = 1;
-        n_snaps++;
-      end
-      if (wbb_mwr_valid && mem_mwr_ready) begin
-        id_charged[dut.trk_free_idx] = wbb_mwr_charged;
-        id_flagged[dut.trk_free_idx] = wbb_mwr_snap | mnt_snap;
         n_open++;
       end
-      if ({3'd0, wbb_count} >= high_mark) drain_model <= 1'b1;
-      else if ({3'd0, wbb_count} <= low_mark) drain_model <= 1'b0;
+      prev_read_waiting = msh_mrd_valid && !hazard;
+      prev_allowed = wbb_mwr_urgent || mnt_drain || drain_model || (level >= high_mark) || !prev_read_waiting;
+      prev_hyst = prev_read_waiting && drain_model && !wbb_mwr_urgent && !mnt_drain && level < high_mark;
+      if (level >= high_mark) drain_model <= 1'b1;
+      else if (level <= low_mark) drain_model <= 1'b0;
 
       // axi side
       if (m_arvalid && m_arready) begin
@@ -355,6 +387,7 @@ module tb_mem;
           exp_err_info.push_back(id_line[id]);
         end
         wr_open[id_line[id]]--;
+        trk_open[id_line[id]]--;
         m_bvalid <= 1'b0;
       end
 
@@ -375,6 +408,7 @@ module tb_mem;
       end
       snap_busy_exp = 0;
       foreach (id_flagged[id]) if (id_flagged[id]) snap_busy_exp = 1;
+      foreach (intake_q[i]) if (intake_q[i].snap) snap_busy_exp = 1;
       if (mem_err_valid) begin
         n_err++;
         if (mem_err_code != ERR_MEM_WRITE) fail("error code");
@@ -433,14 +467,6 @@ module tb_mem;
           mem_writes.delete(pick);
         end
       end
-    end
-  end
-
-  // awid to partition, recorded when the write is accepted
-  always @(posedge clk) begin
-    if (rst_n && wbb_mwr_valid && mem_mwr_ready) begin
-      id_part[dut.trk_free_idx] = wbb_mwr_part;
-      id_line[dut.trk_free_idx] = wbb_mwr_addr;
     end
   end
 
@@ -673,11 +699,12 @@ module tb_mem;
     // with two entries there is no level between the watermarks
     if (n_hyst_writes == 0 && HIGH_TEST - LOW_TEST > 1)
       fail("no write drained below the high watermark toward the low one");
-    if (n_open != 0 || dut.trk_valid_q != '0 || mem_snap_busy) fail("not idle at the end");
+    if (n_intake_full == 0) fail("the intake never held two writes");
+    if (n_open != 0 || dut.trk_valid_q != '0 || intake_q.size() != 0 || mem_snap_busy) fail("not idle at the end");
     $display("reads %0d writes %0d held-cycles %0d drain-writes %0d below-high %0d errors %0d",
              n_reads, n_writes, n_held, n_drain_writes, n_hyst_writes, n_err);
-    $display("charged completions %0d, snapshots %0d, flagged writes completed %0d",
-             n_charged_done, n_snaps, n_flagged_done);
+    $display("charged completions %0d, snapshots %0d, flagged writes completed %0d, cycles with a full intake %0d",
+             n_charged_done, n_snaps, n_flagged_done, n_intake_full);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
