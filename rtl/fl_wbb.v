@@ -265,6 +265,17 @@ module fl_wbb (
   assign wbb_bcmd_alloc_idx = {free_hi_q, free_lo_q};
   assign wbb_count = occ_cnt_q;
 
+  // The write-back count in fl_qos sees a push one cycle after it, so the room of the cycle
+  // after a push does not hold it yet. Such a room is lowered here by this buffer's own
+  // pushes of the last cycle, and a shortage found only that way waits a cycle.
+  reg [PIPES-1:0] inc_q;
+  reg [PIPES*PART_W-1:0] inc_part_q;
+  reg [PIPES-1:0] dec_q;
+  reg [PIPES*PART_W-1:0] dec_part_q;
+  reg [1:0] pend;
+  reg [PIPES-1:0] room_short;
+  reg [PIPES-1:0] room_one;
+
   // commit answers: the pipe named by prio_q is judged alone, the other one after its claim
   reg prio_q;
   reg [PIPES-1:0] cmd_push;
@@ -303,10 +314,14 @@ module fl_wbb (
       held_mark[p] = (cmd_take[p] | cmd_drop[p]) & mnt_hold & line_hit[p];
       room = qos_wb_room[cmd_part*2+:2];
       room_ok[p] = (room != 2'd0) | tag_bcmd_mnt[p];  // maintenance is charged to no partition
+      pend = {1'b0, inc_q[0] & (inc_part_q[0+:PART_W] == cmd_part)} +
+          {1'b0, inc_q[1] & (inc_part_q[PART_W+:PART_W] == cmd_part)};
+      room_short[p] = ~tag_bcmd_mnt[p] & (room != 2'd0) & (room <= pend);
+      room_one[p] = (room == 2'd1) | ((room == 2'd2) & (pend == 2'd1));
       if (cmd_push[p]) begin
         nak_alone[p*NAK_W+:NAK_W] = !room_ok[p] ? NAK_PART :
-            ((free_cnt == {WBB_CNT_W{1'b0}}) | (cmd_partial[p] & hold_valid_q[p])) ? NAK_POOL :
-            NAK_NONE;
+            ((free_cnt == {WBB_CNT_W{1'b0}}) | (cmd_partial[p] & hold_valid_q[p]) | room_short[p]) ?
+            NAK_POOL : NAK_NONE;
       end else begin
         nak_alone[p*NAK_W+:NAK_W] = line_ok[p] ? NAK_NONE : NAK_LINE;
       end
@@ -316,12 +331,11 @@ module fl_wbb (
     // a shortage caused only by the other pipe's claim waits a cycle
     for (p = 0; p < PIPES; p = p + 1) begin
       cmd_part = tag_bcmd_part[p*PART_W+:PART_W];
-      room = qos_wb_room[cmd_part*2+:2];
       other_takes = claim[PIPES-1-p] & ~tag_bcmd_mnt[PIPES-1-p] & ~tag_bcmd_mnt[p] &
           (tag_bcmd_part[(PIPES-1-p)*PART_W+:PART_W] == cmd_part);
       if (cmd_push[p] && (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE)) begin
         nak_shared[p*NAK_W+:NAK_W] =
-            ((free_cnt == {{(WBB_CNT_W - 1) {1'b0}}, claim[PIPES-1-p]}) | (other_takes & (room == 2'd1))) ?
+            ((free_cnt == {{(WBB_CNT_W - 1) {1'b0}}, claim[PIPES-1-p]}) | (other_takes & room_one[p])) ?
             NAK_POOL : NAK_NONE;
       end else begin
         nak_shared[p*NAK_W+:NAK_W] = nak_alone[p*NAK_W+:NAK_W];
@@ -497,7 +511,15 @@ module fl_wbb (
   assign wbb_mwr_data = snd_row[DATA_W-1:0];
   assign wbb_mwr_strb = snd_row[DATA_W+:STRB_W];
   assign wbb_mwr_part = snd_part_q;
-  assign wbb_mwr_urgent = ent_urg[snd_idx_q] | (|(snd_cand & ent_urg));
+  // the urgency of the offer, or of any entry behind it, as of the last cycle
+  reg urgent_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) urgent_q <= 1'b0;
+    else urgent_q <= ent_urg[snd_idx_q] | (|(snd_cand & ent_urg));
+  end
+
+  assign wbb_mwr_urgent = urgent_q;
   assign wbb_mwr_charged = snd_chg_q;
   assign wbb_mwr_snap = snd_snap_q;
 
@@ -520,12 +542,25 @@ module fl_wbb (
 
   // events
   assign wbb_free_evt = snd_take | (|go_take) | (|go_drop);
-  assign wbb_wb_inc = go_push & ~tag_bcmd_mnt;
-  assign wbb_wb_inc_part = tag_bcmd_part;
-  assign wbb_wb_dec = go_take | go_drop;
-  assign wbb_wb_dec_part = {
-    ent_part_q[tag_bcmd_idx[WBB_W+:WBB_W]], ent_part_q[tag_bcmd_idx[0+:WBB_W]]
-  };
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inc_q <= {PIPES{1'b0}};
+      dec_q <= {PIPES{1'b0}};
+    end else begin
+      inc_q <= go_push & ~tag_bcmd_mnt;
+      dec_q <= go_take | go_drop;
+    end
+  end
+
+  always @(posedge clk) begin
+    inc_part_q <= tag_bcmd_part;
+    dec_part_q <= {ent_part_q[tag_bcmd_idx[WBB_W+:WBB_W]], ent_part_q[tag_bcmd_idx[0+:WBB_W]]};
+  end
+
+  assign wbb_wb_inc = inc_q;
+  assign wbb_wb_inc_part = inc_part_q;
+  assign wbb_wb_dec = dec_q;
+  assign wbb_wb_dec_part = dec_part_q;
 
   // a full entry met by a lookup turns urgent after a grace period, which leaves the request that
   // found it time to take, copy or drop it; a request refused because of it waits for its send

@@ -112,7 +112,9 @@ module fl_wbb_chk #(
     a_mnt_no_quota :
     assert property (push && tag_bcmd_mnt[p] |-> wbb_bcmd_nak[p*NAK_W+:NAK_W] != NAK_PART);
     a_mnt_no_charge :
-    assert property (wbb_wb_inc[p] |-> !tag_bcmd_mnt[p] && push && tag_bcmd_fire[p]);
+    assert property (!tag_bcmd_mnt[p] && push && tag_bcmd_fire[p] |=> wbb_wb_inc[p]);
+    a_charge_registered :
+    assert property (wbb_wb_inc[p] |-> $past(!tag_bcmd_mnt[p] && push && tag_bcmd_fire[p]));
   end
   a_held_urgent :
   assert property ((ent_live_q & ent_hold_q & ~ent_urg_q) == '0);

@@ -189,6 +189,7 @@ module tb_wbb;
   int stat_drop;
   int stat_sent;
   int stat_urgent_sent;
+  int stat_pend_wait;
   int stat_fwd;
   int stat_perr;
   int stat_nak[4];
@@ -206,8 +207,19 @@ module tb_wbb;
   int rdy_pct;
   int last_progress;
 
+  // The partition controls count a charge or release one cycle after the command, so the room
+  // they send leaves out the commands of the cycle before.
+  int inc_lag[PARTS];
+  int dec_lag[PARTS];
+  int pend[PARTS];
+  bit exp_inc[PIPES];
+  bit exp_dec[PIPES];
+  int exp_inc_part[PIPES];
+  int exp_dec_part[PIPES];
+  bit exp_urgent;
+
   function automatic int room_of(int part);
-    int r = wb_max[part] - charged[part];
+    int r = wb_max[part] - (charged[part] - inc_lag[part] + dec_lag[part]);
     return (r > 2) ? 2 : (r < 0) ? 0 : r;
   endfunction
 
@@ -258,6 +270,23 @@ module tb_wbb;
     if (rst_n) begin
       cycle++;
 
+      // registered events and urgency of the cycle before
+      for (int p = 0; p < PIPES; p++) begin
+        if (wbb_wb_inc[p] != exp_inc[p]) fail("write-back charge event");
+        if (exp_inc[p] && wbb_wb_inc_part[p*PART_W+:PART_W] != exp_inc_part[p]) fail("charge partition");
+        if (wbb_wb_dec[p] != exp_dec[p]) fail("write-back release event");
+        if (exp_dec[p] && wbb_wb_dec_part[p*PART_W+:PART_W] != exp_dec_part[p]) fail("release partition");
+        exp_inc[p] = 0;
+        exp_dec[p] = 0;
+      end
+      if (exp_urgent && !wbb_mwr_urgent) fail("urgent entry offered as not urgent");
+      exp_urgent = 0;
+      for (int q = 0; q < PARTS; q++) begin
+        pend[q] = inc_lag[q];
+        inc_lag[q] = 0;
+        dec_lag[q] = 0;
+      end
+
       // lookup answers for last cycle's lookups
       for (int p = 0; p < PIPES; p++) begin
         if (exp_lk_valid[p]) begin
@@ -297,8 +326,7 @@ module tb_wbb;
           if (wbb_mwr_data !== ents[staged].data || wbb_mwr_strb !== ents[staged].strb ||
               wbb_mwr_part != ents[staged].part)
             fail("write data, strobes or partition");
-          if (!wbb_mwr_urgent && (ents[staged].urg || mnt_drain))
-            fail("urgent entry offered as not urgent");
+          exp_urgent = ents[staged].urg || mnt_drain;
           if (wbb_mwr_charged != ents[staged].chg) fail("charge of the offered write");
           if (wbb_mwr_snap != ents[staged].snap) fail("snapshot flag of the offered write");
         end
@@ -409,8 +437,9 @@ module tb_wbb;
           automatic int room = qos_wb_room[part*2+:2];
           if (nak == NAK_PART && (room != 0 || mnt))
             fail($sformatf("pipe %0d NAK_PART with room or for maintenance", p));
-          if (nak == NAK_NONE && ((room == 0 && !mnt) || occ_count() == WBBS))
+          if (nak == NAK_NONE && ((room <= pend[part] && !mnt) || occ_count() == WBBS))
             fail($sformatf("pipe %0d push granted without room", p));
+          if (nak == NAK_POOL && room != 0 && room <= pend[part] && !mnt) stat_pend_wait++;
           if (mnt && room == 0 && nak == NAK_NONE) stat_mnt_free++;
           if (nak == NAK_LINE) fail("push answered NAK_LINE");
           if (nak == NAK_PART) begin
@@ -449,7 +478,7 @@ module tb_wbb;
           automatic int part1 = tag_bcmd_part[PART_W+:PART_W];
           stat_both++;
           if (WBBS - occ_count() < 2) fail("two pushes granted for one free entry");
-          if (part0 == part1 && qos_wb_room[part0*2+:2] == 2'd1 && tag_bcmd_mnt == '0)
+          if (part0 == part1 && qos_wb_room[part0*2+:2] - pend[part0] <= 1 && tag_bcmd_mnt == '0)
             fail($sformatf("two pushes granted on room for one in partition %0d", part0));
         end
       end
@@ -458,18 +487,15 @@ module tb_wbb;
       for (int p = 0; p < PIPES; p++) begin
         automatic logic [BCMD_W-1:0] op = tag_bcmd_op[p*BCMD_W+:BCMD_W];
         automatic int e = tag_bcmd_idx[p*WBB_W+:WBB_W];
-        if (wbb_wb_inc[p] != (tag_bcmd_fire[p] && !tag_bcmd_mnt[p] &&
-                              (op == BCMD_PUSH_VICTIM || op == BCMD_PUSH_PARTIAL)))
-          fail("write-back charge event");
-        if (wbb_wb_dec[p] != (tag_bcmd_fire[p] && (op == BCMD_TAKE || op == BCMD_DROP)))
-          fail("write-back release event");
+        exp_inc[p] = tag_bcmd_fire[p] && !tag_bcmd_mnt[p] && (op == BCMD_PUSH_VICTIM || op == BCMD_PUSH_PARTIAL);
+        exp_inc_part[p] = tag_bcmd_part[p*PART_W+:PART_W];
+        exp_dec[p] = tag_bcmd_fire[p] && (op == BCMD_TAKE || op == BCMD_DROP);
+        exp_dec_part[p] = ents[e].part;
         if (!tag_bcmd_fire[p]) continue;
         case (op)
           BCMD_PUSH_VICTIM, BCMD_PUSH_PARTIAL: begin
             automatic int n = wbb_bcmd_alloc_idx[p*WBB_W+:WBB_W];
             if (ents[n].occ) fail($sformatf("push into occupied slot %0d", n));
-            if (wbb_wb_inc_part[p*PART_W+:PART_W] != tag_bcmd_part[p*PART_W+:PART_W])
-              fail("charge partition");
             ents[n].occ = 1;
             ents[n].live = 1;
             ents[n].full = op == BCMD_PUSH_VICTIM;
@@ -485,7 +511,10 @@ module tb_wbb;
             ents[n].part = tag_bcmd_part[p*PART_W+:PART_W];
             ents[n].age = age_next++;
             ents[n].poison = '0;
-            if (ents[n].chg) charged[ents[n].part]++;
+            if (ents[n].chg) begin
+              charged[ents[n].part]++;
+              inc_lag[ents[n].part]++;
+            end
             else stat_mnt_push++;
             if (op == BCMD_PUSH_PARTIAL) begin
               ents[n].data = tag_bcmd_data[p*DATA_W+:DATA_W];
@@ -504,10 +533,10 @@ module tb_wbb;
             end
           end
           BCMD_TAKE, BCMD_DROP: begin
-            if (wbb_wb_dec_part[p*PART_W+:PART_W] != ents[e].part) fail("release partition");
             if (!ents[e].chg) fail("uncharged entry cancelled");
             ents[e].live = 0;
             charged[ents[e].part]--;
+            dec_lag[ents[e].part]++;
             if (op == BCMD_TAKE) begin
               ents[e].fwd  = 1;
               ents[e].mshr = tag_bcmd_mshr[p*MSHR_W+:MSHR_W];
@@ -642,8 +671,8 @@ module tb_wbb;
     #0.1;
     nak   = wbb_bcmd_nak[p*NAK_W+:NAK_W];
     alloc = wbb_bcmd_alloc_idx[p*WBB_W+:WBB_W];
-    inc   = wbb_wb_inc[p];
     @(negedge clk);
+    inc = wbb_wb_inc[p];
     tag_bcmd_valid[p] = 1'b0;
     tag_bcmd_mnt[p] = 1'b0;
     fire_en[p] = 1'b0;
@@ -903,8 +932,10 @@ module tb_wbb;
     if (stat_push < 500 || stat_partial < 200 || stat_take < 100 || stat_copy < 100 || stat_drop < 100 ||
         stat_urgent_sent < 100 || stat_perr < 20 || stat_nak[1] < 50 || stat_nak[2] < 50 || stat_nak[3] < 50)
       fail("coverage of the run too low");
-    $display("pushes granted on both pipes %0d", stat_both);
+    $display("pushes granted on both pipes %0d, pushes waiting on the last cycle's charge %0d", stat_both,
+             stat_pend_wait);
     if (stat_both == 0) fail("no cycle granted pushes on both pipes");
+    if (stat_pend_wait == 0) fail("no push waited on a charge the room did not yet hold");
     $display(
         "maintenance pushes %0d (past a full quota %0d), held naks %0d, held copies %0d, held sent %0d",
         stat_mnt_push, stat_mnt_free, stat_held_nak, stat_held_copy, stat_held_sent);
