@@ -132,6 +132,7 @@ module fl_qos (
   wire [PARTS*WBC_W-1:0] wb_flat;
   wire [PARTS*OCC_W-1:0] occ_flat;
   wire [PARTS*TOK_N_W-1:0] tokens_flat;
+  wire [PARTS*TOK_N_W-1:0] kept_flat;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // lfsr loads take the seed register one cycle after the load strobe
@@ -173,10 +174,29 @@ module fl_qos (
       wire [1:0] quota_field = ret_reg[RET_QUOTA_LSB+:2];
       wire [1:0] mode_field = ret_reg[RET_MODE_LSB+:2];
 
-      assign qos_way_mask[p*WAYS+:WAYS] = ways_reg[WAYS_LSB+:WAYS];
-      assign qos_ret_quota[p*2+:2] = (quota_field == 2'd3) ? 2'd2 : quota_field;
-      assign qos_ret_mode[p*2+:2] = (mode_field == 2'd3) ? 2'd2 : mode_field;
-      assign qos_pf_near[p] = pf_reg[PF_NEAR_BIT];
+      reg [WAYS-1:0] way_mask_q;
+      reg [1:0] ret_quota_q;
+      reg [1:0] ret_mode_q;
+      reg pf_near_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          way_mask_q  <= {WAYS{1'b1}};
+          ret_quota_q <= 2'd0;
+          ret_mode_q  <= 2'd0;
+          pf_near_q   <= 1'b0;
+        end else begin
+          way_mask_q  <= ways_reg[WAYS_LSB+:WAYS];
+          ret_quota_q <= (quota_field == 2'd3) ? 2'd2 : quota_field;
+          ret_mode_q  <= (mode_field == 2'd3) ? 2'd2 : mode_field;
+          pf_near_q   <= pf_reg[PF_NEAR_BIT];
+        end
+      end
+
+      assign qos_way_mask[p*WAYS+:WAYS] = way_mask_q;
+      assign qos_ret_quota[p*2+:2] = ret_quota_q;
+      assign qos_ret_mode[p*2+:2] = ret_mode_q;
+      assign qos_pf_near[p] = pf_near_q;
 
       // events of this partition, up to two per cycle
       reg [1:0] alloc_count;
@@ -226,14 +246,23 @@ module fl_qos (
       wire [HELD_W:0] held_up = {1'b0, held_q} + {{(HELD_W - 1) {1'b0}}, alloc_count};
       wire [HELD_W:0] held_sum = held_up - {{HELD_W{1'b0}}, rel_hit && held_up != {(HELD_W + 1) {1'b0}}};
 
+      wire [HELD_W-1:0] held_next = (held_sum > {1'b0, MSHRS_CAP}) ? MSHRS_CAP : held_sum[HELD_W-1:0];
+      reg [1:0] mshr_room_q;
+
+      // rooms are registered from the next count, so an event moves them in the next cycle
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) held_q <= {HELD_W{1'b0}};
-        else held_q <= (held_sum > {1'b0, MSHRS_CAP}) ? MSHRS_CAP : held_sum[HELD_W-1:0];
+        if (!rst_n) begin
+          held_q <= {HELD_W{1'b0}};
+          mshr_room_q <= 2'd2;
+        end else begin
+          held_q <= held_next;
+          mshr_room_q <= (held_next >= mshr_limit) ? 2'd0 :
+              ((held_next + {{(HELD_W - 1) {1'b0}}, 1'b1}) == mshr_limit) ? 2'd1 : 2'd2;
+        end
       end
 
       assign held_flat[p*HELD_W+:HELD_W] = held_q;
-      assign qos_mshr_room[p*2+:2] = (held_q >= mshr_limit) ? 2'd0 :
-          ((held_q + {{(HELD_W - 1) {1'b0}}, 1'b1}) == mshr_limit) ? 2'd1 : 2'd2;
+      assign qos_mshr_room[p*2+:2] = mshr_room_q;
 
       // prefetch token windows; a changed register restarts them in the cycle it is first seen
       wire [TOK_N_W-1:0] tok_n = tok_reg[TOK_N_LSB+:TOK_N_W];
@@ -249,21 +278,32 @@ module fl_qos (
       wire [TOK_N_W-1:0] tokens_left = (tokens_now > {{(TOK_N_W - 2) {1'b0}}, pf_alloc_count}) ?
           tokens_now - {{(TOK_N_W - 2) {1'b0}}, pf_alloc_count} : {TOK_N_W{1'b0}};
 
+      wire [TOK_N_W-1:0] tokens_next = win_end ? tok_n : tokens_left;
+      reg [1:0] pf_room_q;
+      reg pf_token_q;
+
+      // the token outputs follow the next count, so a restart by a register change reaches
+      // them one cycle after the window restarts
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           tok_seen_q <= TOK_RESET;
           win_q <= {TOK_P_W{1'b0}};
           tokens_q <= TOK_N_RESET;
+          pf_room_q <= 2'd2;
+          pf_token_q <= 1'b1;
         end else begin
           tok_seen_q <= tok_reg;
           win_q <= win_end ? {TOK_P_W{1'b0}} : win_pos + {{(TOK_P_W - 1) {1'b0}}, 1'b1};
-          tokens_q <= win_end ? tok_n : tokens_left;
+          tokens_q <= tokens_next;
+          pf_room_q <= (tokens_next > {{(TOK_N_W - 2) {1'b0}}, 2'd2}) ? 2'd2 : tokens_next[1:0];
+          pf_token_q <= tokens_next != {TOK_N_W{1'b0}};
         end
       end
 
-      assign qos_pf_room[p*2+:2] = (tokens_now > {{(TOK_N_W - 2) {1'b0}}, 2'd2}) ? 2'd2 : tokens_now[1:0];
-      assign qos_pf_token[p] = tokens_now != {TOK_N_W{1'b0}};
+      assign qos_pf_room[p*2+:2] = pf_room_q;
+      assign qos_pf_token[p] = pf_token_q;
       assign tokens_flat[p*TOK_N_W+:TOK_N_W] = tokens_now;
+      assign kept_flat[p*TOK_N_W+:TOK_N_W] = tokens_q;
 
       // write-backs in flight
       wire [WBC_W-1:0] wb_field = {1'b0, wb_reg[WB_MAX_LSB+:WB_MAX_W]};
@@ -272,14 +312,22 @@ module fl_qos (
       wire [WBC_W:0] wb_up = {1'b0, wb_q} + {{(WBC_W - 1) {1'b0}}, wb_inc_count};
       wire [WBC_W:0] wb_down = {{(WBC_W - 1) {1'b0}}, wb_dec_count} + {{WBC_W{1'b0}}, done_hit};
 
+      wire [WBC_W-1:0] wb_next = (wb_up > wb_down) ? wb_up[WBC_W-1:0] - wb_down[WBC_W-1:0] : {WBC_W{1'b0}};
+      reg [1:0] wb_room_q;
+
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) wb_q <= {WBC_W{1'b0}};
-        else wb_q <= (wb_up > wb_down) ? wb_up[WBC_W-1:0] - wb_down[WBC_W-1:0] : {WBC_W{1'b0}};
+        if (!rst_n) begin
+          wb_q <= {WBC_W{1'b0}};
+          wb_room_q <= 2'd2;
+        end else begin
+          wb_q <= wb_next;
+          wb_room_q <= (wb_next >= wb_limit) ? 2'd0 :
+              ((wb_next + {{(WBC_W - 1) {1'b0}}, 1'b1}) == wb_limit) ? 2'd1 : 2'd2;
+        end
       end
 
       assign wb_flat[p*WBC_W+:WBC_W] = wb_q;
-      assign qos_wb_room[p*2+:2] = (wb_q >= wb_limit) ? 2'd0 :
-          ((wb_q + {{(WBC_W - 1) {1'b0}}, 1'b1}) == wb_limit) ? 2'd1 : 2'd2;
+      assign qos_wb_room[p*2+:2] = wb_room_q;
 
       // Occupancy. Lost ways stay counted after they are cleared and refilled, so the count can
       // pass the lines of the slice; it saturates at the top of the counter instead of wrapping.

@@ -30,7 +30,8 @@ module fl_qos_chk #(
     held_flat,
     wb_flat,
     occ_flat,
-    tokens_flat
+    tokens_flat,
+    kept_flat
 );
   `include "fl_params.vh"
 
@@ -67,6 +68,7 @@ module fl_qos_chk #(
   input logic [PARTS*WBC_W-1:0] wb_flat;
   input logic [PARTS*OCC_W-1:0] occ_flat;
   input logic [PARTS*TOK_N_W-1:0] tokens_flat;
+  input logic [PARTS*TOK_N_W-1:0] kept_flat;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -111,7 +113,8 @@ module fl_qos_chk #(
       if (int'(occ_flat[p*OCC_W+:OCC_W]) + up_occ < down_occ) underflow = 1'b1;
       occ_up[p] = up_occ;
       occ_down[p] = down_occ;
-      tokens = int'(tokens_flat[p*TOK_N_W+:TOK_N_W]);
+      // the token outputs are registered from the count, before a restart of this cycle
+      tokens = int'(kept_flat[p*TOK_N_W+:TOK_N_W]);
       if (qos_mshr_room[p*2+:2] == 2'd3 || qos_wb_room[p*2+:2] == 2'd3) bad_room = 1'b1;
       if (int'(qos_pf_room[p*2+:2]) != ((tokens > 2) ? 2 : tokens) || qos_pf_token[p] != (tokens != 0))
         bad_room = 1'b1;
@@ -190,5 +193,6 @@ bind fl_qos fl_qos_chk #(
     .held_flat(held_flat),
     .wb_flat(wb_flat),
     .occ_flat(occ_flat),
-    .tokens_flat(tokens_flat)
+    .tokens_flat(tokens_flat),
+    .kept_flat(kept_flat)
 );

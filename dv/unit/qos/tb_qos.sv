@@ -153,6 +153,31 @@ module tb_qos;
     return (value == 0) ? 1 : value;
   endfunction
 
+  // The controls and rooms are registers: each shows the register values of the cycle before,
+  // with the counts of its own cycle.
+  logic [REG_W-1:0] prev_ways[PARTS];
+  logic [REG_W-1:0] prev_retain[PARTS];
+  logic [REG_W-1:0] prev_pf[PARTS];
+  int prev_mshr_limit[PARTS];
+  int prev_wb_limit[PARTS];
+
+  function automatic void take_registers();
+    for (int p = 0; p < PARTS; p++) begin
+      prev_ways[p] = csr_part_ways[p*REG_W+:REG_W];
+      prev_retain[p] = csr_part_retain[p*REG_W+:REG_W];
+      prev_pf[p] = csr_part_pf[p*REG_W+:REG_W];
+      prev_mshr_limit[p] = mshr_limit(p);
+      prev_wb_limit[p] = wb_limit(p);
+    end
+  endfunction
+
+  // the token count left by the cycle before, before any restart by a register change now
+  function automatic int tokens_kept(int p, int t);
+    int period = field(tok_seen[p], 16, 16);
+    if (period == 0) period = 1;
+    return ((t - window_start[p]) % period == 0) ? field(tok_seen[p], 0, 8) : tokens[p];
+  endfunction
+
   // the token count of cycle t, from the window rule
   function automatic void token_window(int p, int t);
     logic [REG_W-1:0] reg_value = csr_part_pf_tokens[p*REG_W+:REG_W];
@@ -169,39 +194,40 @@ module tb_qos;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      take_registers();
+    end else begin
       for (int p = 0; p < PARTS; p++) begin
-        int quota = field(csr_part_retain[p*REG_W+:REG_W], 0, 2);
-        int mode = field(csr_part_retain[p*REG_W+:REG_W], 4, 2);
+        int quota = field(prev_retain[p], 0, 2);
+        int mode = field(prev_retain[p], 4, 2);
+        int kept = tokens_kept(p, cycle);
         token_window(p, cycle);
 
         // controls and rooms of this cycle
-        if (qos_way_mask[p*WAYS+:WAYS] != csr_part_ways[p*REG_W+:WAYS])
+        if (qos_way_mask[p*WAYS+:WAYS] != prev_ways[p][WAYS-1:0])
           fail($sformatf("part %0d way mask", p));
         if (qos_ret_quota[p*2+:2] != ((quota == 3) ? 2 : quota))
           fail($sformatf("part %0d quota", p));
         if (qos_ret_mode[p*2+:2] != ((mode == 3) ? 2 : mode)) fail($sformatf("part %0d mode", p));
-        if (qos_pf_near[p] != csr_part_pf[p*REG_W+8]) fail($sformatf("part %0d near", p));
-        if (qos_mshr_room[p*2+:2] != min2(mshr_limit(p) - held[p]))
+        if (qos_pf_near[p] != prev_pf[p][8]) fail($sformatf("part %0d near", p));
+        if (qos_mshr_room[p*2+:2] != min2(prev_mshr_limit[p] - held[p]))
           fail($sformatf(
                "part %0d mshr room %0d, held %0d of %0d",
                p,
                qos_mshr_room[p*2+:2],
                held[p],
-               mshr_limit(
-                   p
-               )
+               prev_mshr_limit[p]
                ));
-        if (qos_wb_room[p*2+:2] != min2(wb_limit(p) - wb[p]))
+        if (qos_wb_room[p*2+:2] != min2(prev_wb_limit[p] - wb[p]))
           fail($sformatf(
-               "part %0d wb room %0d, %0d of %0d", p, qos_wb_room[p*2+:2], wb[p], wb_limit(p)));
-        if (qos_pf_room[p*2+:2] != min2(tokens[p]) || qos_pf_token[p] != (tokens[p] > 0))
+               "part %0d wb room %0d, %0d of %0d", p, qos_wb_room[p*2+:2], wb[p], prev_wb_limit[p]));
+        if (qos_pf_room[p*2+:2] != min2(kept) || qos_pf_token[p] != (kept > 0))
           fail($sformatf(
                "part %0d pf room %0d token %0d, expected tokens %0d",
                p,
                qos_pf_room[p*2+:2],
                qos_pf_token[p],
-               tokens[p]
+               kept
                ));
         if (qos_occupancy[p*REG_W+:REG_W] != occ[p])
           fail($sformatf(
@@ -249,6 +275,7 @@ module tb_qos;
       if (load_pending) lfsr_loads++;
       lfsr_steps += $countones(tag_lfsr_step);
       load_pending = csr_lfsr_load;
+      take_registers();
     end
   end
 
