@@ -229,6 +229,9 @@ module fl_csr (
   reg [REG_W-1:0] csr_drain_q;
   reg [REG_W-1:0] csr_lfsr_seed_q;
   reg [PARTS*REG_W-1:0] csr_ways_q;
+  // copies for the partition block, so that the read mux loads none of its port flops
+  (* dont_touch = "true" *) reg [PARTS*REG_W-1:0] csr_ways_port_q;
+  (* dont_touch = "true" *) reg [PARTS*REG_W-1:0] csr_pf_tokens_port_q;
   reg [PARTS*REG_W-1:0] csr_mshr_max_q;
   reg [PARTS*REG_W-1:0] csr_pf_tokens_q;
   reg [PARTS*REG_W-1:0] csr_retain_q;
@@ -259,7 +262,7 @@ module fl_csr (
   wire [PARTS*REG_W-1:0] csr_stat_pf_used;
   wire [PARTS*REG_W-1:0] csr_stat_evict_unused;
 
-  // read mux, in the cycle of the access
+  // read mux
   wire [REG_W-1:0] csr_strb_mask = {
     {8{top_reg_strb[3]}}, {8{top_reg_strb[2]}}, {8{top_reg_strb[1]}}, {8{top_reg_strb[0]}}
   };
@@ -352,8 +355,19 @@ module fl_csr (
     end
   end
 
-  assign csr_reg_rdata = csr_hit ? csr_rdata : {REG_W{1'b0}};
-  assign csr_reg_err   = ~csr_hit;
+  // The read mux is registered in every cycle, so an access returns what the address selected
+  // in the cycle before, its setup cycle, in which the address is already stable. The register
+  // has no reset: a read held in reset samples the reset state like any other.
+  reg [REG_W-1:0] csr_rdata_q;
+  reg csr_err_q;
+
+  always @(posedge clk) begin
+    csr_rdata_q <= csr_hit ? csr_rdata : {REG_W{1'b0}};
+    csr_err_q   <= ~csr_hit;
+  end
+
+  assign csr_reg_rdata = csr_rdata_q;
+  assign csr_reg_err   = csr_err_q;
 
   // writes
   wire csr_wr = top_reg_wr & csr_hit;
@@ -422,6 +436,8 @@ module fl_csr (
     if (!rst_n) begin
       for (p = 0; p < PARTS; p = p + 1) begin
         csr_ways_q[p*REG_W+:REG_W] <= PART_WAYS_MASK;
+        csr_ways_port_q[p*REG_W+:REG_W] <= PART_WAYS_MASK;
+        csr_pf_tokens_port_q[p*REG_W+:REG_W] <= FL_PART_PF_TOKENS_RESET;
         csr_mshr_max_q[p*REG_W+:REG_W] <= PART_MSHR_MAX_RESET;
         csr_pf_tokens_q[p*REG_W+:REG_W] <= FL_PART_PF_TOKENS_RESET;
         csr_retain_q[p*REG_W+:REG_W] <= {REG_W{1'b0}};
@@ -434,18 +450,26 @@ module fl_csr (
       for (p = 0; p < PARTS; p = p + 1) begin
         if (csr_pidx_sel == p[PART_W-1:0]) begin
           case (csr_poff)
-            FL_PART_WAYS[7:0]:
-            csr_ways_q[p*REG_W+:REG_W] <= merge(
-                csr_ways_q[p*REG_W+:REG_W], top_reg_wdata, csr_strb_mask, PART_WAYS_MASK
-            );
+            FL_PART_WAYS[7:0]: begin
+              csr_ways_q[p*REG_W+:REG_W] <= merge(
+                  csr_ways_q[p*REG_W+:REG_W], top_reg_wdata, csr_strb_mask, PART_WAYS_MASK
+              );
+              csr_ways_port_q[p*REG_W+:REG_W] <= merge(
+                  csr_ways_q[p*REG_W+:REG_W], top_reg_wdata, csr_strb_mask, PART_WAYS_MASK
+              );
+            end
             FL_PART_MSHR_MAX[7:0]:
             csr_mshr_max_q[p*REG_W+:REG_W] <= merge(
                 csr_mshr_max_q[p*REG_W+:REG_W], top_reg_wdata, csr_strb_mask, FL_PART_MSHR_MAX_MAX_MASK
             );
-            FL_PART_PF_TOKENS[7:0]:
-            csr_pf_tokens_q[p*REG_W+:REG_W] <= merge(
-                csr_pf_tokens_q[p*REG_W+:REG_W], top_reg_wdata, csr_strb_mask, PART_PF_TOKENS_MASK
-            );
+            FL_PART_PF_TOKENS[7:0]: begin
+              csr_pf_tokens_q[p*REG_W+:REG_W] <= merge(
+                  csr_pf_tokens_q[p*REG_W+:REG_W], top_reg_wdata, csr_strb_mask, PART_PF_TOKENS_MASK
+              );
+              csr_pf_tokens_port_q[p*REG_W+:REG_W] <= merge(
+                  csr_pf_tokens_q[p*REG_W+:REG_W], top_reg_wdata, csr_strb_mask, PART_PF_TOKENS_MASK
+              );
+            end
             FL_PART_RETAIN[7:0]:
             csr_retain_q[p*REG_W+:REG_W] <= merge(
                 csr_retain_q[p*REG_W+:REG_W], top_reg_wdata, csr_strb_mask, PART_RETAIN_MASK
@@ -476,7 +500,16 @@ module fl_csr (
   wire csr_info_wr = csr_wr_slice & (csr_goff == FL_SLICE_ERR_INFO[11:0]);
   wire csr_valid_clear = csr_info_wr & csr_w1c[FL_SLICE_ERR_INFO_VALID_SHIFT];
   wire csr_ovf_clear = csr_info_wr & csr_w1c[FL_SLICE_ERR_INFO_OVERFLOW_SHIFT];
-  wire csr_pq_pop = top_reg_rd & csr_in_slice_regs & (csr_goff == FL_SLICE_PQ_POP[11:0]) & csr_pq_valid;
+  // A pop removes the head only if the setup cycle saw it, because a read of an empty queue
+  // returns 0 and removes nothing. Only pops remove entries, so that head is still the one read.
+  reg csr_pq_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) csr_pq_seen_q <= 1'b0;
+    else csr_pq_seen_q <= csr_pq_valid;
+  end
+
+  wire csr_pq_pop = top_reg_rd & csr_in_slice_regs & (csr_goff == FL_SLICE_PQ_POP[11:0]) & csr_pq_seen_q;
   wire csr_pq_ovf_clear = csr_wr_slice & (csr_goff == FL_SLICE_PQ_STATUS[11:0]) &
       csr_w1c[FL_SLICE_PQ_STATUS_OVERFLOW_SHIFT];
   wire [FL_INT_W-1:0] csr_err_int;
@@ -568,9 +601,9 @@ module fl_csr (
   );
 
   // outputs
-  assign csr_part_ways = csr_ways_q;
+  assign csr_part_ways = csr_ways_port_q;
   assign csr_part_mshr_max = csr_mshr_max_q;
-  assign csr_part_pf_tokens = csr_pf_tokens_q;
+  assign csr_part_pf_tokens = csr_pf_tokens_port_q;
   assign csr_part_retain = csr_retain_q;
   assign csr_part_pf = csr_pf_q;
   assign csr_part_pf_reuse = csr_pf_reuse_q;

@@ -12,7 +12,13 @@ module fl_csr_chk #(
     mnt_busy,
     mnt_done,
     csr_int_status_q,
-    csr_int_wr
+    csr_int_wr,
+    csr_pq_pop,
+    csr_pq_valid,
+    csr_part_ways,
+    csr_ways_q,
+    csr_part_pf_tokens,
+    csr_pf_tokens_q
 );
   `include "fl_params.vh"
 
@@ -30,6 +36,12 @@ module fl_csr_chk #(
   input logic mnt_done;
   input logic [INT_W-1:0] csr_int_status_q;
   input logic csr_int_wr;
+  input logic csr_pq_pop;
+  input logic csr_pq_valid;
+  input logic [PARTS*REG_W-1:0] csr_part_ways;
+  input logic [PARTS*REG_W-1:0] csr_ways_q;
+  input logic [PARTS*REG_W-1:0] csr_part_pf_tokens;
+  input logic [PARTS*REG_W-1:0] csr_pf_tokens_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -40,6 +52,10 @@ module fl_csr_chk #(
   assert property (!(top_reg_wr && top_reg_rd));
   a_err_reads_zero :
   assert property (csr_reg_err |-> csr_reg_rdata == '0);
+  a_pop_nonempty :
+  assert property (csr_pq_pop |-> csr_pq_valid);
+  a_port_copies :
+  assert property (csr_part_ways == csr_ways_q && csr_part_pf_tokens == csr_pf_tokens_q);
 
   // pulses to maintenance and the lfsrs
   a_start_pulse :
@@ -70,5 +86,11 @@ bind fl_csr fl_csr_chk #(
     .mnt_busy(mnt_busy),
     .mnt_done(mnt_done),
     .csr_int_status_q(csr_int_status_q),
-    .csr_int_wr(csr_int_wr)
+    .csr_int_wr(csr_int_wr),
+    .csr_pq_pop(csr_pq_pop),
+    .csr_pq_valid(csr_pq_valid),
+    .csr_part_ways(csr_part_ways),
+    .csr_ways_q(csr_ways_q),
+    .csr_part_pf_tokens(csr_part_pf_tokens),
+    .csr_pf_tokens_q(csr_pf_tokens_q)
 );

@@ -197,7 +197,8 @@ module tb_csr;
     return s;
   endfunction
 
-  // register access, one cycle each, read data sampled in the access cycle
+  // register access: a write in one cycle, a read as an APB setup cycle with the address
+  // followed by the access cycle, whose data the slice registered from the setup cycle
   task automatic wr(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
     top_reg_wr <= 1'b1;
     top_reg_addr <= addr;
@@ -209,8 +210,9 @@ module tb_csr;
   endtask
 
   task automatic rd(logic [15:0] addr, output logic [31:0] data, output logic err);
-    top_reg_rd   <= 1'b1;
     top_reg_addr <= addr;
+    @(negedge clk);
+    top_reg_rd <= 1'b1;
     #0.5;
     data = csr_reg_rdata;
     err  = csr_reg_err;
@@ -399,8 +401,9 @@ module tb_csr;
       logic err;
       rd(list[i], data, err);
       if (!err || data != 0) fail($sformatf("unmapped %h: read %h err %0b", list[i], data, err));
-      top_reg_wr <= 1'b1;
       top_reg_addr <= list[i];
+      @(negedge clk);
+      top_reg_wr <= 1'b1;
       top_reg_wdata <= 32'hFFFFFFFF;
       top_reg_strb <= 4'hF;
       #0.5;
@@ -430,16 +433,19 @@ module tb_csr;
     top_reg_wdata <= 32'h0123_0A53;
     top_reg_strb <= 4'hF;
     @(negedge clk);
+    // the next transfer's setup cycle follows the write at once: DONE must already read 0 there,
+    // while the maintenance unit still reports done
     top_reg_wr <= 1'b0;
+    top_reg_addr <= 16'h030;
     #0.5;
     if (!csr_mnt_start) fail("no start pulse after a MAINT_CMD write");
     if (csr_mnt_cmd != 32'h0123_0A53 || csr_mnt_arg0 != 32'h12345640 || csr_mnt_arg1 != 32'h0000ABCD ||
         csr_mnt_arg2 != 32'h00100000)
       fail("command and arguments at the start pulse");
-    top_reg_rd   <= 1'b1;
-    top_reg_addr <= 16'h030;
+    @(negedge clk);
+    top_reg_rd <= 1'b1;
     #0.1;
-    if (csr_reg_rdata[0]) fail("MAINT_STATUS.DONE high in the cycle after the command");
+    if (csr_reg_rdata[0]) fail("MAINT_STATUS.DONE high in the read right after the command");
     @(negedge clk);
     top_reg_rd <= 1'b0;
     if (starts != starts_prev + 1) fail("start pulse count");
@@ -730,8 +736,9 @@ module tb_csr;
     expect_rd(16'h040, 32'h12, "INT_STATUS after pushes", 32'h12);
 
     // pop and push in the same cycle on a full queue: the push is kept
-    top_reg_rd   <= 1'b1;
     top_reg_addr <= SBASE + 16'h024;
+    @(negedge clk);
+    top_reg_rd <= 1'b1;
     wbb_perr_valid = 1'b1;
     wbb_perr_addr  = LA_W'(42'h155);
     #0.5;
@@ -753,6 +760,22 @@ module tb_csr;
     expect_rd(SBASE + 16'h024, 0, "PQ_POP of an empty queue");
     expect_rd(SBASE + 16'h020, 0, "PQ_HEAD_HI of an empty queue");
     expect_rd(SBASE + 16'h028, 0, "PQ_STATUS still empty");
+
+    // a report that arrives in the setup cycle of a pop of the empty queue is kept for the next pop
+    top_reg_addr <= SBASE + 16'h024;
+    wbb_perr_valid = 1'b1;
+    wbb_perr_addr  = LA_W'(42'h2A7);
+    @(negedge clk);
+    wbb_perr_valid = 1'b0;
+    top_reg_rd <= 1'b1;
+    #0.5;
+    data = csr_reg_rdata;
+    @(negedge clk);
+    top_reg_rd <= 1'b0;
+    if (data != 0) fail("pop with an empty queue at its setup returned data");
+    expect_rd(SBASE + 16'h028, 32'h001, "PQ_STATUS after a report beside an empty pop");
+    expect_rd(SBASE + 16'h024, addr_lo(LA_W'(42'h2A7)) | 1, "PQ_POP of the report beside an empty pop");
+    expect_rd(SBASE + 16'h028, 0, "PQ_STATUS empty again");
     wr(SBASE + 16'h014, 32'h3);
     wr(16'h040, 32'h7F);
   endtask
