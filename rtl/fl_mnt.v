@@ -388,6 +388,51 @@ module fl_mnt (
   wire mnt_walk_end = (mnt_phase_q == PH_WALK) & ~mnt_walk_q & (mnt_left_q == {LEFT_W{1'b0}});
   wire mnt_drained = ~mnt_snap_q & ~wbb_snap_busy & ~mem_snap_busy;
 
+  reg [1:0] mnt_phase_next;
+
+  always @(*) begin
+    mnt_phase_next = mnt_phase_q;
+    if (mnt_start) begin
+      mnt_phase_next = PH_INIT;
+    end else begin
+      case (mnt_phase_q)
+        PH_INIT: if (mnt_ready_q) mnt_phase_next = PH_WALK;
+        PH_WALK: if (mnt_walk_end) mnt_phase_next = PH_DRAIN;
+        PH_DRAIN: if (mnt_drained) mnt_phase_next = PH_IDLE;
+        default: mnt_phase_next = mnt_phase_q;
+      endcase
+    end
+  end
+
+  wire [MOP_W-1:0] mnt_mop_next = mnt_start ? mnt_cmd_mop : mnt_mop_q;
+  wire mnt_range_live_next = mnt_start ? (mnt_cmd_scope == FL_MAINT_SCOPE_RANGE) & ~mnt_cmd_reserved & ~mnt_cmd_empty :
+      mnt_range_live_q;
+
+  // Status outputs, each a flop loaded from the next phase. The range seen by the prefetcher rises
+  // with the walk as before, and ends a cycle after top_maint_done, which it takes registered.
+  reg mnt_busy_q;
+  reg mnt_done_q;
+  reg mnt_drain_q;
+  reg mnt_hold_q;
+  reg mnt_rng_active_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mnt_busy_q       <= 1'b0;
+      mnt_done_q       <= 1'b1;
+      mnt_drain_q      <= 1'b0;
+      mnt_hold_q       <= 1'b0;
+      mnt_rng_active_q <= 1'b0;
+    end else begin
+      mnt_busy_q       <= (mnt_phase_next != PH_IDLE);
+      mnt_done_q       <= (mnt_phase_next == PH_IDLE);
+      mnt_drain_q      <= (mnt_phase_next == PH_DRAIN);
+      mnt_hold_q       <= (mnt_phase_next != PH_IDLE) & ((mnt_mop_next == MOP_CLEAN_WAY) | (mnt_mop_next == MOP_CINV_WAY));
+      mnt_rng_active_q <= mnt_range_live_next & ((mnt_phase_next == PH_WALK) | (mnt_phase_next == PH_DRAIN) |
+                                                 ((mnt_phase_next == PH_IDLE) & ~top_maint_done));
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mnt_phase_q      <= PH_IDLE;
@@ -407,8 +452,8 @@ module fl_mnt (
       mnt_snap_q       <= 1'b0;
     end else begin
       mnt_snap_q <= mnt_walk_end;
+      mnt_phase_q <= mnt_phase_next;
       if (mnt_start) begin
-        mnt_phase_q <= PH_INIT;
         mnt_scope_q <= mnt_cmd_scope;
         mnt_mop_q <= mnt_cmd_mop;
         mnt_part_q <= csr_mnt_cmd[FL_MAINT_CMD_PART_SHIFT+:PART_W];
@@ -431,20 +476,7 @@ module fl_mnt (
           mnt_wb_err_q <= 1'b1;
         end
 
-        case (mnt_phase_q)
-          PH_INIT: begin
-            mnt_last_addr_q <= mnt_last;
-            if (mnt_ready_q) mnt_phase_q <= PH_WALK;
-          end
-          PH_WALK: begin
-            if (mnt_walk_end) mnt_phase_q <= PH_DRAIN;
-          end
-          PH_DRAIN: begin
-            if (mnt_drained) mnt_phase_q <= PH_IDLE;
-          end
-          default: begin
-          end
-        endcase
+        if (mnt_phase_q == PH_INIT) mnt_last_addr_q <= mnt_last;
 
         // walk steps
         if (mnt_take_gen) begin
@@ -470,15 +502,15 @@ module fl_mnt (
   end
 
   // outputs
-  assign mnt_busy = (mnt_phase_q != PH_IDLE);
-  assign mnt_done = (mnt_phase_q == PH_IDLE);
+  assign mnt_busy = mnt_busy_q;
+  assign mnt_done = mnt_done_q;
   assign mnt_wb_err = mnt_wb_err_q;
-  assign mnt_drain = (mnt_phase_q == PH_DRAIN);
+  assign mnt_drain = mnt_drain_q;
   assign mnt_snap = mnt_snap_q;
 
   // a clean by set and way, partition or whole cache finds buffered lines by no lookup, so the
   // buffer keeps every entry from being taken back until the operation is done
-  assign mnt_hold = (mnt_phase_q != PH_IDLE) & ((mnt_mop_q == MOP_CLEAN_WAY) | (mnt_mop_q == MOP_CINV_WAY));
+  assign mnt_hold = mnt_hold_q;
 
   assign mnt_req_valid[0] = mnt_req_valid_q & ~mnt_req_q[I_SET];
   assign mnt_req_valid[1] = mnt_req_valid_q & mnt_req_q[I_SET];
@@ -491,8 +523,7 @@ module fl_mnt (
 
   // The range seen by the prefetcher, last line included. It is held after this slice has
   // finished until every slice has, because MAINT_STATUS.DONE is the AND over the slices.
-  assign mnt_rng_active = mnt_range_live_q & ((mnt_phase_q == PH_WALK) | (mnt_phase_q == PH_DRAIN) |
-                                              ((mnt_phase_q == PH_IDLE) & ~top_maint_done));
+  assign mnt_rng_active = mnt_rng_active_q;
   assign mnt_rng_base = mnt_first_addr_q;
   assign mnt_rng_limit = mnt_last_addr_q;
 

@@ -415,9 +415,10 @@ module tb_mnt;
       fail($sformatf("%s: done late after the drain", name));
     if (mnt_drain) fail($sformatf("%s: drain still asserted at done", name));
 
-    // the range stays until the cycle after every slice is done
-    for (int k = 0; k <= other_lag + 1; k++) begin
-      if (mnt_rng_active != (op[3:2] == 2'd0 && size != 0 && k <= other_lag))
+    // the range stays until the cycle after every slice is done, and one more because the
+    // unit registers top_maint_done
+    for (int k = 0; k <= other_lag + 2; k++) begin
+      if (mnt_rng_active != (op[3:2] == 2'd0 && size != 0 && k <= other_lag + 1))
         fail($sformatf("%s: range %s %0d cycles after done, the others done after %0d", name,
                        mnt_rng_active ? "active" : "inactive", k, other_lag));
       @(negedge clk);
