@@ -155,7 +155,7 @@ module fl_wbb (
   reg [STRB_W-1:0] hold_strb_q[0:PIPES-1];
 
   // memory write offer
-  localparam integer ROW_GROUPS = 8;
+  localparam integer ROW_GROUPS = 36;
   localparam integer GROUP_W = ROW_W / ROW_GROUPS;
 
   reg snd_valid_q;
@@ -223,29 +223,66 @@ module fl_wbb (
   assign wbb_blk_idx  = lk_idx_q;
   assign wbb_blk_full = lk_full_q;
 
-  // free slots and count, registered from the next occupancy: pipe 0 takes the lowest, pipe 1 the highest
+  // Free slots and count, registered from the next occupancy: pipe 0 takes the lowest, pipe 1 the
+  // highest. The pushes are fired late in the cycle, so the four outcomes of the two push slots
+  // are worked out from the occupancy without them and the pushes pick one.
+  localparam integer SLOTS_W = 2 * WBB_W + WBB_CNT_W;
+
+  wire [PIPES-1:0] go_push;
+
+  function [SLOTS_W-1:0] slots_of;
+    input [WBBS-1:0] occupied;
+    integer k;
+    reg [WBB_W-1:0] lowest;
+    reg [WBB_W-1:0] highest;
+    reg [WBB_CNT_W-1:0] count;
+    begin
+      lowest = {WBB_W{1'b0}};
+      highest = {WBB_W{1'b0}};
+      count = {WBB_CNT_W{1'b0}};
+      for (k = WBBS - 1; k >= 0; k = k - 1) begin
+        if (!occupied[k]) lowest = k[WBB_W-1:0];
+      end
+      for (k = 0; k < WBBS; k = k + 1) begin
+        if (!occupied[k]) highest = k[WBB_W-1:0];
+        count = count + {{(WBB_CNT_W - 1) {1'b0}}, occupied[k]};
+      end
+      slots_of = {highest, lowest, count};
+    end
+  endfunction
+
   reg [WBBS-1:0] occ_next;
   reg [WBBS-1:0] reclaim;
   reg [WBBS-1:0] live_next;
   reg [WBBS-1:0] snap_next;
-  reg [WBB_W-1:0] free_lo;
-  reg [WBB_W-1:0] free_hi;
-  reg [WBB_CNT_W-1:0] occ_cnt;
   reg [WBB_W-1:0] free_lo_q;
   reg [WBB_W-1:0] free_hi_q;
   reg [WBB_CNT_W-1:0] occ_cnt_q;
+  reg [WBBS-1:0] occ_kept;
+  reg [WBBS-1:0] slot_lo;
+  reg [WBBS-1:0] slot_hi;
+  reg [SLOTS_W-1:0] slots_none;
+  reg [SLOTS_W-1:0] slots_lo;
+  reg [SLOTS_W-1:0] slots_hi;
+  reg [SLOTS_W-1:0] slots_both;
+  reg [SLOTS_W-1:0] slots_next;
 
   always @(*) begin
-    free_lo = {WBB_W{1'b0}};
-    free_hi = {WBB_W{1'b0}};
-    occ_cnt = {WBB_CNT_W{1'b0}};
-    for (e = WBBS - 1; e >= 0; e = e - 1) begin
-      if (!occ_next[e]) free_lo = e[WBB_W-1:0];
-    end
-    for (e = 0; e < WBBS; e = e + 1) begin
-      if (!occ_next[e]) free_hi = e[WBB_W-1:0];
-      occ_cnt = occ_cnt + {{(WBB_CNT_W - 1) {1'b0}}, occ_next[e]};
-    end
+    occ_kept = ent_occ_q & ~(ent_occ_q & ~ent_live_q & ent_dat_q & ~ent_fwd_q);
+    slot_lo = {WBBS{1'b0}};
+    slot_hi = {WBBS{1'b0}};
+    slot_lo[free_lo_q] = 1'b1;
+    slot_hi[free_hi_q] = 1'b1;
+    slots_none = slots_of(occ_kept);
+    slots_lo = slots_of(occ_kept | slot_lo);
+    slots_hi = slots_of(occ_kept | slot_hi);
+    slots_both = slots_of(occ_kept | slot_lo | slot_hi);
+    case (go_push)
+      2'b01: slots_next = slots_lo;
+      2'b10: slots_next = slots_hi;
+      2'b11: slots_next = slots_both;
+      default: slots_next = slots_none;
+    endcase
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -254,9 +291,7 @@ module fl_wbb (
       free_hi_q <= WBBS[WBB_W-1:0] - 1'b1;
       occ_cnt_q <= {WBB_CNT_W{1'b0}};
     end else begin
-      free_lo_q <= free_lo;
-      free_hi_q <= free_hi;
-      occ_cnt_q <= occ_cnt;
+      {free_hi_q, free_lo_q, occ_cnt_q} <= slots_next;
     end
   end
 
@@ -292,6 +327,9 @@ module fl_wbb (
   reg [PIPES*NAK_W-1:0] nak_shared;
   reg [PIPES*NAK_W-1:0] nak;
   reg [WBB_W-1:0] cmd_ent;
+  reg [WBBS-1:0] cmd_sel;
+  reg [WBBS-1:0] cmd_line;
+  reg [WBBS-1:0] cmd_fit;
   reg [PART_W-1:0] cmd_part;
   reg [1:0] room;
   reg other_takes;
@@ -306,11 +344,18 @@ module fl_wbb (
       cmd_take[p] = tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_TAKE);
       cmd_copy[p] = tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_COPY);
       cmd_drop[p] = tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_DROP);
-      // an entry pushed or found by maintenance is held until it is sent, and every entry is held
-      // while mnt_hold is up: a copy may still read it, a take or drop refused on it makes it urgent
-      line_hit[p] = ent_live_q[cmd_ent] & (ent_addr_q[cmd_ent] == tag_bcmd_addr[p*LA_W+:LA_W]);
-      line_ok[p] = line_hit[p] & ~ent_staged[cmd_ent] & ~ent_fwd_q[cmd_ent] &
-          (ent_full_q[cmd_ent] | cmd_drop[p]) & (~(ent_hold_q[cmd_ent] | mnt_hold) | cmd_copy[p]);
+      // Every entry is compared with the command's line while the index is decoded, and the index
+      // then picks one result, which is shorter than a compare behind the index mux. An entry
+      // pushed or found by maintenance is held until it is sent, and every entry is held while
+      // mnt_hold is up: a copy may still read it, a take or drop refused on it makes it urgent.
+      for (e = 0; e < WBBS; e = e + 1) begin
+        cmd_sel[e]  = (cmd_ent == e[WBB_W-1:0]) & ent_live_q[e];
+        cmd_line[e] = (ent_addr_q[e] == tag_bcmd_addr[p*LA_W+:LA_W]);
+      end
+      cmd_fit = cmd_sel & ~ent_staged & ~ent_fwd_q & (ent_full_q | {WBBS{cmd_drop[p]}}) &
+          (~(ent_hold_q | {WBBS{mnt_hold}}) | {WBBS{cmd_copy[p]}});
+      line_hit[p] = |(cmd_sel & cmd_line);
+      line_ok[p] = |(cmd_fit & cmd_line);
       held_mark[p] = (cmd_take[p] | cmd_drop[p]) & mnt_hold & line_hit[p];
       room = qos_wb_room[cmd_part*2+:2];
       room_ok[p] = (room != 2'd0) | tag_bcmd_mnt[p];  // maintenance is charged to no partition
@@ -318,13 +363,9 @@ module fl_wbb (
           {1'b0, inc_q[1] & (inc_part_q[PART_W+:PART_W] == cmd_part)};
       room_short[p] = ~tag_bcmd_mnt[p] & (room != 2'd0) & (room <= pend);
       room_one[p] = (room == 2'd1) | ((room == 2'd2) & (pend == 2'd1));
-      if (cmd_push[p]) begin
-        nak_alone[p*NAK_W+:NAK_W] = !room_ok[p] ? NAK_PART :
-            ((free_cnt == {WBB_CNT_W{1'b0}}) | (cmd_partial[p] & hold_valid_q[p]) | room_short[p]) ?
-            NAK_POOL : NAK_NONE;
-      end else begin
-        nak_alone[p*NAK_W+:NAK_W] = line_ok[p] ? NAK_NONE : NAK_LINE;
-      end
+      nak_alone[p*NAK_W+:NAK_W] = !room_ok[p] ? NAK_PART :
+          ((free_cnt == {WBB_CNT_W{1'b0}}) | (cmd_partial[p] & hold_valid_q[p]) | room_short[p]) ?
+          NAK_POOL : NAK_NONE;
       claim[p] = cmd_push[p] & (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE);
     end
 
@@ -333,20 +374,24 @@ module fl_wbb (
       cmd_part = tag_bcmd_part[p*PART_W+:PART_W];
       other_takes = claim[PIPES-1-p] & ~tag_bcmd_mnt[PIPES-1-p] & ~tag_bcmd_mnt[p] &
           (tag_bcmd_part[(PIPES-1-p)*PART_W+:PART_W] == cmd_part);
-      if (cmd_push[p] && (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE)) begin
+      if (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE) begin
         nak_shared[p*NAK_W+:NAK_W] =
             ((free_cnt == {{(WBB_CNT_W - 1) {1'b0}}, claim[PIPES-1-p]}) | (other_takes & room_one[p])) ?
             NAK_POOL : NAK_NONE;
       end else begin
         nak_shared[p*NAK_W+:NAK_W] = nak_alone[p*NAK_W+:NAK_W];
       end
-      nak[p*NAK_W+:NAK_W] = (prio_q == p[0]) ? nak_alone[p*NAK_W+:NAK_W] : nak_shared[p*NAK_W+:NAK_W];
+      if (cmd_push[p]) begin
+        nak[p*NAK_W+:NAK_W] = (prio_q == p[0]) ? nak_alone[p*NAK_W+:NAK_W] : nak_shared[p*NAK_W+:NAK_W];
+      end else begin
+        nak[p*NAK_W+:NAK_W] = line_ok[p] ? NAK_NONE : NAK_LINE;
+      end
     end
   end
 
   assign wbb_bcmd_nak = nak;
 
-  wire [PIPES-1:0] go_push = cmd_push & tag_bcmd_fire;
+  assign go_push = cmd_push & tag_bcmd_fire;
   wire [PIPES-1:0] go_take = cmd_take & tag_bcmd_fire;
   wire [PIPES-1:0] go_copy = cmd_copy & tag_bcmd_fire;
   wire [PIPES-1:0] go_drop = cmd_drop & tag_bcmd_fire;
@@ -401,7 +446,7 @@ module fl_wbb (
     for (e = WBBS - 1; e >= 0; e = e - 1) begin
       if (fwd_cand[e]) fwd_pick = e[WBB_W-1:0];
     end
-    snd_cand = ent_live_q & ent_dat_q & ~ent_fwd_q & ~ent_staged & ~cmd_hit;
+    snd_cand = ent_live_q & ent_dat_q & ~ent_fwd_q & ~ent_staged;
     snd_use  = (|(snd_cand & ent_urg)) ? (snd_cand & ent_urg) : snd_cand;
     snd_pick = {WBB_W{1'b0}};
     for (e = 0; e < WBBS; e = e + 1) begin
@@ -413,9 +458,12 @@ module fl_wbb (
     end
   end
 
+  // The pick leaves out the commands of this cycle, which the tag pipe fires late in the cycle. An
+  // entry that a fired take, copy or drop hits is not offered, and the offer waits a cycle.
   wire fwd_go = |fwd_cand;
-  wire snd_go = (|snd_use) & ~fwd_go & (~snd_valid_q | snd_take);
-  wire ram_ren = fwd_go | snd_go;
+  wire snd_load = (|snd_use) & ~fwd_go & (~snd_valid_q | snd_take);
+  wire snd_go = snd_load & ~cmd_hit[snd_pick];
+  wire ram_ren = fwd_go | snd_load;
   wire [WBB_W-1:0] ram_raddr = fwd_go ? fwd_pick : snd_pick;
   wire [ROW_W-1:0] ram_rdata;
 
@@ -457,8 +505,10 @@ module fl_wbb (
   assign wbb_fwd_data   = ram_rdata[DATA_W-1:0];
   assign wbb_fwd_poison = fwd_poison_q;
 
-  // memory write offer holds until taken, with its fields loaded beside the ram read
-  wire [WBB_W-1:0] snd_idx_next = snd_go ? snd_pick : snd_idx_q;
+  // memory write offer holds until taken, with its fields loaded beside the ram read; a live
+  // entry's snapshot flag follows mnt_snap, and a push never lands on a live entry
+  wire [WBB_W-1:0] snd_idx_next = snd_load ? snd_pick : snd_idx_q;
+  wire [WBBS-1:0] snap_live = mnt_snap ? ent_live_q : ent_snap_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -466,9 +516,9 @@ module fl_wbb (
       snd_idx_q   <= {WBB_W{1'b0}};
       snd_snap_q  <= 1'b0;
     end else begin
-      snd_snap_q <= snap_next[snd_idx_next];
-      if (snd_go) begin
-        snd_valid_q <= 1'b1;
+      snd_snap_q <= snap_live[snd_idx_next];
+      if (snd_load) begin
+        snd_valid_q <= snd_go;
         snd_idx_q   <= snd_pick;
       end else if (snd_take) begin
         snd_valid_q <= 1'b0;
@@ -477,7 +527,7 @@ module fl_wbb (
   end
 
   always @(posedge clk) begin
-    if (snd_go) begin
+    if (snd_load) begin
       snd_addr_q <= ent_addr_q[snd_pick];
       snd_part_q <= ent_part_q[snd_pick];
       snd_chg_q  <= ent_chg_q[snd_pick];
@@ -491,7 +541,7 @@ module fl_wbb (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) snd_fresh_q <= {ROW_GROUPS{1'b0}};
-    else snd_fresh_q <= {ROW_GROUPS{snd_go}};
+    else snd_fresh_q <= {ROW_GROUPS{snd_load}};
   end
 
   genvar g;

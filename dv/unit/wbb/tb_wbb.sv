@@ -190,6 +190,7 @@ module tb_wbb;
   int stat_sent;
   int stat_urgent_sent;
   int stat_pend_wait;
+  int stat_pick_cancel;
   int stat_fwd;
   int stat_perr;
   int stat_nak[4];
@@ -355,7 +356,12 @@ module tb_wbb;
           if (tag_bcmd_fire[p] && (op == BCMD_TAKE || op == BCMD_COPY || op == BCMD_DROP))
             skip[tag_bcmd_idx[p*WBB_W+:WBB_W]] = 1;
         end
-        next_pick = expected_pick(staged, skip);
+        // the buffer picks without this cycle's commands, and offers nothing when one hits the pick
+        next_pick = expected_pick(staged, '0);
+        if (next_pick >= 0 && skip[next_pick]) begin
+          next_pick = -2;
+          stat_pick_cancel++;
+        end
       end
 
       // lookups mark partial and offered entries urgent at once, and other full entries seven cycles later
@@ -936,6 +942,7 @@ module tb_wbb;
              stat_pend_wait);
     if (stat_both == 0) fail("no cycle granted pushes on both pipes");
     if (stat_pend_wait == 0) fail("no push waited on a charge the room did not yet hold");
+    $display("offers withheld for a command on the picked entry %0d", stat_pick_cancel);
     $display(
         "maintenance pushes %0d (past a full quota %0d), held naks %0d, held copies %0d, held sent %0d",
         stat_mnt_push, stat_mnt_free, stat_held_nak, stat_held_copy, stat_held_sent);
