@@ -238,6 +238,10 @@ module fl_dat (
   wire [PIPES*VIC_CNT_W-1:0] vic_count;
   wire [PIPES-1:0] ret_ready;
   wire [PIPES-1:0] vic_ready;
+  wire [PIPES-1:0] ret_push_vec;
+  wire [PIPES-1:0] vic_push_vec;
+  wire [PIPES-1:0] ret_ready_next;
+  wire [PIPES-1:0] vic_ready_next;
 
   generate
     for (p = 0; p < PIPES; p = p + 1) begin : g_queue
@@ -283,51 +287,99 @@ module fl_dat (
 
       assign ret_ready[p] = ret_count[p*RET_CNT_W+:RET_CNT_W] != {RET_CNT_W{1'b0}};
       assign vic_ready[p] = vic_count[p*VIC_CNT_W+:VIC_CNT_W] != {VIC_CNT_W{1'b0}};
+      assign ret_push_vec[p] = ret_push;
+      assign vic_push_vec[p] = vic_push;
+
+      // a queue holds an entry next cycle if it gains one or keeps one after the pop
+      assign ret_ready_next[p] = ret_push |
+          (ret_count[p*RET_CNT_W+:RET_CNT_W] > {{(RET_CNT_W - 1) {1'b0}}, ret_pop[p]});
+      assign vic_ready_next[p] = vic_push |
+          (vic_count[p*VIC_CNT_W+:VIC_CNT_W] > {{(VIC_CNT_W - 1) {1'b0}}, vic_pop[p]});
     end
   endgenerate
 
+  // The queue choice of the read return and of the victim data is registered from the queues'
+  // next state, one select flop per group of bits, so that each output bit is one mux behind
+  // its queue head with no buffer tree on the select.
+  localparam integer OUT_GROUPS = 32;
+  localparam integer RET_GROUP_W = (RET_W + OUT_GROUPS - 1) / OUT_GROUPS;
+  localparam integer VIC_GROUP_W = (VIC_W + OUT_GROUPS - 1) / OUT_GROUPS;
+
   // read return: round robin, held while the slave stalls
   reg ret_turn_q;
-  reg ret_hold_q;
-  reg ret_hold_sel_q;
-  wire ret_sel = ret_hold_q ? ret_hold_sel_q : (ret_ready[0] & ret_ready[1]) ? ret_turn_q : ret_ready[1];
-  wire [RET_W-1:0] ret_out = ret_sel ? ret_head[RET_W+:RET_W] : ret_head[0+:RET_W];
+  reg ret_valid_q;
+  (* dont_touch = "true" *) reg [OUT_GROUPS-1:0] ret_sel_q;
+  wire ret_sel = ret_sel_q[0];
+  wire ret_go = ret_valid_q & axs_dret_ready;
+  wire ret_hold_next = ret_valid_q & ~axs_dret_ready;
+  wire ret_turn_next = ret_go ? ~ret_sel : ret_turn_q;
+  wire ret_sel_next = ret_hold_next ? ret_sel :
+      (ret_ready_next[0] & ret_ready_next[1]) ? ret_turn_next : ret_ready_next[1];
+  wire [RET_W-1:0] ret_out;
 
-  assign dat_rret_valid = |ret_ready;
+  assign dat_rret_valid = ret_valid_q;
   assign dat_rret_data = ret_out[DATA_W-1:0];
   assign dat_rret_resp = ret_out[DATA_W+:2];
   assign dat_rret_rob = ret_out[DATA_W+2+:ROB_W];
-  assign ret_pop[0] = dat_rret_valid & axs_dret_ready & ~ret_sel;
-  assign ret_pop[1] = dat_rret_valid & axs_dret_ready & ret_sel;
+  assign ret_pop[0] = ret_go & ~ret_sel;
+  assign ret_pop[1] = ret_go & ret_sel;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ret_turn_q <= 1'b0;
-      ret_hold_q <= 1'b0;
-      ret_hold_sel_q <= 1'b0;
+      ret_valid_q <= 1'b0;
+      ret_sel_q <= {OUT_GROUPS{1'b0}};
     end else begin
-      ret_hold_q <= dat_rret_valid & ~axs_dret_ready;
-      ret_hold_sel_q <= ret_sel;
-      if (dat_rret_valid & axs_dret_ready) ret_turn_q <= ~ret_sel;
+      ret_turn_q <= ret_turn_next;
+      ret_valid_q <= |ret_ready_next;
+      ret_sel_q <= {OUT_GROUPS{ret_sel_next}};
     end
   end
 
   // victim data: no backpressure, one per cycle
   reg vic_turn_q;
-  wire vic_sel = (vic_ready[0] & vic_ready[1]) ? vic_turn_q : vic_ready[1];
-  wire [VIC_W-1:0] vic_out = vic_sel ? vic_head[VIC_W+:VIC_W] : vic_head[0+:VIC_W];
+  reg vic_valid_q;
+  (* dont_touch = "true" *) reg [OUT_GROUPS-1:0] vic_sel_q;
+  wire vic_sel = vic_sel_q[0];
+  wire vic_turn_next = vic_valid_q ? ~vic_sel : vic_turn_q;
+  wire vic_sel_next = (vic_ready_next[0] & vic_ready_next[1]) ? vic_turn_next : vic_ready_next[1];
+  wire [VIC_W-1:0] vic_out;
 
-  assign dat_vic_valid = |vic_ready;
+  assign dat_vic_valid = vic_valid_q;
   assign dat_vic_data = vic_out[DATA_W-1:0];
   assign dat_vic_poison = vic_out[DATA_W+:ECC_WORDS];
   assign dat_vic_wbb = vic_out[DATA_W+ECC_WORDS+:WBB_W];
-  assign vic_pop[0] = dat_vic_valid & ~vic_sel;
-  assign vic_pop[1] = dat_vic_valid & vic_sel;
+  assign vic_pop[0] = vic_valid_q & ~vic_sel;
+  assign vic_pop[1] = vic_valid_q & vic_sel;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) vic_turn_q <= 1'b0;
-    else if (dat_vic_valid) vic_turn_q <= ~vic_sel;
+    if (!rst_n) begin
+      vic_turn_q <= 1'b0;
+      vic_valid_q <= 1'b0;
+      vic_sel_q <= {OUT_GROUPS{1'b0}};
+    end else begin
+      vic_turn_q <= vic_turn_next;
+      vic_valid_q <= |vic_ready_next;
+      vic_sel_q <= {OUT_GROUPS{vic_sel_next}};
+    end
   end
+
+  genvar g;
+  generate
+    for (g = 0; g < OUT_GROUPS; g = g + 1) begin : g_out
+      localparam integer RET_LO = g * RET_GROUP_W;
+      localparam integer RET_N = (RET_W - RET_LO < RET_GROUP_W) ? RET_W - RET_LO : RET_GROUP_W;
+      localparam integer VIC_LO = g * VIC_GROUP_W;
+      localparam integer VIC_N = (VIC_W - VIC_LO < VIC_GROUP_W) ? VIC_W - VIC_LO : VIC_GROUP_W;
+
+      if (RET_N > 0) begin : g_ret
+        assign ret_out[RET_LO+:RET_N] = ret_sel_q[g] ? ret_head[RET_W+RET_LO+:RET_N] : ret_head[RET_LO+:RET_N];
+      end
+      if (VIC_N > 0) begin : g_vic
+        assign vic_out[VIC_LO+:VIC_N] = vic_sel_q[g] ? vic_head[VIC_W+VIC_LO+:VIC_N] : vic_head[VIC_LO+:VIC_N];
+      end
+    end
+  endgenerate
 
   // error log: one pending event per bank, taken round robin. A bank that reports again while its
   // event waits adds to that event's counts, so every event is counted and the first one is kept.
