@@ -606,11 +606,26 @@ live, and the flag goes to ``fl_mem`` with the write (``wbb_mwr_snap``).
 The send picker takes, among live
 entries with data present, not forwarding and not staged, the oldest urgent
 entry, or else the oldest entry. The chosen entry is read into an offer
-register that holds until ``fl_mem`` takes it. Forwards have the RAM read port
-first. A slot is reclaimed once it is not live, its data has arrived and any
-forward has been made. A poisoned entry is reported on ``wbb_perr`` when it is
-sent. ``wbb_wb_inc`` and ``wbb_wb_dec`` (TAKE and DROP) keep the partition's
+register that holds until ``fl_mem`` takes it, and its address, partition,
+charge and snapshot flags are loaded beside it. The picker does not look at the
+commands of its cycle, because stage 5 fires them late in the cycle. When a
+fired TAKE, COPY or DROP hits the chosen entry, no offer is made in that cycle.
+Forwards have the RAM read port first. A slot is reclaimed once it is not live,
+its data has arrived and any forward has been made. A poisoned entry is
+reported on ``wbb_perr`` when it is sent. ``wbb_mwr_urgent`` is registered and
+shows whether the offered entry or any sendable entry was urgent in the cycle
+before.
+
+``wbb_wb_inc`` and ``wbb_wb_dec`` (TAKE and DROP) keep the partition's
 write-back count in ``fl_qos``, which also counts down at each ``mem_wb_done``.
+Both are registered, so ``qos_wb_room`` leaves out the pushes of the cycle
+before. The buffer lowers the room of a partition by its own charged pushes of
+that cycle, and a push refused only because of them is answered ``NAK_POOL``
+and waits a cycle. A TAKE or DROP returns its room one cycle later than the
+count would.
+
+``wbb_count``, ``wbb_bcmd_alloc_idx`` and ``wbb_snap_busy`` are registered from
+the entries' next state, so they change in the same cycle as the entries.
 
 
 Memory port
@@ -620,27 +635,38 @@ Memory port
 write-tracker index. AR, AW and W each have one output register, and AW and W
 are handshaken independently.
 
+Writes from the buffer enter a two-entry intake. ``mem_mwr_ready`` is a flop,
+set when the intake will hold at most one entry after the cycle's take and send
+and the send policy below allowed a write in that cycle. The policy is thus
+judged one cycle ahead of the take, and a write that it holds back stays live in
+the buffer, where lookups still find it and can make it urgent. A write in the
+intake is sent as soon as the tracker and the AW and W registers allow, without
+waiting for reads. It reaches AW and W one cycle later than a write taken
+straight into those registers would, so the B and ``mem_wb_done`` come one
+cycle later too. The write rate stays one per cycle.
+
 The write tracker has ``MWRS`` flop entries with the line address, partition,
-charged flag and snapshot flag of every write between its acceptance and its
-B. A read whose line matches a tracker entry is not accepted, and the MSHR
-picker offers another read meanwhile. A write whose line matches is not
-accepted either, so writes of one line reach memory in buffer order. A write is
-also held while the tracker is full. Every B frees its entry, pulses
+charged flag and snapshot flag of every write between its send and its
+B. A read whose line matches a tracker or intake entry is not accepted, and the
+MSHR picker offers another read meanwhile. The intake head is not sent while
+its line matches a tracker entry, so writes of one line reach memory in buffer
+order. A write is also held while the tracker is full. Every B frees its entry, pulses
 ``mem_wb_done`` with the partition when the write was charged and, for SLVERR
 or DECERR, reports ``ERR_MEM_WRITE`` with the line address. ``mnt_snap`` flags
-every write outstanding in that cycle, including one accepted in it, and
-``mem_snap_busy`` stays high while a flagged write waits for its B.
+every write in the intake or the tracker in that cycle, including one taken in
+it, and ``mem_snap_busy`` stays high while a flagged write waits for its B.
 ``m_bready`` is always high. Read data passes a two-entry response buffer to
 ``fl_msh``.
 
-A write is sent when one of these holds:
+A write is taken from the buffer when, in the cycle before, one of these held:
 
 * the offered entry, or any sendable entry, is urgent,
 * ``mnt_drain`` is high,
-* the buffer holds at least DRAIN.HIGH entries, or the drain state is on (it
-  turns on at DRAIN.HIGH and off at DRAIN.LOW or fewer). Both fields are used
-  as written, zero included,
-* no read is waiting. A read held by a tracker match does not count as waiting.
+* the buffer and the intake together hold at least DRAIN.HIGH entries, or the
+  drain state is on (it turns on at DRAIN.HIGH and off at DRAIN.LOW or fewer).
+  Both fields are used as written, zero included,
+* no read is waiting. A read held by a tracker or intake match does not count
+  as waiting.
 
 Demand-before-prefetch order is made by the MSHR picker, and ``fl_mem`` takes
 reads in offer order.
@@ -650,7 +676,12 @@ Partition controls
 ==================
 
 ``fl_qos`` turns the partition registers into the controls that the pipes and
-owners read. Way masks, retention quota and mode (3 read as 2) and the NEAR bit
+owners read. Every control and room is a register. The rooms are loaded from the
+counts' next values, so an event moves them in the next cycle, as the count
+does. A register write reaches them one cycle after the register copy in
+``fl_csr``, that is in the second cycle after the write's transfer, and commits
+from then on use the new values. The stage-5 stale check of the way mask,
+retention quota and NEAR bit covers the cycles in between. Way masks, retention quota and mode (3 read as 2) and the NEAR bit
 go to the tag pipes. MSHR, token and write-back rooms go to ``fl_msh`` and
 ``fl_wbb`` per partition as 0, 1 or 2: ``min(limit - count, 2)`` for MSHRs and
 write-backs, ``min(tokens, 2)`` for tokens. The MSHR count rises with
@@ -665,7 +696,8 @@ so a count raised by refilled lost ways saturates instead of wrapping.
 A token window is a position counter from 0 to P - 1 (P = 0 gives one cycle).
 The token count is reloaded with N in the last cycle of a window and falls by
 one per prefetch allocation. A changed PF_TOKENS value is seen in the cycle
-after the write and restarts the window with the new N, and a write of the same
+after the write and restarts the window with the new N, and ``qos_pf_room`` and
+``qos_pf_token`` show the restarted count one cycle later, and a write of the same
 value restarts nothing. ``qos_pf_token`` (tokens left) gates the streams of
 ``fl_pfe``.
 
@@ -832,9 +864,13 @@ ended, and not for later traffic. MAINT_STATUS.WB_ERR is set by any
 ``mnt_hold`` is high from the start to DONE of a clean or clean-invalidate by
 set/way, partition or whole cache, because these find buffered lines by no
 lookup. ``mnt_rng_active`` shows a non-empty range to ``fl_pfe`` and the tag
-pipes until the cycle after every slice is done (``top_maint_done``), not
-only this slice, so that no slice prefetches into the range before
-MAINT_STATUS.DONE reads 1.
+pipes until the second cycle after every slice is done, not only this slice,
+so that no slice prefetches into the range before MAINT_STATUS.DONE reads 1.
+It is a register, and it takes ``top_maint_done`` (itself a register of
+``fl_apb``) one cycle late. A read returns the value of its setup cycle, so the
+range still ends in the cycle after the access in which DONE first reads 1.
+``mnt_busy``, ``mnt_done``, ``mnt_drain`` and ``mnt_hold`` are registers loaded
+from the next phase.
 The scrub timer makes a ``MOP_SCRUB_SET`` step due every SCRUB[23:0] cycles,
 for the next set in order.
 
@@ -851,8 +887,18 @@ refused MAINT_CMD write is answered PSLVERR and carries
 the AND of the slices' done flags and returns it to every slice as
 ``top_maint_done``.
 
-``fl_csr`` answers reads in the cycle of the access and starts ``fl_mnt`` one
-cycle after an accepted MAINT_CMD write. The error log, the error counts and
+``fl_csr`` registers its read mux in every cycle, without reset, and returns
+the register in the access cycle. The address is stable from the APB setup
+cycle, so a read returns the value selected in its setup cycle, and PREADY
+stays high with no wait state. A read with side effects (PQ_POP) acts in the
+access cycle, and pops only when the setup cycle saw an entry, so a report that
+arrives in the setup cycle of a read of an empty queue waits for the next pop.
+``fl_csr`` starts ``fl_mnt`` one cycle after an accepted MAINT_CMD write. In
+that cycle the start flag already clears MAINT_STATUS.DONE and sets
+SLICE_STATUS.MAINT_BUSY in the read mux, so a read whose setup cycle follows the
+write at once reads the operation as running. ``csr_part_ways`` and
+``csr_part_pf_tokens`` come from copies of their registers that the read mux does
+not load. The error log, the error counts and
 the poisoned-address queue are in ``fl_csr_err``, and the per-partition
 statistics in ``fl_csr_stat``. The error log takes up to six records per cycle
 (both tag pipes, ``fl_dat``, fill errors, memory write errors, poisoned

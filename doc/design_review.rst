@@ -37,7 +37,11 @@ owner in rounds instead of holding them at the slave, was reviewed as well and
 not built, because its review found a lost wake when a round ended while a
 refused line was in the pipe and a retry priority that lines refused on the
 write-back room could hold. Rows N6 to N9 come from the review of the fix of
-N4.
+N4. Rows W1 to W6 come from the review of a change that makes the outputs of
+the write-back buffer, the memory port, the partition controls, the registers
+and the maintenance unit leave registers at the unit borders. That review
+worked from the specification, the microarchitecture manual and the change
+alone.
 
 .. list-table::
    :header-rows: 1
@@ -490,3 +494,67 @@ N4.
      - Not fixed. The quota wait covers MSHR_MAX only. Listed as a known
        issue.
      - None
+   * - W1
+     - The proposed write intake of the memory port took a write before the
+       send policy was applied. Under a constant read stream of another
+       partition, a non-urgent partial entry was taken, left the buffer and
+       could no longer be found by lookups or turn urgent. A read of its line
+       then waited behind it for as long as the stream lasted, as in R4 and
+       P1.
+     - Starvation
+     - The policy is applied at the intake's ready, one cycle ahead:
+       ``mem_mwr_ready`` is the registered AND of intake room and the
+       policy. A write held back stays live in the buffer, and a taken write
+       is sent as soon as the tracker and the channel registers allow.
+     - The memory port unit test (policy checked at each take),
+       ``review_r4``, ``review_p1``
+   * - W2
+     - A MAINT_STATUS read whose setup cycle directly follows an accepted
+       MAINT_CMD write was said to sample DONE as 1, because ``mnt_done`` falls
+       only in the second cycle after the write.
+     - None (no fault)
+     - No change. The start flag of ``fl_csr`` already clears DONE and sets
+       SLICE_STATUS.MAINT_BUSY in the cycle after the write. The manual now
+       states it.
+     - The registers unit test (MAINT_STATUS read with its setup in the cycle
+       after the command)
+   * - W3
+     - With the read data registered from the setup cycle, a PQ_POP read whose
+       setup found the queue empty returned 0, but a report pushed in that
+       cycle was popped at the access and never returned.
+     - Lost error report
+     - The pop acts only when the setup cycle saw an entry. Only pops remove
+       entries, so the popped entry is the one returned.
+     - The registers unit test (report in the setup cycle of an empty pop),
+       ``a_pop_nonempty``
+   * - W4
+     - A write taken from the buffer in the cycle of ``mnt_snap`` leaves the
+       buffer unflagged. Unless the intake flags it, ``mem_snap_busy`` stays
+       low and DONE can rise with the write still queued.
+     - Data loss
+     - The intake flags a write taken in the snapshot cycle, and
+       ``mem_snap_busy`` covers flagged intake entries.
+     - ``a_snap_busy`` in the memory port checker, the memory port unit test
+   * - W5
+     - A plain register of ``mnt_rng_active`` would move the start of the
+       range to the fourth cycle after the MAINT_CMD write, so that a probe
+       committing then could allocate into the range.
+     - Rule broken
+     - The register is loaded from the next phase, so the range still starts
+       with the walk. Only the end moves, one cycle later, and it still falls
+       in the cycle after the access in which DONE first reads 1, because the
+       read returns the value of its setup cycle.
+     - ``a_rng_start``, ``a_rng_end``, the maintenance unit test
+   * - W6
+     - The change left unstated when a register write reaches the partition
+       controls, what a read held through reset returns, the specification
+       text for the read's sample cycle, and the timing reason for keeping
+       ``mem_mrd_ready`` a same-cycle answer.
+     - Rule unstated (documentation)
+     - The manual states that a register write reaches the controls in the
+       second cycle after its transfer, that the read register has no reset,
+       and that a read returns the value of its setup cycle.
+       ``mem_mrd_ready`` keeps its same-cycle answer, with a timing budget of
+       its own for the tracker and intake match.
+     - The partition controls unit test (controls and rooms one cycle after
+       the register copy)

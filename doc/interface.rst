@@ -1174,8 +1174,12 @@ Registers
 =========
 
 The APB port has zero wait states. Every transfer completes with PREADY high in
-its first access cycle, except while the block is in reset (see Reset). Byte
-lanes whose PSTRB bit is 0 are not written. A write to a command or W1C register
+its first access cycle, except while the block is in reset (see Reset). A read
+returns the register's value in the setup cycle of its transfer, and its side
+effects (PQ_POP) take place in the access cycle. MAINT_STATUS.DONE reads 0 in
+every read whose setup cycle follows the access cycle of an accepted MAINT_CMD
+write, until the operation is done. Byte lanes whose PSTRB bit is 0 are not
+written. A write to a command or W1C register
 acts on the bytes written. Bits 1:0 of PADDR are ignored.
 
 An access to an unmapped address reads 0, writes nothing and is answered
