@@ -236,10 +236,6 @@ module fl_dat (
   wire [PIPES*RET_CNT_W-1:0] ret_count;
   wire [PIPES*VIC_W-1:0] vic_head;
   wire [PIPES*VIC_CNT_W-1:0] vic_count;
-  wire [PIPES-1:0] ret_ready;
-  wire [PIPES-1:0] vic_ready;
-  wire [PIPES-1:0] ret_push_vec;
-  wire [PIPES-1:0] vic_push_vec;
   wire [PIPES-1:0] ret_ready_next;
   wire [PIPES-1:0] vic_ready_next;
 
@@ -285,11 +281,6 @@ module fl_dat (
           .count(vic_count[p*VIC_CNT_W+:VIC_CNT_W])
       );
 
-      assign ret_ready[p] = ret_count[p*RET_CNT_W+:RET_CNT_W] != {RET_CNT_W{1'b0}};
-      assign vic_ready[p] = vic_count[p*VIC_CNT_W+:VIC_CNT_W] != {VIC_CNT_W{1'b0}};
-      assign ret_push_vec[p] = ret_push;
-      assign vic_push_vec[p] = vic_push;
-
       // a queue holds an entry next cycle if it gains one or keeps one after the pop
       assign ret_ready_next[p] = ret_push |
           (ret_count[p*RET_CNT_W+:RET_CNT_W] > {{(RET_CNT_W - 1) {1'b0}}, ret_pop[p]});
@@ -301,14 +292,14 @@ module fl_dat (
   // The queue choice of the read return and of the victim data is registered from the queues'
   // next state, one select flop per group of bits, so that each output bit is one mux behind
   // its queue head with no buffer tree on the select.
-  localparam integer OUT_GROUPS = 32;
-  localparam integer RET_GROUP_W = (RET_W + OUT_GROUPS - 1) / OUT_GROUPS;
-  localparam integer VIC_GROUP_W = (VIC_W + OUT_GROUPS - 1) / OUT_GROUPS;
+  localparam integer GROUP_W = 16;
+  localparam integer RET_GROUPS = (RET_W + GROUP_W - 1) / GROUP_W;
+  localparam integer VIC_GROUPS = (VIC_W + GROUP_W - 1) / GROUP_W;
 
   // read return: round robin, held while the slave stalls
   reg ret_turn_q;
   reg ret_valid_q;
-  (* dont_touch = "true" *) reg [OUT_GROUPS-1:0] ret_sel_q;
+  (* dont_touch = "true" *) reg [RET_GROUPS-1:0] ret_sel_q;
   wire ret_sel = ret_sel_q[0];
   wire ret_go = ret_valid_q & axs_dret_ready;
   wire ret_hold_next = ret_valid_q & ~axs_dret_ready;
@@ -328,18 +319,18 @@ module fl_dat (
     if (!rst_n) begin
       ret_turn_q <= 1'b0;
       ret_valid_q <= 1'b0;
-      ret_sel_q <= {OUT_GROUPS{1'b0}};
+      ret_sel_q <= {RET_GROUPS{1'b0}};
     end else begin
       ret_turn_q <= ret_turn_next;
       ret_valid_q <= |ret_ready_next;
-      ret_sel_q <= {OUT_GROUPS{ret_sel_next}};
+      ret_sel_q <= {RET_GROUPS{ret_sel_next}};
     end
   end
 
   // victim data: no backpressure, one per cycle
   reg vic_turn_q;
   reg vic_valid_q;
-  (* dont_touch = "true" *) reg [OUT_GROUPS-1:0] vic_sel_q;
+  (* dont_touch = "true" *) reg [VIC_GROUPS-1:0] vic_sel_q;
   wire vic_sel = vic_sel_q[0];
   wire vic_turn_next = vic_valid_q ? ~vic_sel : vic_turn_q;
   wire vic_sel_next = (vic_ready_next[0] & vic_ready_next[1]) ? vic_turn_next : vic_ready_next[1];
@@ -356,28 +347,25 @@ module fl_dat (
     if (!rst_n) begin
       vic_turn_q <= 1'b0;
       vic_valid_q <= 1'b0;
-      vic_sel_q <= {OUT_GROUPS{1'b0}};
+      vic_sel_q <= {VIC_GROUPS{1'b0}};
     end else begin
       vic_turn_q <= vic_turn_next;
       vic_valid_q <= |vic_ready_next;
-      vic_sel_q <= {OUT_GROUPS{vic_sel_next}};
+      vic_sel_q <= {VIC_GROUPS{vic_sel_next}};
     end
   end
 
   genvar g;
   generate
-    for (g = 0; g < OUT_GROUPS; g = g + 1) begin : g_out
-      localparam integer RET_LO = g * RET_GROUP_W;
-      localparam integer RET_N = (RET_W - RET_LO < RET_GROUP_W) ? RET_W - RET_LO : RET_GROUP_W;
-      localparam integer VIC_LO = g * VIC_GROUP_W;
-      localparam integer VIC_N = (VIC_W - VIC_LO < VIC_GROUP_W) ? VIC_W - VIC_LO : VIC_GROUP_W;
-
-      if (RET_N > 0) begin : g_ret
-        assign ret_out[RET_LO+:RET_N] = ret_sel_q[g] ? ret_head[RET_W+RET_LO+:RET_N] : ret_head[RET_LO+:RET_N];
-      end
-      if (VIC_N > 0) begin : g_vic
-        assign vic_out[VIC_LO+:VIC_N] = vic_sel_q[g] ? vic_head[VIC_W+VIC_LO+:VIC_N] : vic_head[VIC_LO+:VIC_N];
-      end
+    for (g = 0; g < RET_GROUPS; g = g + 1) begin : g_ret
+      localparam integer LO = g * GROUP_W;
+      localparam integer N = (RET_W - LO < GROUP_W) ? RET_W - LO : GROUP_W;
+      assign ret_out[LO+:N] = ret_sel_q[g] ? ret_head[RET_W+LO+:N] : ret_head[LO+:N];
+    end
+    for (g = 0; g < VIC_GROUPS; g = g + 1) begin : g_vic
+      localparam integer LO = g * GROUP_W;
+      localparam integer N = (VIC_W - LO < GROUP_W) ? VIC_W - LO : GROUP_W;
+      assign vic_out[LO+:N] = vic_sel_q[g] ? vic_head[VIC_W+LO+:N] : vic_head[LO+:N];
     end
   endgenerate
 
