@@ -636,8 +636,11 @@ write-tracker index. AR, AW and W each have one output register, and AW and W
 are handshaken independently.
 
 Writes from the buffer enter a two-entry intake. ``mem_mwr_ready`` is a flop,
-set when the intake will hold at most one entry after the cycle's take and send
-and the send policy below allowed a write in that cycle. The policy is thus
+set when the intake will hold at most one entry after the cycle's take and send,
+the tracker has room for every write that the intake will hold, neither AW nor W
+is stalled by memory, and the send policy below allowed a write in that cycle.
+A write that memory cannot take soon therefore stays in the buffer, where a
+miss can still take it over, as it could before the intake. The policy is thus
 judged one cycle ahead of the take, and a write that it holds back stays live in
 the buffer, where lookups still find it and can make it urgent. A write in the
 intake is sent as soon as the tracker and the AW and W registers allow, without
@@ -703,8 +706,10 @@ value restarts nothing. ``qos_pf_token`` (tokens left) gates the streams of
 
 The adoption LFSRs are 16-bit Fibonacci LFSRs with taps 16, 14, 13 and 11,
 reset to 0xACE1 and 0x1D2B and stepped by ``tag_lfsr_step`` of their pipe. A
-write to LFSR_SEED loads them two cycles later, because the load strobe is
-registered in ``fl_csr`` and again here. A zero seed loads 1.
+write to LFSR_SEED loads them with the load strobe of ``fl_csr``, so the new
+state is in place from the second cycle after the write's transfer, like the
+other controls, and a read whose setup cycle comes later returns it. A zero
+seed loads 1.
 
 
 Throttle

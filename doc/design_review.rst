@@ -41,7 +41,7 @@ N4. Rows W1 to W6 come from the review of a change that makes the outputs of
 the write-back buffer, the memory port, the partition controls, the registers
 and the maintenance unit leave registers at the unit borders. That review
 worked from the specification, the microarchitecture manual and the change
-alone.
+alone. Rows W7 and W8 were found by top-level tests of the built change.
 
 .. list-table::
    :header-rows: 1
@@ -558,3 +558,24 @@ alone.
        its own for the tracker and intake match.
      - The partition controls unit test (controls and rooms one cycle after
        the register copy)
+   * - W7
+     - Found by ``review_p2`` after the W1 fix. With the write tracker held
+       full by slow B responses, the intake still took the two writes behind
+       it, so the buffer staged victim x itself. A staged entry cannot be
+       taken over, and partition 0's read of x waited for the tracker, over
+       2,000 cycles.
+     - Hang (bounded by memory)
+     - The intake's ready also needs room in the tracker for every write the
+       intake will hold and no write stalled on AW or W, so such writes stay
+       in the buffer as before the intake.
+     - ``review_p2``, ``review_p3``
+   * - W8
+     - Found by ``registers_directed``. With reads sampled in the setup
+       cycle, an LFSR_STATE read right after an LFSR_SEED write returned the
+       old state, because the partition controls took the load strobe one
+       cycle after ``fl_csr``.
+     - Rule broken
+     - The LFSRs load with the strobe of ``fl_csr``, in the same cycle as the
+       seed register copy, so the new state is in place from the second cycle
+       after the write's transfer, like the other controls.
+     - ``registers_directed``, the partition controls unit test

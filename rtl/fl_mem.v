@@ -190,6 +190,11 @@ module fl_mem (
   end
 
   wire trk_full = &trk_valid_q;
+
+  // tracker occupancy, for the intake's ready
+  localparam integer TRK_CNT_W = MWR_W + 1;
+  localparam [TRK_CNT_W-1:0] TRK_SIZE = MWRS[TRK_CNT_W-1:0];
+  reg [TRK_CNT_W-1:0] trk_count_q;
   // a read also waits for a write of its line still in the intake
   wire rd_hazard = (|trk_rd_match) | (|in_rd_match);
   wire wr_hazard = |trk_wr_match;
@@ -298,19 +303,27 @@ module fl_mem (
   wire wr_go = in_head_valid & ~trk_full & ~wr_hazard & aw_free & w_free;
   wire [1:0] in_count_next = in_count_q + {1'b0, in_push} - {1'b0, wr_go};
 
-  // The ready is a flop: the send policy of this cycle, and room in the intake for one more
-  // entry. A write waits in the buffer, where lookups find it and can make it urgent, and once
-  // taken it is sent as soon as the tracker and the channel registers allow.
+  // The ready is a flop: the send policy of this cycle, room in the intake for one more entry,
+  // room in the tracker for every write the intake will hold, and no write stalled at memory. A
+  // write waits in the buffer, where lookups find it and can make it urgent or take it over, and
+  // once taken it is sent as soon as the tracker and the channel registers allow.
+  wire trk_free_evt = m_bvalid & trk_valid_q[m_bid[MWR_W-1:0]];
+  wire [TRK_CNT_W-1:0] trk_count_next = trk_count_q + {{(TRK_CNT_W - 1) {1'b0}}, wr_go} -
+      {{(TRK_CNT_W - 1) {1'b0}}, trk_free_evt};
+  wire [TRK_CNT_W:0] trk_claimed = {1'b0, trk_count_next} + {{(TRK_CNT_W - 1) {1'b0}}, in_count_next};
+  wire mem_stalled = (aw_valid_q & ~m_awready) | (w_valid_q & ~m_wready);
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_ready_q  <= 1'b0;
       in_count_q  <= 2'd0;
+      trk_count_q <= {TRK_CNT_W{1'b0}};
       in_rd_ptr_q <= 1'b0;
       in_wr_ptr_q <= 1'b0;
       in_valid_q  <= {INS{1'b0}};
       in_snap_q   <= {INS{1'b0}};
     end else begin
-      in_ready_q <= (in_count_next != 2'd2) & wr_allowed;
+      in_ready_q <= (in_count_next != 2'd2) & wr_allowed & (trk_claimed < {1'b0, TRK_SIZE}) & ~mem_stalled;
+      trk_count_q <= trk_count_next;
       in_count_q <= in_count_next;
       if (in_push) in_wr_ptr_q <= ~in_wr_ptr_q;
       if (wr_go) in_rd_ptr_q <= ~in_rd_ptr_q;

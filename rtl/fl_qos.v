@@ -135,14 +135,6 @@ module fl_qos (
   wire [PARTS*TOK_N_W-1:0] kept_flat;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // lfsr loads take the seed register one cycle after the load strobe
-  reg lfsr_load_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) lfsr_load_q <= 1'b0;
-    else lfsr_load_q <= csr_lfsr_load;
-  end
-
   // adoption lfsrs, one per pipe
   generate
     for (q = 0; q < PIPES; q = q + 1) begin : g_lfsr
@@ -153,7 +145,7 @@ module fl_qos (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) lfsr_q <= (q == 0) ? SEED0_RESET : SEED1_RESET;
-        else if (lfsr_load_q) lfsr_q <= seed_load;
+        else if (csr_lfsr_load) lfsr_q <= seed_load;
         else if (tag_lfsr_step[q]) lfsr_q <= {lfsr_q[14:0], lfsr_feedback};
       end
 

@@ -137,7 +137,6 @@ module tb_qos;
   int window_start[PARTS];
   logic [REG_W-1:0] tok_seen[PARTS];
   logic [15:0] lfsr[PIPES];
-  bit load_pending;
   int windows_seen;
   int pf_allocs;
   int lfsr_steps;
@@ -266,15 +265,14 @@ module tb_qos;
       if (msh_rel_evt) held[msh_rel_part]--;
       if (mem_wb_done) wb[mem_wb_done_part]--;
 
-      // the seed register is taken one cycle after the strobe
+      // the seed register is taken at the strobe
       for (int q = 0; q < PIPES; q++) begin
         logic [15:0] seed = csr_lfsr_seed[q*16+:16];
-        if (load_pending) lfsr[q] = (seed == 0) ? 16'h0001 : seed;
+        if (csr_lfsr_load) lfsr[q] = (seed == 0) ? 16'h0001 : seed;
         else if (tag_lfsr_step[q]) lfsr[q] = lfsr_advance(lfsr[q]);
       end
-      if (load_pending) lfsr_loads++;
+      if (csr_lfsr_load) lfsr_loads++;
       lfsr_steps += $countones(tag_lfsr_step);
-      load_pending = csr_lfsr_load;
       take_registers();
     end
   end
