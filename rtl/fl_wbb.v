@@ -155,10 +155,16 @@ module fl_wbb (
   reg [STRB_W-1:0] hold_strb_q[0:PIPES-1];
 
   // memory write offer
+  localparam integer ROW_GROUPS = 36;
+  localparam integer GROUP_W = ROW_W / ROW_GROUPS;
+
   reg snd_valid_q;
-  reg snd_fresh_q;
   reg [WBB_W-1:0] snd_idx_q;
   reg [ROW_W-1:0] snd_row_q;
+  reg [LA_W-1:0] snd_addr_q;
+  reg [PART_W-1:0] snd_part_q;
+  reg snd_chg_q;
+  reg snd_snap_q;
   wire snd_take = snd_valid_q & mem_mwr_ready;
 
   wire [WBBS-1:0] ent_urg = ent_urg_q | {WBBS{mnt_drain}};
@@ -217,28 +223,93 @@ module fl_wbb (
   assign wbb_blk_idx  = lk_idx_q;
   assign wbb_blk_full = lk_full_q;
 
-  // free slots: pipe 0 takes the lowest, pipe 1 the highest
-  reg [WBB_W-1:0] free_lo;
-  reg [WBB_W-1:0] free_hi;
-  reg [WBB_CNT_W-1:0] occ_cnt;
+  // Free slots and count, registered from the next occupancy: pipe 0 takes the lowest, pipe 1 the
+  // highest. The pushes are fired late in the cycle, so the four outcomes of the two push slots
+  // are worked out from the occupancy without them and the pushes pick one.
+  localparam integer SLOTS_W = 2 * WBB_W + WBB_CNT_W;
+
+  wire [PIPES-1:0] go_push;
+
+  function [SLOTS_W-1:0] slots_of;
+    input [WBBS-1:0] occupied;
+    integer k;
+    reg [WBB_W-1:0] lowest;
+    reg [WBB_W-1:0] highest;
+    reg [WBB_CNT_W-1:0] count;
+    begin
+      lowest = {WBB_W{1'b0}};
+      highest = {WBB_W{1'b0}};
+      count = {WBB_CNT_W{1'b0}};
+      for (k = WBBS - 1; k >= 0; k = k - 1) begin
+        if (!occupied[k]) lowest = k[WBB_W-1:0];
+      end
+      for (k = 0; k < WBBS; k = k + 1) begin
+        if (!occupied[k]) highest = k[WBB_W-1:0];
+        count = count + {{(WBB_CNT_W - 1) {1'b0}}, occupied[k]};
+      end
+      slots_of = {highest, lowest, count};
+    end
+  endfunction
+
+  reg [WBBS-1:0] occ_next;
+  reg [WBBS-1:0] reclaim;
+  reg [WBBS-1:0] live_next;
+  reg [WBBS-1:0] snap_next;
+  reg [WBB_W-1:0] free_lo_q;
+  reg [WBB_W-1:0] free_hi_q;
+  reg [WBB_CNT_W-1:0] occ_cnt_q;
+  reg [WBBS-1:0] occ_kept;
+  reg [WBBS-1:0] slot_lo;
+  reg [WBBS-1:0] slot_hi;
+  reg [SLOTS_W-1:0] slots_none;
+  reg [SLOTS_W-1:0] slots_lo;
+  reg [SLOTS_W-1:0] slots_hi;
+  reg [SLOTS_W-1:0] slots_both;
+  reg [SLOTS_W-1:0] slots_next;
 
   always @(*) begin
-    free_lo = {WBB_W{1'b0}};
-    free_hi = {WBB_W{1'b0}};
-    occ_cnt = {WBB_CNT_W{1'b0}};
-    for (e = WBBS - 1; e >= 0; e = e - 1) begin
-      if (!ent_occ_q[e]) free_lo = e[WBB_W-1:0];
-    end
-    for (e = 0; e < WBBS; e = e + 1) begin
-      if (!ent_occ_q[e]) free_hi = e[WBB_W-1:0];
-      occ_cnt = occ_cnt + {{(WBB_CNT_W - 1) {1'b0}}, ent_occ_q[e]};
+    occ_kept = ent_occ_q & ~(ent_occ_q & ~ent_live_q & ent_dat_q & ~ent_fwd_q);
+    slot_lo = {WBBS{1'b0}};
+    slot_hi = {WBBS{1'b0}};
+    slot_lo[free_lo_q] = 1'b1;
+    slot_hi[free_hi_q] = 1'b1;
+    slots_none = slots_of(occ_kept);
+    slots_lo = slots_of(occ_kept | slot_lo);
+    slots_hi = slots_of(occ_kept | slot_hi);
+    slots_both = slots_of(occ_kept | slot_lo | slot_hi);
+    case (go_push)
+      2'b01: slots_next = slots_lo;
+      2'b10: slots_next = slots_hi;
+      2'b11: slots_next = slots_both;
+      default: slots_next = slots_none;
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_lo_q <= {WBB_W{1'b0}};
+      free_hi_q <= WBBS[WBB_W-1:0] - 1'b1;
+      occ_cnt_q <= {WBB_CNT_W{1'b0}};
+    end else begin
+      {free_hi_q, free_lo_q, occ_cnt_q} <= slots_next;
     end
   end
 
-  wire [WBB_CNT_W-1:0] free_cnt = POOL_SIZE - occ_cnt;
+  wire [WBB_CNT_W-1:0] free_cnt = POOL_SIZE - occ_cnt_q;
 
-  assign wbb_bcmd_alloc_idx = {free_hi, free_lo};
-  assign wbb_count = occ_cnt;
+  assign wbb_bcmd_alloc_idx = {free_hi_q, free_lo_q};
+  assign wbb_count = occ_cnt_q;
+
+  // The write-back count in fl_qos sees a push one cycle after it, so the room of the cycle
+  // after a push does not hold it yet. Such a room is lowered here by this buffer's own
+  // pushes of the last cycle, and a shortage found only that way waits a cycle.
+  reg [PIPES-1:0] inc_q;
+  reg [PIPES*PART_W-1:0] inc_part_q;
+  reg [PIPES-1:0] dec_q;
+  reg [PIPES*PART_W-1:0] dec_part_q;
+  reg [1:0] pend;
+  reg [PIPES-1:0] room_short;
+  reg [PIPES-1:0] room_one;
 
   // commit answers: the pipe named by prio_q is judged alone, the other one after its claim
   reg prio_q;
@@ -256,6 +327,9 @@ module fl_wbb (
   reg [PIPES*NAK_W-1:0] nak_shared;
   reg [PIPES*NAK_W-1:0] nak;
   reg [WBB_W-1:0] cmd_ent;
+  reg [WBBS-1:0] cmd_sel;
+  reg [WBBS-1:0] cmd_line;
+  reg [WBBS-1:0] cmd_fit;
   reg [PART_W-1:0] cmd_part;
   reg [1:0] room;
   reg other_takes;
@@ -270,44 +344,54 @@ module fl_wbb (
       cmd_take[p] = tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_TAKE);
       cmd_copy[p] = tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_COPY);
       cmd_drop[p] = tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_DROP);
-      // an entry pushed or found by maintenance is held until it is sent, and every entry is held
-      // while mnt_hold is up: a copy may still read it, a take or drop refused on it makes it urgent
-      line_hit[p] = ent_live_q[cmd_ent] & (ent_addr_q[cmd_ent] == tag_bcmd_addr[p*LA_W+:LA_W]);
-      line_ok[p] = line_hit[p] & ~ent_staged[cmd_ent] & ~ent_fwd_q[cmd_ent] &
-          (ent_full_q[cmd_ent] | cmd_drop[p]) & (~(ent_hold_q[cmd_ent] | mnt_hold) | cmd_copy[p]);
+      // Every entry is compared with the command's line while the index is decoded, and the index
+      // then picks one result, which is shorter than a compare behind the index mux. An entry
+      // pushed or found by maintenance is held until it is sent, and every entry is held while
+      // mnt_hold is up: a copy may still read it, a take or drop refused on it makes it urgent.
+      for (e = 0; e < WBBS; e = e + 1) begin
+        cmd_sel[e]  = (cmd_ent == e[WBB_W-1:0]) & ent_live_q[e];
+        cmd_line[e] = (ent_addr_q[e] == tag_bcmd_addr[p*LA_W+:LA_W]);
+      end
+      cmd_fit = cmd_sel & ~ent_staged & ~ent_fwd_q & (ent_full_q | {WBBS{cmd_drop[p]}}) &
+          (~(ent_hold_q | {WBBS{mnt_hold}}) | {WBBS{cmd_copy[p]}});
+      line_hit[p] = |(cmd_sel & cmd_line);
+      line_ok[p] = |(cmd_fit & cmd_line);
       held_mark[p] = (cmd_take[p] | cmd_drop[p]) & mnt_hold & line_hit[p];
       room = qos_wb_room[cmd_part*2+:2];
       room_ok[p] = (room != 2'd0) | tag_bcmd_mnt[p];  // maintenance is charged to no partition
-      if (cmd_push[p]) begin
-        nak_alone[p*NAK_W+:NAK_W] = !room_ok[p] ? NAK_PART :
-            ((free_cnt == {WBB_CNT_W{1'b0}}) | (cmd_partial[p] & hold_valid_q[p])) ? NAK_POOL :
-            NAK_NONE;
-      end else begin
-        nak_alone[p*NAK_W+:NAK_W] = line_ok[p] ? NAK_NONE : NAK_LINE;
-      end
+      pend = {1'b0, inc_q[0] & (inc_part_q[0+:PART_W] == cmd_part)} +
+          {1'b0, inc_q[1] & (inc_part_q[PART_W+:PART_W] == cmd_part)};
+      room_short[p] = ~tag_bcmd_mnt[p] & (room != 2'd0) & (room <= pend);
+      room_one[p] = (room == 2'd1) | ((room == 2'd2) & (pend == 2'd1));
+      nak_alone[p*NAK_W+:NAK_W] = !room_ok[p] ? NAK_PART :
+          ((free_cnt == {WBB_CNT_W{1'b0}}) | (cmd_partial[p] & hold_valid_q[p]) | room_short[p]) ?
+          NAK_POOL : NAK_NONE;
       claim[p] = cmd_push[p] & (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE);
     end
 
     // a shortage caused only by the other pipe's claim waits a cycle
     for (p = 0; p < PIPES; p = p + 1) begin
       cmd_part = tag_bcmd_part[p*PART_W+:PART_W];
-      room = qos_wb_room[cmd_part*2+:2];
       other_takes = claim[PIPES-1-p] & ~tag_bcmd_mnt[PIPES-1-p] & ~tag_bcmd_mnt[p] &
           (tag_bcmd_part[(PIPES-1-p)*PART_W+:PART_W] == cmd_part);
-      if (cmd_push[p] && (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE)) begin
+      if (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE) begin
         nak_shared[p*NAK_W+:NAK_W] =
-            ((free_cnt == {{(WBB_CNT_W - 1) {1'b0}}, claim[PIPES-1-p]}) | (other_takes & (room == 2'd1))) ?
+            ((free_cnt == {{(WBB_CNT_W - 1) {1'b0}}, claim[PIPES-1-p]}) | (other_takes & room_one[p])) ?
             NAK_POOL : NAK_NONE;
       end else begin
         nak_shared[p*NAK_W+:NAK_W] = nak_alone[p*NAK_W+:NAK_W];
       end
-      nak[p*NAK_W+:NAK_W] = (prio_q == p[0]) ? nak_alone[p*NAK_W+:NAK_W] : nak_shared[p*NAK_W+:NAK_W];
+      if (cmd_push[p]) begin
+        nak[p*NAK_W+:NAK_W] = (prio_q == p[0]) ? nak_alone[p*NAK_W+:NAK_W] : nak_shared[p*NAK_W+:NAK_W];
+      end else begin
+        nak[p*NAK_W+:NAK_W] = line_ok[p] ? NAK_NONE : NAK_LINE;
+      end
     end
   end
 
   assign wbb_bcmd_nak = nak;
 
-  wire [PIPES-1:0] go_push = cmd_push & tag_bcmd_fire;
+  assign go_push = cmd_push & tag_bcmd_fire;
   wire [PIPES-1:0] go_take = cmd_take & tag_bcmd_fire;
   wire [PIPES-1:0] go_copy = cmd_copy & tag_bcmd_fire;
   wire [PIPES-1:0] go_drop = cmd_drop & tag_bcmd_fire;
@@ -362,7 +446,7 @@ module fl_wbb (
     for (e = WBBS - 1; e >= 0; e = e - 1) begin
       if (fwd_cand[e]) fwd_pick = e[WBB_W-1:0];
     end
-    snd_cand = ent_live_q & ent_dat_q & ~ent_fwd_q & ~ent_staged & ~cmd_hit;
+    snd_cand = ent_live_q & ent_dat_q & ~ent_fwd_q & ~ent_staged;
     snd_use  = (|(snd_cand & ent_urg)) ? (snd_cand & ent_urg) : snd_cand;
     snd_pick = {WBB_W{1'b0}};
     for (e = 0; e < WBBS; e = e + 1) begin
@@ -374,9 +458,12 @@ module fl_wbb (
     end
   end
 
+  // The pick leaves out the commands of this cycle, which the tag pipe fires late in the cycle. An
+  // entry that a fired take, copy or drop hits is not offered, and the offer waits a cycle.
   wire fwd_go = |fwd_cand;
-  wire snd_go = (|snd_use) & ~fwd_go & (~snd_valid_q | snd_take);
-  wire ram_ren = fwd_go | snd_go;
+  wire snd_load = (|snd_use) & ~fwd_go & (~snd_valid_q | snd_take);
+  wire snd_go = snd_load & ~cmd_hit[snd_pick];
+  wire ram_ren = fwd_go | snd_load;
   wire [WBB_W-1:0] ram_raddr = fwd_go ? fwd_pick : snd_pick;
   wire [ROW_W-1:0] ram_rdata;
 
@@ -418,16 +505,20 @@ module fl_wbb (
   assign wbb_fwd_data   = ram_rdata[DATA_W-1:0];
   assign wbb_fwd_poison = fwd_poison_q;
 
-  // memory write offer holds until taken
+  // memory write offer holds until taken, with its fields loaded beside the ram read; a live
+  // entry's snapshot flag follows mnt_snap, and a push never lands on a live entry
+  wire [WBB_W-1:0] snd_idx_next = snd_load ? snd_pick : snd_idx_q;
+  wire [WBBS-1:0] snap_live = mnt_snap ? ent_live_q : ent_snap_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snd_valid_q <= 1'b0;
-      snd_fresh_q <= 1'b0;
       snd_idx_q   <= {WBB_W{1'b0}};
+      snd_snap_q  <= 1'b0;
     end else begin
-      snd_fresh_q <= snd_go;
-      if (snd_go) begin
-        snd_valid_q <= 1'b1;
+      snd_snap_q <= snap_live[snd_idx_next];
+      if (snd_load) begin
+        snd_valid_q <= snd_go;
         snd_idx_q   <= snd_pick;
       end else if (snd_take) begin
         snd_valid_q <= 1'b0;
@@ -436,20 +527,51 @@ module fl_wbb (
   end
 
   always @(posedge clk) begin
-    if (snd_fresh_q) snd_row_q <= ram_rdata;
+    if (snd_load) begin
+      snd_addr_q <= ent_addr_q[snd_pick];
+      snd_part_q <= ent_part_q[snd_pick];
+      snd_chg_q  <= ent_chg_q[snd_pick];
+    end
   end
 
-  wire [ROW_W-1:0] snd_row = snd_fresh_q ? ram_rdata : snd_row_q;
+  // The fresh flag selects the ram output over the held row for 576 bits. It is kept as one
+  // flop per group of bits, so that no buffer tree sits between the flop and the port.
+  (* dont_touch = "true" *) reg [ROW_GROUPS-1:0] snd_fresh_q;
+  wire [ROW_W-1:0] snd_row;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snd_fresh_q <= {ROW_GROUPS{1'b0}};
+    else snd_fresh_q <= {ROW_GROUPS{snd_load}};
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < ROW_GROUPS; g = g + 1) begin : g_row
+      always @(posedge clk) begin
+        if (snd_fresh_q[g]) snd_row_q[g*GROUP_W+:GROUP_W] <= ram_rdata[g*GROUP_W+:GROUP_W];
+      end
+
+      assign snd_row[g*GROUP_W+:GROUP_W] = snd_fresh_q[g] ? ram_rdata[g*GROUP_W+:GROUP_W] :
+          snd_row_q[g*GROUP_W+:GROUP_W];
+    end
+  endgenerate
 
   assign wbb_mwr_valid = snd_valid_q;
-  assign wbb_mwr_addr = ent_addr_q[snd_idx_q];
+  assign wbb_mwr_addr = snd_addr_q;
   assign wbb_mwr_data = snd_row[DATA_W-1:0];
   assign wbb_mwr_strb = snd_row[DATA_W+:STRB_W];
-  assign wbb_mwr_part = ent_part_q[snd_idx_q];
-  assign wbb_mwr_urgent = ent_urg[snd_idx_q] | (|(snd_cand & ent_urg));
-  assign wbb_mwr_charged = ent_chg_q[snd_idx_q];
-  assign wbb_mwr_snap = ent_snap_q[snd_idx_q];
-  assign wbb_snap_busy = |(ent_snap_q & ent_live_q);
+  assign wbb_mwr_part = snd_part_q;
+  // the urgency of the offer, or of any entry behind it, as of the last cycle
+  reg urgent_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) urgent_q <= 1'b0;
+    else urgent_q <= ent_urg[snd_idx_q] | (|(snd_cand & ent_urg));
+  end
+
+  assign wbb_mwr_urgent = urgent_q;
+  assign wbb_mwr_charged = snd_chg_q;
+  assign wbb_mwr_snap = snd_snap_q;
 
   // poisoned write-back report
   reg perr_valid_q;
@@ -461,7 +583,7 @@ module fl_wbb (
       perr_addr_q  <= {LA_W{1'b0}};
     end else begin
       perr_valid_q <= snd_take & (|ent_poison_q[snd_idx_q]);
-      if (snd_take) perr_addr_q <= ent_addr_q[snd_idx_q];
+      if (snd_take) perr_addr_q <= snd_addr_q;
     end
   end
 
@@ -482,12 +604,26 @@ module fl_wbb (
   end
 
   assign wbb_free_evt = wbb_free_q;
-  assign wbb_wb_inc = go_push & ~tag_bcmd_mnt;
-  assign wbb_wb_inc_part = tag_bcmd_part;
-  assign wbb_wb_dec = go_take | go_drop;
-  assign wbb_wb_dec_part = {
-    ent_part_q[tag_bcmd_idx[WBB_W+:WBB_W]], ent_part_q[tag_bcmd_idx[0+:WBB_W]]
-  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inc_q <= {PIPES{1'b0}};
+      dec_q <= {PIPES{1'b0}};
+    end else begin
+      inc_q <= go_push & ~tag_bcmd_mnt;
+      dec_q <= go_take | go_drop;
+    end
+  end
+
+  always @(posedge clk) begin
+    inc_part_q <= tag_bcmd_part;
+    dec_part_q <= {ent_part_q[tag_bcmd_idx[WBB_W+:WBB_W]], ent_part_q[tag_bcmd_idx[0+:WBB_W]]};
+  end
+
+  assign wbb_wb_inc = inc_q;
+  assign wbb_wb_inc_part = inc_part_q;
+  assign wbb_wb_dec = dec_q;
+  assign wbb_wb_dec_part = dec_part_q;
 
   // a full entry met by a lookup turns urgent after a grace period, which leaves the request that
   // found it time to take, copy or drop it; a request refused because of it waits for its send
@@ -503,7 +639,6 @@ module fl_wbb (
   reg [WBB_W-1:0] push_idx[0:PIPES-1];
   reg [WBB_W-1:0] cmd_idx[0:PIPES-1];
   reg [WBBS-1:0] push_vec[0:PIPES-1];
-  reg [WBBS-1:0] occ_after;
 
   always @(*) begin
     for (p = 0; p < PIPES; p = p + 1) begin
@@ -512,8 +647,28 @@ module fl_wbb (
       push_vec[p] = {WBBS{1'b0}};
       push_vec[p][push_idx[p]] = go_push[p];
     end
-    occ_after = ent_occ_q | push_vec[0] | push_vec[1];
+    reclaim = ent_occ_q & ~ent_live_q & ent_dat_q & ~ent_fwd_q;
+    occ_next = (ent_occ_q & ~reclaim) | push_vec[0] | push_vec[1];
+    live_next = ent_live_q;
+    if (snd_take) live_next[snd_idx_q] = 1'b0;
+    snap_next = mnt_snap ? ent_live_q : ent_snap_q;
+    for (p = 0; p < PIPES; p = p + 1) begin
+      if (go_push[p]) begin
+        live_next[push_idx[p]] = 1'b1;
+        snap_next[push_idx[p]] = 1'b0;
+      end
+      if (go_take[p] | go_drop[p]) live_next[cmd_idx[p]] = 1'b0;
+    end
   end
+
+  reg snap_busy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snap_busy_q <= 1'b0;
+    else snap_busy_q <= |(snap_next & live_next);
+  end
+
+  assign wbb_snap_busy = snap_busy_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -534,9 +689,11 @@ module fl_wbb (
       prio_q <= 1'b0;
     end else begin
       prio_q <= ~prio_q;
+      ent_occ_q <= occ_next;
+      ent_live_q <= live_next;
+      ent_snap_q <= snap_next;
       ent_urg_q <= ent_urg_q | lk_mark | quota_mark | grace_end | held_urg;
       ent_hold_q <= ent_hold_q | lk_hold;
-      if (mnt_snap) ent_snap_q <= ent_live_q;
       for (e = 0; e < WBBS; e = e + 1) begin
         if (ent_grace_q[e] != {GRACE_W{1'b0}}) ent_grace_q[e] <= ent_grace_q[e] - 1'b1;
         else if (lk_late[e] && !ent_urg_q[e]) ent_grace_q[e] <= GRACE;
@@ -553,18 +710,12 @@ module fl_wbb (
         hold_valid_q[1] <= 1'b0;
       end
 
-      // sent, forwarded, reclaimed
-      if (snd_take) ent_live_q[snd_idx_q] <= 1'b0;
+      // forwarded
       if (fwd_go) ent_fwd_q[fwd_pick] <= 1'b0;
-      for (e = 0; e < WBBS; e = e + 1) begin
-        if (ent_occ_q[e] && !ent_live_q[e] && ent_dat_q[e] && !ent_fwd_q[e]) ent_occ_q[e] <= 1'b0;
-      end
 
       // commands
       for (p = 0; p < PIPES; p = p + 1) begin
         if (go_push[p]) begin
-          ent_occ_q[push_idx[p]]   <= 1'b1;
-          ent_live_q[push_idx[p]]  <= 1'b1;
           ent_full_q[push_idx[p]]  <= ~cmd_partial[p];
           ent_dat_q[push_idx[p]]   <= 1'b0;
           ent_urg_q[push_idx[p]]   <= tag_bcmd_mnt[p];
@@ -572,14 +723,12 @@ module fl_wbb (
           ent_fwd_q[push_idx[p]]   <= 1'b0;
           ent_hold_q[push_idx[p]]  <= tag_bcmd_mnt[p];
           ent_chg_q[push_idx[p]]   <= ~tag_bcmd_mnt[p];
-          ent_snap_q[push_idx[p]]  <= 1'b0;
           for (e = 0; e < WBBS; e = e + 1) begin
             ent_older_q[e][push_idx[p]] <= ent_occ_q[e] | ((p == 1) & push_vec[0][e]);
           end
           ent_older_q[push_idx[p]] <= (p == 0) ? push_vec[1] : {WBBS{1'b0}};
           if (cmd_partial[p]) hold_valid_q[p] <= 1'b1;
         end
-        if (go_take[p] | go_drop[p]) ent_live_q[cmd_idx[p]] <= 1'b0;
         if (go_take[p] | go_copy[p]) ent_fwd_q[cmd_idx[p]] <= 1'b1;
       end
     end
@@ -603,6 +752,6 @@ module fl_wbb (
     end
   end
 
-  wire unused_ok = &{1'b0, occ_after, room_ok};
+  wire unused_ok = &{1'b0, room_ok};
 
 endmodule
