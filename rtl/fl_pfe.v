@@ -371,6 +371,7 @@ module fl_pfe (
   reg [PQ_DEPTH-1:0] pq_hold_dry;
   reg [PQ_DEPTH-1:0] pq_idle;
   reg [PQ_DEPTH-1:0] pq_held;
+  reg [PQ_DEPTH*PARTS-1:0] pq_claim_q;
   reg [PQ_W-1:0] pq_free_idx;
   reg [PQ_W-1:0] dup_idx;
   reg [PQ_W-1:0] hold_idx;
@@ -401,7 +402,9 @@ module fl_pfe (
           (tag_prb_done[1] && pq_pipe_q[n] && pq_addr_q[n*LA_W+:LA_W] == tag_prb_addr[LA_W+:LA_W]));
       pq_back[n] = pq_done[n] && (pq_pipe_q[n] ? tag_prb_retry[1] : tag_prb_retry[0]);
       pq_hold_ready[n] = pq_state_q[n*2+:2] == PQ_HOLD && qos_pf_token[pq_part_q[n*PART_W+:PART_W]];
-      pq_hold_dry[n] = pq_state_q[n*2+:2] == PQ_HOLD && part_dry[pq_part_q[n*PART_W+:PART_W]];
+      pq_hold_dry[n] = pq_state_q[n*2+:2] == PQ_HOLD && part_dry[pq_part_q[n*PART_W+:PART_W]] &&
+          (pq_claim_q[n*PARTS+:PARTS] & ~({{(PARTS - 1) {1'b0}}, 1'b1} << pq_part_q[n*PART_W+:PART_W])) ==
+          {PARTS{1'b0}};
       pq_held[n] = pq_state_q[n*2+:2] == PQ_HOLD;
       pq_idle[n] = (pq_state_q[n*2+:2] == PQ_WAIT || pq_held[n]) &&
           !qos_pf_token[pq_part_q[n*PART_W+:PART_W]] && !dry_q[pq_part_q[n*PART_W+:PART_W]];
@@ -477,7 +480,75 @@ module fl_pfe (
   // that no entry is released twice. Dead lines are taken too, because the hold pick that would
   // drop them waits for a token.
   wire [PQ_DEPTH-1:0] cand_dup = cand_valid_q ? pq_dup : {PQ_DEPTH{1'b0}};
-  wire [PQ_DEPTH-1:0] pq_spare = pq_idle & pq_held & ~cand_dup;
+
+  // Claims. A line dropped as the duplicate of another partition's queued line records its
+  // partition on that entry. A held entry passes to a claimer with a token once its own partition
+  // has none, or at once when its own partition is dry; a probe that came back done without an
+  // allocation passes to a claimer at once, so the line is probed again for it. A takeover of the
+  // entry in the same cycle wins and clears the claims.
+  reg [PQ_DEPTH*PARTS-1:0] claim_other;
+  reg [PQ_DEPTH*PART_W-1:0] claim_to;
+  reg [PQ_DEPTH-1:0] pq_shift;
+  reg [PQ_DEPTH-1:0] pq_keep;
+  reg [PQ_DEPTH-1:0] claim_set;
+
+  // first partition of a mask after a given one, preferring those of a second mask
+  function automatic [PART_W-1:0] next_claimer;
+    input [PARTS-1:0] mask;
+    input [PARTS-1:0] prefer;
+    input [PART_W-1:0] after;
+    reg [PARTS-1:0] pool;
+    reg [PART_W-1:0] try;
+    reg found;
+    integer step;
+    begin
+      pool = ((mask & prefer) != {PARTS{1'b0}}) ? (mask & prefer) : mask;
+      next_claimer = after;
+      found = 1'b0;
+      for (step = 1; step <= PARTS; step = step + 1) begin
+        try = after + step[PART_W-1:0];
+        if (!found && pool[try]) begin
+          next_claimer = try;
+          found = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  always @(*) begin
+    for (n = 0; n < PQ_DEPTH; n = n + 1) begin
+      claim_other[n*PARTS+:PARTS] = pq_claim_q[n*PARTS+:PARTS] &
+          ~({{(PARTS - 1) {1'b0}}, 1'b1} << pq_part_q[n*PART_W+:PART_W]);
+      claim_to[n*PART_W+:PART_W] = next_claimer(claim_other[n*PARTS+:PARTS], qos_pf_token,
+                                                pq_part_q[n*PART_W+:PART_W]);
+      pq_keep[n] = pq_done[n] && !pq_back[n] && !(pq_pipe_q[n] ? tag_prb_alloc[1] : tag_prb_alloc[0]) &&
+          (claim_other[n*PARTS+:PARTS] != {PARTS{1'b0}});
+      pq_shift[n] = pq_held[n] && !(cand_adopt && pq_dup[n]) &&
+          ((((claim_other[n*PARTS+:PARTS] & qos_pf_token) != {PARTS{1'b0}}) &&
+            !qos_pf_token[pq_part_q[n*PART_W+:PART_W]]) ||
+           ((claim_other[n*PARTS+:PARTS] != {PARTS{1'b0}}) && part_dry[pq_part_q[n*PART_W+:PART_W]]));
+      claim_set[n] = cand_valid_q && pq_dup[n] && !cand_adopt &&
+          (pq_part_q[n*PART_W+:PART_W] != cand_part_q);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pq_claim_q <= {(PQ_DEPTH * PARTS) {1'b0}};
+    end else begin
+      for (n = 0; n < PQ_DEPTH; n = n + 1) begin
+        if ((pq_alloc && pq_free_idx == n[PQ_W-1:0]) || (cand_adopt && pq_dup[n])) begin
+          pq_claim_q[n*PARTS+:PARTS] <= {PARTS{1'b0}};
+        end else begin
+          pq_claim_q[n*PARTS+:PARTS] <= (pq_claim_q[n*PARTS+:PARTS] &
+              ~(({{(PARTS - 1) {1'b0}}, pq_shift[n] || pq_keep[n]}) << claim_to[n*PART_W+:PART_W])) |
+              (({{(PARTS - 1) {1'b0}}, claim_set[n]}) << cand_part_q);
+        end
+      end
+    end
+  end
+
+  wire [PQ_DEPTH-1:0] pq_spare = pq_idle & pq_held & ~cand_dup & ~pq_shift;
   wire share_drop = issue_any & pool_open & ~queue_open & (sendq_count_q == {PQ_CNT_W{1'b0}}) &
       ~hold_any & (|pq_spare);
   reg [PQ_W-1:0] share_idx;
@@ -530,7 +601,7 @@ module fl_pfe (
     pq_released = {{(PQ_CNT_W - 1) {1'b0}}, pop_drop} + {{(PQ_CNT_W - 1) {1'b0}}, prb_withdraw} +
         {{(PQ_CNT_W - 1) {1'b0}}, hold_drop} + {{(PQ_CNT_W - 1) {1'b0}}, share_drop};
     for (n = 0; n < PQ_DEPTH; n = n + 1) begin
-      pq_released = pq_released + {{(PQ_CNT_W - 1) {1'b0}}, pq_done[n] & ~pq_back[n]} +
+      pq_released = pq_released + {{(PQ_CNT_W - 1) {1'b0}}, pq_done[n] & ~pq_back[n] & ~pq_keep[n]} +
           {{(PQ_CNT_W - 1) {1'b0}}, pq_hold_dry[n]};
     end
   end
@@ -550,7 +621,7 @@ module fl_pfe (
         else if (hold_take && hold_idx == n[PQ_W-1:0])
           pq_state_q[n*2+:2] <= hold_drop ? PQ_FREE : PQ_SENT;
         else if (prb_withdraw && prb_idx_q == n[PQ_W-1:0]) pq_state_q[n*2+:2] <= PQ_FREE;
-        else if (pq_done[n]) pq_state_q[n*2+:2] <= pq_back[n] ? PQ_HOLD : PQ_FREE;
+        else if (pq_done[n]) pq_state_q[n*2+:2] <= (pq_back[n] || pq_keep[n]) ? PQ_HOLD : PQ_FREE;
         else if (pq_hold_dry[n]) pq_state_q[n*2+:2] <= PQ_FREE;
         else if (share_drop && share_idx == n[PQ_W-1:0]) pq_state_q[n*2+:2] <= PQ_FREE;
         else if (adopt_push && dup_idx == n[PQ_W-1:0]) pq_state_q[n*2+:2] <= PQ_WAIT;
@@ -569,6 +640,9 @@ module fl_pfe (
       pq_pipe_q[pq_free_idx] <= cand_set[0];
       sendq_idx_q[sendq_tail_q*PQ_W+:PQ_W] <= pq_free_idx;
     end
+    for (n = 0; n < PQ_DEPTH; n = n + 1) begin
+      if (pq_shift[n] || pq_keep[n]) pq_part_q[n*PART_W+:PART_W] <= claim_to[n*PART_W+:PART_W];
+    end
     if (cand_adopt) pq_part_q[dup_idx*PART_W+:PART_W] <= cand_part_q;
     if (adopt_push) sendq_idx_q[sendq_tail_q*PQ_W+:PQ_W] <= dup_idx;
   end
@@ -579,7 +653,7 @@ module fl_pfe (
 
   // the rest of the set index, and whether a probe allocated, carry nothing here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, cand_set, tag_prb_alloc};
+  wire unused_ok = &{1'b0, cand_set};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -37,7 +37,10 @@ module fl_pfe_chk #(
     sendq_count_q,
     pq_part_q,
     hold_take,
-    hold_idx
+    hold_idx,
+    tag_prb_alloc,
+    pq_claim_q,
+    pq_pipe_q
 );
   `include "fl_params.vh"
 
@@ -91,6 +94,9 @@ module fl_pfe_chk #(
   input logic [PQ_DEPTH*PART_W-1:0] pq_part_q;
   input logic hold_take;
   input logic [PQ_W-1:0] hold_idx;
+  input logic [PIPES-1:0] tag_prb_alloc;
+  input logic [PQ_DEPTH*PARTS-1:0] pq_claim_q;
+  input logic [PQ_DEPTH-1:0] pq_pipe_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -313,6 +319,48 @@ module fl_pfe_chk #(
     assert property (adopt_held_q[e] |-> pq_state_q[e*2+:2] == PQ_WAIT);
   end
 
+  // claims: a line dropped as the duplicate of a queued line of another partition is recorded on
+  // it; a held line passes to a claimer with a token when its own partition has none, and a
+  // probe done without an allocation passes to a claimer and is held
+  for (genvar e = 0; e < PQ_DEPTH; e++) begin : g_claim
+    wire [PART_W-1:0] part = pq_part_q[e*PART_W+:PART_W];
+    wire [PARTS-1:0] others = pq_claim_q[e*PARTS+:PARTS] & ~(PARTS'(1) << part);
+    wire busy = pq_state_q[e*2+:2] != PQ_FREE;
+    wire held = pq_state_q[e*2+:2] == PQ_HOLD;
+    wire sent = pq_state_q[e*2+:2] == PQ_SENT;
+    wire same = cand_valid_q && busy && pq_addr_q[e*LA_W+:LA_W] == cand_addr_q;
+    wire pipe = pq_pipe_q[e];
+    wire done = sent && tag_prb_done[pipe] && tag_prb_addr[pipe*LA_W+:LA_W] == pq_addr_q[e*LA_W+:LA_W];
+    wire kept = done && !tag_prb_retry[pipe] && !tag_prb_alloc[pipe] && (others != '0);
+    wire pass = held && !same && !qos_pf_token[part] && ((others & qos_pf_token) != '0);
+    logic kept_q;
+    logic pass_q;
+    logic [PARTS-1:0] others_q;
+    logic [PART_W-1:0] cand_part_q1;
+    logic claim_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        kept_q <= 1'b0;
+        pass_q <= 1'b0;
+        others_q <= '0;
+        claim_q <= 1'b0;
+        cand_part_q1 <= '0;
+      end else begin
+        kept_q <= kept;
+        pass_q <= pass;
+        others_q <= others;
+        claim_q <= same && part != cand_part_q && !(held || pq_state_q[e*2+:2] == PQ_WAIT);
+        cand_part_q1 <= cand_part_q;
+      end
+    end
+    a_claim_recorded :
+    assert property (claim_q |-> pq_claim_q[e*PARTS+cand_part_q1]);
+    a_claim_kept :
+    assert property (kept_q |-> pq_state_q[e*2+:2] == PQ_HOLD && others_q[pq_part_q[e*PART_W+:PART_W]]);
+    a_claim_pass :
+    assert property (pass_q |-> pq_state_q[e*2+:2] != PQ_FREE && others_q[pq_part_q[e*PART_W+:PART_W]]);
+  end
+
   // held lines of partitions without a token never keep a stream with a token from the queue once
   // nothing else can be sent: one of them leaves in each cycle of need, and never more than one
   // that is not dry
@@ -363,5 +411,8 @@ bind fl_pfe fl_pfe_chk #(
     .sendq_count_q(sendq_count_q),
     .pq_part_q(pq_part_q),
     .hold_take(hold_take),
-    .hold_idx(hold_idx)
+    .hold_idx(hold_idx),
+    .tag_prb_alloc(tag_prb_alloc),
+    .pq_claim_q(pq_claim_q),
+    .pq_pipe_q(pq_pipe_q)
 );

@@ -67,6 +67,14 @@ module tb_pfe;
     errors++;
   endfunction
 
+  // lines recorded for another partition, and lines passed to one
+  int claim_cycles;
+  int claim_passes;
+  always @(posedge clk) begin
+    if (dut.pq_claim_q != '0) claim_cycles++;
+    claim_passes += $countones(dut.pq_shift | dut.pq_keep);
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) begin
@@ -953,6 +961,57 @@ module tb_pfe;
     done_min = 2;
     done_max = 10;
 
+    // a stream of partition 1 takes lines that partition 0 has in flight with its last token; the
+    // stream of partition 0 is pushed out of the table by partition 2's triggers at level 0, which
+    // take no line. Partition 0's probes of lines 2 to 4 come back without a token, and each is then
+    // probed for partition 1, which recorded a claim on it
+    begin
+      automatic longint page_claim = fresh_page();
+      automatic int claims_before = claim_passes;
+      automatic int second[int];
+      all_open();
+      retry_pct = 0;
+      set_level(0, 1);
+      set_level(1, 1);
+      set_level(2, 0);
+      set_tokens(0, 1, 1000000);
+      done_min = 120;
+      done_max = 120;
+      @(negedge clk);
+      trigger(0, page_claim, 0, 0);
+      @(negedge clk);
+      clear_triggers();
+      repeat (12) @(negedge clk);
+      for (int k = 0; k < STREAMS; k++) begin
+        trigger(0, fresh_page(), 10, 2);
+        @(negedge clk);
+      end
+      clear_triggers();
+      @(negedge clk);
+      trigger(1, page_claim, 0, 1);
+      @(negedge clk);
+      clear_triggers();
+      drain();
+      foreach (probes_by_page[page_claim][k]) begin
+        automatic int line = probes_by_page[page_claim][k];
+        second[line] = second.exists(line) ? second[line] + 1 : 1;
+      end
+      $display("claims: %0d lines passed to partition 1, lines 2 to 4 probed %0d, %0d and %0d times",
+               claim_passes - claims_before, second.exists(2) ? second[2] : 0, second.exists(3) ? second[3] : 0,
+               second.exists(4) ? second[4] : 0);
+      if (claim_passes - claims_before != 3) fail("partition 1's claims did not pass three held lines to it");
+      for (int line = 2; line <= 4; line++)
+        if (!second.exists(line) || second[line] != 1)
+          fail($sformatf("line %0d of the claimed page not probed once after it came back", line));
+      set_tokens(0, -1, 1);
+      qos_pf_token[0] = 1'b1;
+      set_level(0, 3);
+      set_level(1, 3);
+      set_level(2, 3);
+      done_min = 2;
+      done_max = 10;
+    end
+
     // random triggers over many streams, with pauses and backpressure; the queue has drained, so
     // no line is dropped for the earlier range any more
     probes_by_page.delete();
@@ -1012,6 +1071,7 @@ module tb_pfe;
 
     $display("cycles %0d probes %0d sent back %0d given up %0d", cycle, probe_count, retry_count,
              given_up);
+    $display("claims recorded in %0d cycles, %0d lines passed to a claimer", claim_cycles, claim_passes);
     if (probe_count < ((STREAMS >= 4) ? 2000 : 300)) fail("too few probes");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
