@@ -80,7 +80,9 @@ module fl_axs (
     msh_free_evt,
     wbb_free_evt,
     msh_rel_part,
+    csr_part_entries,
     axs_quota_wait,
+    axs_mshr_wait,
     axs_misroute_evt
 );
   parameter integer BUILD = 0;
@@ -191,8 +193,13 @@ module fl_axs (
   input wire wbb_free_evt;
   input wire [PART_W-1:0] msh_rel_part;
 
-  // partitions with a line refused on MSHR_MAX and not yet committed
+  // reorder entries and write-data slots per partition, register copy
+  input wire [PARTS*REG_W-1:0] csr_part_entries;
+
+  // partitions with a line refused on MSHR_MAX or WB_MAX and not yet committed, and those with a
+  // line that waits for an mshr of its partition
   output wire [PARTS-1:0] axs_quota_wait;
+  output wire [PARTS-1:0] axs_mshr_wait;
 
   // misrouted burst accepted
   output wire axs_misroute_evt;
@@ -223,9 +230,9 @@ module fl_axs (
 
   assign axs_misroute_evt = misroute_q;
 
-  // wake events are taken a cycle late: they come from late handshakes in fl_wbb, fl_mem and
-  // fl_msh and fan out to every parked entry; an event in the cycle of a refusal then wakes the
-  // parked entry in the next cycle, and tag_*ans_now already covers the cycle before
+  // wake events are taken through a register, because they fan out to every parked entry; the
+  // answer of a refusal is checked against the event in this register, and a parked entry wakes
+  // on it one cycle later
   reg msh_free_q;
   reg wbb_free_q;
   reg [PART_W-1:0] rel_part_q;
@@ -244,20 +251,58 @@ module fl_axs (
 
   // quota wait per partition, registered because it reaches the splitters, the mshr owner and
   // both pipes
+  // the ports have registers of their own, kept apart from the copy that fans out to every slot
+  // and entry here, so that they leave the unit one buffer after the flop
   wire [PARTS-1:0] rob_quota_part;
   wire [PARTS-1:0] wr_quota_part;
+  wire [PARTS-1:0] rob_mshr_part;
+  wire [PARTS-1:0] wr_mshr_part;
   wire [PARTS-1:0] quota_wait_d = rob_quota_part | wr_quota_part;
-  reg  [PARTS-1:0] quota_wait_q;
+  (* keep *) reg [PARTS-1:0] quota_wait_q;
+  (* keep *) reg [PARTS-1:0] quota_port_q;
+  reg  [PARTS-1:0] mshr_port_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quota_wait_q <= {PARTS{1'b0}};
+      quota_port_q <= {PARTS{1'b0}};
+      mshr_port_q  <= {PARTS{1'b0}};
     end else begin
       quota_wait_q <= quota_wait_d;
+      quota_port_q <= quota_wait_d;
+      mshr_port_q  <= rob_mshr_part | wr_mshr_part;
     end
   end
 
-  assign axs_quota_wait = quota_wait_q;
+  assign axs_quota_wait = quota_port_q;
+  assign axs_mshr_wait  = mshr_port_q;
+
+  // entry limits, 0 as 1 and above the entries as all of them
+  localparam integer READS_W = ROB_W + 1;
+  localparam integer WRITES_W = WDB_W + 1;
+  localparam integer READS_FIELD_W = 8;
+  localparam integer WRITES_FIELD_W = 6;
+  localparam integer READS_LSB = 0;
+  localparam integer WRITES_LSB = 16;
+  localparam [READS_FIELD_W-1:0] READS_ALL = ROBS[READS_FIELD_W-1:0];
+  localparam [WRITES_FIELD_W-1:0] WRITES_ALL = WDBS[WRITES_FIELD_W-1:0];
+  localparam [READS_W-1:0] READS_ONE = 1;
+  localparam [WRITES_W-1:0] WRITES_ONE = 1;
+  wire [PARTS*READS_W-1:0] read_limit;
+  wire [PARTS*WRITES_W-1:0] write_limit;
+  genvar g;
+  generate
+    for (g = 0; g < PARTS; g = g + 1) begin : g_limit
+      wire [READS_FIELD_W-1:0] reads = csr_part_entries[g*REG_W+READS_LSB+:READS_FIELD_W];
+      wire [WRITES_FIELD_W-1:0] writes = csr_part_entries[g*REG_W+WRITES_LSB+:WRITES_FIELD_W];
+      assign read_limit[g*READS_W+:READS_W] = (reads == {READS_FIELD_W{1'b0}}) ? READS_ONE :
+          (reads > READS_ALL) ? READS_ALL[READS_W-1:0] : reads[READS_W-1:0];
+      assign write_limit[g*WRITES_W+:WRITES_W] = (writes == {WRITES_FIELD_W{1'b0}}) ? WRITES_ONE :
+          (writes > WRITES_ALL) ? WRITES_ALL[WRITES_W-1:0] : writes[WRITES_W-1:0];
+      wire unused_entries = &{1'b0, csr_part_entries[g*REG_W+READS_LSB+READS_FIELD_W+:WRITES_LSB-READS_FIELD_W],
+          csr_part_entries[g*REG_W+WRITES_LSB+WRITES_FIELD_W+:REG_W-WRITES_LSB-WRITES_FIELD_W]};
+    end
+  endgenerate
 
   // exclusive accesses are performed as normal ones and answered okay
   wire unused_lock = s_arlock ^ s_awlock;
@@ -280,6 +325,7 @@ module fl_axs (
   wire retry_pipe;
   wire [ROB_W-1:0] retry_idx;
   wire retry_fire;
+  wire [PARTS-1:0] rob_full;
 
   fl_axs_rsplit #(
       .BUILD(BUILD),
@@ -313,6 +359,7 @@ module fl_axs (
       .alloc_pipe(alloc_pipe),
       .alloc_held(alloc_held),
       .quota_wait(quota_wait_q),
+      .rob_full(rob_full),
       .retry_valid(retry_valid),
       .retry_addr(retry_addr),
       .retry_part(retry_part),
@@ -357,6 +404,9 @@ module fl_axs (
       .quota_wait(quota_wait_q),
       .quota_wait_next(quota_wait_d),
       .rob_quota_part(rob_quota_part),
+      .rob_mshr_part(rob_mshr_part),
+      .read_limit(read_limit),
+      .rob_full(rob_full),
       .dat_rret_valid(dat_rret_valid),
       .axs_dret_ready(axs_dret_ready),
       .dat_rret_rob(dat_rret_rob),
@@ -425,6 +475,8 @@ module fl_axs (
       .rel_part(rel_part_q),
       .quota_wait(quota_wait_q),
       .wr_quota_part(wr_quota_part),
+      .wr_mshr_part(wr_mshr_part),
+      .write_limit(write_limit),
       .aw_misroute(aw_misroute)
   );
 

@@ -31,6 +31,9 @@ module fl_axs_rob (
     quota_wait,
     quota_wait_next,
     rob_quota_part,
+    rob_mshr_part,
+    read_limit,
+    rob_full,
     dat_rret_valid,
     axs_dret_ready,
     dat_rret_rob,
@@ -99,6 +102,11 @@ module fl_axs_rob (
   input wire [PARTS-1:0] quota_wait;
   input wire [PARTS-1:0] quota_wait_next;
   output reg [PARTS-1:0] rob_quota_part;
+  output reg [PARTS-1:0] rob_mshr_part;
+
+  // entries each partition may hold, and the partitions that hold that many
+  input wire [PARTS*(ROB_W+1)-1:0] read_limit;
+  output wire [PARTS-1:0] rob_full;
 
   input wire dat_rret_valid;
   output wire axs_dret_ready;
@@ -282,8 +290,15 @@ module fl_axs_rob (
   reg [PART_W-1:0] hold_part_q;
   reg hold_block_q;
   wire hold_cancel = hold_valid_q && hold_block_q;
-  wire hold_new_next = retry_pick_en ? (ent_state[retry_pick_idx] == ST_HELD) : hold_new_q;
-  wire [PART_W-1:0] hold_part_next = retry_pick_en ? ent_part[retry_pick_idx] : hold_part_q;
+  wire pick_new = (ent_state[retry_pick_idx] == ST_HELD);
+  wire [PART_W-1:0] pick_part = ent_part[retry_pick_idx];
+  wire hold_new_next = retry_pick_en ? pick_new : hold_new_q;
+  wire [PART_W-1:0] hold_part_next = retry_pick_en ? pick_part : hold_part_q;
+
+  // both outcomes of the block are formed before the pick enable, which comes late from the
+  // pipe's ready, so that it only selects between them
+  wire pick_block = pick_new && quota_wait_next[pick_part];
+  wire keep_block = hold_new_q && quota_wait_next[hold_part_q];
 
   assign retry_pick_en = retry_any && (!hold_valid_q || retry_fire || hold_cancel);
   wire [ADDR_RAM_W-1:0] hold_word = hold_first_q ? addr_ram_rdata : hold_q;
@@ -309,7 +324,7 @@ module fl_axs_rob (
       end
       hold_new_q   <= hold_new_next;
       hold_part_q  <= hold_part_next;
-      hold_block_q <= hold_new_next && quota_wait_next[hold_part_next];
+      hold_block_q <= retry_pick_en ? pick_block : keep_block;
       if (retry_pick_en) begin
         hold_valid_q <= 1'b1;
         hold_first_q <= 1'b1;
@@ -533,17 +548,21 @@ module fl_axs_rob (
 
   // a refusal that already saw its wake event retries at once
   // a refusal on the partition's MSHR_MAX waits for a release of its own partition instead of any
-  // release, and ignores now: the quota was judged at commit, so only a release in the commit
-  // cycle, seen here one cycle later, is missing from it
+  // release, and one on its WB_MAX for a write-back buffer event; both ignore now, because the
+  // room was judged at commit and only the events that reach this register by the answer cycle
+  // can be missing from it
   localparam [WAKE_W-1:0] WAKE_NO_MSHR = ~({{(WAKE_W - 1) {1'b0}}, 1'b1} << WAKE_MSHR);
   wire rel_evt = msh_free_evt;
   reg [PIPES-1:0] ans_retry;
   reg [PIPES-1:0] ans_own_rel;
+  reg [PIPES-1:0] ans_mshr;
   reg [ROBS-1:0] ent_own_rel;
   always @(*) begin
     for (i = 0; i < PIPES; i = i + 1) begin
-      ans_own_rel[i] = rel_evt && (ent_part[tag_rans_rob[i*ROB_W+:ROB_W]] == rel_part);
-      ans_retry[i] = tag_rans_quota[i] ? ans_own_rel[i] :
+      ans_mshr[i] = tag_rans_quota[i] && tag_rans_wake[i*WAKE_W+WAKE_MSHR];
+      ans_own_rel[i] = ans_mshr[i] && rel_evt && (ent_part[tag_rans_rob[i*ROB_W+:ROB_W]] == rel_part);
+      ans_retry[i] = tag_rans_quota[i] ?
+          (ans_own_rel[i] || (|(tag_rans_wake[i*WAKE_W+:WAKE_W] & WAKE_NO_MSHR & wake_evt))) :
           (tag_rans_now[i] || (|(tag_rans_wake[i*WAKE_W+:WAKE_W] & wake_evt)));
     end
     for (i = 0; i < ROBS; i = i + 1) begin
@@ -551,16 +570,55 @@ module fl_axs_rob (
     end
   end
 
-  // marked lines per partition
+  // marked lines per partition, and those waiting for an mshr of their partition
   integer q;
   always @(*) begin
     rob_quota_part = {PARTS{1'b0}};
+    rob_mshr_part  = {PARTS{1'b0}};
     for (q = 0; q < PARTS; q = q + 1) begin
       for (i = 0; i < ROBS; i = i + 1) begin
         if (ent_mark[i] && (ent_part[i] == q[PART_W-1:0])) rob_quota_part[q] = 1'b1;
+        if (ent_mark[i] && ent_pwake[i] && (ent_part[i] == q[PART_W-1:0])) rob_mshr_part[q] = 1'b1;
       end
     end
   end
+
+  // entries held per partition; the full bit is registered from the next count with both
+  // outcomes of the allocation formed first
+  localparam integer CNT_W = ROB_W + 1;
+  reg [PARTS*CNT_W-1:0] rob_count_q;
+  reg [PARTS*CNT_W-1:0] count_kept;
+  reg [PARTS*CNT_W-1:0] count_grown;
+  reg [PARTS-1:0] full_kept;
+  reg [PARTS-1:0] full_grown;
+  reg [PARTS-1:0] rob_full_q;
+  reg [PARTS-1:0] alloc_here;
+  wire [PART_W-1:0] done_part = ent_part[r_idx_q];
+  integer c;
+  always @(*) begin
+    for (c = 0; c < PARTS; c = c + 1) begin
+      count_kept[c*CNT_W+:CNT_W] = rob_count_q[c*CNT_W+:CNT_W] -
+          {{(CNT_W - 1) {1'b0}}, r_done && (done_part == c[PART_W-1:0])};
+      count_grown[c*CNT_W+:CNT_W] = count_kept[c*CNT_W+:CNT_W] + {{(CNT_W - 1) {1'b0}}, 1'b1};
+      full_kept[c] = (count_kept[c*CNT_W+:CNT_W] >= read_limit[c*CNT_W+:CNT_W]);
+      full_grown[c] = (count_grown[c*CNT_W+:CNT_W] >= read_limit[c*CNT_W+:CNT_W]);
+      alloc_here[c] = alloc_fire && (alloc_part == c[PART_W-1:0]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_count_q <= {(PARTS * CNT_W) {1'b0}};
+      rob_full_q  <= {PARTS{1'b0}};
+    end else begin
+      for (c = 0; c < PARTS; c = c + 1) begin
+        rob_count_q[c*CNT_W+:CNT_W] <= alloc_here[c] ? count_grown[c*CNT_W+:CNT_W] : count_kept[c*CNT_W+:CNT_W];
+        rob_full_q[c] <= alloc_here[c] ? full_grown[c] : full_kept[c];
+      end
+    end
+  end
+
+  assign rob_full = rob_full_q;
 
   // entry updates
   integer p;
@@ -614,7 +672,7 @@ module fl_axs_rob (
           end else if (tag_rans_kind[p*2+:2] == RANS_REFUSE) begin
             ent_wake[tag_rans_rob[p*ROB_W+:ROB_W]] <= tag_rans_quota[p] ?
                 (tag_rans_wake[p*WAKE_W+:WAKE_W] & WAKE_NO_MSHR) : tag_rans_wake[p*WAKE_W+:WAKE_W];
-            ent_pwake[tag_rans_rob[p*ROB_W+:ROB_W]] <= tag_rans_quota[p];
+            ent_pwake[tag_rans_rob[p*ROB_W+:ROB_W]] <= ans_mshr[p];
             ent_state[tag_rans_rob[p*ROB_W+:ROB_W]] <= ans_retry[p] ? ST_RETRY : ST_PARK;
             if (tag_rans_quota[p]) begin
               ent_mark[tag_rans_rob[p*ROB_W+:ROB_W]] <= 1'b1;

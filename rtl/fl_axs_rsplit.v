@@ -27,6 +27,7 @@ module fl_axs_rsplit (
     alloc_pipe,
     alloc_held,
     quota_wait,
+    rob_full,
     retry_valid,
     retry_addr,
     retry_part,
@@ -81,6 +82,7 @@ module fl_axs_rsplit (
   output wire alloc_pipe;
   output wire alloc_held;
   input wire [PARTS-1:0] quota_wait;
+  input wire [PARTS-1:0] rob_full;
 
   input wire retry_valid;
   input wire [LA_W-1:0] retry_addr;
@@ -163,6 +165,7 @@ module fl_axs_rsplit (
   wire [SLOTS-1:0] slot_head;
   wire [SLOTS-1:0] slot_err;
   wire [SLOTS-1:0] slot_held;
+  wire [SLOTS-1:0] slot_room;
   wire [SLOTS-1:0] port_cand;
   wire [SLOTS-1:0] port_new;
   genvar g;
@@ -171,7 +174,8 @@ module fl_axs_rsplit (
       assign slot_head[g] = slot_valid[g] && !(|(slot_wait[g] & slot_valid));
       assign slot_err[g]  = (slot_resp[g] != RESP_OKAY);
       assign slot_held[g] = quota_wait[slot_part[g]];
-      assign port_cand[g] = slot_head[g] && !slot_err[g] && rob_free_valid;
+      assign slot_room[g] = rob_free_valid && !rob_full[slot_part[g]];
+      assign port_cand[g] = slot_head[g] && !slot_err[g] && slot_room[g];
       assign port_new[g]  = port_cand[g] && !slot_held[g];
     end
   endgenerate
@@ -182,8 +186,11 @@ module fl_axs_rsplit (
   localparam [1:0] RETRY_EVERY = 2'd3;
   reg [1:0] retry_skip_q;
   wire retry_turn = (retry_skip_q == RETRY_EVERY);
-  // the valid never looks at the pipe's ready, which depends on it
-  wire rd_accept = |(axs_rd_valid & tag_rd_ready);
+  // a line request is taken into the offer registers whenever the second of them is free, so
+  // the pipe's ready only steers the registers
+  wire offer_room;
+  wire offer_new;
+  wire rd_accept = offer_new && offer_room;
   wire retry_can = retry_valid;
   wire retry_go = retry_can && (retry_turn || !(|port_new));
   assign retry_fire = retry_go && rd_accept;
@@ -221,7 +228,7 @@ module fl_axs_rsplit (
   end
 
   wire [SLOTS-1:0] split_req = (port_pick & ({SLOTS{!retry_go}} | slot_held)) |
-      (slot_head & slot_err & {SLOTS{rob_free_valid}});
+      (slot_head & slot_err & slot_room);
   wire [SLOTS-1:0] split_grant;
   wire [SLOT_W-1:0] split_idx;
   wire split_fire;
@@ -293,11 +300,50 @@ module fl_axs_rsplit (
   wire sel_pipe = |(split_grant & slot_pipe);
   wire split_port = split_fire && !sel_err && !sel_held;
 
-  assign axs_rd_valid[0] = retry_go ? !retry_pipe : (split_port && !sel_pipe);
-  assign axs_rd_valid[1] = retry_go ? retry_pipe : (split_port && sel_pipe);
-  assign axs_rd_addr = retry_go ? retry_addr : sel_addr[PA_W-1:OFF_W];
-  assign axs_rd_part = retry_go ? retry_part : sel_part;
-  assign axs_rd_rob = retry_go ? retry_idx : rob_free_idx;
+  assign offer_new = retry_go || split_port;
+  wire new_pipe = retry_go ? retry_pipe : sel_pipe;
+  wire [LA_W-1:0] new_addr = retry_go ? retry_addr : sel_addr[PA_W-1:OFF_W];
+  wire [PART_W-1:0] new_part = retry_go ? retry_part : sel_part;
+  wire [ROB_W-1:0] new_rob = retry_go ? retry_idx : rob_free_idx;
+
+  // offer register toward the pipes and a second register behind it; the second fills only
+  // while the first waits for its pipe
+  localparam integer OFFER_W = 1 + LA_W + PART_W + ROB_W;
+  reg offer_valid_q;
+  reg [OFFER_W-1:0] offer_q;
+  reg spare_valid_q;
+  reg [OFFER_W-1:0] spare_q;
+  wire [OFFER_W-1:0] new_word = {new_pipe, new_part, new_rob, new_addr};
+  wire offer_pipe = offer_q[OFFER_W-1];
+  wire offer_fire = offer_valid_q && tag_rd_ready[offer_pipe];
+  wire offer_move = offer_fire || !offer_valid_q;
+  assign offer_room = !spare_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q <= 1'b0;
+      offer_q <= {OFFER_W{1'b0}};
+      spare_valid_q <= 1'b0;
+      spare_q <= {OFFER_W{1'b0}};
+    end else begin
+      if (rd_accept) begin
+        spare_q <= new_word;
+      end
+      if (offer_move) begin
+        offer_valid_q <= spare_valid_q || rd_accept;
+        offer_q <= spare_valid_q ? spare_q : new_word;
+        spare_valid_q <= 1'b0;
+      end else begin
+        spare_valid_q <= spare_valid_q || rd_accept;
+      end
+    end
+  end
+
+  assign axs_rd_valid[0] = offer_valid_q && !offer_pipe;
+  assign axs_rd_valid[1] = offer_valid_q && offer_pipe;
+  assign axs_rd_addr = offer_q[LA_W-1:0];
+  assign axs_rd_rob = offer_q[LA_W+:ROB_W];
+  assign axs_rd_part = offer_q[LA_W+ROB_W+:PART_W];
 
   assign alloc_fire = split_take;
   assign alloc_id = slot_id[split_idx];

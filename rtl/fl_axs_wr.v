@@ -44,6 +44,8 @@ module fl_axs_wr (
     rel_part,
     quota_wait,
     wr_quota_part,
+    wr_mshr_part,
+    write_limit,
     aw_misroute
 );
   parameter integer BUILD = 0;
@@ -114,6 +116,10 @@ module fl_axs_wr (
   input wire [PART_W-1:0] rel_part;
   input wire [PARTS-1:0] quota_wait;
   output reg [PARTS-1:0] wr_quota_part;
+  output reg [PARTS-1:0] wr_mshr_part;
+
+  // write-data slots each partition may hold
+  input wire [PARTS*(WDB_W+1)-1:0] write_limit;
   output wire aw_misroute;
 
   integer i;
@@ -133,6 +139,7 @@ module fl_axs_wr (
   reg [WDBS-1:0] sl_mark;
   reg [WDBS-1:0] sl_pwake;
   reg [WDBS-1:0] sl_xsucc;
+  reg [WDBS-1:0] sl_early;
   reg [LA_W-1:0] sl_la[0:WDBS-1];
   reg [PART_W-1:0] sl_part[0:WDBS-1];
   reg [BT_W-1:0] sl_bt[0:WDBS-1];
@@ -223,7 +230,7 @@ module fl_axs_wr (
     sl_pick_idx = {WDB_W{1'b0}};
     sl_pick_any = 1'b0;
     for (i = 0; i < WDBS; i = i + 1) begin
-      sl_free[i] = !sl_valid[i] && !(sl_pre_valid_q && (sl_pre_idx_q == i[WDB_W-1:0]));
+      sl_free[i] = !sl_valid[i] && !pend[i] && !(sl_pre_valid_q && (sl_pre_idx_q == i[WDB_W-1:0]));
     end
     for (i = WDBS - 1; i >= 0; i = i - 1) begin
       if (sl_free[i]) begin
@@ -231,14 +238,13 @@ module fl_axs_wr (
         sl_pick_any = 1'b1;
       end
     end
-    for (i = WDBS - 1; i >= 0; i = i - 1) begin
-      if (sl_free[i] && !pend[i]) begin
-        sl_pick_idx = i[WDB_W-1:0];
-      end
-    end
   end
 
-  assign s_wready = port_ready && awq_head && (head_err || sl_pre_valid_q);
+  // a partition that holds its WRITES slots stops w at its next line; the slot of a merged write
+  // stays its own until the merge completes, so no other write waits for that completion
+  wire [PART_W-1:0] head_part = awq_part[awq_rd_q];
+  reg [PARTS-1:0] wr_full_q;
+  assign s_wready = port_ready && awq_head && (head_err || (sl_pre_valid_q && !wr_full_q[head_part]));
   wire w_fire = s_wvalid && s_wready;
   wire mk_fire = w_fire && w_run_end && !head_err;
   wire [WDB_W-1:0] mk_slot = sl_pre_idx_q;
@@ -276,7 +282,7 @@ module fl_axs_wr (
   reg [ WDBS-1:0] line_hit;
   reg [WDB_W-1:0] line_idx;
   reg [ WDBS-1:0] line_xpart;
-  wire [PART_W-1:0] mk_part = awq_part[awq_rd_q];
+  wire [PART_W-1:0] mk_part = head_part;
   always @(*) begin
     commit_now = {WDBS{1'b0}};
     for (p = 0; p < PIPES; p = p + 1) begin
@@ -318,22 +324,27 @@ module fl_axs_wr (
   endgenerate
 
   // write line issue
-  // a partial write not sent before is held while its partition waits on its MSHR_MAX; a
-  // full-line write never allocates an mshr, and a write with a younger write of another
-  // partition to its line behind it goes, so that the other partition is not held too
+  // a write not sent before is held while its partition waits on a quota; a write made before
+  // the wait with a younger write of another partition to its line behind it goes, so that the
+  // other partition is not held
   reg [WDBS-1:0] iss_req;
   reg [WDBS-1:0] sl_held;
+  reg offer_valid_q;
+  reg [WDB_W-1:0] offer_idx_q;
+  reg [WDBS-1:0] offer_onehot;
   always @(*) begin
+    offer_onehot = {WDBS{1'b0}};
+    offer_onehot[offer_idx_q] = offer_valid_q;
     for (i = 0; i < WDBS; i = i + 1) begin
-      sl_held[i] = quota_wait[sl_part[i]] && !sl_sent[i] && !sl_full[i] && !sl_xsucc[i];
-      iss_req[i] = sl_valid[i] && (sl_state[i] == ST_ISSUE) && !sl_predv[i] && !pend[i] && !sl_held[i];
+      sl_held[i] = quota_wait[sl_part[i]] && !sl_sent[i] && !(sl_xsucc[i] && sl_early[i]);
+      iss_req[i] = sl_valid[i] && (sl_state[i] == ST_ISSUE) && !sl_predv[i] && !pend[i] && !sl_held[i] &&
+          !offer_onehot[i];
     end
   end
 
   wire [WDBS-1:0] iss_grant;
   wire [WDB_W-1:0] iss_idx;
   wire iss_valid;
-  wire iss_fire;
 
   fl_axs_arb #(
       .N(WDBS)
@@ -341,7 +352,7 @@ module fl_axs_wr (
       .clk(clk),
       .rst_n(rst_n),
       .req(iss_req),
-      .advance(iss_fire),
+      .advance(iss_valid),
       .grant(iss_grant),
       .grant_idx(iss_idx),
       .any(iss_valid)
@@ -350,14 +361,40 @@ module fl_axs_wr (
   // the beat count of the aw marks the last beat, so wlast is not needed
   wire unused_wr = ^{aw_last[PAGE_W-1:0], iss_grant, mk_set[SET_W-1:1], s_wlast, s_awuser};
 
-  // the valid never looks at the pipe's ready, which depends on it
-  assign axs_wr_valid[0] = iss_valid && !sl_pipe[iss_idx];
-  assign axs_wr_valid[1] = iss_valid && sl_pipe[iss_idx];
-  assign iss_fire = |(axs_wr_valid & tag_wr_ready);
-  assign axs_wr_addr = sl_la[iss_idx];
-  assign axs_wr_part = sl_part[iss_idx];
-  assign axs_wr_wdb = iss_idx;
-  assign axs_wr_full = sl_full[iss_idx];
+  // offer register toward the pipes; an offer that its pipe does not take gives way to the next
+  // pick, so a pipe that waits long does not hold the writes of the other pipe
+  reg offer_pipe_q;
+  reg offer_full_q;
+  reg [LA_W-1:0] offer_la_q;
+  reg [PART_W-1:0] offer_part_q;
+  wire iss_fire = offer_valid_q && tag_wr_ready[offer_pipe_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q <= 1'b0;
+      offer_idx_q <= {WDB_W{1'b0}};
+      offer_pipe_q <= 1'b0;
+      offer_full_q <= 1'b0;
+      offer_la_q <= {LA_W{1'b0}};
+      offer_part_q <= {PART_W{1'b0}};
+    end else begin
+      offer_valid_q <= iss_valid || (offer_valid_q && !iss_fire);
+      if (iss_valid) begin
+        offer_idx_q  <= iss_idx;
+        offer_pipe_q <= sl_pipe[iss_idx];
+        offer_full_q <= sl_full[iss_idx];
+        offer_la_q   <= sl_la[iss_idx];
+        offer_part_q <= sl_part[iss_idx];
+      end
+    end
+  end
+
+  assign axs_wr_valid[0] = offer_valid_q && !offer_pipe_q;
+  assign axs_wr_valid[1] = offer_valid_q && offer_pipe_q;
+  assign axs_wr_addr = offer_la_q;
+  assign axs_wr_part = offer_part_q;
+  assign axs_wr_wdb = offer_idx_q;
+  assign axs_wr_full = offer_full_q;
 
   // completions per burst this cycle
   reg [(PIPES+1)*BT_W-1:0] done_bt;
@@ -453,17 +490,20 @@ module fl_axs_wr (
   end
 
   // write lines
-  // a refusal on the partition's MSHR_MAX waits for a release of its own partition, as in the
-  // reorder buffer
+  // a refusal on the partition's MSHR_MAX waits for a release of its own partition, and one on
+  // its WB_MAX for a write-back buffer event, as in the reorder buffer
   localparam [WAKE_W-1:0] WAKE_NO_MSHR = ~({{(WAKE_W - 1) {1'b0}}, 1'b1} << WAKE_MSHR);
   wire rel_evt = msh_free_evt;
   reg [PIPES-1:0] ans_retry;
   reg [PIPES-1:0] ans_own_rel;
+  reg [PIPES-1:0] ans_mshr;
   reg [WDBS-1:0] sl_own_rel;
   always @(*) begin
     for (p = 0; p < PIPES; p = p + 1) begin
-      ans_own_rel[p] = rel_evt && (sl_part[tag_wans_wdb[p*WDB_W+:WDB_W]] == rel_part);
-      ans_retry[p] = tag_wans_quota[p] ? ans_own_rel[p] :
+      ans_mshr[p] = tag_wans_quota[p] && tag_wans_wake[p*WAKE_W+WAKE_MSHR];
+      ans_own_rel[p] = ans_mshr[p] && rel_evt && (sl_part[tag_wans_wdb[p*WDB_W+:WDB_W]] == rel_part);
+      ans_retry[p] = tag_wans_quota[p] ?
+          (ans_own_rel[p] || (|(tag_wans_wake[p*WAKE_W+:WAKE_W] & WAKE_NO_MSHR & wake_evt))) :
           (tag_wans_now[p] || (|(tag_wans_wake[p*WAKE_W+:WAKE_W] & wake_evt)));
     end
     for (i = 0; i < WDBS; i = i + 1) begin
@@ -471,13 +511,45 @@ module fl_axs_wr (
     end
   end
 
-  // marked lines per partition
+  // marked lines per partition, and those waiting for an mshr of their partition
   integer q;
   always @(*) begin
     wr_quota_part = {PARTS{1'b0}};
+    wr_mshr_part  = {PARTS{1'b0}};
     for (q = 0; q < PARTS; q = q + 1) begin
       for (i = 0; i < WDBS; i = i + 1) begin
         if (sl_mark[i] && (sl_part[i] == q[PART_W-1:0])) wr_quota_part[q] = 1'b1;
+        if (sl_mark[i] && sl_pwake[i] && (sl_part[i] == q[PART_W-1:0])) wr_mshr_part[q] = 1'b1;
+      end
+    end
+  end
+
+  // slots held per partition, a merged write's slot until its completion; the full bit is
+  // registered from the next count
+  localparam integer CNT_W = WDB_W + 1;
+  reg [PARTS*CNT_W-1:0] wr_count_q;
+  reg [PARTS*CNT_W-1:0] count_next;
+  integer c;
+  always @(*) begin
+    for (c = 0; c < PARTS; c = c + 1) begin
+      count_next[c*CNT_W+:CNT_W] = wr_count_q[c*CNT_W+:CNT_W] +
+          {{(CNT_W - 1) {1'b0}}, mk_fire && (mk_part == c[PART_W-1:0])} -
+          {{(CNT_W - 1) {1'b0}}, msh_wdone_valid && (sl_part[msh_wdone_wdb] == c[PART_W-1:0])};
+      for (p = 0; p < PIPES; p = p + 1) begin
+        count_next[c*CNT_W+:CNT_W] = count_next[c*CNT_W+:CNT_W] - {{(CNT_W - 1) {1'b0}},
+            done_valid[p] && (sl_part[tag_wans_wdb[p*WDB_W+:WDB_W]] == c[PART_W-1:0])};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_count_q <= {(PARTS * CNT_W) {1'b0}};
+      wr_full_q  <= {PARTS{1'b0}};
+    end else begin
+      wr_count_q <= count_next;
+      for (c = 0; c < PARTS; c = c + 1) begin
+        wr_full_q[c] <= (count_next[c*CNT_W+:CNT_W] >= write_limit[c*CNT_W+:CNT_W]);
       end
     end
   end
@@ -493,6 +565,7 @@ module fl_axs_wr (
       sl_mark <= {WDBS{1'b0}};
       sl_pwake <= {WDBS{1'b0}};
       sl_xsucc <= {WDBS{1'b0}};
+      sl_early <= {WDBS{1'b0}};
       pend <= {WDBS{1'b0}};
       sl_pre_valid_q <= 1'b0;
       sl_pre_idx_q <= {WDB_W{1'b0}};
@@ -515,6 +588,9 @@ module fl_axs_wr (
         if ((sl_state[i] == ST_PARK) && ((|(sl_wake[i] & wake_evt)) || sl_own_rel[i])) begin
           sl_state[i] <= ST_ISSUE;
         end
+        if (!quota_wait[sl_part[i]]) begin
+          sl_early[i] <= 1'b1;
+        end
         if (commit_now[i]) begin
           sl_valid[i] <= 1'b0;
           sl_tail[i]  <= 1'b0;
@@ -527,8 +603,8 @@ module fl_axs_wr (
       end
 
       if (iss_fire) begin
-        sl_state[iss_idx] <= ST_WAIT;
-        sl_sent[iss_idx]  <= 1'b1;
+        sl_state[offer_idx_q] <= ST_WAIT;
+        sl_sent[offer_idx_q]  <= 1'b1;
       end
 
       for (p = 0; p < PIPES; p = p + 1) begin
@@ -539,7 +615,7 @@ module fl_axs_wr (
           end else if (tag_wans_kind[p*2+:2] == WANS_REFUSE) begin
             sl_wake[tag_wans_wdb[p*WDB_W+:WDB_W]] <= tag_wans_quota[p] ?
                 (tag_wans_wake[p*WAKE_W+:WAKE_W] & WAKE_NO_MSHR) : tag_wans_wake[p*WAKE_W+:WAKE_W];
-            sl_pwake[tag_wans_wdb[p*WDB_W+:WDB_W]] <= tag_wans_quota[p];
+            sl_pwake[tag_wans_wdb[p*WDB_W+:WDB_W]] <= ans_mshr[p];
             sl_state[tag_wans_wdb[p*WDB_W+:WDB_W]] <= ans_retry[p] ? ST_ISSUE : ST_PARK;
             if (tag_wans_quota[p]) begin
               sl_mark[tag_wans_wdb[p*WDB_W+:WDB_W]] <= 1'b1;
@@ -563,6 +639,7 @@ module fl_axs_wr (
         sl_tail[mk_slot] <= 1'b1;
         sl_sent[mk_slot] <= 1'b0;
         sl_pwake[mk_slot] <= 1'b0;
+        sl_early[mk_slot] <= !quota_wait[mk_part];
         sl_pred[mk_slot] <= line_idx;
         sl_predv[mk_slot] <= |line_hit;
         if (|line_hit) begin

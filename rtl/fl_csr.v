@@ -16,6 +16,7 @@ module fl_csr (
     csr_part_pf_reuse,
     csr_part_pf_acc,
     csr_part_wb_max,
+    csr_part_entries,
     csr_scrub_cfg,
     csr_drain_cfg,
     csr_lfsr_seed,
@@ -98,6 +99,7 @@ module fl_csr (
   output wire [PARTS*REG_W-1:0] csr_part_pf_reuse;
   output wire [PARTS*REG_W-1:0] csr_part_pf_acc;
   output wire [PARTS*REG_W-1:0] csr_part_wb_max;
+  output wire [PARTS*REG_W-1:0] csr_part_entries;
 
   // global registers
   output wire [REG_W-1:0] csr_scrub_cfg;
@@ -177,6 +179,9 @@ module fl_csr (
   localparam [REG_W-1:0] PART_MSHR_MAX_RESET = MSHRS[REG_W-1:0];
   localparam integer WB_MAX_INT = WBBS + MWRS;
   localparam [REG_W-1:0] PART_WB_MAX_RESET = WB_MAX_INT[REG_W-1:0];
+  localparam [REG_W-1:0] PART_ENTRIES_MASK = FL_PART_ENTRIES_READS_MASK | FL_PART_ENTRIES_WRITES_MASK;
+  localparam [REG_W-1:0] PART_ENTRIES_RESET = (ROBS << FL_PART_ENTRIES_READS_SHIFT) |
+      (WDBS << FL_PART_ENTRIES_WRITES_SHIFT);
   localparam [REG_W-1:0] PART_PF_TOKENS_MASK = FL_PART_PF_TOKENS_N_MASK | FL_PART_PF_TOKENS_P_MASK;
   localparam [REG_W-1:0] PART_RETAIN_MASK = FL_PART_RETAIN_QUOTA_MASK | FL_PART_RETAIN_MODE_MASK;
   localparam [REG_W-1:0] PART_PF_MASK = FL_PART_PF_POLICY_MASK | FL_PART_PF_LEVEL_MASK | FL_PART_PF_NEAR_MASK;
@@ -236,6 +241,7 @@ module fl_csr (
   reg [PARTS*REG_W-1:0] csr_pf_reuse_q;
   reg [PARTS*REG_W-1:0] csr_pf_acc_q;
   reg [PARTS*REG_W-1:0] csr_wb_max_q;
+  reg [PARTS*REG_W-1:0] csr_entries_q;
   reg csr_mnt_start_q;
   reg csr_lfsr_load_q;
   reg csr_done_prev_q;
@@ -303,6 +309,7 @@ module fl_csr (
         FL_PART_PF_REUSE[7:0]: csr_rdata = csr_pf_reuse_q[csr_pidx_sel*REG_W+:REG_W];
         FL_PART_PF_ACC[7:0]: csr_rdata = csr_pf_acc_q[csr_pidx_sel*REG_W+:REG_W];
         FL_PART_WB_MAX[7:0]: csr_rdata = csr_wb_max_q[csr_pidx_sel*REG_W+:REG_W];
+        FL_PART_ENTRIES[7:0]: csr_rdata = csr_entries_q[csr_pidx_sel*REG_W+:REG_W];
         default: csr_hit = 1'b0;
       endcase
     end else if (csr_in_slice_regs) begin
@@ -429,6 +436,7 @@ module fl_csr (
         csr_pf_reuse_q[p*REG_W+:REG_W] <= FL_PART_PF_REUSE_RESET;
         csr_pf_acc_q[p*REG_W+:REG_W] <= FL_PART_PF_ACC_RESET;
         csr_wb_max_q[p*REG_W+:REG_W] <= PART_WB_MAX_RESET;
+        csr_entries_q[p*REG_W+:REG_W] <= PART_ENTRIES_RESET;
       end
     end else if (csr_wr && csr_in_part) begin
       for (p = 0; p < PARTS; p = p + 1) begin
@@ -463,6 +471,10 @@ module fl_csr (
             FL_PART_WB_MAX[7:0]:
             csr_wb_max_q[p*REG_W+:REG_W] <= merge(
                 csr_wb_max_q[p*REG_W+:REG_W], top_reg_wdata, csr_strb_mask, FL_PART_WB_MAX_MAX_MASK
+            );
+            FL_PART_ENTRIES[7:0]:
+            csr_entries_q[p*REG_W+:REG_W] <= merge(
+                csr_entries_q[p*REG_W+:REG_W], top_reg_wdata, csr_strb_mask, PART_ENTRIES_MASK
             );
             default: begin
             end
@@ -576,6 +588,7 @@ module fl_csr (
   assign csr_part_pf_reuse = csr_pf_reuse_q;
   assign csr_part_pf_acc = csr_pf_acc_q;
   assign csr_part_wb_max = csr_wb_max_q;
+  assign csr_part_entries = csr_entries_q;
   assign csr_scrub_cfg = csr_scrub_q;
   assign csr_drain_cfg = csr_drain_q;
   assign csr_lfsr_seed = csr_lfsr_seed_q;

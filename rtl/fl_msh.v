@@ -34,6 +34,7 @@ module fl_msh (
     qos_mshr_room,
     qos_pf_room,
     axs_quota_wait,
+    axs_mshr_wait,
     msh_free_cnt,
     msh_free_evt,
     msh_alloc_evt,
@@ -125,6 +126,7 @@ module fl_msh (
   input wire [PARTS*2-1:0] qos_mshr_room;
   input wire [PARTS*2-1:0] qos_pf_room;
   input wire [PARTS-1:0] axs_quota_wait;
+  input wire [PARTS-1:0] axs_mshr_wait;
 
   // pool state and events
   output wire [MSHR_CNT_W-1:0] msh_free_cnt;
@@ -277,6 +279,7 @@ module fl_msh (
       .qos_mshr_room(qos_mshr_room),
       .qos_pf_room(qos_pf_room),
       .axs_quota_wait(axs_quota_wait),
+      .axs_mshr_wait(axs_mshr_wait),
       .msh_free_cnt(msh_free_cnt),
       .mq_used_pipe(mq_used_pipe),
       .go_alloc(go_alloc),

@@ -32,6 +32,7 @@ module fl_msh_ent (
     qos_mshr_room,
     qos_pf_room,
     axs_quota_wait,
+    axs_mshr_wait,
     msh_free_cnt,
     mq_used_pipe,
     go_alloc,
@@ -130,6 +131,7 @@ module fl_msh_ent (
   input wire [PARTS*2-1:0] qos_mshr_room;
   input wire [PARTS*2-1:0] qos_pf_room;
   input wire [PARTS-1:0] axs_quota_wait;
+  input wire [PARTS-1:0] axs_mshr_wait;
   output wire [MSHR_CNT_W-1:0] msh_free_cnt;
   input wire [MQ_CNT_W+1:0] mq_used_pipe;
 
@@ -460,7 +462,7 @@ module fl_msh_ent (
 
   always @(*) begin
     for (e = 0; e < MSHRS; e = e + 1) begin
-      promote_hit[e] = ent_live_q[e] & ent_pf_q[e] & axs_quota_wait[ent_part_q[e]];
+      promote_hit[e] = ent_live_q[e] & ent_pf_q[e] & axs_mshr_wait[ent_part_q[e]];
     end
     for (p = 0; p < PIPES; p = p + 1) begin
       for (e = 0; e < MSHRS; e = e + 1) begin

@@ -199,6 +199,7 @@ module fl_slice (
   wire [PIPES-1:0] tag_wans_now;
   wire [PIPES-1:0] tag_wans_quota;
   wire [PARTS-1:0] axs_quota_wait;
+  wire [PARTS-1:0] axs_mshr_wait;
   wire dat_rret_valid;
   wire axs_dret_ready;
   wire [ROB_W-1:0] dat_rret_rob;
@@ -426,6 +427,7 @@ module fl_slice (
   wire [PARTS*REG_W-1:0] csr_part_retain;
   wire [PARTS*REG_W-1:0] csr_part_pf;
   wire [PARTS*REG_W-1:0] csr_part_wb_max;
+  wire [PARTS*REG_W-1:0] csr_part_entries;
   wire [REG_W-1:0] csr_lfsr_seed;
   wire csr_lfsr_load;
   wire [PARTS-1:0] qos_pf_token;
@@ -572,7 +574,9 @@ module fl_slice (
       .msh_free_evt(msh_free_evt),
       .wbb_free_evt(wake_wbb_evt),
       .msh_rel_part(msh_rel_part),
+      .csr_part_entries(csr_part_entries),
       .axs_quota_wait(axs_quota_wait),
+      .axs_mshr_wait(axs_mshr_wait),
       .axs_misroute_evt(axs_misroute_evt)
   );
 
@@ -844,6 +848,7 @@ module fl_slice (
       .qos_mshr_room(qos_mshr_room),
       .qos_pf_room(qos_pf_room),
       .axs_quota_wait(axs_quota_wait),
+      .axs_mshr_wait(axs_mshr_wait),
       .msh_free_cnt(msh_free_cnt),
       .msh_free_evt(msh_free_evt),
       .msh_alloc_evt(msh_alloc_evt),
@@ -1172,6 +1177,7 @@ module fl_slice (
       .csr_part_pf_reuse(csr_part_pf_reuse),
       .csr_part_pf_acc(csr_part_pf_acc),
       .csr_part_wb_max(csr_part_wb_max),
+      .csr_part_entries(csr_part_entries),
       .csr_scrub_cfg(csr_scrub_cfg),
       .csr_drain_cfg(csr_drain_cfg),
       .csr_lfsr_seed(csr_lfsr_seed),

@@ -581,8 +581,10 @@ module fl_tag_s5 (
       {tag_b_soft | (tag_pool_refuse & tag_b_pool), tag_m_soft | (tag_pool_refuse & tag_m_pool)};
   wire tag_refused_out = tag_refuse_s5 | tag_refuse_now;
 
-  // a demand line refused on its partition's MSHR_MAX is marked in the slave
-  wire tag_quota_out = tag_refuse_now & ~tag_refuse_s5 & tag_m_part;
+  // a demand line refused on its partition's MSHR_MAX or WB_MAX is marked in the slave, which
+  // tells the two by the wake class
+  wire tag_b_part = tag_b_soft & (wbb_bcmd_nak == NAK_PART);
+  wire tag_quota_out = tag_refuse_now & ~tag_refuse_s5 & (tag_m_part | tag_b_part);
 
   assign tag_leave_s5 = tag_all_ok | tag_refuse_now | tag_drop_now;
 

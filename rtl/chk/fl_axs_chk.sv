@@ -69,11 +69,23 @@ module fl_axs_chk #(
     input logic rd_new,
     input logic rd_held_sent,
     input logic hold_cancel,
-    input logic wr_first,
     input logic [PART_BITS-1:0] rob_alloc_part,
     input logic [PART_BITS-1:0] wr_make_part,
     input logic [255:0] rob_mark,
-    input logic [WDB_N-1:0] wr_mark
+    input logic [WDB_N-1:0] wr_mark,
+    input logic [255:0] rob_pwake,
+    input logic [WDB_N-1:0] wr_pwake,
+    input logic [PART_N-1:0] mshr_wait,
+    input logic rd_take,
+    input logic [PART_BITS-1:0] rd_take_part,
+    input logic wr_load,
+    input logic [7:0] wr_load_wdb,
+    input logic wr_load_first,
+    input logic [PART_N*32-1:0] entries,
+    input logic [511:0] rob_held,
+    input logic [511:0] wr_held,
+    input logic [3:0] tag_rans_wake,
+    input logic [3:0] tag_wans_wake
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -236,22 +248,140 @@ module fl_axs_chk #(
   a_quota_wait_reg :
   assert property (@(posedge clk) disable iff (!rst_n) quota_wait == $past(marked));
 
-  // no new line of a waiting partition enters a pipe; a full-line write needs no mshr, and a
-  // write with a younger write of another partition to its line waiting on it may go
+  // lines that wait for an mshr of their own partition, for the promotion of its prefetches
+  logic [PARTS-1:0] marked_mshr;
+  always_comb begin
+    marked_mshr = '0;
+    for (int i = 0; i < ROBS; i++) if (rob_mark[i] && rob_pwake[i]) marked_mshr[rob_pt[i]] = 1'b1;
+    for (int i = 0; i < WDBS; i++) if (wr_mark[i] && wr_pwake[i]) marked_mshr[wr_pt[i]] = 1'b1;
+  end
+  a_mshr_wait_reg :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_wait == $past(marked_mshr));
+
+  // no new line of a waiting partition is taken toward a pipe; a write made before the wait with
+  // a younger write of another partition to its line waiting on it may go
+  logic [WDBS-1:0] wr_early;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_early <= '0;
+    end else begin
+      for (int j = 0; j < WDBS; j++) begin
+        if (wr_make && j == int'(wr_make_slot[WDB_W-1:0])) wr_early[j] <= !quota_wait[wr_make_part];
+        else if (!quota_wait[wr_pt[j]]) wr_early[j] <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     for (int j = 0; j < WDBS; j++) begin
-      wr_other_behind[j] = wr_open[j] && j != int'(axs_wr_wdb[WDB_W-1:0]) &&
-          wr_la[j] == axs_wr_addr[LA_W-1:0] && wr_pt[j] != axs_wr_part;
+      wr_other_behind[j] = wr_open[j] && j != int'(wr_load_wdb[WDB_W-1:0]) &&
+          wr_la[j] == wr_la[wr_load_wdb[WDB_W-1:0]] && wr_pt[j] != wr_pt[wr_load_wdb[WDB_W-1:0]] &&
+          wr_seq[j] > wr_seq[wr_load_wdb[WDB_W-1:0]];
     end
   end
 
   a_hold_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (|(axs_rd_valid & tag_rd_ready)) && rd_new |-> !quota_wait[axs_rd_part]);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_take && rd_new |-> !quota_wait[rd_take_part]);
   a_hold_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|(axs_wr_valid & tag_wr_ready)) && wr_first && !axs_wr_full |->
-      !quota_wait[axs_wr_part] || (|wr_other_behind));
+      wr_load && wr_load_first |->
+      !quota_wait[wr_pt[wr_load_wdb[WDB_W-1:0]]] || ((|wr_other_behind) && wr_early[wr_load_wdb[WDB_W-1:0]]));
+
+  // entries and slots held per partition, against the design's counts and the limits of ENTRIES,
+  // 0 as 1 and above the entries as all of them; a lowered limit releases nothing, so an
+  // allocation is checked against the largest limit of the last four cycles
+  int reads_held[PARTS];
+  int writes_held[PARTS];
+  int reads_limit[PARTS];
+  int writes_limit[PARTS];
+  int reads_limit_h[PARTS][4];
+  int writes_limit_h[PARTS][4];
+  always_comb begin
+    for (int q = 0; q < PARTS; q++) begin
+      reads_held[q] = 0;
+      writes_held[q] = 0;
+      reads_limit[q] = int'(entries[q*32+:8]);
+      writes_limit[q] = int'(entries[q*32+16+:6]);
+      if (reads_limit[q] == 0) reads_limit[q] = 1;
+      if (reads_limit[q] > ROBS) reads_limit[q] = ROBS;
+      if (writes_limit[q] == 0) writes_limit[q] = 1;
+      if (writes_limit[q] > WDBS) writes_limit[q] = WDBS;
+    end
+    for (int i = 0; i < ROBS; i++) if (rob_valid[i]) reads_held[rob_pt[i]]++;
+    for (int i = 0; i < WDBS; i++) if (wr_open[i] || wr_pend[i]) writes_held[wr_pt[i]]++;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < PARTS; q++) begin
+      for (int k = 3; k > 0; k--) begin
+        reads_limit_h[q][k] <= reads_limit_h[q][k-1];
+        writes_limit_h[q][k] <= writes_limit_h[q][k-1];
+      end
+      reads_limit_h[q][0] <= reads_limit[q];
+      writes_limit_h[q][0] <= writes_limit[q];
+    end
+  end
+
+  function automatic int recent_max(int now_value, int past[4]);
+    int m = now_value;
+    for (int k = 0; k < 4; k++) if (past[k] > m) m = past[k];
+    return m;
+  endfunction
+
+  for (genvar q = 0; q < PART_N; q++) begin : g_held
+    a_rob_held :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(rob_held[q*(ROB_W+1)+:ROB_W+1]) == reads_held[q]);
+    a_wr_held :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(wr_held[q*(WDB_W+1)+:WDB_W+1]) == writes_held[q]);
+  end
+  a_rob_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_alloc |-> reads_held[rob_alloc_part] < recent_max(reads_limit[rob_alloc_part], reads_limit_h[rob_alloc_part]));
+  a_wr_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_make |-> writes_held[wr_make_part] < recent_max(writes_limit[wr_make_part], writes_limit_h[wr_make_part]));
+
+  // while a partition waits, at most as many of its lines commit as it held entries and slots
+  // when the wait began, whichever quota marked them
+  int wait_commits[PARTS];
+  int wait_room[PARTS];
+  logic [PARTS-1:0] waiting_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+      for (int q = 0; q < PARTS; q++) begin
+        wait_commits[q] <= 0;
+        wait_room[q] <= 0;
+      end
+    end else begin
+      waiting_q <= quota_wait;
+      for (int q = 0; q < PARTS; q++) begin
+        int n;
+        n = 0;
+        for (int p = 0; p < PIPES; p++) begin
+          if (tag_rans_valid[p] && tag_rans_kind[p*2+:2] != RANS_REFUSE &&
+              rob_pt[tag_rans_rob[p*ROB_W+:ROB_W]] == q)
+            n++;
+          if (tag_wans_valid[p] && tag_wans_kind[p*2+:2] != WANS_REFUSE &&
+              wr_pt[tag_wans_wdb[p*WDB_W+:WDB_W]] == q)
+            n++;
+        end
+        if (!quota_wait[q]) begin
+          wait_commits[q] <= 0;
+        end else if (!waiting_q[q]) begin
+          wait_commits[q] <= n;
+          wait_room[q] <= reads_held[q] + writes_held[q];
+        end else begin
+          wait_commits[q] <= wait_commits[q] + n;
+        end
+      end
+    end
+  end
+
+  for (genvar q = 0; q < PART_N; q++) begin : g_wait
+    a_wait_commit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) waiting_q[q] |-> wait_commits[q] <= wait_room[q]);
+  end
 
   // a mark is set only by a refusal on the quota, cleared only by a commit, and kept only by a
   // live line
@@ -306,9 +436,19 @@ module fl_axs_chk #(
   c_quota_wait_ended :
   cover property (@(posedge clk) disable iff (!rst_n) (|quota_wait) ##1 (quota_wait == '0));
   c_held_read_sent :
-  cover property (@(posedge clk) disable iff (!rst_n) (|(axs_rd_valid & tag_rd_ready)) && rd_held_sent);
+  cover property (@(posedge clk) disable iff (!rst_n) rd_take && rd_held_sent);
   c_held_read_put_back :
   cover property (@(posedge clk) disable iff (!rst_n) hold_cancel);
+  // a mark made by WB_MAX, and a write made before a wait that goes for another partition's write
+  c_wb_mark :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (tag_rans_valid[0] && tag_rans_quota[0] && !tag_rans_wake[WAKE_MSHR]) ||
+      (tag_wans_valid[0] && tag_wans_quota[0] && !tag_wans_wake[WAKE_MSHR]) ||
+      (tag_rans_valid[1] && tag_rans_quota[1] && !tag_rans_wake[WAKE_W+WAKE_MSHR]) ||
+      (tag_wans_valid[1] && tag_wans_quota[1] && !tag_wans_wake[WAKE_W+WAKE_MSHR]));
+  c_early_write_goes :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wr_load && wr_load_first && quota_wait[wr_pt[wr_load_wdb[WDB_W-1:0]]]);
 
 endmodule
 
@@ -383,7 +523,19 @@ bind fl_axs fl_axs_chk #(
     .rd_new(!u_rsplit.retry_go || u_rob.hold_new_q),
     .rd_held_sent(u_rsplit.retry_go && u_rob.hold_new_q),
     .hold_cancel(u_rob.hold_cancel),
-    .wr_first(!u_wr.sl_sent[axs_wr_wdb]),
+    .rob_pwake(256'(u_rob.ent_pwake)),
+    .wr_pwake(u_wr.sl_pwake),
+    .mshr_wait(axs_mshr_wait),
+    .rd_take(u_rsplit.rd_accept),
+    .rd_take_part(u_rsplit.new_part),
+    .wr_load(u_wr.iss_valid),
+    .wr_load_wdb(8'(u_wr.iss_idx)),
+    .wr_load_first(!u_wr.sl_sent[u_wr.iss_idx]),
+    .entries(csr_part_entries),
+    .rob_held(512'(u_rob.rob_count_q)),
+    .wr_held(512'(u_wr.wr_count_q)),
+    .tag_rans_wake(tag_rans_wake),
+    .tag_wans_wake(tag_wans_wake),
     .rob_alloc_part(u_rob.alloc_part),
     .wr_make_part(u_wr.mk_part),
     .rob_mark(256'(u_rob.ent_mark)),

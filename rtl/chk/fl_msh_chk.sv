@@ -54,6 +54,7 @@ module fl_msh_chk #(
     mq_count,
     tag_mcmd_part,
     axs_quota_wait,
+    axs_mshr_wait,
     ent_pf_q,
     ent_boost_q,
     ent_part_q
@@ -116,6 +117,7 @@ module fl_msh_chk #(
   input logic [2:0] mq_count;
   input logic [PIPES*PART_W-1:0] tag_mcmd_part;
   input logic [PARTS-1:0] axs_quota_wait;
+  input logic [PARTS-1:0] axs_mshr_wait;
   input logic [MSHRS-1:0] ent_pf_q;
   input logic [MSHRS-1:0] ent_boost_q;
   input logic [PART_W-1:0] ent_part_q[MSHRS];
@@ -223,15 +225,15 @@ module fl_msh_chk #(
   a_written_live :
   assert property (msh_rel_evt |=> !ent_live_q[$past(ans_idx_q)]);
 
-  // while demand lines of a partition wait on its MSHR_MAX, none of its prefetches allocates,
-  // and its prefetch mshrs read memory in demand order
+  // while demand lines of a partition wait on a quota, none of its prefetches allocates, and
+  // while one waits on its MSHR_MAX its prefetch mshrs read memory in demand order
   for (genvar p = 0; p < PIPES; p++) begin : g_quota
     a_pf_waiting_no_alloc :
     assert property (msh_alloc_pf[p] |-> !axs_quota_wait[tag_mcmd_part[p*PART_W+:PART_W]]);
   end
   for (genvar e = 0; e < MSHRS; e++) begin : g_raise
     a_pf_waiting_raised :
-    assert property (ent_live_q[e] && ent_pf_q[e] && axs_quota_wait[ent_part_q[e]] |=>
+    assert property (ent_live_q[e] && ent_pf_q[e] && axs_mshr_wait[ent_part_q[e]] |=>
         ent_boost_q[e] || !ent_live_q[e]);
   end
 
@@ -293,6 +295,7 @@ bind fl_msh fl_msh_chk #(
     .mq_count(mq_count),
     .tag_mcmd_part(tag_mcmd_part),
     .axs_quota_wait(axs_quota_wait),
+    .axs_mshr_wait(axs_mshr_wait),
     .ent_pf_q(u_ent.ent_pf_q),
     .ent_boost_q(u_ent.ent_boost_q),
     .ent_part_q(u_ent.ent_part_q)

@@ -206,6 +206,12 @@ localparam [15:0] FL_PART_WB_MAX = 16'h1C;
 localparam integer FL_PART_WB_MAX_MAX_SHIFT = 0;
 localparam [31:0] FL_PART_WB_MAX_MAX_MASK = 32'h0000_003F;
 
+localparam [15:0] FL_PART_ENTRIES = 16'h20;
+localparam integer FL_PART_ENTRIES_READS_SHIFT = 0;
+localparam [31:0] FL_PART_ENTRIES_READS_MASK = 32'h0000_00FF;
+localparam integer FL_PART_ENTRIES_WRITES_SHIFT = 16;
+localparam [31:0] FL_PART_ENTRIES_WRITES_MASK = 32'h003F_0000;
+
 // slice registers, offsets in a slice window
 localparam [15:0] FL_SLICE_STATUS = 16'h000;
 localparam integer FL_SLICE_STATUS_INIT_DONE_SHIFT = 0;

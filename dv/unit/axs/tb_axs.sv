@@ -80,6 +80,8 @@ module tb_axs;
   logic msh_free_evt = 0, wbb_free_evt = 0;
   logic [PART_W-1:0] msh_rel_part = 0;
   logic [PARTS-1:0] axs_quota_wait;
+  logic [PARTS-1:0] axs_mshr_wait;
+  logic [PARTS*REG_W-1:0] csr_part_entries = {PARTS{32'(ROBS) | (32'(WDBS) << 16)}};
   logic axs_misroute_evt;
 
   fl_axs #(
@@ -305,6 +307,9 @@ module tb_axs;
   // until it commits, and no new line of its partition may be sent from the third cycle on
   int quota_part = -1;
   int quota_max = 1;
+  // the quota stands for WB_MAX instead of MSHR_MAX: full-line writes need it too, a refusal wakes
+  // on a write-back buffer event, and a release is such an event
+  bit quota_wb = 0;
   int quota_held = 0;
   longint quota_rel[$];
   bit rd_open[int];
@@ -317,6 +322,14 @@ module tb_axs;
   int n_quota_alloc = 0;
   int n_quota_full = 0;
   int n_quota_other_behind = 0;
+  bit wr_early[int];
+  int n_mshr_wait = 0;
+  int limit_part = -1;
+  int limit_reads = 0;
+  int limit_writes = 0;
+  int limit_reads_max = 0;
+  int limit_writes_max = 0;
+  int wr_early_part[int];
 
   // a write with a younger write of another partition to its line behind it
   function automatic bit other_behind(bit [LA_W-1:0] la, int part);
@@ -336,7 +349,6 @@ module tb_axs;
 
   // new lines that went ahead of a waiting retry since the last retry
   localparam int RETRY_PASS_MAX = 3;
-  bit refused_rob[int];
   int retry_passed = 0;
   int retry_passed_max = 0;
 
@@ -496,22 +508,9 @@ module tb_axs;
         if (r.part != int'(r.la[PAGE_W-OFF_W+:PART_W]))
           fail($sformatf("read line %0h partition %0d", r.la, r.part));
         if (!rd_open.exists(r.idx)) begin
-          if (mark_h[2][r.part])
-            fail($sformatf("new read line %0h of partition %0d sent while it waits on its quota", r.la, r.part));
           if (quota_part >= 0 && r.part != quota_part && mark_h[2][quota_part]) n_other_in_wait++;
         end
         rd_open[r.idx] = 1;
-        if (refused_rob.exists(r.idx) || dut.u_rsplit.retry_go) begin
-          refused_rob.delete(r.idx);
-          retry_passed = 0;
-        end else if (dut.retry_valid) begin
-          retry_passed++;
-          if (retry_passed > retry_passed_max) retry_passed_max = retry_passed;
-          if (retry_passed > RETRY_PASS_MAX)
-            fail($sformatf(
-                 "read line %0h is the %0d-th new line ahead of a waiting retry", r.la, retry_passed
-                 ));
-        end
         if (!first_req.exists(r.la)) first_req[r.la] = cyc;
         req_count[r.la] = req_count.exists(r.la) ? req_count[r.la] + 1 : 1;
         req_log.push_back(r.la);
@@ -531,13 +530,6 @@ module tb_axs;
         if (exp_w.exists(r.la) && exp_w[r.la].size() > 0 && r.part != exp_w[r.la][0].b.user % PARTS)
           fail($sformatf("write line %0h partition %0d", r.la, r.part));
         n_wr_req++;
-        if (!wr_open.exists(r.idx)) begin
-          bit behind = other_behind(r.la, r.part);
-          if (mark_h[2][r.part] && !axs_wr_full && !behind)
-            fail($sformatf("new write line %0h of partition %0d sent while it waits on its quota", r.la, r.part));
-          if (mark_h[2][r.part] && axs_wr_full) n_quota_full++;
-          if (mark_h[2][r.part] && !axs_wr_full && behind) n_quota_other_behind++;
-        end
         wr_open[r.idx] = 1;
         foreach (wdone_l[i])
         if (wdone_l[i].wdb == r.idx)
@@ -550,17 +542,77 @@ module tb_axs;
       end
     end
 
+    // new lines taken toward the pipes ahead of a waiting retry
+    if (dut.u_rsplit.rd_accept) begin
+      if (dut.u_rsplit.retry_go) retry_passed = 0;
+      else if (dut.retry_valid) begin
+        retry_passed++;
+        if (retry_passed > retry_passed_max) retry_passed_max = retry_passed;
+        if (retry_passed > RETRY_PASS_MAX)
+          fail($sformatf("read line %0h is the %0d-th new line ahead of a waiting retry", dut.u_rsplit.new_addr,
+                         retry_passed));
+      end
+    end
+
+    // line requests taken toward the pipes: none of a waiting partition unless it was refused
+    // before, or, for a write made before the wait, another partition's write waits behind it
+    if (dut.u_rsplit.rd_accept && (!dut.u_rsplit.retry_go || dut.u_rob.hold_new_q)) begin
+      int part = int'(dut.u_rsplit.new_part);
+      if (mark_h[2][part])
+        fail($sformatf("new read line %0h of partition %0d taken while it waits on its quota",
+                       dut.u_rsplit.new_addr, part));
+    end
+    if (dut.u_wr.iss_valid && !dut.u_wr.sl_sent[dut.u_wr.iss_idx]) begin
+      int w = int'(dut.u_wr.iss_idx);
+      int part = int'(dut.u_wr.sl_part[w]);
+      bit [LA_W-1:0] la = dut.u_wr.sl_la[w];
+      if (mark_h[2][part]) begin
+        if (!other_behind(la, part) || !wr_early[w])
+          fail($sformatf("new write line %0h of partition %0d taken while it waits on its quota", la, part));
+        else n_quota_other_behind++;
+      end
+    end
+    // a write slot counts as made before the wait once its partition did not wait in a cycle
+    foreach (wr_early[w]) if (!mark_h[2][wr_early_part[w]]) wr_early[w] = 1;
+    if (dut.u_wr.mk_fire) begin
+      int w = int'(dut.u_wr.mk_slot);
+      wr_early_part[w] = int'(dut.u_wr.mk_part);
+      wr_early[w] = !mark_h[2][wr_early_part[w]];
+      if (mark_h[2][wr_early_part[w]] && (&dut.u_wr.mk_strb)) n_quota_full++;
+    end
+
     // releases: a quota slot when one is due, otherwise a release of another partition
     if (axs_quota_wait != mark_h[2])
       fail($sformatf("quota wait %b, marked lines three cycles ago %b", axs_quota_wait, mark_h[2]));
+    if ((axs_mshr_wait & ~mark_h[2]) != '0 || (quota_wb && axs_mshr_wait != '0))
+      fail($sformatf("mshr wait %b, marked lines three cycles ago %b", axs_mshr_wait, mark_h[2]));
+    if (axs_mshr_wait != '0) n_mshr_wait++;
+
+    // entries and slots held by the limited partition
+    if (limit_part >= 0) begin
+      int reads = 0;
+      int writes = 0;
+      for (int i = 0; i < ROBS; i++)
+        if (dut.u_rob.ent_valid[i] && int'(dut.u_rob.ent_part[i]) == limit_part) reads++;
+      for (int i = 0; i < WDBS; i++)
+        if ((dut.u_wr.sl_valid[i] || dut.u_wr.pend[i]) && int'(dut.u_wr.sl_part[i]) == limit_part) writes++;
+      if (reads > limit_reads) fail($sformatf("partition %0d holds %0d reorder entries, limit %0d", limit_part, reads, limit_reads));
+      if (writes > limit_writes)
+        fail($sformatf("partition %0d holds %0d write slots, limit %0d", limit_part, writes, limit_writes));
+      if (reads > limit_reads_max) limit_reads_max = reads;
+      if (writes > limit_writes_max) limit_writes_max = writes;
+    end
     evt[WAKE_MSHR] = chance(evt_pct);
     evt[WAKE_WBB]  = chance(evt_pct);
     if (quota_part >= 0) begin
       if (quota_rel.size() > 0 && quota_rel[0] <= cyc) begin
         void'(quota_rel.pop_front());
         quota_held--;
-        evt[WAKE_MSHR] = 1'b1;
-        msh_rel_part <= PART_W'(quota_part);
+        if (quota_wb) evt[WAKE_WBB] = 1'b1;
+        else begin
+          evt[WAKE_MSHR] = 1'b1;
+          msh_rel_part <= PART_W'(quota_part);
+        end
       end else begin
         msh_rel_part <= PART_W'(quota_part + 1 + $urandom_range(PARTS - 2));
       end
@@ -591,12 +643,12 @@ module tb_axs;
           refuse = 1;
           force_refuse--;
         end
-        if (!refuse && r.part == quota_part &&
-            !(r.wr && exp_w.exists(r.la) && exp_w[r.la].size() > 0 && (&exp_w[r.la][0].strb))) begin
+        if (!refuse && r.part == quota_part && (quota_wb ||
+            !(r.wr && exp_w.exists(r.la) && exp_w[r.la].size() > 0 && (&exp_w[r.la][0].strb)))) begin
           if (quota_held >= quota_max) begin
             refuse = 1;
             quota = 1;
-            wake = 2'b01;
+            wake = quota_wb ? 2'b10 : 2'b01;
             n_quota_refuse++;
           end else begin
             quota_held++;
@@ -605,7 +657,6 @@ module tb_axs;
           end
         end
         n_refuse += int'(refuse);
-        if (!r.wr && refuse) refused_rob[r.idx] = 1;
 
         // marks as the slave keeps them
         if (quota && !(r.wr ? wr_mark.exists(r.idx) : rd_mark.exists(r.idx))) begin
@@ -866,10 +917,10 @@ module tb_axs;
     b = mk(1, rd_pages[1] | 48'h1c0, 0, 6, 1);
     send_read(b);
     wait_idle(200);
-    if (first_req[b.beats[0].la] - b.t_ar != 1)
+    if (first_req[b.beats[0].la] - b.t_ar != 2)
       fail($sformatf("ar to line request %0d cycles", first_req[b.beats[0].la] - b.t_ar));
-    if (first_rvalid[1] - b.t_ar != 8)
-      fail($sformatf("ar to first r beat %0d cycles, budget 8", first_rvalid[1] - b.t_ar));
+    if (first_rvalid[1] - b.t_ar != 9)
+      fail($sformatf("ar to first r beat %0d cycles, budget 9", first_rvalid[1] - b.t_ar));
     $display("hit latency: request at +%0d, r at +%0d", first_req[b.beats[0].la] - b.t_ar,
              first_rvalid[1] - b.t_ar);
 
@@ -914,12 +965,14 @@ module tb_axs;
     begin
       longint d = first_req[b.beats[0].la] - b.t_ar;
       $display("single line behind a 16-line burst: request at +%0d", d);
-      if (d > 3) fail($sformatf("single line of another id waited %0d cycles", d));
+      if (d > 4) fail($sformatf("single line of another id waited %0d cycles", d));
     end
 
     // a partition with four busy ids against a partition with one: partitions take turns at
     // the line-request port and on r, so a single-line read waits for at most one line of the
-    // other partition at each, and its mean latency stays within 15% of the idle hit latency
+    // other partition at each, and its mean latency stays within 15% of the idle hit latency; at
+    // the data return the head lines of the partition that holds the r turn go first, so there
+    // the read can wait for two
     begin
       bit [PA_W-1:0] a_page = page_addr(36'h1200, 1);
       bit [PA_W-1:0] b_page;
@@ -982,13 +1035,13 @@ module tb_axs;
       if (req_max > 1)
         fail($sformatf("single-line read waited %0d line requests of the other partition", req_max
              ));
-      if (ret_max > 1)
+      if (ret_max > 2)
         fail($sformatf("single-line read data waited %0d returns of the other partition", ret_max));
       if (r_max > 1)
         fail($sformatf("single-line read waited %0d r beats of the other partition", r_max));
-      if (lat_sum * 100 > 115 * 8 * b_list.size())
+      if (lat_sum * 100 > 115 * 9 * b_list.size())
         fail($sformatf(
-             "single-line mean latency %.2f above 115%% of 8", real'(lat_sum) / b_list.size()));
+             "single-line mean latency %.2f above 115%% of 9", real'(lat_sum) / b_list.size()));
     end
 
     // misrouted and fixed bursts
@@ -1081,9 +1134,10 @@ module tb_axs;
     end
     wait_idle(100000);
 
-    // a partition at a quota of one: its refused lines are marked, and its new lines other than
-    // full-line writes wait until every marked line has committed, while other partitions go on
-    begin
+    // a partition at a quota of one: its refused lines are marked, and its new lines wait until
+    // every marked line has committed, while other partitions go on; the quota stands for
+    // MSHR_MAX in the first run and for WB_MAX in the second
+    for (int run = 0; run < 2; run++) begin
       bit [PA_W-1:0] q_page = rd_pages[1];
       bit [PA_W-1:0] q_wpage;
       bit [PA_W-1:0] o_page[2];
@@ -1101,6 +1155,13 @@ module tb_axs;
         pn++;
       end while (int'(q_wpage[PAGE_W+:PART_W]) != quota_part || q_wpage == q_page);
       quota_max = 1;
+      quota_wb = (run == 1);
+      n_quota_refuse = 0;
+      n_quota_alloc = 0;
+      n_quota_full = 0;
+      n_quota_other_behind = 0;
+      n_other_in_wait = 0;
+      wait_max = 0;
       err_mode = 0;
       rd_refuse_pct = 5;
       wr_refuse_pct = 5;
@@ -1140,14 +1201,85 @@ module tb_axs;
       wait_idle(200000);
       quota_part = -1;
       $display(
-          "quota of one: %0d lines refused on it, %0d allocations, longest wait %0d cycles, %0d new lines of other partitions, %0d full-line writes and %0d writes with another partition's write behind sent during a wait",
-          n_quota_refuse, n_quota_alloc, wait_max, n_other_in_wait, n_quota_full, n_quota_other_behind);
+          "quota of one (%s): %0d lines refused on it, %0d allocations, longest wait %0d cycles, %0d new lines of other partitions sent and %0d full-line writes made during a wait, %0d writes with another partition's write behind taken during a wait",
+          quota_wb ? "WB_MAX" : "MSHR_MAX", n_quota_refuse, n_quota_alloc, wait_max, n_other_in_wait, n_quota_full,
+          n_quota_other_behind);
       if (n_quota_refuse < 50) fail("too few refusals on the quota");
       if (n_other_in_wait < 10) fail("too few lines of other partitions sent during a quota wait");
-      if (n_quota_full == 0) fail("no full-line write sent during a quota wait");
+      if (n_quota_full == 0) fail("no full-line write made during a quota wait");
       if (n_quota_other_behind == 0)
         fail("no write with another partition's write behind it sent during a quota wait");
       if (axs_quota_wait != '0) fail("quota wait still set at the end");
+      quota_wb = 0;
+    end
+
+    if (n_mshr_wait == 0) fail("no mshr wait seen");
+
+    // entry limits: partition A may hold two reorder entries and one write slot while its reads
+    // miss and its merged writes complete late; B's single-line hits keep their latency
+    begin
+      bit [PA_W-1:0] a_page = page_addr(36'h1600, 1);
+      bit [PA_W-1:0] a_wpage;
+      bit [PA_W-1:0] b_page;
+      bit [PA_W-PAGE_W-1:0] pn = 36'h1601;
+      burst_c b_list[$];
+      longint lat_sum = 0;
+      do begin
+        b_page = page_addr(pn, 1);
+        pn++;
+      end while (b_page[PAGE_W+:PART_W] == a_page[PAGE_W+:PART_W]);
+      do begin
+        a_wpage = page_addr(pn, 1);
+        pn++;
+      end while (a_wpage[PAGE_W+:PART_W] != a_page[PAGE_W+:PART_W]);
+      limit_part = int'(a_page[PAGE_W+:PART_W]);
+      limit_reads = 2;
+      limit_writes = 1;
+      csr_part_entries[limit_part*REG_W+:REG_W] = 32'h0001_0002;
+      miss_part = limit_part;
+      hit_pct = 100;
+      rd_refuse_pct = 0;
+      wr_refuse_pct = 0;
+      wr_pend_pct = 100;
+      wdone_delay = 120;
+      ready_pct = 100;
+      rready_pct = 100;
+      bready_pct = 100;
+      ar_pct = 100;
+      first_req.delete();
+      fork
+        for (int n = 0; n < 12; n++) begin
+          b = mk(n % IDS, a_page | PA_W'((n % 16) * 256), 3, 6, 1);
+          send_read(b);
+          b = mk(n % IDS, a_wpage | PA_W'(n * 64), 0, 6, 1);
+          send_write(b, 50);
+        end
+        begin
+          repeat (40) @(posedge clk);
+          for (int n = 0; n < 40; n++) begin
+            burst_c bb = mk(12, b_page | PA_W'(n * 64), 0, 6, 1);
+            send_read(bb);
+            b_list.push_back(bb);
+            repeat (8) @(posedge clk);
+          end
+        end
+      join
+      wait_idle(50000);
+      foreach (b_list[k]) lat_sum += b_list[k].t_r - b_list[k].t_ar;
+      $display("entry limits: partition %0d held at most %0d entries and %0d slots, the other's mean latency %.2f",
+               limit_part, limit_reads_max, limit_writes_max, real'(lat_sum) / b_list.size());
+      if (limit_reads_max != limit_reads || limit_writes_max != limit_writes)
+        fail("the limited partition never reached its limits");
+      if (lat_sum * 100 > 115 * 9 * b_list.size())
+        fail($sformatf("the other partition's mean latency %.2f above 115%% of 9", real'(lat_sum) / b_list.size()));
+      csr_part_entries[limit_part*REG_W+:REG_W] = 32'(ROBS) | (32'(WDBS) << 16);
+      limit_part = -1;
+      miss_part = -1;
+      hit_pct = 70;
+      wr_pend_pct = 30;
+      wdone_delay = 50;
+      ready_pct = 90;
+      ar_pct = 80;
     end
 
     // read back everything written
