@@ -308,39 +308,39 @@ module fl_axs_rsplit (
 
   // offer register toward the pipes and a second register behind it; the second fills only
   // while the first waits for its pipe
-  localparam integer OFFER_W = 1 + LA_W + PART_W + ROB_W;
-  reg offer_valid_q;
+  // the valid is kept one-hot by pipe, so that it leaves a flop with no gate behind it
+  localparam integer OFFER_W = LA_W + PART_W + ROB_W;
+  reg [PIPES-1:0] offer_valid_q;
   reg [OFFER_W-1:0] offer_q;
-  reg spare_valid_q;
+  reg [PIPES-1:0] spare_valid_q;
   reg [OFFER_W-1:0] spare_q;
-  wire [OFFER_W-1:0] new_word = {new_pipe, new_part, new_rob, new_addr};
-  wire offer_pipe = offer_q[OFFER_W-1];
-  wire offer_fire = offer_valid_q && tag_rd_ready[offer_pipe];
-  wire offer_move = offer_fire || !offer_valid_q;
-  assign offer_room = !spare_valid_q;
+  wire [OFFER_W-1:0] new_word = {new_part, new_rob, new_addr};
+  wire [PIPES-1:0] new_valid = {new_pipe, !new_pipe} & {PIPES{rd_accept}};
+  wire offer_move = !(|(offer_valid_q & ~tag_rd_ready));
+  wire spare_any = |spare_valid_q;
+  assign offer_room = !spare_any;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      offer_valid_q <= 1'b0;
+      offer_valid_q <= {PIPES{1'b0}};
       offer_q <= {OFFER_W{1'b0}};
-      spare_valid_q <= 1'b0;
+      spare_valid_q <= {PIPES{1'b0}};
       spare_q <= {OFFER_W{1'b0}};
     end else begin
       if (rd_accept) begin
         spare_q <= new_word;
       end
       if (offer_move) begin
-        offer_valid_q <= spare_valid_q || rd_accept;
-        offer_q <= spare_valid_q ? spare_q : new_word;
-        spare_valid_q <= 1'b0;
+        offer_valid_q <= spare_any ? spare_valid_q : new_valid;
+        offer_q <= spare_any ? spare_q : new_word;
+        spare_valid_q <= {PIPES{1'b0}};
       end else begin
-        spare_valid_q <= spare_valid_q || rd_accept;
+        spare_valid_q <= spare_valid_q | new_valid;
       end
     end
   end
 
-  assign axs_rd_valid[0] = offer_valid_q && !offer_pipe;
-  assign axs_rd_valid[1] = offer_valid_q && offer_pipe;
+  assign axs_rd_valid = offer_valid_q;
   assign axs_rd_addr = offer_q[LA_W-1:0];
   assign axs_rd_rob = offer_q[LA_W+:ROB_W];
   assign axs_rd_part = offer_q[LA_W+ROB_W+:PART_W];

@@ -363,25 +363,31 @@ module fl_axs_wr (
 
   // offer register toward the pipes; an offer that its pipe does not take gives way to the next
   // pick, so a pipe that waits long does not hold the writes of the other pipe
-  reg offer_pipe_q;
+  // the valid is also kept one-hot by pipe, so that it leaves a flop with no gate behind it
+  reg [PIPES-1:0] offer_pipe_valid_q;
   reg offer_full_q;
   reg [LA_W-1:0] offer_la_q;
   reg [PART_W-1:0] offer_part_q;
-  wire iss_fire = offer_valid_q && tag_wr_ready[offer_pipe_q];
+  wire iss_fire = |(offer_pipe_valid_q & tag_wr_ready);
+  wire pick_pipe = sl_pipe[iss_idx];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_valid_q <= 1'b0;
       offer_idx_q <= {WDB_W{1'b0}};
-      offer_pipe_q <= 1'b0;
+      offer_pipe_valid_q <= {PIPES{1'b0}};
       offer_full_q <= 1'b0;
       offer_la_q <= {LA_W{1'b0}};
       offer_part_q <= {PART_W{1'b0}};
     end else begin
       offer_valid_q <= iss_valid || (offer_valid_q && !iss_fire);
       if (iss_valid) begin
+        offer_pipe_valid_q <= {pick_pipe, !pick_pipe};
+      end else if (iss_fire) begin
+        offer_pipe_valid_q <= {PIPES{1'b0}};
+      end
+      if (iss_valid) begin
         offer_idx_q  <= iss_idx;
-        offer_pipe_q <= sl_pipe[iss_idx];
         offer_full_q <= sl_full[iss_idx];
         offer_la_q   <= sl_la[iss_idx];
         offer_part_q <= sl_part[iss_idx];
@@ -389,8 +395,7 @@ module fl_axs_wr (
     end
   end
 
-  assign axs_wr_valid[0] = offer_valid_q && !offer_pipe_q;
-  assign axs_wr_valid[1] = offer_valid_q && offer_pipe_q;
+  assign axs_wr_valid = offer_pipe_valid_q;
   assign axs_wr_addr = offer_la_q;
   assign axs_wr_part = offer_part_q;
   assign axs_wr_wdb = offer_idx_q;
