@@ -607,11 +607,6 @@ module fl_axs_wr (
         end
       end
 
-      if (iss_fire) begin
-        sl_state[offer_idx_q] <= ST_WAIT;
-        sl_sent[offer_idx_q]  <= 1'b1;
-      end
-
       for (p = 0; p < PIPES; p = p + 1) begin
         if (tag_wans_valid[p]) begin
           if (tag_wans_kind[p*2+:2] == WANS_PENDING) begin
@@ -653,6 +648,13 @@ module fl_axs_wr (
         for (i = 0; i < WDBS; i = i + 1) begin
           if (line_xpart[i]) sl_xsucc[i] <= 1'b1;
         end
+      end
+
+      // last, so that the late pipe ready drives only the final select; no other update in this
+      // block can name the offered slot in the same cycle
+      if (iss_fire) begin
+        sl_state[offer_idx_q] <= ST_WAIT;
+        sl_sent[offer_idx_q]  <= 1'b1;
       end
     end
   end
