@@ -133,6 +133,22 @@ and otherwise after three new line requests in a row have passed it. An even
 share would hand half of the port to the retries of a partition at its MSHR
 quota, which are mostly refused again.
 
+The read line request chosen in a cycle, new or retried, is taken into the
+offer register (``offer_q``), which drives ``axs_rd_valid``, ``axs_rd_addr``,
+``axs_rd_part`` and ``axs_rd_rob`` straight from flops. A second register
+(``spare_q``) fills while the offer waits for its pipe, and a line is taken
+whenever the second register is free. ``tag_rd_ready`` therefore only decides
+whether the offer moves on, and the splitter, the retry register and the
+reorder buffer never see it. The register costs one cycle on every read, so a
+read hit takes 9 cycles from AR to the first R beat (see Budgets).
+
+Each partition holds at most READS reorder-buffer entries (``ENTRIES``).
+``fl_axs_rob`` counts the valid entries of each partition (``rob_count_q``) and
+registers a full bit per partition from the next count, with both outcomes of
+the allocation formed before ``alloc_fire`` selects one. A split slot whose
+partition is full takes no line request and no error entry, so the partition
+turn moves on to slots of other partitions.
+
 The reorder buffer links the entries of one ARID in arrival order. An entry is
 sent only after its commit answer, because a stage-4 bank read can return while
 its commit is held in stage 5. R serves one line request at a time, and the R
@@ -149,28 +165,46 @@ partition goes first, and otherwise the two sources alternate.
 The write side keeps two AWs in a queue and takes W beats for the head AW only.
 Strobes are masked to the active byte lanes of each beat. Beats are gathered
 into one line run and written, data and strobes together, to a write-data
-buffer slot. The slot is issued to its pipe once its run is
-complete and no older write of the same line waits for its commit answer. A
-slot is freed by the DONE or PENDING answer. A PENDING slot keeps a flag until
-``msh_wdone`` arrives, and a new write placed in such a slot is not issued
-before that. A burst's B is sent when all its line requests are complete and the
-previous B of the same AWID has been sent. The burst table and the B register
-are in ``fl_axs_burst``.
+buffer slot. The slot can be issued to its pipe once its run is complete and no
+older write of the same line waits for its commit answer. ``u_iss_arb`` picks
+one such slot per cycle into the write offer register, which drives
+``axs_wr_valid``, ``axs_wr_addr``, ``axs_wr_part``, ``axs_wr_wdb`` and
+``axs_wr_full`` from flops. An offer that its pipe does not take in its cycle
+gives way to the next pick, so a pipe whose stage 5 waits does not hold the
+writes of the other pipe, and ``tag_wr_ready`` only updates the offered slot. A
+slot is freed by the DONE answer. A PENDING slot stays with its partition until
+``msh_wdone`` arrives, and new writes go only to slots that owe no completion.
+Each partition holds at most WRITES slots, counted in ``wr_count_q`` with the
+owed ones, and W stops at the next line run of a partition that holds them all.
+A burst's B is sent when all its line requests are complete and the previous B
+of the same AWID has been sent. The burst table and the B register are in
+``fl_axs_burst``.
 
 Quota wait
 ~~~~~~~~~~
 
 A refusal answer carries ``tag_rans_quota`` or ``tag_wans_quota`` when stage 5
-refused a demand line because ``fl_msh`` answered ``NAK_PART``, which for a
-demand miss means the partition's MSHR room is zero. The slave then sets the
-line's mark (``ent_mark`` in the reorder buffer, ``sl_mark`` in the write line
-slots). A later refusal for any cause leaves the mark, and the line's commit
-answer clears it. The marks are ORed per partition in ``fl_axs_rob`` and
-``fl_axs_wr`` and registered once in ``fl_axs`` as ``quota_wait_q``, which
-goes out as ``axs_quota_wait`` to ``fl_msh`` and both pipes. It is registered
-because the OR of up to 160 marks per partition feeds every split slot, write
-slot and reorder-buffer entry. The hold therefore starts two cycles after the
-refusal answer and ends two cycles after the last commit answer.
+refused a demand line because ``fl_msh`` or ``fl_wbb`` answered ``NAK_PART``,
+which for a demand request means that the partition's MSHR room or write-back
+room is zero. The answer's wake class tells the two apart (``WAKE_MSHR`` for
+the MSHR quota, ``WAKE_WBB`` for the write-back quota, both when both refused).
+The slave then sets the line's mark (``ent_mark`` in the reorder buffer,
+``sl_mark`` in the write line slots). A later refusal for any cause leaves the
+mark, and the line's commit answer clears it. The marks are ORed per partition
+in ``fl_axs_rob`` and ``fl_axs_wr`` and registered once in ``fl_axs`` as
+``quota_wait_q``, which holds the partition's new lines in the slave. It is
+registered because the OR of up to 160 marks per partition feeds every split
+slot, write slot and reorder-buffer entry. The ports have registers of their
+own, loaded from the same OR (``quota_port_q`` drives ``axs_quota_wait`` to
+``fl_msh`` and both pipes), and both copies carry ``keep`` so that synthesis
+does not merge them. The hold therefore starts two cycles after the refusal
+answer and ends two cycles after the last commit answer.
+
+``axs_mshr_wait`` is the registered OR of the marks that wait for an MSHR of
+their own partition. ``fl_msh`` raises the partition's prefetch reads to demand
+order only on it, because a line that waits for write-back room gains nothing
+from them. ``axs_quota_wait`` covers both quotas, so no probe of a waiting
+partition allocates during either wait.
 
 The read splitter still serves a waiting partition in its partition turn, but
 a line of it takes a reorder-buffer entry in state ``ST_HELD`` and is not
@@ -179,23 +213,32 @@ the usual rate, and the port is free for a retry in that cycle. A held entry
 joins the retry candidates once its partition no longer waits. The retry
 register keeps whether its entry was held and registers a block bit from the
 next value of ``quota_wait_q``. A held entry picked in the cycle before its
-partition starts to wait is put back to ``ST_HELD`` instead of being offered,
-and the block bit adds only one gate to ``retry_valid``.
+partition starts to wait is put back to ``ST_HELD`` instead of being offered.
+Both outcomes of the block bit are formed from the retry pick and from the
+retry register, and the pick enable, which comes late from the offer register,
+only selects between them.
 
-A write line slot records whether it has been issued (``sl_sent``). A partial
-write that has not been issued is not requested while its partition waits. A
-full-line write needs no MSHR and is not held. A slot that a newer write of
-another partition to the same line waits behind (``sl_xsucc``, set for every
-older slot of the line when the newer write is made) is not held either,
-because that write can only be issued after it commits.
+A write line slot records whether it has been issued (``sl_sent``). A write
+that has not been issued is not picked while its partition waits, full-line
+writes included. A slot made before the wait began (``sl_early``, set when its
+partition did not wait in some cycle of its life) that a newer write of another
+partition to the same line waits behind (``sl_xsucc``) is not held, because
+that write can only be issued after it commits. A slot made during the wait is
+held even then, so that the writes that can overtake a marked line all held
+slots when the wait began.
 
-A refusal with the quota bit parks on a release of its own partition rather
-than on ``WAKE_MSHR``. ``fl_axs`` registers ``msh_rel_part`` beside
-``msh_free_evt``, and a marked entry or slot wakes when the registered release
-is of its partition. The answer's ``now`` is ignored for these refusals,
-because the room was judged at the commit and a release in the commit cycle is
-seen with the answer. Releases of other partitions therefore no longer send a
-partition's refused lines round the pipes.
+A refusal with the quota bit parks on a release of its own partition when its
+wake class is ``WAKE_MSHR``, rather than on any release, and on the
+``WAKE_WBB`` event when its class is ``WAKE_WBB``. ``fl_axs`` registers
+``msh_rel_part`` beside ``msh_free_evt``, and a marked entry or slot wakes when
+the registered release is of its partition. The answer's ``now`` is ignored for
+these refusals, because the room was judged at the commit. The answer is
+retried at once on the registered event of its own class in the answer cycle.
+The write-back room of ``fl_qos`` at a commit shows every completion and
+cancelled write-back up to the cycle before, and the answer-cycle register
+shows those of the commit cycle or earlier, so no event is missed. Releases of
+other partitions therefore no longer send a partition's refused lines round the
+pipes.
 
 
 Tag pipe
@@ -767,6 +810,18 @@ entries give way in two ways.
   with its own partition, and a held entry becomes waiting and is pushed to
   the send order. Without this the line would be lost to both partitions if
   the share drop took the entry next.
+* Claim. A candidate dropped as the duplicate of an entry of another
+  partition that it does not take over sets its partition's bit in the
+  entry's claim mask (``pq_claim_q``, ``PARTS`` bits per entry). A held entry
+  whose partition shows no token passes to a claimer that shows one
+  (``pq_shift``), and so does a held entry of a dry partition, which is then
+  left out of the dry drop. A probe done without ``tag_prb_retry`` and without
+  ``tag_prb_alloc`` passes to a claimer and is held (``pq_keep``), whatever
+  the reason the pipe dropped it. The claimer is the first after the entry's
+  partition in number order, among those with a token if any has one, and its
+  bit is cleared. A takeover of the entry in the same cycle wins and clears the
+  mask, and an allocation clears it. A passing entry is left out of the share
+  drop in that cycle.
 
 A pause therefore loses no line while no stream of another partition with a
 token is ready. An entry leaves the queue by one of the following paths, and
@@ -780,8 +835,11 @@ Head drop         Waiting, at the head          Dead or in the running range
 Withdraw          Sent, in the probe register   Not taken and in the running range
 Hold pick drop    Held, lowest with a token     Dead or in the running range
 Probe done        Sent                          ``tag_prb_done`` for its address
-                                                without ``tag_prb_retry``
-Dry drop          Held                          Dry bit set and no token
+                                                without ``tag_prb_retry``, and
+                                                with ``tag_prb_alloc`` or no
+                                                claim
+Dry drop          Held                          Dry bit set, no token and no
+                                                claim
 Share drop        Held, lowest idle             Those of the share drop above
 ================  ============================  ====================================
 
@@ -991,20 +1049,21 @@ entry, no refused read waiting, no stall and an open bank:
 Cycle  Unit            Event
 =====  ==============  ========================================================
 0      ``fl_axs``      AR handshake, burst written into a split slot
-1      ``fl_axs``      Line request offered, reorder entry taken
-1      ``fl_tag``      Stage 1 grant
-2      ``fl_tag``      Stage 2, tag bank and replacement-state reads
-3      ``fl_tag``      Stage 3, SECDED and compare
-4      ``fl_tag``      Stage 4, bank read accepted and array accessed
-5      ``fl_tag``      Stage 5, commit
-5      ``fl_dat``      Array output registered
-6      ``fl_axs``      Commit answer arrives, entry marked answered
-6      ``fl_dat``      Check and correct, pushed into the return queue
-7      ``fl_axs``      Return taken and bypassed into the R register
-8      ``fl_axs``      RVALID with the first beat
+1      ``fl_axs``      Line request taken into the offer register, reorder
+                       entry taken
+2      ``fl_tag``      Stage 1 grant
+3      ``fl_tag``      Stage 2, tag bank and replacement-state reads
+4      ``fl_tag``      Stage 3, SECDED and compare
+5      ``fl_tag``      Stage 4, bank read accepted and array accessed
+6      ``fl_tag``      Stage 5, commit
+6      ``fl_dat``      Array output registered
+7      ``fl_axs``      Commit answer arrives, entry marked answered
+7      ``fl_dat``      Check and correct, pushed into the return queue
+8      ``fl_axs``      Return taken and bypassed into the R register
+9      ``fl_axs``      RVALID with the first beat
 =====  ==============  ========================================================
 
-The first R beat leaves 8 cycles after the AR handshake, within the limit of
+The first R beat leaves 9 cycles after the AR handshake, within the limit of
 10. The commit answer arrives one cycle before the data, so the wait for it
 costs nothing unless stage 5 waits, in which case the line waits in the
 reorder-buffer RAM. When R is busy the line goes through that RAM, which adds

@@ -37,7 +37,12 @@ owner in rounds instead of holding them at the slave, was reviewed as well and
 not built, because its review found a lost wake when a round ended while a
 refused line was in the pipe and a retry priority that lines refused on the
 write-back room could hold. Rows N6 to N9 come from the review of the fix of
-N4.
+N4. Rows W1 to W17 come from the review of a change that gives lines refused on
+WB_MAX the quota wait, limits the reorder entries and write slots of each
+partition (ENTRIES), passes a duplicate prefetch line to the partitions that
+met it, and registers the slave's offers toward the tag pipes. That review
+worked from the specification, the microarchitecture manual and the change
+alone.
 
 .. list-table::
    :header-rows: 1
@@ -487,6 +492,156 @@ N4.
      - A miss whose dirty victim is refused on its partition's WB_MAX can be
        overtaken by the partition's newer misses in the same way as Q1.
      - Starvation
-     - Not fixed. The quota wait covers MSHR_MAX only. Listed as a known
-       issue.
-     - None
+     - Fixed by the change of rows W1 to W17: a line refused on WB_MAX is
+       marked and its partition waits as for MSHR_MAX.
+     - ``wb_quota_wait``, the slave's unit test (quota section, WB_MAX run),
+       the slave checker
+   * - W1
+     - A partial write miss of A is answered PENDING and its slot no longer
+       counted, but the slot keeps its PENDING flag until A's fill. Soon
+       every free slot carries A's flag, and B's next write waits in one of
+       them for A's miss.
+     - Isolation
+     - A PENDING slot counts against its partition until ``msh_wdone``, and
+       new writes go only to slots that owe no completion.
+     - The slave's unit test (limits section), the slave checker (held slots
+       against the design's counts)
+   * - W2
+     - Bursts answered with an error take one reorder entry counted against
+       READS, but the interconnect rule did not count them, so a master
+       within the rule could fill every split slot with them and stop AR.
+     - Isolation
+     - The specification counts each error burst as one line request in the
+       interconnect rule and says that a master outside the rule can stop AR
+       this way.
+     - Specification (Slave entries)
+   * - W3
+     - One write offer register loaded only when empty or taken holds a write
+       to a pipe whose stage 5 waits, and the writes of the other pipe cannot
+       be offered.
+     - Isolation
+     - An offer that its pipe does not take in its cycle gives way to the
+       next pick.
+     - The slave's unit test, ``quota_wait_share``
+   * - W4
+     - Writes that a younger write of another partition waits behind go
+       during the wait. If both partitions keep writing shared lines, such
+       writes of the waiting partition take its write-back room ahead of a
+       marked line without bound.
+     - Starvation
+     - Only a write made before the wait began goes for another partition's
+       younger write. One made during the wait is held, and the younger write
+       waits for the end of the wait, as the specification now says.
+     - The slave's unit test (quota sections), the slave checker
+       (``a_hold_write``, ``a_wait_commit_bound``)
+   * - W5
+     - A wait for write-back room raised the waiting partition's prefetch
+       reads to demand order, which only delays other partitions' demand
+       reads at the memory read picker.
+     - Isolation
+     - A second registered vector, ``axs_mshr_wait``, carries the marks that
+       wait for an MSHR of their partition, and ``fl_msh`` promotes only on
+       it.
+     - The MSHR checker (``a_pf_waiting_raised`` on ``axs_mshr_wait``), the
+       slave checker (``a_mshr_wait_reg``)
+   * - W6
+     - A claimed line whose probe is dropped at commit (for the quota wait,
+       MSHR_MAX, WB_MAX or no candidate way) freed its entry and its claim,
+       so neither partition prefetched it.
+     - Target miss
+     - A probe done without a send-back and without an allocation passes to a
+       claimer and is held, whatever the cause. A probe of a line already
+       cached costs one more dropped probe.
+     - The prefetcher's unit test (claim case), the prefetcher checker
+       (``a_claim_kept``), ``pfe_dup_sent``
+   * - W7
+     - The latest claim overwrote an earlier one, so a held line could stay
+       with a claimer without a token while an earlier claimer with a token
+       lost it to the share drop.
+     - Target miss
+     - A claim mask per entry, passing to the first claimer with a token
+       after the entry's partition.
+     - The prefetcher checker (``a_claim_pass``)
+   * - W8
+     - The read offer stayed combinational, so ``axs_rd_*`` left the slave
+       from logic, and ``tag_rd_ready`` reached the splitter and the reorder
+       buffer, against the boundary rule.
+     - Target miss (timing)
+     - A read offer register with a second register behind it. A line is
+       taken whenever the second is free, and ``tag_rd_ready`` only moves the
+       offer. A read hit takes 9 cycles from AR to R.
+     - ``make synth BUILD=large``, ``test-perf_hit_latency``, the slave's
+       unit test
+   * - W9
+     - A write picked in the cycle before the wait began was offered inside
+       the wait and tripped the checker.
+     - Rule broken
+     - The specification states that a line request taken toward a pipe
+       before the wait still enters it (at most two reads and one write), and
+       the checker tests the rule where a line is taken.
+     - The slave checker (``a_hold_read``, ``a_hold_write``)
+   * - W10
+     - The proposed checks bounded held entries and commits by the current
+       limits, which a legal lowering of ENTRIES under traffic breaks.
+     - Verification
+     - An allocation is checked against the largest limit of the last four
+       cycles, and the commits of a wait against the entries and slots held
+       when the wait began, which the specification now states.
+     - The slave checker (``a_rob_limit``, ``a_wr_limit``,
+       ``a_wait_commit_bound``)
+   * - W11
+     - The guarantee named only the partitions that must not disturb each
+       other, but one left at its reset ENTRIES can take every entry.
+     - Rule broken (documentation)
+     - The sums cover every partition that sends to the slice.
+     - Specification (Slave entries)
+   * - W12
+     - A partition that uses another's AXI ID waits for that partition's held
+       or limited bursts in split order and on R and B.
+     - Rule broken (documentation)
+     - The specification asks for IDs of their own per partition at each
+       slice.
+     - Specification (Slave entries), ``quota_wait_share`` and
+       ``quota_wait_isolation`` use disjoint IDs
+   * - W13
+     - The immediate retry of a WB_MAX refusal depends on when the write-back
+       room shows a completion and on the event register.
+     - Hang (unstated)
+     - The room at a commit shows completions and cancels up to the cycle
+       before, the event of the commit cycle reaches the answer-cycle
+       register, and the slave keeps its event register after the free events
+       are registered at their senders, as the microarchitecture manual
+       states.
+     - ``wb_quota_wait``, the slave's unit test (WB_MAX run)
+   * - W14
+     - Same-cycle operations on one queue entry (a takeover and a pass, a
+       claim and a pass) were not defined.
+     - Rule broken (documentation)
+     - A takeover wins and clears the claims, and a claim is recorded against
+       the partition before the pass.
+     - The prefetcher checker
+   * - W15
+     - Whether a gathered run counts against WRITES, which answers free a
+       slot, and whether the design's counts match the slots were not stated
+       or checked.
+     - Verification
+     - A slot counts from its run's last beat until DONE or ``msh_wdone``, W
+       stops before the run is made, and the checker compares the recomputed
+       counts with the design's counters every cycle.
+     - The slave checker (``a_rob_held``, ``a_wr_held``)
+   * - W16
+     - No slack was given after the change, and the separate port register of
+       ``axs_quota_wait`` could be merged by synthesis.
+     - Target miss (timing)
+     - Both registers carry ``keep``, and the slack of the slave is measured
+       by synthesis.
+     - ``make synth BUILD=large``
+   * - W17
+     - The claim text left out the dry case and the case where the entry's
+       own partition gets a token first, and the specification named no build
+       register for the write-data entries.
+     - Rule broken (documentation)
+     - The specification lists the three cases of passing, keeps the probe
+       for the own partition when it gets a token first, and gives the entry
+       counts as the reset value of ENTRIES.
+     - Specification (Token windows, Partition registers)

@@ -580,9 +580,16 @@ PF_TOKENS             N tokens per window of P cycles. Each prefetch
                       token.
 WB_MAX                The partition's write-backs in flight never exceed
                       WB_MAX. A write-back is in flight from its entry into
-                      the write-back buffer to the memory B. A request that
-                      would exceed the quota is refused and retried (a
-                      prefetch is dropped). The value 0 acts as 1.
+                      the write-back buffer to the memory B. A demand request
+                      that would exceed the quota is refused and retried
+                      ahead of the partition's newer line requests (see Quota
+                      wait). A prefetch is dropped. The value 0 acts as 1.
+ENTRIES               The partition's read line requests hold at most READS
+                      entries of the slave's reorder buffer, and its write
+                      line requests at most WRITES write-data slots. A line
+                      request that would exceed a limit waits at the slave
+                      (see Slave entries). The value 0 acts as 1, and values
+                      above the build's entry counts act as those counts.
 RETAIN                Per-set quota of retained lines and adoption mode (see
                       Retention).
 PF, PF_REUSE, PF_ACC  Throttle policy and its parameters (see Throttle).
@@ -596,27 +603,71 @@ one of them ever waits for write-back buffer room taken by another, so one
 tenant's dirty evictions never stall another tenant. The same holds for the
 MSHR pool when their MSHR_MAX values sum to at most MSHRS.
 
+Slave entries
+-------------
+
+Every read line request holds one reorder-buffer entry of its partition from
+the cycle in which the slave splits it from its burst until its last R beat. A
+read burst answered with an error without touching the cache (see Unsupported
+and misrouted bursts) holds one entry for the whole burst. Every write line
+request holds one write-data slot of its partition from its last W beat until
+it commits, or until its merged bytes are written when it joins a miss. A read
+burst of a partition that holds READS entries waits in its split slot, and the
+slave goes on splitting the bursts of other partitions. A write burst of a
+partition that holds WRITES slots waits for a slot with its next W beat, and
+because W beats are taken in AW order, every write burst behind it waits too.
+
+When the READS values of the partitions that send to a slice sum to at most the
+read reorder entries of the build, no read line request of one partition ever
+waits for an entry held by another, whatever the others send and whether or not
+they wait on a quota. The same holds for their WRITES values against the
+write-data buffer entries. Every partition that sends counts in these sums,
+because one left at its reset value can take every entry.
+
+The AR, AW and W channels of a slice are shared in order, and so are the
+answers of one AXI ID. Partitions that must not disturb each other therefore
+need IDs of their own at each slice, and the interconnect must keep the line
+requests of each partition outstanding at a slice within its limits. A read
+line request counts from the AR handshake of its burst to its last R beat, a
+write line request from the AW handshake of its burst to the B handshake, and
+a burst answered with an error counts as one line request. The slave then never
+holds a channel for a partition's limit. Without that rule the entries are
+still kept apart, but a partition at its WRITES limit stops W for the bursts
+behind its own, and one whose read bursts wait in all split slots (8 in the
+large and small builds) stops AR for every partition.
+
 Quota wait
 ----------
 
 A demand line request refused at its commit because its partition already
-holds MSHR_MAX misses is marked, and it stays marked through any later refusal
-until it commits. A partition waits on its quota while any of its line requests
-is marked. The wait begins in the third cycle after the commit that marks the
-first line and ends in the third cycle after the commit of the last marked
-line. During the wait the slave offers no new line request of the partition to
-the tag pipes, and no prefetch of the partition allocates an MSHR (a probe
-refused for the wait is dropped). Full-line writes, which need no MSHR, are
-offered as usual, and so is a write that a younger write of another partition
-to the same line waits behind. Hits of the partition's held line requests wait
-as well. Other partitions are not held, but the held writes keep their
-write-data buffer slots, so writes behind them in W order can wait for a slot.
+holds MSHR_MAX misses, or because its partition's write-backs in flight are at
+WB_MAX, is marked, and it stays marked through any later refusal until it
+commits. A partition waits on its quota while any of its line requests is
+marked, whichever quota marked it. The wait begins in the third cycle after the
+commit that marks the first line and ends in the third cycle after the commit
+of the last marked line. From the start of the wait the slave takes no new line
+request of the partition toward the tag pipes, and no prefetch of the partition
+allocates an MSHR (a probe refused for the wait is dropped). Full-line writes
+are held as well, because a full-line write miss can evict a dirty victim. Hits
+of the partition's held line requests wait too. Other partitions are not held.
+The held line requests keep their reorder-buffer entries and write-data slots,
+which count against the partition's ENTRIES limits (see Slave entries).
 
-Only line requests that the slave had offered to the tag pipes before the wait
-began, and writes offered for a younger write of another partition, can
-therefore take one of the partition's MSHRs ahead of a marked line. A held
-line request is not next in line for its tag pipe, so the entry bound of
-Commit does not count the cycles of the wait.
+A line request that the slave had taken toward a pipe before the wait began
+still enters it, at most two reads and one write per partition. A write made
+before the wait began is also offered during it when a younger write of another
+partition to the same line waits behind it, so that the other partition is not
+held. A write made during the wait is held even then, and such a younger write
+of another partition waits for the end of the wait.
+
+Every line request that can commit during a wait therefore held an entry or
+slot of its partition when the wait began. While a partition waits, at most as
+many of its line requests commit as it held reorder-buffer entries and
+write-data slots at the start of the wait, at most READS + WRITES unless ENTRIES
+was lowered under traffic. This bounds how often a marked line is overtaken by
+other line requests of its partition, whichever quota it waits for. A held line
+request is not next in line for its tag pipe, so the entry bound of Commit does
+not count the cycles of the wait.
 
 Token windows
 -------------
@@ -651,7 +702,25 @@ a token is active. A partition whose streams meet no such stream loses no
 waiting line before the span drop. A line that a stream takes while the same
 line waits for a partition without a token is not dropped as a duplicate. It
 takes the waiting line's place and is probed for its own stream's partition.
-Neither the drop nor the takeover reaches the tag pipe, so neither changes a
+
+A line that a stream takes while the same line is waiting, held or in flight as
+a probe for another partition is dropped as a duplicate, and the stream's
+partition is recorded with the queued line. Every partition so recorded is
+kept until the line is probed for one of them or dropped. The queued line then
+passes to a recorded partition in three cases:
+
+* it is held for a partition without a token while a recorded partition has
+  one,
+* its partition's waiting lines would be dropped at the end of a span,
+* its probe ends without an allocation for any reason but a send-back.
+
+The line is then held for the new partition, chosen among those with a token
+first and in turn after its present one, and probed when that partition has a
+token. If its own partition gets a token first, the line is probed for it as
+usual. A line passed on is lost only by the drops that apply to the new
+partition's own waiting lines. A line already in the cache when it is probed
+again is dropped at the tag pipe like any probe. Neither the drops, the
+takeover nor the passing reaches the tag pipe, so none of them changes a
 counter.
 
 Occupancy
@@ -678,7 +747,9 @@ that window sees the old or the new value. In particular a new WAYS mask applies
 to victim selections from then on, and lines of any partition in ways outside
 the new mask stay and keep hitting until they are evicted from there or
 invalidated. Lowering MSHR_MAX or WB_MAX affects no miss or write-back already
-held, only new requests. Lowering RETAIN.QUOTA releases nothing.
+held, only new requests. Lowering RETAIN.QUOTA releases nothing. A new ENTRIES
+value applies to every line request that takes an entry or slot four or more
+cycles after the transfer, and lowering it releases no entry already held.
 
 
 Prefetch
@@ -1290,13 +1361,20 @@ Offset  Register   Bits     Access  Reset        Field
 0x14               [30:24]  RW      5            PHASE, percent, above 100 acts as 100
 0x18    PF_ACC     [6:0]    RW      80           THRESHOLD, percent, above 100 acts as 100
 0x1C    WB_MAX     [5:0]    RW      WBBS + MWRS  Write-back quota, 0 acts as 1
+0x20    ENTRIES    [7:0]    RW      reorder      READS, read reorder-buffer entries, 0 acts as 1
+                                    entries
+0x20               [21:16]  RW      write-data   WRITES, write-data slots, 0 acts as 1
+                                    entries
 ======  =========  =======  ======  ===========  ========================================================
 
 The reset values make the cache usable without any register write: every
 partition may allocate in every way, hold every MSHR and every write-back, and
 prefetch at full rate under the reuse policy from level 3, and nothing is
 retained. WAYS resets to 0xFFFF, 0x00FF and 0x0003, MSHR_MAX to 96, 24 and 4,
-and WB_MAX to 48, 48 and 4 in the large, small and formal builds.
+WB_MAX to 48, 48 and 4, and ENTRIES to 0x00200080, 0x00200080 and 0x00040004 in
+the large, small and formal builds. The reset value of ENTRIES gives the read
+reorder entries and write-data buffer entries of the build, which software needs
+to keep the sums of Slave entries.
 
 Slice registers
 ---------------
