@@ -21,6 +21,7 @@ module tb_csr;
   localparam logic [31:0] WAYS_SPEC = (BUILD == 0) ? 32'hFFFF : (BUILD == 1) ? 32'h00FF : 32'h0003;
   localparam logic [31:0] MSHR_MAX_SPEC = (BUILD == 0) ? 96 : (BUILD == 1) ? 24 : 4;
   localparam logic [31:0] WB_MAX_SPEC = (BUILD == 0) ? 48 : (BUILD == 1) ? 48 : 4;
+  localparam logic [31:0] ENTRIES_SPEC = (BUILD == 2) ? 32'h00040004 : 32'h00200080;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -41,6 +42,7 @@ module tb_csr;
   logic [PARTS*REG_W-1:0] csr_part_pf_reuse;
   logic [PARTS*REG_W-1:0] csr_part_pf_acc;
   logic [PARTS*REG_W-1:0] csr_part_wb_max;
+  logic [PARTS*REG_W-1:0] csr_part_entries;
   logic [REG_W-1:0] csr_scrub_cfg;
   logic [REG_W-1:0] csr_drain_cfg;
   logic [REG_W-1:0] csr_lfsr_seed;
@@ -118,6 +120,7 @@ module tb_csr;
       .csr_part_pf_reuse(csr_part_pf_reuse),
       .csr_part_pf_acc(csr_part_pf_acc),
       .csr_part_wb_max(csr_part_wb_max),
+      .csr_part_entries(csr_part_entries),
       .csr_scrub_cfg(csr_scrub_cfg),
       .csr_drain_cfg(csr_drain_cfg),
       .csr_lfsr_seed(csr_lfsr_seed),
@@ -276,6 +279,7 @@ module tb_csr;
       add($sformatf("PART%0d.PF_REUSE", p), b + 16'h14, 32'h05190800, 32'h7F7FFFFF);
       add($sformatf("PART%0d.PF_ACC", p), b + 16'h18, 32'h50, 32'h7F);
       add($sformatf("PART%0d.WB_MAX", p), b + 16'h1C, WB_MAX_SPEC, 32'h3F);
+      add($sformatf("PART%0d.ENTRIES", p), b + 16'h20, ENTRIES_SPEC, 32'h003F00FF);
     end
     add("SLICE_STATUS", SBASE + 16'h000, 0, 0);
     add("ERR_COUNT", SBASE + 16'h010, 0, 0);
@@ -328,6 +332,7 @@ module tb_csr;
         8'h14:   return csr_part_pf_reuse[p*REG_W+:REG_W];
         8'h18:   return csr_part_pf_acc[p*REG_W+:REG_W];
         8'h1C:   return csr_part_wb_max[p*REG_W+:REG_W];
+        8'h20:   return csr_part_entries[p*REG_W+:REG_W];
         default: ;
       endcase
     end
@@ -376,7 +381,7 @@ module tb_csr;
       16'h048,
       16'h05C,
       16'h0FFC,
-      16'h1020,
+      16'h1024,
       16'h10FC,
       16'h2000,
       16'h7FFC,

@@ -49,6 +49,7 @@ module tb_msh;
   logic [PARTS*2-1:0] qos_mshr_room;
   logic [PARTS*2-1:0] qos_pf_room;
   logic [PARTS-1:0] axs_quota_wait;
+  logic [PARTS-1:0] axs_mshr_wait;
   logic [MSHR_CNT_W-1:0] msh_free_cnt;
   logic msh_free_evt;
   logic [PIPES-1:0] msh_alloc_evt;
@@ -139,6 +140,7 @@ module tb_msh;
       .qos_mshr_room(qos_mshr_room),
       .qos_pf_room(qos_pf_room),
       .axs_quota_wait(axs_quota_wait),
+      .axs_mshr_wait(axs_mshr_wait),
       .msh_free_cnt(msh_free_cnt),
       .msh_free_evt(msh_free_evt),
       .msh_alloc_evt(msh_alloc_evt),
@@ -547,9 +549,9 @@ module tb_msh;
         end
       end
 
-      // the prefetches of a partition whose demand lines wait on its quota are raised as well
+      // the prefetches of a partition whose demand lines wait on its MSHR_MAX are raised as well
       for (int e = 0; e < MSHRS; e++) begin
-        if (ents[e].live && ents[e].pf && !ents[e].boost && axs_quota_wait[ents[e].part]) begin
+        if (ents[e].live && ents[e].pf && !ents[e].boost && axs_mshr_wait[ents[e].part]) begin
           ents[e].boost = 1;
           ents[e].pend_since = cycle;
           stat_wait_raise++;
@@ -775,8 +777,15 @@ module tb_msh;
         qos_mshr_room[q*2+:2] <= 2'(room_of(q));
         if ($urandom_range(0, 63) == 0 && !directed_on)
           qos_pf_room[q*2+:2] <= 2'($urandom_range(0, 2));
-        if (!generate_on || directed_on) axs_quota_wait[q] <= 1'b0;
-        else if ($urandom_range(0, 127) == 0) axs_quota_wait[q] <= ($urandom_range(0, 3) == 0);
+        // a wait on the write-back quota alone raises no prefetch
+        if (!generate_on || directed_on) begin
+          axs_quota_wait[q] <= 1'b0;
+          axs_mshr_wait[q]  <= 1'b0;
+        end else if ($urandom_range(0, 127) == 0) begin
+          automatic bit waits = ($urandom_range(0, 3) == 0);
+          axs_quota_wait[q] <= waits;
+          axs_mshr_wait[q]  <= waits && ($urandom_range(0, 2) != 0);
+        end
       end
 
       // requesters
@@ -1047,6 +1056,7 @@ module tb_msh;
     qos_mshr_room = '1;
     qos_pf_room = '1;
     axs_quota_wait = '0;
+    axs_mshr_wait = '0;
     mem_mrd_ready = 1'b0;
     dat_fill_ready = 1'b0;
     axs_mret_ready = 1'b0;
