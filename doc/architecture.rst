@@ -144,10 +144,12 @@ read hit takes 9 cycles from AR to the first R beat (see Budgets).
 
 Each partition holds at most READS reorder-buffer entries (``ENTRIES``).
 ``fl_axs_rob`` counts the valid entries of each partition (``rob_count_q``) and
-registers a full bit per partition from the next count, with both outcomes of
-the allocation formed before ``alloc_fire`` selects one. A split slot whose
-partition is full takes no line request and no error entry, so the partition
-turn moves on to slots of other partitions.
+gives, per partition, whether it will hold READS entries next cycle with and
+without an allocation of its own. Each split slot registers the bit of its own
+partition (``slot_full_q``), with the allocation of the cycle as the last
+select, so no partition lookup stands in the split arbitration. A split slot
+whose partition is full takes no line request and no error entry, so the
+partition turn moves on to slots of other partitions.
 
 The reorder buffer links the entries of one ARID in arrival order. An entry is
 sent only after its commit answer, because a stage-4 bank read can return while

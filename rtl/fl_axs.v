@@ -325,7 +325,8 @@ module fl_axs (
   wire retry_pipe;
   wire [ROB_W-1:0] retry_idx;
   wire retry_fire;
-  wire [PARTS-1:0] rob_full;
+  wire [PARTS-1:0] rob_full_kept;
+  wire [PARTS-1:0] rob_full_grown;
 
   fl_axs_rsplit #(
       .BUILD(BUILD),
@@ -359,7 +360,8 @@ module fl_axs (
       .alloc_pipe(alloc_pipe),
       .alloc_held(alloc_held),
       .quota_wait(quota_wait_q),
-      .rob_full(rob_full),
+      .rob_full_kept(rob_full_kept),
+      .rob_full_grown(rob_full_grown),
       .retry_valid(retry_valid),
       .retry_addr(retry_addr),
       .retry_part(retry_part),
@@ -406,7 +408,8 @@ module fl_axs (
       .rob_quota_part(rob_quota_part),
       .rob_mshr_part(rob_mshr_part),
       .read_limit(read_limit),
-      .rob_full(rob_full),
+      .rob_full_kept(rob_full_kept),
+      .rob_full_grown(rob_full_grown),
       .dat_rret_valid(dat_rret_valid),
       .axs_dret_ready(axs_dret_ready),
       .dat_rret_rob(dat_rret_rob),

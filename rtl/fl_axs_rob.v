@@ -33,7 +33,8 @@ module fl_axs_rob (
     rob_quota_part,
     rob_mshr_part,
     read_limit,
-    rob_full,
+    rob_full_kept,
+    rob_full_grown,
     dat_rret_valid,
     axs_dret_ready,
     dat_rret_rob,
@@ -104,9 +105,11 @@ module fl_axs_rob (
   output reg [PARTS-1:0] rob_quota_part;
   output reg [PARTS-1:0] rob_mshr_part;
 
-  // entries each partition may hold, and the partitions that hold that many
+  // entries each partition may hold, and whether it holds that many next cycle without and with
+  // an allocation of its own in this one
   input wire [PARTS*(ROB_W+1)-1:0] read_limit;
-  output wire [PARTS-1:0] rob_full;
+  output wire [PARTS-1:0] rob_full_kept;
+  output wire [PARTS-1:0] rob_full_grown;
 
   input wire dat_rret_valid;
   output wire axs_dret_ready;
@@ -583,15 +586,14 @@ module fl_axs_rob (
     end
   end
 
-  // entries held per partition; the full bit is registered from the next count with both
-  // outcomes of the allocation formed first
+  // entries held per partition, with both outcomes of the allocation formed first; the split
+  // slots register the full bit of their own partition from them
   localparam integer CNT_W = ROB_W + 1;
   reg [PARTS*CNT_W-1:0] rob_count_q;
   reg [PARTS*CNT_W-1:0] count_kept;
   reg [PARTS*CNT_W-1:0] count_grown;
   reg [PARTS-1:0] full_kept;
   reg [PARTS-1:0] full_grown;
-  reg [PARTS-1:0] rob_full_q;
   reg [PARTS-1:0] alloc_here;
   wire [PART_W-1:0] done_part = ent_part[r_idx_q];
   integer c;
@@ -609,16 +611,15 @@ module fl_axs_rob (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rob_count_q <= {(PARTS * CNT_W) {1'b0}};
-      rob_full_q  <= {PARTS{1'b0}};
     end else begin
       for (c = 0; c < PARTS; c = c + 1) begin
         rob_count_q[c*CNT_W+:CNT_W] <= alloc_here[c] ? count_grown[c*CNT_W+:CNT_W] : count_kept[c*CNT_W+:CNT_W];
-        rob_full_q[c] <= alloc_here[c] ? full_grown[c] : full_kept[c];
       end
     end
   end
 
-  assign rob_full = rob_full_q;
+  assign rob_full_kept  = full_kept;
+  assign rob_full_grown = full_grown;
 
   // entry updates
   integer p;

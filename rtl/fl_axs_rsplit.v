@@ -27,7 +27,8 @@ module fl_axs_rsplit (
     alloc_pipe,
     alloc_held,
     quota_wait,
-    rob_full,
+    rob_full_kept,
+    rob_full_grown,
     retry_valid,
     retry_addr,
     retry_part,
@@ -82,7 +83,8 @@ module fl_axs_rsplit (
   output wire alloc_pipe;
   output wire alloc_held;
   input wire [PARTS-1:0] quota_wait;
-  input wire [PARTS-1:0] rob_full;
+  input wire [PARTS-1:0] rob_full_kept;
+  input wire [PARTS-1:0] rob_full_grown;
 
   input wire retry_valid;
   input wire [LA_W-1:0] retry_addr;
@@ -166,6 +168,7 @@ module fl_axs_rsplit (
   wire [SLOTS-1:0] slot_err;
   wire [SLOTS-1:0] slot_held;
   wire [SLOTS-1:0] slot_room;
+  reg [SLOTS-1:0] slot_full_q;
   wire [SLOTS-1:0] port_cand;
   wire [SLOTS-1:0] port_new;
   genvar g;
@@ -174,7 +177,7 @@ module fl_axs_rsplit (
       assign slot_head[g] = slot_valid[g] && !(|(slot_wait[g] & slot_valid));
       assign slot_err[g]  = (slot_resp[g] != RESP_OKAY);
       assign slot_held[g] = quota_wait[slot_part[g]];
-      assign slot_room[g] = rob_free_valid && !rob_full[slot_part[g]];
+      assign slot_room[g] = rob_free_valid && !slot_full_q[g];
       assign port_cand[g] = slot_head[g] && !slot_err[g] && slot_room[g];
       assign port_new[g]  = port_cand[g] && !slot_held[g];
     end
@@ -354,6 +357,28 @@ module fl_axs_rsplit (
   assign alloc_part = sel_part;
   assign alloc_pipe = sel_pipe;
   assign alloc_held = sel_held && !sel_err;
+
+  // whether the partition of each slot holds its READS entries, registered per slot from the
+  // slot's next partition so that no partition lookup stands in the split arbitration; the
+  // allocation of this cycle, which comes late, only selects between two looked-up bits
+  reg [SLOTS*PART_W-1:0] slot_part_next;
+  reg [SLOTS-1:0] slot_full_next;
+  integer f;
+  always @(*) begin
+    for (f = 0; f < SLOTS; f = f + 1) begin
+      slot_part_next[f*PART_W+:PART_W] = (ar_fire && free_pick[f]) ? s_aruser[PART_W-1:0] : slot_part[f];
+      slot_full_next[f] = (alloc_fire && (alloc_part == slot_part_next[f*PART_W+:PART_W])) ?
+          rob_full_grown[slot_part_next[f*PART_W+:PART_W]] : rob_full_kept[slot_part_next[f*PART_W+:PART_W]];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_full_q <= {SLOTS{1'b0}};
+    end else begin
+      slot_full_q <= slot_full_next;
+    end
+  end
 
   // slot state
   integer s;
