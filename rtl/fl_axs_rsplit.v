@@ -249,32 +249,54 @@ module fl_axs_rsplit (
       .any(split_fire)
   );
 
-  // line run of the granted slot
-  wire [PA_W-1:0] sel_addr = slot_addr[split_idx];
-  wire [2:0] sel_size = slot_size[split_idx];
-  wire [BEAT_W-1:0] sel_left = slot_left[split_idx];
-  wire [LPG_W-1:0] sel_wmask = slot_wmask[split_idx];
-  wire [OFF_W-1:0] sel_off = sel_addr[OFF_W-1:0] & ~((6'd1 << sel_size) - 6'd1);
-  wire [OFF_W:0] sel_to_end = (7'd64 - {1'b0, sel_off}) >> sel_size;
-  wire [RUN_W-1:0] sel_total = {1'b0, sel_left} + {{(RUN_W - 1) {1'b0}}, 1'b1};
-  wire sel_fits = slot_whole[split_idx] || (sel_total <= {2'd0, sel_to_end});
-  wire [RUN_W-1:0] sel_run = sel_fits ? sel_total : {2'd0, sel_to_end};
-  wire [BEAT_W-1:0] sel_left_next = sel_left - sel_run[BEAT_W-1:0];
-  wire [LPG_W-1:0] sel_line = sel_addr[PAGE_W-1:OFF_W];
-  wire [LPG_W-1:0] sel_line_inc = sel_line + {{(LPG_W - 1) {1'b0}}, 1'b1};
-  wire [LPG_W-1:0] sel_line_next = (sel_line & ~sel_wmask) | (sel_line_inc & sel_wmask);
-  wire [PA_W-1:0] sel_addr_next = {sel_addr[PA_W-1:PAGE_W], sel_line_next, {OFF_W{1'b0}}};
+  // line run of every slot, formed beside the arbitration so that the grant only selects
+  wire [SLOTS-1:0] run_fits;
+  wire [SLOTS*RUN_W-1:0] run_len;
+  wire [SLOTS*BEAT_W-1:0] run_left_next;
+  wire [SLOTS*PA_W-1:0] run_addr_next;
+  wire [SLOTS-1:0] run_pipe_next;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_run
+      wire [OFF_W-1:0] off = slot_addr[g][OFF_W-1:0] & ~((6'd1 << slot_size[g]) - 6'd1);
+      wire [OFF_W:0] to_end = (7'd64 - {1'b0, off}) >> slot_size[g];
+      wire [RUN_W-1:0] total = {1'b0, slot_left[g]} + {{(RUN_W - 1) {1'b0}}, 1'b1};
+      wire fits = slot_whole[g] || (total <= {2'd0, to_end});
+      wire [RUN_W-1:0] len = fits ? total : {2'd0, to_end};
+      wire [LPG_W-1:0] line = slot_addr[g][PAGE_W-1:OFF_W];
+      wire [LPG_W-1:0] line_inc = line + {{(LPG_W - 1) {1'b0}}, 1'b1};
+      wire [LPG_W-1:0] line_next = (line & ~slot_wmask[g]) | (line_inc & slot_wmask[g]);
+      wire [PA_W-1:0] addr_next = {slot_addr[g][PA_W-1:PAGE_W], line_next, {OFF_W{1'b0}}};
+      wire [SET_W-1:0] set_next;
 
-  wire [SET_W-1:0] next_set;
-  fl_set_hash #(
-      .BUILD(BUILD)
-  ) u_next_set (
-      .line_addr(sel_addr_next[PA_W-1:OFF_W]),
-      .set(next_set)
-  );
+      fl_set_hash #(
+          .BUILD(BUILD)
+      ) u_next_set (
+          .line_addr(addr_next[PA_W-1:OFF_W]),
+          .set(set_next)
+      );
 
-  wire unused_split = ^{ar_last[PAGE_W-1:0], ar_set[SET_W-1:1], next_set[SET_W-1:1],
-      ar_cont[OFF_W-1:0], sel_run[BEAT_W], s_aruser};
+      assign run_fits[g] = fits;
+      assign run_len[g*RUN_W+:RUN_W] = len;
+      assign run_left_next[g*BEAT_W+:BEAT_W] = slot_left[g] - len[BEAT_W-1:0];
+      assign run_addr_next[g*PA_W+:PA_W] = addr_next;
+      assign run_pipe_next[g] = set_next[0];
+      wire unused_run = ^{set_next[SET_W-1:1], len[BEAT_W]};
+    end
+  endgenerate
+
+  wire [PA_W-1:0] sel_slot_addr = slot_addr[split_idx];
+  wire [LA_W-1:0] sel_addr = sel_slot_addr[PA_W-1:OFF_W];
+  wire unused_split = ^{ar_last[PAGE_W-1:0], ar_set[SET_W-1:1], ar_cont[OFF_W-1:0], s_aruser,
+      sel_slot_addr[OFF_W-1:0]};
+  wire sel_fits = |(split_grant & run_fits);
+  reg [RUN_W-1:0] sel_run;
+  always @(*) begin
+    sel_run = {RUN_W{1'b0}};
+    for (b = 0; b < SLOTS; b = b + 1) begin
+      if (split_grant[b]) sel_run = sel_run | run_len[b*RUN_W+:RUN_W];
+    end
+  end
+
 
   // flags and partition of the granted slot by its one-hot grant, which arrives before the
   // encoded index
@@ -289,7 +311,7 @@ module fl_axs_rsplit (
   end
 
   assign split_take = split_fire && (sel_err || sel_held || (!retry_go && rd_accept));
-  wire [SLOTS-1:0] slot_done = split_grant & {SLOTS{split_take && sel_fits}};
+  wire [SLOTS-1:0] slot_done = split_grant & run_fits & {SLOTS{split_take}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,7 +327,7 @@ module fl_axs_rsplit (
 
   assign offer_new = retry_go || split_port;
   wire new_pipe = retry_go ? retry_pipe : sel_pipe;
-  wire [LA_W-1:0] new_addr = retry_go ? retry_addr : sel_addr[PA_W-1:OFF_W];
+  wire [LA_W-1:0] new_addr = retry_go ? retry_addr : sel_addr;
   wire [PART_W-1:0] new_part = retry_go ? retry_part : sel_part;
   wire [ROB_W-1:0] new_rob = retry_go ? retry_idx : rob_free_idx;
 
@@ -353,7 +375,7 @@ module fl_axs_rsplit (
   assign alloc_beats = sel_run[BEAT_W-1:0] - {{(BEAT_W - 1) {1'b0}}, 1'b1};
   assign alloc_last = sel_fits;
   assign alloc_resp = slot_resp[split_idx];
-  assign alloc_addr = sel_addr[PA_W-1:OFF_W];
+  assign alloc_addr = sel_addr;
   assign alloc_part = sel_part;
   assign alloc_pipe = sel_pipe;
   assign alloc_held = sel_held && !sel_err;
@@ -401,12 +423,12 @@ module fl_axs_rsplit (
       for (s = 0; s < SLOTS; s = s + 1) begin
         slot_wait[s] <= slot_wait[s] & ~slot_done;
         if (split_take && split_grant[s]) begin
-          if (sel_fits) begin
+          if (run_fits[s]) begin
             slot_valid[s] <= 1'b0;
           end else begin
-            slot_addr[s] <= sel_addr_next;
-            slot_left[s] <= sel_left_next;
-            slot_pipe[s] <= next_set[0];
+            slot_addr[s] <= run_addr_next[s*PA_W+:PA_W];
+            slot_left[s] <= run_left_next[s*BEAT_W+:BEAT_W];
+            slot_pipe[s] <= run_pipe_next[s];
           end
         end
         if (ar_fire && free_pick[s]) begin
