@@ -38,6 +38,7 @@ module fl_msh (
     qos_mshr_room,
     qos_pf_room,
     axs_quota_wait,
+    axs_mshr_wait,
     msh_free_cnt,
     msh_free_evt,
     msh_alloc_evt,
@@ -135,6 +136,7 @@ module fl_msh (
   input wire [PARTS*2-1:0] qos_mshr_room;
   input wire [PARTS*2-1:0] qos_pf_room;
   input wire [PARTS-1:0] axs_quota_wait;
+  input wire [PARTS-1:0] axs_mshr_wait;
 
   // pool state and events
   output wire [MSHR_CNT_W-1:0] msh_free_cnt;
@@ -293,6 +295,7 @@ module fl_msh (
       .qos_pf_room(qos_pf_room),
       .axs_quota_wait(axs_quota_wait),
       .ans_rel_hot(ans_rel_hot),
+      .axs_mshr_wait(axs_mshr_wait),
       .msh_free_cnt(msh_free_cnt),
       .mq_used_pipe(mq_used_pipe),
       .go_alloc(go_alloc),

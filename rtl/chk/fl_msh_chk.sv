@@ -57,6 +57,7 @@ module fl_msh_chk #(
     axs_quota_wait,
     qos_mshr_room,
     msh_rel_part,
+    axs_mshr_wait,
     ent_pf_q,
     ent_boost_q,
     ent_part_q
@@ -122,6 +123,7 @@ module fl_msh_chk #(
   input logic [PARTS-1:0] axs_quota_wait;
   input logic [PARTS*2-1:0] qos_mshr_room;
   input logic [PART_W-1:0] msh_rel_part;
+  input logic [PARTS-1:0] axs_mshr_wait;
   input logic [MSHRS-1:0] ent_pf_q;
   input logic [MSHRS-1:0] ent_boost_q;
   input logic [PART_W-1:0] ent_part_q[MSHRS];
@@ -232,8 +234,8 @@ module fl_msh_chk #(
   a_release_registered :
   assert property (msh_rel_evt == $past(ans_finish));
 
-  // while demand lines of a partition wait on its MSHR_MAX, none of its prefetches allocates,
-  // and its prefetch mshrs read memory in demand order
+  // while demand lines of a partition wait on a quota, none of its prefetches allocates, and
+  // while one waits on its MSHR_MAX its prefetch mshrs read memory in demand order
   for (genvar p = 0; p < PIPES; p++) begin : g_quota
     a_pf_waiting_no_alloc :
     assert property (msh_alloc_pf[p] |-> !axs_quota_wait[tag_mcmd_part[p*PART_W+:PART_W]]);
@@ -247,7 +249,7 @@ module fl_msh_chk #(
   end
   for (genvar e = 0; e < MSHRS; e++) begin : g_raise
     a_pf_waiting_raised :
-    assert property (ent_live_q[e] && ent_pf_q[e] && axs_quota_wait[ent_part_q[e]] |=>
+    assert property (ent_live_q[e] && ent_pf_q[e] && axs_mshr_wait[ent_part_q[e]] |=>
         ent_boost_q[e] || !ent_live_q[e]);
   end
 
@@ -312,6 +314,7 @@ bind fl_msh fl_msh_chk #(
     .axs_quota_wait(axs_quota_wait),
     .qos_mshr_room(qos_mshr_room),
     .msh_rel_part(msh_rel_part),
+    .axs_mshr_wait(axs_mshr_wait),
     .ent_pf_q(u_ent.ent_pf_q),
     .ent_boost_q(u_ent.ent_boost_q),
     .ent_part_q(u_ent.ent_part_q)
