@@ -25,6 +25,21 @@ package fl_tb_pkg;
   longint max_cycles;
   string test_name;
 
+  // long waits of demand reads for their tag pipe, from fl_wait_mon
+  typedef struct {
+    int slice;
+    int pipe;
+    longint start;
+    longint cycles;
+    longint pool;
+    longint ready;
+    longint commits;
+    bit granted;
+  } read_wait_t;
+  read_wait_t read_waits[$];
+  longint wait_report = 1000;
+  longint wait_longest;
+
   typedef class fl_env;
 
   `include "fl_tb_build.svh"

@@ -35,7 +35,7 @@ class fl_tests;
       "reset_all_work": return 400000;
       "scrub_errors": return 1500000;
       "scrub_walk_progress": return 800000;
-      "line_collisions": return 2000000;
+      "line_collisions", "line_collisions_deep": return 2000000;
       "pf_token_share": return 400000;
       default: return 200000;
     endcase
@@ -113,6 +113,10 @@ class fl_tests;
       "scrub_walk_progress": t_scrub_walk_progress();
       "reset_all_work": t_reset_all_work();
       "line_collisions": t_line_collisions();
+      "line_collisions_deep": begin
+        lc_deep = 1;
+        t_line_collisions();
+      end
       "held_entry_write": t_held_entry_write();
       "quota_wait": t_quota_wait();
       "pf_token_share": t_pf_token_share();

@@ -53,6 +53,17 @@
   int lc_issued[8];
   bit [31:0] lc_all_ways;
 
+  // stalls and maintenance operations with their cycles, and the commits of each pipe, to explain long waits
+  bit lc_deep;
+  int lc_stall_slice[$];
+  int lc_stall_channel[$];
+  longint lc_stall_from[$];
+  longint lc_stall_to[$];
+  bit [3:0] lc_op_code[$];
+  longint lc_op_from[$];
+  longint lc_op_to[$];
+  fl_mon_ev lc_commits[int][$];
+
   // memory and master settings of the phase, which every stall returns to
   int lc_ar_pct;
   int lc_aw_pct;
@@ -126,6 +137,7 @@
   function void lc_commit(fl_mon_ev e);
     addr_t la = e.addr & env.model.cfg.la_mask();
     addr_t va = e.vaddr & env.model.cfg.la_mask();
+    lc_commits[e.slice * 2 + e.pipe].push_back(e);
     if (lc_watch != 0 && (la == lc_watch || va == lc_watch))
       env.note($sformatf("watch: commit at %0d %s %s line 0x%0h part %0d way %0d, victim %0b 0x%0h dirty %0b, busy %0h",
                          e.cycle, source_name(e.src), outcome_name(e.out), la, e.part, e.way, e.vvalid, va, e.vdirty,
@@ -294,7 +306,12 @@
   // one channel of one slice closed for a long stretch, then back to the phase setting
   task automatic lc_stall(int s, int channel, int cycles);
     string names[6] = '{"memory AR", "memory AW", "memory W", "slave R", "slave B", "slow memory"};
+    int k = lc_stall_from.size();
     lc_stalls[channel]++;
+    lc_stall_slice.push_back(s);
+    lc_stall_channel.push_back(channel);
+    lc_stall_from.push_back(cycle);
+    lc_stall_to.push_back(cycle + cycles);
     if (env.trace) env.note($sformatf("line_collisions: slice %0d %s stalled for %0d cycles", s, names[channel], cycles));
     case (channel)
       0: env.mem[s].ar_pct = 0;
@@ -308,6 +325,7 @@
       end
     endcase
     env.tick(cycles);
+    lc_stall_to[k] = cycle;
     case (channel)
       0: env.mem[s].ar_pct = lc_ar_pct;
       1: env.mem[s].aw_pct = lc_aw_pct;
@@ -414,7 +432,7 @@
   task lc_traffic(int target);
     while (!lc_traffic_stop) begin
       int s = lc_slice();
-      int depth = (lc_sent < target) ? 32 : 8;
+      int depth = (lc_sent < target || lc_deep) ? 32 : 8;
       if (!lc_hold[s] && env.mst[s].outstanding() < depth) lc_request(s);
       else env.tick();
     end
@@ -551,7 +569,13 @@
     lc_phase_ops = 0;
     while (!lc_stop) begin
       env.tick($urandom_range(200, 20));
-      if (!lc_stop) lc_maint_one();
+      if (!lc_stop) begin
+        longint from = cycle;
+        lc_maint_one();
+        lc_op_code.push_back(env.model.maint_op);
+        lc_op_from.push_back(from);
+        lc_op_to.push_back(cycle);
+      end
     end
     lc_maint_busy = 0;
   endtask
@@ -570,6 +594,46 @@
 
   function void lc_clear_fill_errors();
     foreach (env.mem[s]) env.mem[s].rd_err.delete();
+  endfunction
+
+  // Each long wait of a demand read for its pipe, with what held the slice meanwhile. The cycles in
+  // which stage 5 waited for an MSHR or write-back buffer entry are the Commit rule's own, and the
+  // rest must stay under the grant bound.
+  function void lc_wait_report();
+    string channel_names[6] = '{"memory AR", "memory AW", "memory W", "slave R", "slave B", "slow memory"};
+    int explained = 0;
+    longint outside = 0;
+    foreach (read_waits[i]) begin
+      read_wait_t w = read_waits[i];
+      longint stop = w.start + w.cycles;
+      int kinds[string];
+      string held = "";
+      string ops = "";
+      string seen = "";
+      foreach (lc_stall_from[k])
+        if (lc_stall_slice[k] == w.slice && lc_stall_from[k] < stop && lc_stall_to[k] > w.start)
+          held = {held, $sformatf(" %s %0d-%0d;", channel_names[lc_stall_channel[k]], lc_stall_from[k], lc_stall_to[k])};
+      foreach (lc_op_from[k])
+        if (lc_op_from[k] < stop && lc_op_to[k] > w.start)
+          ops = {ops, $sformatf(" 0x%0h %0d-%0d;", lc_op_code[k], lc_op_from[k], lc_op_to[k])};
+      foreach (lc_commits[w.slice * 2 + w.pipe][k]) begin
+        fl_mon_ev e = lc_commits[w.slice * 2 + w.pipe][k];
+        string key;
+        if (e.cycle < w.start || e.cycle > stop) continue;
+        key = $sformatf("%s %s", source_name(e.src), outcome_name(e.out));
+        kinds[key] = kinds.exists(key) ? kinds[key] + 1 : 1;
+      end
+      foreach (kinds[key]) seen = {seen, $sformatf(" %s %0d;", key, kinds[key])};
+      $display("line_collisions: read wait slice %0d pipe %0d from cycle %0d, %0d cycles, %0d in stage-5 pool waits, %0d ready, %0d commits in the pipe, %s",
+               w.slice, w.pipe, w.start, w.cycles, w.pool, w.ready, w.commits, w.granted ? "granted" : "withdrawn");
+      $display("line_collisions:   stalls:%s", held == "" ? " none" : held);
+      $display("line_collisions:   maintenance:%s", ops == "" ? " none" : ops);
+      $display("line_collisions:   commits:%s", seen == "" ? " none" : seen);
+      if (w.cycles - w.pool <= wait_report) explained++;
+      if (w.cycles - w.pool > outside) outside = w.cycles - w.pool;
+    end
+    $display("line_collisions: %0d demand read waits over %0d cycles, %0d of them under %0d cycles outside stage-5 pool waits, longest wait %0d cycles, longest part outside pool waits %0d cycles",
+             read_waits.size(), wait_report, explained, wait_report, wait_longest, outside);
   endfunction
 
   task t_line_collisions();
@@ -656,6 +720,7 @@
     $display("line_collisions: stalls of memory AR %0d, AW %0d, W %0d, slave R %0d, slave B %0d, slow memory %0d",
              lc_stalls[0], lc_stalls[1], lc_stalls[2], lc_stalls[3], lc_stalls[4], lc_stalls[5]);
     for (int k = 0; k < LC_KINDS; k++) $display("line_collisions: %8d  %s", lc_count[k], lc_names[k]);
+    lc_wait_report();
     for (int k = 0; k < LC_KINDS; k++)
       if (lc_count[k] == 0) env.error($sformatf("collision not reached: %s", lc_names[k]));
     if (cfg.build == 0)
