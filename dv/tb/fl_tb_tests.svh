@@ -120,6 +120,7 @@ class fl_tests;
       "held_entry_write": t_held_entry_write();
       "quota_wait": t_quota_wait();
       "pf_token_share": t_pf_token_share();
+      "wb_quota_wait": t_wb_quota_wait();
       default: env.error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -2878,4 +2879,5 @@ class fl_tests;
   `include "fl_tb_tests_registers.svh"
   `include "fl_tb_tests_quota.svh"
   `include "fl_tb_tests_token_share.svh"
+  `include "fl_tb_tests_waits.svh"
 endclass
