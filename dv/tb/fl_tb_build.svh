@@ -26,6 +26,7 @@ localparam bit [15:0] PREG_PF = 16'h10;
 localparam bit [15:0] PREG_PF_REUSE = 16'h14;
 localparam bit [15:0] PREG_PF_ACC = 16'h18;
 localparam bit [15:0] PREG_WB_MAX = 16'h1C;
+localparam bit [15:0] PREG_ENTRIES = 16'h20;
 
 localparam bit [15:0] SLICE_BASE = 16'h8000;
 localparam bit [15:0] SLICE_STRIDE = 16'h1000;

@@ -37,6 +37,7 @@ class fl_tests;
       "scrub_walk_progress": return 800000;
       "line_collisions", "line_collisions_deep": return 2000000;
       "pf_token_share": return 400000;
+      "quota_wait_isolation": return 600000;
       default: return 200000;
     endcase
   endfunction
@@ -121,6 +122,8 @@ class fl_tests;
       "quota_wait": t_quota_wait();
       "pf_token_share": t_pf_token_share();
       "wb_quota_wait": t_wb_quota_wait();
+      "quota_wait_share": t_quota_wait_share(0);
+      "quota_wait_isolation": t_quota_wait_share(1);
       default: env.error($sformatf("unknown test %s", name));
     endcase
     env.finish();

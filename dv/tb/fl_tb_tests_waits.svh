@@ -327,3 +327,329 @@
       env.error("wb_quota_wait: not reached, no old line refused on the write-back quota while other lines of its partition waited");
   endtask
 
+  // Partition A sits at its MSHR_MAX of 1 and keeps sending reads, hits among them, and partial
+  // writes, so that it waits on its quota for most of the run with its held line requests in the
+  // slave. Partition B reads and writes its own warm lines beside it. The ENTRIES limits of A and B
+  // add up to the reorder entries and the write slots, so no line request of B waits for an entry or
+  // slot that A holds (Partitions). A's writes stay within its WRITES from AW to B, as the
+  // interconnect must keep them, and A's reads go past its READS by fewer bursts than the slave
+  // splits at once, so neither channel is held for A's limit. B is never held (Quota wait), its
+  // requests all hit, and its quotas are far from full, so each of them is granted within the grant
+  // bound of Commit and answered at most one miss later, counted from its address handshake. The
+  // isolation variant also compares B's hit rate and mean read latency with B's run alone.
+  localparam int QSH_MEM_LATENCY = 200;
+  localparam int QSH_MARGIN = 150;
+  localparam int QSH_GRANT_BOUND = 2000;
+
+  int qsh_a;
+  int qsh_b;
+  bit qsh_a_stop;
+  bit qsh_used[addr_t];
+  addr_t qsh_a_warm[$];
+  addr_t qsh_b_warm[$];
+  int qsh_a_reads;
+  int qsh_a_writes;
+  int qsh_b_reads;
+  int qsh_b_writes;
+  int qsh_a_read_lines;
+  int qsh_a_read_burst;
+  int qsh_a_write_burst;
+  int qsh_b_reads_out;
+  int qsh_b_writes_out;
+  int qsh_a_issued;
+
+  // A's read line requests accepted and unanswered, and write line requests with all their W beats
+  // in and no B, at their peaks
+  int qsh_a_rd_peak;
+  int qsh_a_wr_peak;
+
+  // B's results of one phase
+  fl_burst qsh_b_done[$];
+  int qsh_b_hits;
+  int qsh_b_misses;
+
+  function addr_t qsh_fresh_page(int s);
+    addr_t a;
+    do a = cfg.rand_line(s, 5) & ~addr_t'('hFFF); while (qsh_used.exists(a >> 12));
+    qsh_used[a >> 12] = 1;
+    return a;
+  endfunction
+
+  function int qsh_lines(fl_burst list[$], bit accepted_only, bit w_in_only);
+    int n = 0;
+    foreach (list[i]) begin
+      if (list[i].done || list[i].aborted) continue;
+      if (accepted_only && list[i].t_addr == 0) continue;
+      if (w_in_only && !list[i].w_done) continue;
+      n += list[i].nreq();
+    end
+    return n;
+  endfunction
+
+  // A: bursts of fresh lines that miss, bursts of its warm lines that hit, and partial writes of
+  // fresh lines
+  task qsh_a_traffic(int s);
+    fl_burst reads[$];
+    fl_burst writes[$];
+    addr_t page = qsh_fresh_page(s);
+    int next = 0;
+    while (!qsh_a_stop) begin
+      int rd;
+      int wr;
+      int rd_acc;
+      int wr_in;
+      while (reads.size() > 0 && (reads[0].done || reads[0].aborted)) void'(reads.pop_front());
+      while (writes.size() > 0 && (writes[0].done || writes[0].aborted)) void'(writes.pop_front());
+      rd = qsh_lines(reads, 0, 0);
+      wr = qsh_lines(writes, 0, 0);
+      rd_acc = qsh_lines(reads, 1, 0);
+      wr_in = qsh_lines(writes, 1, 1);
+      if (rd_acc > qsh_a_rd_peak) qsh_a_rd_peak = rd_acc;
+      if (wr_in > qsh_a_wr_peak) qsh_a_wr_peak = wr_in;
+      if (rd + qsh_a_read_burst <= qsh_a_read_lines) begin
+        fl_burst r;
+        if ($urandom_range(1)) begin
+          r = env.read(page + addr_t'(64 * next), qsh_a_read_burst - 1, 6, INCR, 12'h400 + 12'(qsh_a_issued++ % 16),
+                       qsh_a);
+          next += qsh_a_read_burst;
+        end else begin
+          int k = $urandom_range(qsh_a_warm.size() - qsh_a_read_burst);
+          r = env.read(qsh_a_warm[k], qsh_a_read_burst - 1, 6, INCR, 12'h400 + 12'(qsh_a_issued++ % 16), qsh_a);
+        end
+        r.expect_resp = OKAY;
+        reads.push_back(r);
+      end
+      if (next + qsh_a_read_burst > 64) begin
+        page = qsh_fresh_page(s);
+        next = 0;
+      end
+      if (wr + qsh_a_write_burst <= qsh_a_writes) begin
+        fl_burst w = env.write(page + addr_t'(64 * next), qsh_a_write_burst - 1, 6, INCR,
+                               12'h500 + 12'(qsh_a_issued++ % 16), qsh_a);
+        foreach (w.wstrb[i]) begin
+          int hole = $urandom_range(63);
+          w.wstrb[i] = {$urandom, $urandom};
+          w.wstrb[i][hole] = 1'b0;
+        end
+        w.compute();
+        w.expect_resp = OKAY;
+        writes.push_back(w);
+        next += qsh_a_write_burst;
+      end
+      if (next + qsh_a_read_burst > 64) begin
+        page = qsh_fresh_page(s);
+        next = 0;
+      end
+      env.tick();
+    end
+  endtask
+
+  // B: single-line reads and writes of its warm lines, all hits, each kind kept at its count
+  task qsh_b_traffic(int s, int reads_wanted);
+    fl_burst out[$];
+    int reads_done = 0;
+    qsh_b_done.delete();
+    while (reads_done < reads_wanted) begin
+      int rd = 0;
+      int wr = 0;
+      for (int i = out.size() - 1; i >= 0; i--)
+        if (out[i].done || out[i].aborted) begin
+          if (!out[i].write && out[i].done) reads_done++;
+          qsh_b_done.push_back(out[i]);
+          out.delete(i);
+        end
+      foreach (out[i]) if (out[i].write) wr++;
+      else rd++;
+      if (rd < qsh_b_reads_out) begin
+        fl_burst r = env.read(qsh_b_warm[$urandom_range(qsh_b_warm.size() - 1)], 0, 6, INCR,
+                              12'h600 + 12'($urandom_range(7)), qsh_b);
+        r.expect_resp = OKAY;
+        out.push_back(r);
+      end
+      if (wr < qsh_b_writes_out) begin
+        fl_burst w = env.write(qsh_b_warm[$urandom_range(qsh_b_warm.size() - 1)], 0, 6, INCR,
+                               12'h700 + 12'($urandom_range(7)), qsh_b);
+        if ($urandom_range(1)) w.wstrb[0] = {$urandom, $urandom};
+        w.compute();
+        w.expect_resp = OKAY;
+        out.push_back(w);
+      end
+      env.tick();
+    end
+    foreach (out[i]) begin
+      env.wait_done(out[i], 40000);
+      qsh_b_done.push_back(out[i]);
+    end
+  endtask
+
+  // one phase of B, alone or beside A, with B's hit rate and its read and write latencies from the
+  // address handshake, and the mean read latency from the queue
+  task automatic qsh_phase(int s, bit with_a, int reads, output real hit_rate, output real read_lat,
+                           output real read_lat_queue, output longint read_worst, output longint write_worst);
+    bit [31:0] h0;
+    bit [31:0] m0;
+    bit [31:0] h1;
+    bit [31:0] m1;
+    longint sum = 0;
+    longint sum_queue = 0;
+    int n = 0;
+    cnt(s, qsh_b, CNT_HIT, h0);
+    cnt(s, qsh_b, CNT_MISS, m0);
+    qsh_a_stop = 0;
+    if (with_a) begin
+      fork
+        qsh_a_traffic(s);
+      join_none
+      env.tick(2 * QSH_MEM_LATENCY);
+    end
+    qsh_b_traffic(s, reads);
+    qsh_a_stop = 1;
+    env.drain(200000);
+    cnt(s, qsh_b, CNT_HIT, h1);
+    cnt(s, qsh_b, CNT_MISS, m1);
+    read_worst = 0;
+    write_worst = 0;
+    foreach (qsh_b_done[i]) begin
+      fl_burst b = qsh_b_done[i];
+      longint lat = b.t_done - b.t_addr;
+      if (!b.done) continue;
+      if (b.write) begin
+        if (lat > write_worst) write_worst = lat;
+      end else begin
+        if (lat > read_worst) read_worst = lat;
+        sum += lat;
+        sum_queue += b.t_done - b.t_queued;
+        n++;
+      end
+    end
+    qsh_b_hits = int'(h1 - h0);
+    qsh_b_misses = int'(m1 - m0);
+    hit_rate = real'(h1 - h0) / real'((h1 - h0) + (m1 - m0) + 1e-9);
+    read_lat = real'(sum) / real'(n > 0 ? n : 1);
+    read_lat_queue = real'(sum_queue) / real'(n > 0 ? n : 1);
+  endtask
+
+  task qsh_entries(int p, int reads, int writes, string tag);
+    bit [31:0] v;
+    bit [31:0] want = (32'(writes) << 16) | 32'(reads);
+    env.part_write(p, PREG_ENTRIES, want);
+    env.apb.rd(part_reg(p, PREG_ENTRIES), v);
+    if (v != want) env.error($sformatf("%s: partition %0d ENTRIES reads 0x%08h after a write of 0x%08h", tag, p, v, want));
+  endtask
+
+  task t_quota_wait_share(bit isolation);
+    string tag = isolation ? "quota_wait_isolation" : "quota_wait_share";
+    bit roomy = cfg.robs >= 32;
+    int write_slots = roomy ? 32 : 4;
+    int half = cfg.ways / 2;
+    int slices_run = (isolation && cfg.slices > 2) ? 2 : cfg.slices;
+    int reads = isolation ? 1000 : 400;
+    longint miss_time = QSH_MEM_LATENCY + QSH_MARGIN;
+    longint bound = QSH_GRANT_BOUND + miss_time;
+    int a_refused = 0;
+
+    qsh_a = $urandom_range(cfg.parts - 1);
+    qsh_b = (qsh_a + 1 + $urandom_range(cfg.parts - 2)) % cfg.parts;
+    qsh_b_reads = roomy ? 16 : cfg.robs / 2;
+    qsh_b_writes = roomy ? 8 : write_slots / 2;
+    qsh_a_reads = cfg.robs - qsh_b_reads;
+    qsh_a_writes = write_slots - qsh_b_writes;
+    qsh_a_read_burst = roomy ? 16 : 2;
+    qsh_a_read_lines = qsh_a_reads + (roomy ? 2 : 1) * qsh_a_read_burst;
+    qsh_a_write_burst = roomy ? 4 : 1;
+    qsh_b_reads_out = roomy ? 4 : 1;
+    qsh_b_writes_out = roomy ? 2 : 1;
+    qsh_a_issued = 0;
+    qsh_used.delete();
+
+    // A: MSHR_MAX 1 in the lower half of the ways; B: the upper half and a normal quota
+    env.part_write(qsh_a, PREG_WAYS, (32'h1 << half) - 1);
+    env.part_write(qsh_b, PREG_WAYS, (32'h1 << cfg.ways) - (32'h1 << half));
+    env.part_write(qsh_a, PREG_MSHR_MAX, $urandom_range(1));
+    qsh_entries(qsh_a, qsh_a_reads, qsh_a_writes, tag);
+    qsh_entries(qsh_b, qsh_b_reads, qsh_b_writes, tag);
+    all_pf_fixed(0);
+    settle();
+    env.set_memory(QSH_MEM_LATENCY / 2, QSH_MEM_LATENCY, 100);
+    env.set_backpressure(100, 100);
+    env.model.log_commits = 1;
+    $display("%s: partition A %0d at MSHR_MAX 1 with ENTRIES %0d reads and %0d writes keeps %0d read and %0d write line requests outstanding, partition B %0d with ENTRIES %0d and %0d reads and writes its warm lines, %0d and %0d outstanding",
+             tag, qsh_a, qsh_a_reads, qsh_a_writes, qsh_a_read_lines, qsh_a_writes, qsh_b, qsh_b_reads, qsh_b_writes,
+             qsh_b_reads_out, qsh_b_writes_out);
+
+    for (int s = 0; s < slices_run; s++) begin
+      int b_lines = (cfg.sets >= 64) ? 64 * half : cfg.sets;
+      int a_lines = (cfg.sets >= 64) ? 64 : cfg.sets;
+      real solo_hit;
+      real solo_lat;
+      real solo_lat_queue;
+      real hit;
+      real lat;
+      real lat_queue;
+      longint solo_rd_worst;
+      longint solo_wr_worst;
+      longint rd_worst;
+      longint wr_worst;
+
+      // warm lines: B's fit its ways, A's hits come from a page of its own
+      qsh_b_warm.delete();
+      qsh_a_warm.delete();
+      if (cfg.sets >= 64) begin
+        for (int k = 0; k < b_lines; k++) qsh_b_warm.push_back(cfg.rand_line(s, 6));
+      end else begin
+        for (int st = 0; st < cfg.sets; st++) qsh_b_warm.push_back(cfg.line_in_set(s, st, 6));
+      end
+      begin
+        addr_t page = qsh_fresh_page(s);
+        for (int k = 0; k < a_lines; k++) qsh_a_warm.push_back(page + addr_t'(64 * k));
+      end
+      foreach (qsh_b_warm[k]) void'(env.read(qsh_b_warm[k], 0, 6, INCR, 12'h7F0 + 12'(k % 8), qsh_b));
+      env.drain(100000);
+      for (int k = 0; k < a_lines; k += qsh_a_read_burst)
+        void'(env.read(qsh_a_warm[k], qsh_a_read_burst - 1, 6, INCR, 12'h7E0, qsh_a));
+      env.drain(100000);
+
+      qsh_phase(s, 0, reads, solo_hit, solo_lat, solo_lat_queue, solo_rd_worst, solo_wr_worst);
+      $display("%s: slice %0d B alone, %0d hits %0d misses, hit rate %.4f, mean read latency %.2f cycles from AR (%.2f from the queue), slowest read %0d and write %0d cycles",
+               tag, s, qsh_b_hits, qsh_b_misses, solo_hit, solo_lat, solo_lat_queue, solo_rd_worst, solo_wr_worst);
+
+      env.model.commit_log.delete();
+      qsh_a_rd_peak = 0;
+      qsh_a_wr_peak = 0;
+      qsh_phase(s, 1, reads, hit, lat, lat_queue, rd_worst, wr_worst);
+      foreach (env.model.commit_log[i])
+        if (env.model.commit_log[i].part == qsh_a && env.model.commit_log[i].out == MOUT_REFUSE &&
+            env.model.commit_log[i].slice == s)
+          a_refused++;
+      env.model.commit_log.delete();
+
+      $display("%s: slice %0d B beside A, %0d hits %0d misses, hit rate %.4f, mean read latency %.2f cycles from AR (%.2f from the queue), slowest read %0d and write %0d cycles, bound %0d",
+               tag, s, qsh_b_hits, qsh_b_misses, hit, lat, lat_queue, rd_worst, wr_worst, bound);
+      $display("%s: slice %0d, A held up to %0d accepted read line requests (READS %0d, %0d reorder entries) and %0d write line requests with their data in (WRITES %0d), %0d commits of A refused",
+               tag, s, qsh_a_rd_peak, qsh_a_reads, cfg.robs, qsh_a_wr_peak, qsh_a_writes, a_refused);
+      if (rd_worst > bound)
+        env.error($sformatf("%s: slice %0d B's slowest read took %0d cycles from its AR, bound %0d", tag, s, rd_worst,
+                            bound));
+      if (wr_worst > bound)
+        env.error($sformatf("%s: slice %0d B's slowest write took %0d cycles from its AW, bound %0d", tag, s, wr_worst,
+                            bound));
+
+      if (isolation) begin
+        $display("%s: slice %0d B's hit rate %.1f%% of alone, target 98%%, mean read latency %+.1f%%, target at most +15%%",
+                 tag, s, 100.0 * hit / solo_hit, 100.0 * (lat / solo_lat - 1.0));
+        if (hit < 0.98 * solo_hit)
+          env.error($sformatf("%s: slice %0d B's hit rate fell to %.4f from %.4f alone", tag, s, hit, solo_hit));
+        if (lat > 1.15 * solo_lat)
+          env.error($sformatf("%s: slice %0d B's mean read latency rose from %.2f to %.2f cycles", tag, s, solo_lat,
+                              lat));
+      end
+
+      // reached: A waited on its quota with more read line requests at the slave than its READS, and
+      // its writes at its WRITES
+      if (a_refused == 0 || qsh_a_rd_peak <= qsh_a_reads || qsh_a_wr_peak < qsh_a_writes)
+        env.error($sformatf("%s: slice %0d not reached, A had %0d refusals, up to %0d read line requests at the slave and %0d writes with their data in",
+                            tag, s, a_refused, qsh_a_rd_peak, qsh_a_wr_peak));
+      a_refused = 0;
+    end
+    env.model.log_commits = 0;
+  endtask
