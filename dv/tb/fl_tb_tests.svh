@@ -124,6 +124,7 @@ class fl_tests;
       "wb_quota_wait": t_wb_quota_wait();
       "quota_wait_share": t_quota_wait_share(0);
       "quota_wait_isolation": t_quota_wait_share(1);
+      "pfe_dup_sent": t_pfe_dup_sent();
       default: env.error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -2883,4 +2884,5 @@ class fl_tests;
   `include "fl_tb_tests_quota.svh"
   `include "fl_tb_tests_token_share.svh"
   `include "fl_tb_tests_waits.svh"
+  `include "fl_tb_tests_pf_claim.svh"
 endclass
