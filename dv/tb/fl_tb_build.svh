@@ -95,6 +95,7 @@ class fl_build;
   int wbbs;
   int mwrs;
   int robs;
+  int wdbs;
   int streams;
   int init_bound;
   bit [31:0] id_value;
@@ -105,17 +106,17 @@ class fl_build;
     case (build)
       0: begin
         slices = 8; sets = 2048; ways = 16; parts = 16; pa_w = 48; mshrs = 96; mshr_rsv = 16;
-        targets = 8; wbbs = 16; mwrs = 32; robs = 128; streams = 32;
+        targets = 8; wbbs = 16; mwrs = 32; robs = 128; wdbs = 32; streams = 32;
         build_regs = '{32'h0B101008, 32'h30101060, 32'h80082020};
       end
       1: begin
         slices = 2; sets = 1024; ways = 8; parts = 4; pa_w = 48; mshrs = 24; mshr_rsv = 4;
-        targets = 8; wbbs = 16; mwrs = 32; robs = 128; streams = 32;
+        targets = 8; wbbs = 16; mwrs = 32; robs = 128; wdbs = 32; streams = 32;
         build_regs = '{32'h0A040802, 32'h30100418, 32'h80082020};
       end
       default: begin
         slices = 1; sets = 4; ways = 2; parts = 2; pa_w = 16; mshrs = 4; mshr_rsv = 1;
-        targets = 2; wbbs = 2; mwrs = 2; robs = 4; streams = 2;
+        targets = 2; wbbs = 2; mwrs = 2; robs = 4; wdbs = 4; streams = 2;
         build_regs = '{32'h02020201, 32'h10020104, 32'h04020202};
       end
     endcase

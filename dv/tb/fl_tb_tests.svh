@@ -2130,6 +2130,7 @@ class fl_tests;
       rw_field(part_reg(p, PREG_PF_REUSE), 32'h7F7F_FFFF, 32'h0519_0800, {n, "PF_REUSE"});
       rw_field(part_reg(p, PREG_PF_ACC), 32'h7F, 32'd80, {n, "PF_ACC"});
       rw_field(part_reg(p, PREG_WB_MAX), 32'h3F, cfg.wbbs + cfg.mwrs, {n, "WB_MAX"});
+      rw_field(part_reg(p, PREG_ENTRIES), 32'h003F_00FF, (32'(cfg.wdbs) << 16) | 32'(cfg.robs), {n, "ENTRIES"});
       // a level above 5 loads 5 into every slice's throttle
       expect_reg(part_reg(p, PREG_PF), 32'h30, {n, "PF reset"});
       env.apb.wr(part_reg(p, PREG_PF), 32'hFFFF_FFFF);
@@ -2140,7 +2141,7 @@ class fl_tests;
       env.apb.wr(part_reg(p, PREG_PF), 32'h30);
       expect_reg(part_reg(p, PREG_PF), 32'h30, {n, "PF restored"});
       settle();
-      expect_unmapped(part_reg(p, 16'h20));
+      expect_unmapped(part_reg(p, 16'h24));
       expect_unmapped(part_reg(p, 16'hFC));
     end
     if (cfg.parts < 16) expect_unmapped(part_reg(cfg.parts, PREG_PF));

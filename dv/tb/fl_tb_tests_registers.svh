@@ -31,6 +31,7 @@
       add_rw(part_reg(p, PREG_PF_REUSE), 32'h7F7F_FFFF, 32'h0519_0800, {n, "PF_REUSE"});
       add_rw(part_reg(p, PREG_PF_ACC), 32'h7F, 32'd80, {n, "PF_ACC"});
       add_rw(part_reg(p, PREG_WB_MAX), 32'h3F, cfg.wbbs + cfg.mwrs, {n, "WB_MAX"});
+      add_rw(part_reg(p, PREG_ENTRIES), 32'h003F_00FF, (32'(cfg.wdbs) << 16) | 32'(cfg.robs), {n, "ENTRIES"});
     end
   endfunction
 

@@ -540,7 +540,7 @@
   task t_quota_wait_share(bit isolation);
     string tag = isolation ? "quota_wait_isolation" : "quota_wait_share";
     bit roomy = cfg.robs >= 32;
-    int write_slots = roomy ? 32 : 4;
+    int write_slots = cfg.wdbs;
     int half = cfg.ways / 2;
     int slices_run = (isolation && cfg.slices > 2) ? 2 : cfg.slices;
     int reads = isolation ? 1000 : 400;
