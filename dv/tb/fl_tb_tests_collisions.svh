@@ -64,6 +64,15 @@
   longint lc_op_to[$];
   fl_mon_ev lc_commits[int][$];
 
+  // memory reads and writes outstanding or offered at each slice's memory port, kept where they change
+  longint lc_port_cycle[int][$];
+  int lc_port_reads[int][$];
+  int lc_port_writes[int][$];
+
+  // write-backs from their commit to their memory B, as the commits and the memory port show them
+  int lc_wb_live[int];
+  int lc_port_wbs[int][$];
+
   // memory and master settings of the phase, which every stall returns to
   int lc_ar_pct;
   int lc_aw_pct;
@@ -116,12 +125,15 @@
   function void lc_push(addr_t la, bit clean);
     if (lc_incomplete(la)) lc_count[LC_SECOND_WB]++;
     lc_wbq[la].push_back(clean);
+    lc_wb_live[cfg.slice_of(la << 6)]++;
   endfunction
 
   // A miss may take a full unsent entry from the buffer, and the commit does
   // not say which one, so the line's entries are no longer counted as unsent.
   function void lc_forget(addr_t la);
-    if (lc_wbq.exists(la)) lc_wbq[la].delete();
+    if (!lc_wbq.exists(la)) return;
+    lc_wb_live[cfg.slice_of(la << 6)] -= lc_wbq[la].size();
+    lc_wbq[la].delete();
   endfunction
 
   function bit lc_fill_in_flight(int slice, addr_t la);
@@ -208,7 +220,18 @@
 
   function void lc_memory_port(int s);
     virtual fl_axi_if vif = env.mem[s].vif;
+    int reads;
+    int writes;
     if (vif.rst_n !== 1'b1) return;
+    reads = env.mem[s].rd_id.num() + ((vif.arvalid === 1'b1 && vif.arready !== 1'b1) ? 1 : 0);
+    writes = env.mem[s].wr_id.num() + ((vif.awvalid === 1'b1 && vif.awready !== 1'b1) ? 1 : 0);
+    if (lc_port_reads[s].size() == 0 || lc_port_reads[s][$] != reads || lc_port_writes[s][$] != writes ||
+        lc_port_wbs[s][$] != lc_wb_live[s]) begin
+      lc_port_cycle[s].push_back(cycle);
+      lc_port_reads[s].push_back(reads);
+      lc_port_writes[s].push_back(writes);
+      lc_port_wbs[s].push_back(lc_wb_live[s]);
+    end
     if (lc_watch != 0 && vif.arvalid === 1'b1 && vif.arready === 1'b1 && addr_t'(vif.araddr) >> 6 == lc_watch)
       env.note($sformatf("watch: memory AR id 0x%0h", vif.arid));
     if (lc_watch != 0 && vif.awvalid === 1'b1 && vif.awready === 1'b1 && addr_t'(vif.awaddr) >> 6 == lc_watch)
@@ -216,12 +239,16 @@
     if (vif.awvalid === 1'b1 && vif.awready === 1'b1) begin
       addr_t la = addr_t'(vif.awaddr) >> 6;
       if (lc_wbq.exists(la) && lc_wbq[la].size() > 0) void'(lc_wbq[la].pop_front());
+      else lc_wb_live[s]++;
       lc_at_mem[la] = lc_at_mem.exists(la) ? lc_at_mem[la] + 1 : 1;
       lc_aw_line[s*4096+int'(vif.awid)] = la;
     end
     if (vif.bvalid === 1'b1 && vif.bready === 1'b1) begin
       int key = s * 4096 + int'(vif.bid);
-      if (lc_aw_line.exists(key) && lc_at_mem[lc_aw_line[key]] > 0) lc_at_mem[lc_aw_line[key]]--;
+      if (lc_aw_line.exists(key) && lc_at_mem[lc_aw_line[key]] > 0) begin
+        lc_at_mem[lc_aw_line[key]]--;
+        lc_wb_live[s]--;
+      end
     end
     if (vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rresp == SLVERR) lc_count[LC_FILL_ERROR]++;
   endfunction
@@ -596,16 +623,38 @@
     foreach (env.mem[s]) env.mem[s].rd_err.delete();
   endfunction
 
+  // cycles of [from, to) in which the memory port showed every MSHR or every buffer entry in use
+  function void lc_port_share(int s, longint from, longint to, output longint reads_full, output longint writes_full,
+                             output longint wbs_full);
+    reads_full = 0;
+    writes_full = 0;
+    wbs_full = 0;
+    foreach (lc_port_cycle[s][k]) begin
+      longint a = lc_port_cycle[s][k];
+      longint b = (k + 1 < lc_port_cycle[s].size()) ? lc_port_cycle[s][k+1] : to;
+      if (a < from) a = from;
+      if (b > to) b = to;
+      if (b <= a) continue;
+      if (lc_port_reads[s][k] >= cfg.mshrs) reads_full += b - a;
+      if (lc_port_writes[s][k] >= cfg.wbbs) writes_full += b - a;
+      if (lc_port_wbs[s][k] >= cfg.wbbs) wbs_full += b - a;
+    end
+  endfunction
+
   // Each long wait of a demand read for its pipe, with what held the slice meanwhile. The cycles in
   // which stage 5 waited for an MSHR or write-back buffer entry are the Commit rule's own, and the
   // rest must stay under the grant bound.
   function void lc_wait_report();
     string channel_names[6] = '{"memory AR", "memory AW", "memory W", "slave R", "slave B", "slow memory"};
     int explained = 0;
+    int shown_full = 0;
     longint outside = 0;
     foreach (read_waits[i]) begin
       read_wait_t w = read_waits[i];
       longint stop = w.start + w.cycles;
+      longint reads_full;
+      longint writes_full;
+      longint wbs_full;
       int kinds[string];
       string held = "";
       string ops = "";
@@ -624,16 +673,22 @@
         kinds[key] = kinds.exists(key) ? kinds[key] + 1 : 1;
       end
       foreach (kinds[key]) seen = {seen, $sformatf(" %s %0d;", key, kinds[key])};
+      lc_port_share(w.slice, w.start, stop, reads_full, writes_full, wbs_full);
       $display("line_collisions: read wait slice %0d pipe %0d from cycle %0d, %0d cycles, %0d in stage-5 pool waits, %0d ready, %0d commits in the pipe, %s",
                w.slice, w.pipe, w.start, w.cycles, w.pool, w.ready, w.commits, w.granted ? "granted" : "withdrawn");
       $display("line_collisions:   stalls:%s", held == "" ? " none" : held);
       $display("line_collisions:   maintenance:%s", ops == "" ? " none" : ops);
       $display("line_collisions:   commits:%s", seen == "" ? " none" : seen);
+      $display("line_collisions:   memory port: %0d cycles with at least %0d reads and %0d with at least %0d writes outstanding or offered, %0d with at least %0d write-backs between their commit and their B",
+               reads_full, cfg.mshrs, writes_full, cfg.wbbs, wbs_full, cfg.wbbs);
       if (w.cycles - w.pool <= wait_report) explained++;
+      if (wbs_full >= w.pool || reads_full >= w.pool) shown_full++;
       if (w.cycles - w.pool > outside) outside = w.cycles - w.pool;
     end
     $display("line_collisions: %0d demand read waits over %0d cycles, %0d of them under %0d cycles outside stage-5 pool waits, longest wait %0d cycles, longest part outside pool waits %0d cycles",
              read_waits.size(), wait_report, explained, wait_report, wait_longest, outside);
+    $display("line_collisions: %0d of those waits had write-backs filling the buffer or reads taking every MSHR in at least as many cycles as stage 5 waited",
+             shown_full);
   endfunction
 
   task t_line_collisions();
@@ -647,6 +702,7 @@
     if (!$value$plusargs("watch=%h", lc_watch)) lc_watch = 0;
     lc_walks_run = 0;
     lc_slices.delete();
+    for (int s = 0; s < cfg.slices; s++) lc_wb_live[s] = 0;
     for (int s = 0; s < cfg.slices; s++) begin
       lc_slices.push_back(s);
       lc_hold[s] = 0;
