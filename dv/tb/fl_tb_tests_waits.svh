@@ -337,7 +337,7 @@
   // requests all hit, and its quotas are far from full, so each of them is granted within the grant
   // bound of Commit and answered at most one miss later, counted from its address handshake. The
   // isolation variant also compares B's hit rate and mean read latency with B's run alone.
-  localparam int QSH_MEM_LATENCY = 200;
+  localparam int QSH_MEM_LATENCY = 100;
   localparam int QSH_MARGIN = 150;
   localparam int QSH_GRANT_BOUND = 2000;
 
@@ -386,8 +386,9 @@
     return n;
   endfunction
 
-  // A: bursts of fresh lines that miss, bursts of its warm lines that hit, and partial writes of
-  // fresh lines
+  // A: bursts of its warm lines that hit, one burst in four of fresh lines that miss, and partial
+  // writes of fresh and warm lines. A's misses go one at a time under its MSHR_MAX, so they are kept
+  // few enough for A's own reads to be answered within the slice checker's 20,000 cycles.
   task qsh_a_traffic(int s);
     fl_burst reads[$];
     fl_burst writes[$];
@@ -408,7 +409,7 @@
       if (wr_in > qsh_a_wr_peak) qsh_a_wr_peak = wr_in;
       if (rd + qsh_a_read_burst <= qsh_a_read_lines) begin
         fl_burst r;
-        if ($urandom_range(1)) begin
+        if ($urandom_range(3) == 0) begin
           r = env.read(page + addr_t'(64 * next), qsh_a_read_burst - 1, 6, INCR, 12'h400 + 12'(qsh_a_issued++ % 16),
                        qsh_a);
           next += qsh_a_read_burst;
@@ -424,7 +425,9 @@
         next = 0;
       end
       if (wr + qsh_a_write_burst <= qsh_a_writes) begin
-        fl_burst w = env.write(page + addr_t'(64 * next), qsh_a_write_burst - 1, 6, INCR,
+        bit fresh = $urandom_range(1);
+        int k = $urandom_range(qsh_a_warm.size() - qsh_a_write_burst);
+        fl_burst w = env.write(fresh ? page + addr_t'(64 * next) : qsh_a_warm[k], qsh_a_write_burst - 1, 6, INCR,
                                12'h500 + 12'(qsh_a_issued++ % 16), qsh_a);
         foreach (w.wstrb[i]) begin
           int hole = $urandom_range(63);
@@ -434,7 +437,7 @@
         w.compute();
         w.expect_resp = OKAY;
         writes.push_back(w);
-        next += qsh_a_write_burst;
+        if (fresh) next += qsh_a_write_burst;
       end
       if (next + qsh_a_read_burst > 64) begin
         page = qsh_fresh_page(s);
