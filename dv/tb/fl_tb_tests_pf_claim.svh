@@ -153,7 +153,8 @@
       fl_mon_ev e = env.model.commit_log[k];
       addr_t la = e.addr & (cfg.pa_mask() >> 6);
       if (e.slice != s || (la >> 6) != (page >> 12)) continue;
-      if (e.src == MSRC_READ && e.part == claim_b && la == line0 + addr_t'(i - 2) && e.out != MOUT_REFUSE) t_b = e.cycle;
+      if (e.src == MSRC_READ && e.part == claim_b && la == line0 + addr_t'(i - 2) && e.out != MOUT_REFUSE)
+        t_b = e.cycle;
       if (e.src == MSRC_PREFETCH && e.part == claim_b && la == line0 + addr_t'(i - 1)) b_below = 1;
     end
     if (t_b < 0) env.error($sformatf("pfe_dup_sent round %0d: B's read of line %0d has no commit", round, i - 2));
