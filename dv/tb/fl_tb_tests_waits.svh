@@ -640,8 +640,8 @@
                             bound));
 
       if (isolation) begin
-        $display("%s: slice %0d B's hit rate %.1f%% of alone, target 98%%, mean read latency %+.1f%%, target at most +15%%",
-                 tag, s, 100.0 * hit / solo_hit, 100.0 * (lat / solo_lat - 1.0));
+        $display("%s: slice %0d B's hit rate %.1f%% of alone, target 98%%, mean read latency %s%.1f%%, target at most +15%%",
+                 tag, s, 100.0 * hit / solo_hit, (lat >= solo_lat) ? "+" : "", 100.0 * (lat / solo_lat - 1.0));
         if (hit < 0.98 * solo_hit)
           env.error($sformatf("%s: slice %0d B's hit rate fell to %.4f from %.4f alone", tag, s, hit, solo_hit));
         if (lat > 1.15 * solo_lat)
