@@ -35,8 +35,9 @@ class fl_tests;
       "reset_all_work": return 400000;
       "scrub_errors": return 1500000;
       "scrub_walk_progress": return 800000;
-      "line_collisions": return 2000000;
+      "line_collisions", "line_collisions_deep": return 2000000;
       "pf_token_share": return 400000;
+      "quota_wait_isolation": return 600000;
       default: return 200000;
     endcase
   endfunction
@@ -113,9 +114,17 @@ class fl_tests;
       "scrub_walk_progress": t_scrub_walk_progress();
       "reset_all_work": t_reset_all_work();
       "line_collisions": t_line_collisions();
+      "line_collisions_deep": begin
+        lc_deep = 1;
+        t_line_collisions();
+      end
       "held_entry_write": t_held_entry_write();
       "quota_wait": t_quota_wait();
       "pf_token_share": t_pf_token_share();
+      "wb_quota_wait": t_wb_quota_wait();
+      "quota_wait_share": t_quota_wait_share(0);
+      "quota_wait_isolation": t_quota_wait_share(1);
+      "pfe_dup_sent": t_pfe_dup_sent();
       default: env.error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -2121,6 +2130,7 @@ class fl_tests;
       rw_field(part_reg(p, PREG_PF_REUSE), 32'h7F7F_FFFF, 32'h0519_0800, {n, "PF_REUSE"});
       rw_field(part_reg(p, PREG_PF_ACC), 32'h7F, 32'd80, {n, "PF_ACC"});
       rw_field(part_reg(p, PREG_WB_MAX), 32'h3F, cfg.wbbs + cfg.mwrs, {n, "WB_MAX"});
+      rw_field(part_reg(p, PREG_ENTRIES), 32'h003F_00FF, (32'(cfg.wdbs) << 16) | 32'(cfg.robs), {n, "ENTRIES"});
       // a level above 5 loads 5 into every slice's throttle
       expect_reg(part_reg(p, PREG_PF), 32'h30, {n, "PF reset"});
       env.apb.wr(part_reg(p, PREG_PF), 32'hFFFF_FFFF);
@@ -2131,7 +2141,7 @@ class fl_tests;
       env.apb.wr(part_reg(p, PREG_PF), 32'h30);
       expect_reg(part_reg(p, PREG_PF), 32'h30, {n, "PF restored"});
       settle();
-      expect_unmapped(part_reg(p, 16'h20));
+      expect_unmapped(part_reg(p, 16'h24));
       expect_unmapped(part_reg(p, 16'hFC));
     end
     if (cfg.parts < 16) expect_unmapped(part_reg(cfg.parts, PREG_PF));
@@ -2874,4 +2884,6 @@ class fl_tests;
   `include "fl_tb_tests_registers.svh"
   `include "fl_tb_tests_quota.svh"
   `include "fl_tb_tests_token_share.svh"
+  `include "fl_tb_tests_waits.svh"
+  `include "fl_tb_tests_pf_claim.svh"
 endclass
