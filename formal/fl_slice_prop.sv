@@ -38,6 +38,7 @@ module fl_slice_prop #(
     m_awvalid,
     m_awready,
     m_awid,
+    m_awaddr,
     m_wvalid,
     m_wready,
     m_wlast,
@@ -63,10 +64,17 @@ module fl_slice_prop #(
     tag_init_done,
     qos_way_mask,
     tag_mon_valid,
+    tag_mon_src,
     tag_mon_out,
+    tag_mon_addr,
     tag_mon_set,
     tag_mon_part,
     tag_mon_way,
+    tag_bcmd_op,
+    tag_bcmd_addr,
+    tag_bcmd_mnt,
+    tag_bcmd_fire,
+    mnt_range,
     msh_live,
     msh_noalloc,
     msh_written,
@@ -103,6 +111,7 @@ module fl_slice_prop #(
   localparam integer RD_DEPTH = 4;
   localparam integer AW_DEPTH = 2;
   localparam integer READY_BOUND = 3;
+  localparam integer GRANT_BOUND = 6;
 
 
   input logic clk;
@@ -142,6 +151,7 @@ module fl_slice_prop #(
   input logic m_awvalid;
   input logic m_awready;
   input logic [MEM_ID_W-1:0] m_awid;
+  input logic [PA_W-1:0] m_awaddr;
   input logic m_wvalid;
   input logic m_wready;
   input logic m_wlast;
@@ -167,10 +177,17 @@ module fl_slice_prop #(
   input logic [PIPES-1:0] tag_init_done;
   input logic [PARTS*WAYS-1:0] qos_way_mask;
   input logic [PIPES-1:0] tag_mon_valid;
+  input logic [PIPES*MSRC_W-1:0] tag_mon_src;
   input logic [PIPES*MOUT_W-1:0] tag_mon_out;
+  input logic [PIPES*LA_W-1:0] tag_mon_addr;
   input logic [PIPES*SET_W-1:0] tag_mon_set;
   input logic [PIPES*PART_W-1:0] tag_mon_part;
   input logic [PIPES*WAY_W-1:0] tag_mon_way;
+  input logic [PIPES*BCMD_W-1:0] tag_bcmd_op;
+  input logic [PIPES*LA_W-1:0] tag_bcmd_addr;
+  input logic [PIPES-1:0] tag_bcmd_mnt;
+  input logic [PIPES-1:0] tag_bcmd_fire;
+  input logic mnt_range;
   input logic [MSHRS-1:0] msh_live;
   input logic [MSHRS-1:0] msh_noalloc;
   input logic [MSHRS-1:0] msh_written;
@@ -388,6 +405,31 @@ module fl_slice_prop #(
     end
   end
 
+  // 6. cycles from the AR handshake of a supported read to the first of its line requests taken
+  // by a pipe
+  logic [3:0] reads_open_q;
+  logic grant_wait_q;
+  logic [5:0] grant_age_q;
+  wire read_taken = |(axs_rd_valid & tag_rd_ready);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_open_q <= '0;
+      grant_wait_q <= 1'b0;
+      grant_age_q  <= '0;
+    end else begin
+      reads_open_q <= reads_open_q + 4'(ar_go) - 4'(r_go && s_rlast);
+      if (ar_go) begin
+        grant_wait_q <= !unsupported(s_araddr, s_arlen, s_arsize, s_arburst);
+        grant_age_q  <= '0;
+      end else if (read_taken || (r_go && s_rlast)) begin
+        grant_wait_q <= 1'b0;
+      end else if (grant_wait_q && grant_age_q != '1) begin
+        grant_age_q <= grant_age_q + 6'd1;
+      end
+    end
+  end
+  wire grant_in_time = !grant_wait_q || grant_age_q < GRANT_BOUND;
+
 `ifdef FORMAL
   // reset in the first cycle only
   logic init_q = 1'b1;
@@ -441,18 +483,28 @@ module fl_slice_prop #(
     // bursts of up to four beats, which is enough to split into several line requests
     as_short_bursts : assume ((!s_arvalid || s_arlen < 8'd4) && (!s_awvalid || s_awlen < 8'd4));
 
-    // at most four reads of the tracked ID in flight
+    // at most four reads and four writes of the tracked ID in flight
     as_r_room : assume (!s_arvalid || ar_wait_q || s_arid != id || r_open_q < RD_DEPTH);
+    as_b_room : assume (!s_awvalid || aw_wait_q || s_awid != id || b_open_q < 3'd4);
 
     // memory answers only what it was asked, one beat per line
     as_mr_asked : assume (!m_rvalid || (m_rid < MEM_IDS && mrd_open_q[m_rid[2:0]] && m_rlast));
     as_mb_asked : assume (!m_bvalid || (m_bid < MEM_IDS && mw_done_q[m_bid[2:0]]));
 
-    // the register port writes partition registers only, at most every other cycle
+    // the register port writes only, at most every other cycle
     as_reg_write_only : assume (!top_reg_rd);
+`ifdef FL_VICTIMS
     as_reg_partition : assume (!top_reg_wr || (top_reg_addr[15:8] >> PART_W) == (FL_PART_BASE[15:8] >> PART_W) &&
                                top_reg_addr[7:5] == 3'd0 && top_reg_addr[1:0] == 2'd0);
-`ifndef FL_VICTIMS
+`elsif FL_MAINT
+    // partition registers, and a range clean or a set/way clean with its arguments
+    as_reg_maint : assume (!top_reg_wr || (top_reg_addr[15:8] >> PART_W) == (FL_PART_BASE[15:8] >> PART_W) &&
+                           top_reg_addr[7:5] == 3'd0 && top_reg_addr[1:0] == 2'd0 ||
+                           top_reg_addr == FL_MAINT_ADDR_LO || top_reg_addr == FL_MAINT_ADDR_HI ||
+                           top_reg_addr == FL_MAINT_SIZE || top_reg_addr == FL_MAINT_CMD &&
+                           (top_reg_wdata[3:0] == FL_MAINT_OP_CLEAN_RANGE ||
+                            top_reg_wdata[3:0] == FL_MAINT_OP_CLEAN_SETWAY));
+`else
     as_reg_idle : assume (!top_reg_wr);
 `endif
   end
@@ -460,6 +512,14 @@ module fl_slice_prop #(
 `ifdef FL_PROGRESS
   // reads only, so the pipes see demand reads, fill-side updates and prefetch probes
   always_comb as_reads_only : assume (!s_awvalid && !s_wvalid);
+`endif
+
+`ifdef FL_GRANT
+  // reads only and one burst at a time, so no demand read waits behind another
+  always_comb begin
+    as_grant_reads_only : assume (!s_awvalid && !s_wvalid);
+    as_one_burst : assume (!s_arvalid || ar_wait_q || reads_open_q == 0);
+  end
 `endif
 
   logic reg_prev_q;
@@ -541,6 +601,20 @@ module fl_slice_prop #(
     end
     for (int e = 0; e < MWRS; e++) begin
       if (trk_valid[e] && trk_addr[e*LA_W+:LA_W] == line) tracked_writes = tracked_writes + 2'd1;
+    end
+  end
+
+  // 3. a write never hits a line that a live write-back entry holds
+  logic write_hit_beside_entry;
+  always_comb begin
+    write_hit_beside_entry = 1'b0;
+    for (int p = 0; p < PIPES; p++) begin
+      if (tag_mon_valid[p] && tag_mon_src[p*MSRC_W+:MSRC_W] == MSRC_WRITE &&
+          tag_mon_out[p*MOUT_W+:MOUT_W] == MOUT_HIT) begin
+        for (int e = 0; e < WBBS; e++) begin
+          if (wbb_live[e] && wbb_addr[e] == tag_mon_addr[p*LA_W+:LA_W]) write_hit_beside_entry = 1'b1;
+        end
+      end
     end
   end
 
@@ -647,45 +721,98 @@ module fl_slice_prop #(
   end
 
 `ifdef FL_REACH
-  // first cycles at which a fill, a read answer, an eviction and a write-back occur
+  // lines pushed to the write-back buffer as an evicted victim and by a range clean, and
+  // whether every read so far committed as a miss
+  logic read_missed_q;
+  logic read_hit_q;
+  logic victim_seen_q;
+  logic clean_seen_q;
+  logic [LA_W-1:0] victim_line_q;
+  logic [LA_W-1:0] clean_line_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_missed_q <= 1'b0;
+      read_hit_q <= 1'b0;
+      victim_seen_q <= 1'b0;
+      clean_seen_q <= 1'b0;
+      victim_line_q <= '0;
+      clean_line_q <= '0;
+    end else begin
+      for (int p = 0; p < PIPES; p++) begin
+        if (tag_mon_valid[p] && tag_mon_src[p*MSRC_W+:MSRC_W] == MSRC_READ) begin
+          if (tag_mon_out[p*MOUT_W+:MOUT_W] == MOUT_HIT) read_hit_q <= 1'b1;
+          if (tag_mon_out[p*MOUT_W+:MOUT_W] == MOUT_ALLOC) read_missed_q <= 1'b1;
+        end
+        if (tag_bcmd_fire[p] && tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_PUSH_VICTIM) begin
+          if (!tag_bcmd_mnt[p]) begin
+            victim_seen_q <= 1'b1;
+            victim_line_q <= tag_bcmd_addr[p*LA_W+:LA_W];
+          end else if (mnt_range) begin
+            clean_seen_q <= 1'b1;
+            clean_line_q <= tag_bcmd_addr[p*LA_W+:LA_W];
+          end
+        end
+      end
+    end
+  end
+
+  wire aw_taken = m_awvalid && m_awready;
+  wire [LA_W-1:0] aw_line = m_awaddr[PA_W-1:OFF_W];
+  wire read_miss_data = s_rvalid && s_rresp == RESP_OKAY && read_missed_q && !read_hit_q;
+  wire victim_written = aw_taken && victim_seen_q && aw_line == victim_line_q;
+  wire line_from_buffer = |(tag_bcmd_fire & {tag_bcmd_op[BCMD_W+:BCMD_W] == BCMD_TAKE,
+                                            tag_bcmd_op[0+:BCMD_W] == BCMD_TAKE});
+  wire range_clean_written = aw_taken && clean_seen_q && aw_line == clean_line_q;
+
+  // each event as an assertion that it never occurs, so that its counterexample gives the
+  // first cycle at which the event can occur
   always_comb begin
     if (rst_n) begin
-      c_fill : cover (m_rvalid && m_rready);
-      c_read_answer : cover (s_rvalid && s_rresp == RESP_OKAY);
-      c_probe_beside_read : cover (|(rd_arb_ready & probe_ready));
-`ifndef FL_PROGRESS
-      c_write_answer : cover (s_bvalid && s_bresp == RESP_OKAY);
-      c_eviction : cover (wbb_live != '0);
-      c_write_back : cover (m_awvalid && m_awready && wbb_live != '0);
-      c_write_done : cover (m_bvalid && m_bready);
-`endif
+      reach_read_miss_data : assert (!read_miss_data);
+      reach_victim_written : assert (!victim_written);
+      reach_line_from_buffer : assert (!line_from_buffer);
+      reach_range_clean_written : assert (!range_clean_written);
     end
   end
 `endif
 
-  // proved forms, one expression each
+  // proved forms, one expression each; the maintenance task holds every property but 6
+`ifdef FL_MAINT
+`define FL_SLICE_SAFETY
+`define FL_SLICE_CHOICES
+`endif
+`ifdef FL_SAFETY
+`define FL_SLICE_SAFETY
+`endif
+`ifdef FL_VICTIMS
+`define FL_SLICE_CHOICES
+`endif
   always_comb begin
     if (rst_n) begin
-`ifdef FL_SAFETY
+`ifdef FL_SLICE_SAFETY
       p_r_asked : assert (r_asked);
       p_r_last : assert (r_last_ok);
       p_b_asked : assert (b_asked);
       p_one_mshr_per_line : assert (!two_mshrs);
       p_one_dirty_copy : assert (!(&tag_init_done) || dirty_copies <= 3'd1);
       p_one_tracked_write : assert (tracked_writes <= 2'd1);
+      p_write_hit_refused : assert (!write_hit_beside_entry);
       p_r_order : assert (r_order_ok && r_last_ok);
       p_b_order : assert (b_order_ok);
 `endif
-`ifdef FL_PROGRESS
-      p_read_ready : assert (ready_grant_ok);
-      p_read_first : assert (ready_first_ok);
-`endif
-`ifdef FL_VICTIMS
+`ifdef FL_SLICE_CHOICES
       p_victim_in_mask : assert (victim_in_mask);
       p_victim_not_retained : assert (victim_free);
       p_level_range : assert (level_in_range);
       p_level_step : assert (level_one_step);
       p_level_once : assert (level_once);
+`endif
+`ifdef FL_PROGRESS
+      p_read_ready : assert (ready_grant_ok);
+      p_read_first : assert (ready_first_ok);
+`endif
+`ifdef FL_GRANT
+      p_read_grant : assert (grant_in_time);
 `endif
     end
   end
@@ -732,6 +859,7 @@ bind fl_slice fl_slice_prop #(
     .m_awvalid(m_awvalid),
     .m_awready(m_awready),
     .m_awid(m_awid),
+    .m_awaddr(m_awaddr),
     .m_wvalid(m_wvalid),
     .m_wready(m_wready),
     .m_wlast(m_wlast),
@@ -757,10 +885,17 @@ bind fl_slice fl_slice_prop #(
     .tag_init_done(tag_init_done),
     .qos_way_mask(qos_way_mask),
     .tag_mon_valid(tag_mon_valid),
+    .tag_mon_src(tag_mon_src),
     .tag_mon_out(tag_mon_out),
+    .tag_mon_addr(tag_mon_addr),
     .tag_mon_set(tag_mon_set),
     .tag_mon_part(tag_mon_part),
     .tag_mon_way(tag_mon_way),
+    .tag_bcmd_op(tag_bcmd_op),
+    .tag_bcmd_addr(tag_bcmd_addr),
+    .tag_bcmd_mnt(tag_bcmd_mnt),
+    .tag_bcmd_fire(tag_bcmd_fire),
+    .mnt_range(u_mnt.mnt_range_q),
     .msh_live(u_msh.u_ent.ent_live_q),
     .msh_noalloc(u_msh.u_ent.ent_noalloc_q),
     .msh_written(u_msh.u_ent.ent_written_q),
