@@ -34,10 +34,14 @@ module fl_slice_prop_chk #(
     axs_rd_valid,
     tag_rd_ready,
     rd_arb_ready,
+    mnt_busy,
+    scrub_cfg,
     pool_wait,
     qos_way_mask,
     tag_mon_valid,
+    tag_mon_src,
     tag_mon_out,
+    tag_mon_addr,
     tag_mon_set,
     tag_mon_part,
     tag_mon_way,
@@ -84,6 +88,8 @@ module fl_slice_prop_chk #(
   localparam integer ANSWER_LIMIT = 20000;
   // ready cycles of a demand read at its arbiter, against any mix of sources
   localparam integer READY_LIMIT = 32;
+  // cycles from the AR handshake of a read alone in the slice to its first line request at a pipe
+  localparam integer GRANT_BOUND = 8;
 
   input logic clk;
   input logic rst_n;
@@ -115,10 +121,14 @@ module fl_slice_prop_chk #(
   input logic [PIPES-1:0] axs_rd_valid;
   input logic [PIPES-1:0] tag_rd_ready;
   input logic [PIPES-1:0] rd_arb_ready;
+  input logic mnt_busy;
+  input logic [REG_W-1:0] scrub_cfg;
   input logic [PIPES-1:0] pool_wait;
   input logic [PARTS*WAYS-1:0] qos_way_mask;
   input logic [PIPES-1:0] tag_mon_valid;
+  input logic [PIPES*MSRC_W-1:0] tag_mon_src;
   input logic [PIPES*MOUT_W-1:0] tag_mon_out;
+  input logic [PIPES*LA_W-1:0] tag_mon_addr;
   input logic [PIPES*SET_W-1:0] tag_mon_set;
   input logic [PIPES*PART_W-1:0] tag_mon_part;
   input logic [PIPES*WAY_W-1:0] tag_mon_way;
@@ -413,6 +423,20 @@ module fl_slice_prop_chk #(
     logic [ROW_W-1:0] row_before;
     assign row_before = tag_row(set, 1'b0);
 
+    // 3. a write never hits a line that a live write-back entry holds
+    logic line_buffered;
+    always_comb begin
+      line_buffered = 1'b0;
+      for (int e = 0; e < WBBS; e++) begin
+        if (wbb_live[e] && wbb_addr[e] == tag_mon_addr[p*LA_W+:LA_W]) line_buffered = 1'b1;
+      end
+    end
+    wire write_hit = tag_mon_valid[p] && tag_mon_src[p*MSRC_W+:MSRC_W] == MSRC_WRITE && out == MOUT_HIT;
+
+    a_write_hit_refused :
+    assert property (write_hit |-> !line_buffered)
+    else fail($sformatf("slice %0d pipe %0d: write hit beside a live write-back entry", SLICE, p));
+
     a_victim_in_mask :
     assert property (allocated |-> mask_before[int'(part)*WAYS+int'(way)])
     else fail($sformatf("slice %0d pipe %0d: victim way %0d outside the mask", SLICE, p, way));
@@ -431,6 +455,34 @@ module fl_slice_prop_chk #(
     assert property (rd_arb_ready[p] && !tag_rd_ready[p] |-> ready_wait[p*8+:8] < READY_LIMIT)
     else fail($sformatf("slice %0d pipe %0d: ready demand read passed over %0d times", SLICE, p, READY_LIMIT));
   end
+
+  // 6. a read that arrives alone, with no other burst, maintenance or scrub until its first
+  // line request is taken, has that request taken within GRANT_BOUND cycles of its AR
+  logic alone_wait;
+  int unsigned alone_age;
+  int unsigned bursts_open;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alone_wait <= 1'b0;
+      alone_age <= 0;
+      bursts_open <= 0;
+    end else begin
+      bursts_open <= bursts_open + (ar_go ? 1 : 0) + (aw_go ? 1 : 0) - ((r_go && s_rlast) ? 1 : 0) - (b_go ? 1 : 0);
+      if (ar_go && bursts_open == 0 && !s_awvalid && !mnt_busy && scrub_cfg == '0 &&
+          !unsupported(s_araddr, s_arlen, s_arsize, s_arburst)) begin
+        alone_wait <= 1'b1;
+        alone_age  <= 0;
+      end else if (ar_go || aw_go || mnt_busy || |(axs_rd_valid & tag_rd_ready) || (r_go && s_rlast)) begin
+        alone_wait <= 1'b0;
+      end else if (alone_wait) begin
+        alone_age <= alone_age + 1;
+      end
+    end
+  end
+
+  a_read_grant :
+  assert property (alone_wait |-> alone_age < GRANT_BOUND)
+  else fail($sformatf("slice %0d: read alone in the slice not taken by its pipe within %0d cycles", SLICE, GRANT_BOUND));
 
   a_answer_bound :
   assert property (oldest_age < ANSWER_LIMIT)
@@ -509,6 +561,8 @@ bind fl_slice fl_slice_prop_chk #(
     .axs_rd_valid(axs_rd_valid),
     .tag_rd_ready(tag_rd_ready),
     .rd_arb_ready({g_pipe[1].u_tag.u_s1.u_arb.arb_ready[0], g_pipe[0].u_tag.u_s1.u_arb.arb_ready[0]}),
+    .mnt_busy(mnt_busy),
+    .scrub_cfg(csr_scrub_cfg),
     .pool_wait({
       g_pipe[1].u_tag.u_s5.tag_valid_s5 & ~g_pipe[1].u_tag.u_s5.tag_leave_s5 &
           (g_pipe[1].u_tag.u_s5.tag_m_pool | g_pipe[1].u_tag.u_s5.tag_b_pool),
@@ -517,7 +571,9 @@ bind fl_slice fl_slice_prop_chk #(
     }),
     .qos_way_mask(qos_way_mask),
     .tag_mon_valid(tag_mon_valid),
+    .tag_mon_src(tag_mon_src),
     .tag_mon_out(tag_mon_out),
+    .tag_mon_addr(tag_mon_addr),
     .tag_mon_set(tag_mon_set),
     .tag_mon_part(tag_mon_part),
     .tag_mon_way(tag_mon_way),
