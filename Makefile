@@ -57,7 +57,7 @@ KNOWN_LIST := dv/known_issues.list
 KNOWN := $(shell test -f $(KNOWN_LIST) && sed -e 's/\#.*//' $(KNOWN_LIST) | awk '$$1 == "$(BUILD)" || $$1 == "all" {print $$2}')
 
 .PHONY: pnr-unit pnr-report equiv gls gls-reset
-.PHONY: all lint lint-lists elab test tools-check model coverage coverage-build formal mutants mutant-proofs synth pnr clean FORCE
+.PHONY: all lint lint-lists elab test tools-check model coverage coverage-build formal formal-deep mutants mutant-proofs synth pnr clean FORCE
 .PHONY: $(UNITS:%=unit-%) $(ALL_TESTS:%=test-%) $(TESTS:%=cov-%)
 
 all: lint test elab
@@ -376,6 +376,12 @@ gls-reset: $(GLS_OUT)/reset.f
 # proofs at the formal build, each one must end PASS
 formal:
 	@FORMAL_OUT=$(OUT)/formal formal/run.sh $(FORMAL_PROOFS)
+
+# slice proofs too long for the CI run, with their own time limit
+FORMAL_DEEP_LIMIT ?= 5400
+formal-deep:
+	@FORMAL_OUT=$(OUT)/formal-deep FORMAL_LIMIT=$(FORMAL_DEEP_LIMIT) formal/run.sh \
+	  $(if $(FORMAL_PROOFS),$(FORMAL_PROOFS),--file slice_deep.sby)
 
 clean:
 	rm -rf $(OUT)

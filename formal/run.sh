@@ -1,6 +1,7 @@
 #!/bin/sh
 # runs every proof in this folder, side by side, and fails unless each one ends PASS
-# usage: formal/run.sh [proof ...]   (a proof is fl_<unit> or fl_<unit>:<task>)
+# usage: formal/run.sh [proof ...]   (a proof is <file> or <file>:<task>, by default those of fl_*.sby)
+#        formal/run.sh --file file.sby      (every proof of one file)
 # FORMAL_OUT work folder, FORMAL_JOBS proofs at once (all cores), FORMAL_LIMIT seconds per proof
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -13,7 +14,8 @@ cd "$root/formal" || exit 1
 # proofs: one per sby file, or one per task where the file has tasks; the slice proofs
 # take longest, so they start first
 list_proofs() {
-  for file in fl_slice.sby $(ls fl_*.sby | grep -v '^fl_slice\.sby$'); do
+  files=${*:-fl_slice.sby $(ls fl_*.sby | grep -v '^fl_slice\.sby$')}
+  for file in $files; do
     [ -f "$file" ] || continue
     name=${file%.sby}
     tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$/d;p}' "$file")
@@ -61,6 +63,11 @@ run_one() {
   printf '%-8s %-20s %5d s  %-26s %s\n' "$status" "$proof" "$seconds" "$method" "$dir.log" > "$dir.result"
   cat "$dir.result"
 }
+
+if [ "$1" = --file ]; then
+  [ -f "$2" ] || { echo "formal: no proof file $2"; exit 1; }
+  set -- $(list_proofs "$2")
+fi
 
 if [ "$1" = --one ]; then
   run_one "$2"
