@@ -1,23 +1,27 @@
 [tasks]
-safety
-reads
+read_miss_data
+victim_written
+line_from_buffer
+range_clean_written
 
 [options]
-mode cover
-safety: depth 24
-reads: depth 26
+mode bmc
+depth 26
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
-safety: read_slang -D FORMAL -D FL_REACH -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
-reads: read_slang -D FORMAL -D FL_REACH -D FL_PROGRESS -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
+read_slang -D FORMAL -D FL_MAINT -D FL_REACH -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
 hierarchy -check -top fl_slice
 proc
 flatten
 delete -output
-cutpoint w:u_dat.g_bank*.u_bank.s2_raw_q
+cutpoint w:u_dat.g_bank*.u_bank.s2_raw_q w:u_dat.g_bank*.u_bank.s2_syndrome_q
+read_miss_data: chformal -assert -remove c:u_slice_prop.* c:u_slice_prop.reach_read_miss_data %d
+victim_written: chformal -assert -remove c:u_slice_prop.* c:u_slice_prop.reach_victim_written %d
+line_from_buffer: chformal -assert -remove c:u_slice_prop.* c:u_slice_prop.reach_line_from_buffer %d
+range_clean_written: chformal -assert -remove c:u_slice_prop.* c:u_slice_prop.reach_range_clean_written %d
 opt_clean
 memory -nomap
 memory_map -formal
