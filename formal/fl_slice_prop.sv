@@ -493,10 +493,7 @@ module fl_slice_prop #(
 
     // the register port writes only, at most every other cycle
     as_reg_write_only : assume (!top_reg_rd);
-`ifdef FL_VICTIMS
-    as_reg_partition : assume (!top_reg_wr || (top_reg_addr[15:8] >> PART_W) == (FL_PART_BASE[15:8] >> PART_W) &&
-                               top_reg_addr[7:5] == 3'd0 && top_reg_addr[1:0] == 2'd0);
-`elsif FL_MAINT
+`ifdef FL_MAINT
     // partition registers, and a range clean or a set/way clean with its arguments
     as_reg_maint : assume (!top_reg_wr || (top_reg_addr[15:8] >> PART_W) == (FL_PART_BASE[15:8] >> PART_W) &&
                            top_reg_addr[7:5] == 3'd0 && top_reg_addr[1:0] == 2'd0 ||
@@ -776,20 +773,10 @@ module fl_slice_prop #(
   end
 `endif
 
-  // proved forms, one expression each; the maintenance task holds every property but 6
-`ifdef FL_MAINT
-`define FL_SLICE_SAFETY
-`define FL_SLICE_CHOICES
-`endif
-`ifdef FL_SAFETY
-`define FL_SLICE_SAFETY
-`endif
-`ifdef FL_VICTIMS
-`define FL_SLICE_CHOICES
-`endif
+  // proved forms, one expression each
   always_comb begin
     if (rst_n) begin
-`ifdef FL_SLICE_SAFETY
+`ifdef FL_MAINT
       p_r_asked : assert (r_asked);
       p_r_last : assert (r_last_ok);
       p_b_asked : assert (b_asked);
@@ -799,8 +786,6 @@ module fl_slice_prop #(
       p_write_hit_refused : assert (!write_hit_beside_entry);
       p_r_order : assert (r_order_ok && r_last_ok);
       p_b_order : assert (b_order_ok);
-`endif
-`ifdef FL_SLICE_CHOICES
       p_victim_in_mask : assert (victim_in_mask);
       p_victim_not_retained : assert (victim_free);
       p_level_range : assert (level_in_range);
