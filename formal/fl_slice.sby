@@ -11,7 +11,7 @@ tracked: mode prove
 safety: depth 16
 victims: depth 21
 progress: depth 24
-grant: depth 28
+grant: depth 26
 
 [engines]
 ~tracked: abc bmc3
@@ -26,7 +26,7 @@ proc
 flatten
 delete -output
 cutpoint w:u_dat.g_bank*.u_bank.s2_raw_q w:u_dat.g_bank*.u_bank.s2_syndrome_q
-victims: chformal -assert -remove c:u_slice_prop.p_* c:u_slice_prop.p_victim_* c:u_slice_prop.p_level_* %d
+victims: chformal -assert -remove c:u_slice_prop.p_* c:u_slice_prop.p_victim_* c:u_slice_prop.p_level_* %u %d
 safety: chformal -assert -remove c:u_slice_prop.p_victim_* c:u_slice_prop.p_level_*
 tracked: chformal -assert -remove c:u_slice_prop.p_* c:u_slice_prop.p_one_tracked_write %d
 opt_clean

@@ -11,14 +11,14 @@ jobs=${FORMAL_JOBS:-$(nproc)}
 mkdir -p "$out" && out=$(cd "$out" && pwd)
 cd "$root/formal" || exit 1
 
-# proofs: one per sby file, or one per task where the file has tasks; the slice proofs
-# take longest, so they start first
+# proofs: one per sby file, or one per task where the file has tasks (the first word of a
+# task line, the others being tags); the slice proofs take longest, so they start first
 list_proofs() {
   files=${*:-fl_slice.sby $(ls fl_*.sby | grep -v '^fl_slice\.sby$')}
   for file in $files; do
     [ -f "$file" ] || continue
     name=${file%.sby}
-    tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$/d;p}' "$file")
+    tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$/d;p}' "$file" | awk '{print $1}')
     if [ -z "$tasks" ]; then
       echo "$name"
     else

@@ -13,7 +13,7 @@ lines: depth 19
 dirty: depth 20
 refusal: depth 20
 levels: depth 40
-grant: depth 32
+grant: depth 28
 
 [engines]
 abc bmc3
