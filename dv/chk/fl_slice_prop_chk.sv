@@ -89,7 +89,7 @@ module fl_slice_prop_chk #(
   // ready cycles of a demand read at its arbiter, against any mix of sources
   localparam integer READY_LIMIT = 32;
   // cycles from the AR handshake of a read alone in the slice to its first line request at a pipe
-  localparam integer GRANT_BOUND = 8;
+  localparam integer GRANT_BOUND = 6;
 
   input logic clk;
   input logic rst_n;
