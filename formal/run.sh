@@ -1,6 +1,7 @@
 #!/bin/sh
 # runs every proof in this folder, side by side, and fails unless each one ends PASS
-# usage: formal/run.sh [proof ...]   (a proof is fl_<unit> or fl_<unit>:<task>)
+# usage: formal/run.sh [proof ...]   (a proof is <file> or <file>:<task>, by default those of fl_*.sby)
+#        formal/run.sh --file file.sby      (every proof of one file)
 # FORMAL_OUT work folder, FORMAL_JOBS proofs at once (all cores), FORMAL_LIMIT seconds per proof
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -10,13 +11,14 @@ jobs=${FORMAL_JOBS:-$(nproc)}
 mkdir -p "$out" && out=$(cd "$out" && pwd)
 cd "$root/formal" || exit 1
 
-# proofs: one per sby file, or one per task where the file has tasks; the slice proofs
-# take longest, so they start first
+# proofs: one per sby file, or one per task where the file has tasks (the first word of a
+# task line, the others being tags); the slice proofs take longest, so they start first
 list_proofs() {
-  for file in fl_slice.sby $(ls fl_*.sby | grep -v '^fl_slice\.sby$'); do
+  files=${*:-fl_slice.sby $(ls fl_*.sby | grep -v '^fl_slice\.sby$')}
+  for file in $files; do
     [ -f "$file" ] || continue
     name=${file%.sby}
-    tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$/d;p}' "$file")
+    tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$/d;p}' "$file" | awk '{print $1}')
     if [ -z "$tasks" ]; then
       echo "$name"
     else
@@ -25,13 +27,16 @@ list_proofs() {
   done
 }
 
-# value of a per-task option or engine line: "task: value" first, then a line without a task
+# value of a per-task option or engine line: "task: value" first, then "~other: value",
+# then a line without a task
 task_line() {
   section=$1 key=$2 file=$3 task=$4
   sed -n "/^\[$section\]/,/^\[/p" "$file" | grep -v '^\[' | grep -v '^ *$' > "$out/.lines.$$"
   line=
   [ -n "$task" ] && line=$(sed -n "s/^$task: *$key//p" "$out/.lines.$$" | head -n 1)
-  [ -z "$line" ] && line=$(grep -v '^[a-z_]*:' "$out/.lines.$$" | sed -n "s/^$key//p" | head -n 1)
+  [ -z "$line" ] && [ -n "$task" ] &&
+    line=$(grep '^~' "$out/.lines.$$" | grep -v "^~$task:" | sed -n "s/^~[a-z_]*: *$key//p" | head -n 1)
+  [ -z "$line" ] && line=$(grep -v '^~*[a-z_]*:' "$out/.lines.$$" | sed -n "s/^$key//p" | head -n 1)
   rm -f "$out/.lines.$$"
   echo "$line" | sed 's/^ *//'
 }
@@ -61,6 +66,11 @@ run_one() {
   printf '%-8s %-20s %5d s  %-26s %s\n' "$status" "$proof" "$seconds" "$method" "$dir.log" > "$dir.result"
   cat "$dir.result"
 }
+
+if [ "$1" = --file ]; then
+  [ -f "$2" ] || { echo "formal: no proof file $2"; exit 1; }
+  set -- $(list_proofs "$2")
+fi
 
 if [ "$1" = --one ]; then
   run_one "$2"
