@@ -183,6 +183,16 @@ module fl_slice_prop_chk #(
     endcase
   endfunction
 
+  // slice hash of the interface specification; a misrouted burst is answered without a line request
+  function automatic logic home(input logic [PA_W-1:0] addr);
+    int unsigned slice_index;
+    slice_index = 0;
+    if (SLICES > 1)
+      for (int bit_index = 12; bit_index < PA_W; bit_index++)
+      if (addr[bit_index]) slice_index = slice_index ^ (1 << ((bit_index - 12) % SLICE_W));
+    return slice_index == SLICE;
+  endfunction
+
   // read bursts per ID in AR order, {unsupported, len} each
   logic [8:0] r_burst[IDS*PER_ID];
   logic [PER_ID_W-1:0] r_head[IDS];
@@ -456,8 +466,8 @@ module fl_slice_prop_chk #(
     else fail($sformatf("slice %0d pipe %0d: ready demand read passed over %0d times", SLICE, p, READY_LIMIT));
   end
 
-  // 6. a read that arrives alone, with no other burst, maintenance or scrub until its first
-  // line request is taken, has that request taken within GRANT_BOUND cycles of its AR
+  // 6. a read of this slice that arrives alone, with no other burst, maintenance or scrub until
+  // its first line request is taken, has that request taken within GRANT_BOUND cycles of its AR
   logic alone_wait;
   int unsigned alone_age;
   int unsigned bursts_open;
@@ -469,7 +479,7 @@ module fl_slice_prop_chk #(
     end else begin
       bursts_open <= bursts_open + (ar_go ? 1 : 0) + (aw_go ? 1 : 0) - ((r_go && s_rlast) ? 1 : 0) - (b_go ? 1 : 0);
       if (ar_go && bursts_open == 0 && !s_awvalid && !mnt_busy && scrub_cfg == '0 &&
-          !unsupported(s_araddr, s_arlen, s_arsize, s_arburst)) begin
+          !unsupported(s_araddr, s_arlen, s_arsize, s_arburst) && home(s_araddr)) begin
         alone_wait <= 1'b1;
         alone_age  <= 0;
       end else if (ar_go || aw_go || mnt_busy || |(axs_rd_valid & tag_rd_ready) || (r_go && s_rlast)) begin
