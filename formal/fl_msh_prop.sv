@@ -18,6 +18,8 @@ module fl_msh_prop #(
     tag_mchk_idx,
     tag_mchk_addr,
     tag_mchk_write,
+    tag_mchk_part,
+    tag_mcmd_part,
     msh_mcmd_nak,
     write_idx,
     tgt_wen,
@@ -90,6 +92,8 @@ module fl_msh_prop #(
   input logic [PIPES*MSHR_W-1:0] tag_mchk_idx;
   input logic [PIPES*LA_W-1:0] tag_mchk_addr;
   input logic [PIPES-1:0] tag_mchk_write;
+  input logic [PIPES*PART_W-1:0] tag_mchk_part;
+  input logic [PIPES*PART_W-1:0] tag_mcmd_part;
   input logic [PIPES-1:0] tag_mcmd_fire;
   input logic [PIPES*NAK_W-1:0] msh_mcmd_nak;
   input logic [PIPES*MSHR_W-1:0] write_idx;
@@ -282,6 +286,8 @@ module fl_msh_prop #(
   logic [PIPES*MSHR_W-1:0] chk_idx_q;
   logic [PIPES*LA_W-1:0] chk_addr_q;
   logic [PIPES-1:0] chk_write_q;
+  logic [PIPES*PART_W-1:0] chk_part_q;
+  logic [PIPES*PART_W-1:0] cmd_part_q;
 
   always_ff @(posedge clk) begin
     cmd_valid_q <= tag_mcmd_valid;
@@ -292,6 +298,8 @@ module fl_msh_prop #(
     chk_idx_q <= tag_mchk_idx;
     chk_addr_q <= tag_mchk_addr;
     chk_write_q <= tag_mchk_write;
+    chk_part_q <= tag_mchk_part;
+    cmd_part_q <= tag_mcmd_part;
   end
 
   for (genvar p = 0; p < PIPES; p++) begin : g_check
@@ -307,6 +315,13 @@ module fl_msh_prop #(
         (cmd_valid_q[p] && !cmd_fire_q[p] && tag_mcmd_idx[p*MSHR_W+:MSHR_W] == cmd_idx_q[p*MSHR_W+:MSHR_W] &&
          tag_mcmd_addr[p*LA_W+:LA_W] == cmd_addr_q[p*LA_W+:LA_W] &&
          tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == cmd_tgt_q[p*TGT_KIND_W+:TGT_KIND_W]));
+    // the partition of every command is shown a cycle ahead, as the pipe does
+    m_part_next :
+    assume property (@(posedge clk) !tag_mcmd_valid[p] || !tag_mcmd_fresh[p] ||
+        tag_mcmd_part[p*PART_W+:PART_W] == chk_part_q[p*PART_W+:PART_W]);
+    m_part_hold :
+    assume property (@(posedge clk) !tag_mcmd_valid[p] || tag_mcmd_fresh[p] ||
+        tag_mcmd_part[p*PART_W+:PART_W] == cmd_part_q[p*PART_W+:PART_W]);
   end
   m_rob_pair :
   assume property (@(posedge clk) !(&add_read) || tag_mcmd_rob[0+:ROB_W] != tag_mcmd_rob[ROB_W+:ROB_W]);
@@ -543,6 +558,8 @@ bind fl_msh fl_msh_prop #(
     .tag_mchk_idx(tag_mchk_idx),
     .tag_mchk_addr(tag_mchk_addr),
     .tag_mchk_write(tag_mchk_write),
+    .tag_mchk_part(tag_mchk_part),
+    .tag_mcmd_part(tag_mcmd_part),
     .tag_mcmd_rob(tag_mcmd_rob),
     .tag_mcmd_wdb(tag_mcmd_wdb),
     .tag_mcmd_from_wbb(tag_mcmd_from_wbb),

@@ -33,6 +33,7 @@ module fl_msh (
     tag_mchk_idx,
     tag_mchk_addr,
     tag_mchk_write,
+    tag_mchk_part,
     msh_mcmd_nak,
     msh_mcmd_alloc_idx,
     qos_mshr_room,
@@ -130,6 +131,7 @@ module fl_msh (
   input wire [PIPES*MSHR_W-1:0] tag_mchk_idx;
   input wire [PIPES*LA_W-1:0] tag_mchk_addr;
   input wire [PIPES-1:0] tag_mchk_write;
+  input wire [PIPES*PART_W-1:0] tag_mchk_part;
 
   // partition quotas
   input wire [PARTS*2-1:0] qos_mshr_room;
@@ -287,6 +289,7 @@ module fl_msh (
       .tag_mchk_idx(tag_mchk_idx),
       .tag_mchk_addr(tag_mchk_addr),
       .tag_mchk_write(tag_mchk_write),
+      .tag_mchk_part(tag_mchk_part),
       .msh_mcmd_nak(msh_mcmd_nak),
       .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
       .qos_mshr_room(qos_mshr_room),

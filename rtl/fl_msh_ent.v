@@ -31,6 +31,7 @@ module fl_msh_ent (
     tag_mchk_idx,
     tag_mchk_addr,
     tag_mchk_write,
+    tag_mchk_part,
     msh_mcmd_nak,
     msh_mcmd_alloc_idx,
     qos_mshr_room,
@@ -87,7 +88,17 @@ module fl_msh_ent (
   localparam integer MQ_CNT_W = 3;
   localparam [TCNT_W-1:0] TGT_MAX = TARGETS[TCNT_W-1:0];
   localparam [MSHR_CNT_W-1:0] POOL_SIZE = MSHRS[MSHR_CNT_W-1:0];
-  localparam [MSHR_CNT_W-1:0] POOL_RSV = MSHR_RSV[MSHR_CNT_W-1:0];
+  localparam integer FREE_CNT_X_W = MSHR_CNT_W + 2;
+  localparam integer FREE_PF_ONE_N = MSHR_RSV + 1;
+  localparam integer FREE_PF_TWO_N = MSHR_RSV + 2;
+  localparam [FREE_CNT_X_W-1:0] FREE_ONE = 1;
+  localparam [FREE_CNT_X_W-1:0] FREE_STEP = 1;
+  localparam [FREE_CNT_X_W-1:0] FREE_TWO = 2;
+  localparam [FREE_CNT_X_W-1:0] FREE_PF_ONE = FREE_PF_ONE_N[FREE_CNT_X_W-1:0];
+  localparam [FREE_CNT_X_W-1:0] FREE_PF_TWO = FREE_PF_TWO_N[FREE_CNT_X_W-1:0];
+  localparam [3:0] FREE_FLAGS_RESET = {
+    MSHRS >= FREE_PF_TWO_N, MSHRS >= FREE_PF_ONE_N, MSHRS >= 2, MSHRS >= 1
+  };
   localparam integer MQ_ROOM = MQ_DEPTH - 1;
   localparam [MQ_CNT_W+1:0] MQ_LIMIT = MQ_ROOM[MQ_CNT_W+1:0];
   localparam [WAYS-1:0] WAY_ONE = 1;
@@ -132,6 +143,7 @@ module fl_msh_ent (
   input wire [PIPES*MSHR_W-1:0] tag_mchk_idx;
   input wire [PIPES*LA_W-1:0] tag_mchk_addr;
   input wire [PIPES-1:0] tag_mchk_write;
+  input wire [PIPES*PART_W-1:0] tag_mchk_part;
   output wire [PIPES*NAK_W-1:0] msh_mcmd_nak;
   output wire [PIPES*MSHR_W-1:0] msh_mcmd_alloc_idx;
 
@@ -363,16 +375,78 @@ module fl_msh_ent (
   // the allocation index goes out in binary, the one-hot forms and the flags are not needed
   wire unused_ok = &{1'b0, free_lo_hot, free_hi_hot, free_lo_any, free_hi_any};
 
-  // The quota count in fl_qos drops a cycle after the release leaves here, so that release is
-  // added back to keep the room as current as the free count.
-  reg [PARTS*2-1:0] mshr_room;
+  // The quota count in fl_qos drops a cycle after the release leaves here. A room of one becomes
+  // two with that release, but a room of zero may stay zero when the partition is above a lowered
+  // MSHR_MAX, so such a request waits a cycle for the count instead of being judged now.
+  reg [PARTS-1:0] room_one;
+  reg [PARTS-1:0] room_two;
+  reg [PARTS-1:0] room_soon;
+  reg [PARTS-1:0] pf_room_one;
+  reg [PARTS-1:0] pf_room_two;
 
   always @(*) begin
     for (p = 0; p < PARTS; p = p + 1) begin
-      mshr_room[p*2+:2] = (ans_rel_hot[p] && (qos_mshr_room[p*2+:2] != 2'd2)) ?
-          qos_mshr_room[p*2+:2] + 2'd1 : qos_mshr_room[p*2+:2];
+      room_one[p] = qos_mshr_room[p*2+:2] != 2'd0;
+      room_soon[p] = (qos_mshr_room[p*2+:2] == 2'd0) & ans_rel_hot[p];
+      room_two[p] = qos_mshr_room[p*2+1] | (qos_mshr_room[p*2] & ans_rel_hot[p]);
+      pf_room_one[p] = qos_pf_room[p*2+:2] != 2'd0;
+      pf_room_two[p] = qos_pf_room[p*2+1];
     end
   end
+
+  // The partitions of the candidates and the free count of the commit cycle are found a cycle
+  // ahead, so the answer needs only the rooms of this cycle. The flags follow the next free count,
+  // with this cycle's allocations and release, and so equal the tests on free_cnt_q.
+  reg [PIPES*PARTS-1:0] part_next_hot_q;
+  reg [PIPES*PARTS-1:0] part_hold_hot_q;
+  reg [PIPES*PARTS-1:0] part_hot;
+  reg [3:0] free_flags_q;
+  reg [3:0] free_flags_d;
+  wire [FREE_CNT_X_W-1:0] free_cnt_x = {2'b00, free_cnt_q};
+  wire [FREE_CNT_X_W-1:0] free_cnt_up = free_cnt_x + FREE_STEP;
+  wire [1:0] alloc_cnt = {1'b0, go_alloc[0]} + {1'b0, go_alloc[1]};
+
+  always @(*) begin
+    case ({alloc_cnt, ans_finish})
+      3'b001: begin
+        free_flags_d = {free_cnt_up >= FREE_PF_TWO, free_cnt_up >= FREE_PF_ONE,
+                        free_cnt_up >= FREE_TWO, free_cnt_up >= FREE_ONE};
+      end
+      3'b010, 3'b101: begin
+        free_flags_d = {free_cnt_x > FREE_PF_TWO, free_cnt_x > FREE_PF_ONE, free_cnt_x > FREE_TWO,
+                        free_cnt_x > FREE_ONE};
+      end
+      3'b100: begin
+        free_flags_d = {free_cnt_x > FREE_PF_TWO + FREE_STEP, free_cnt_x > FREE_PF_ONE + FREE_STEP,
+                        free_cnt_x > FREE_TWO + FREE_STEP, free_cnt_x > FREE_ONE + FREE_STEP};
+      end
+      default: begin
+        free_flags_d = {free_cnt_x >= FREE_PF_TWO, free_cnt_x >= FREE_PF_ONE,
+                        free_cnt_x >= FREE_TWO, free_cnt_x >= FREE_ONE};
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_next_hot_q <= {(PIPES * PARTS) {1'b0}};
+      part_hold_hot_q <= {(PIPES * PARTS) {1'b0}};
+      free_flags_q <= FREE_FLAGS_RESET;
+    end else begin
+      for (p = 0; p < PIPES; p = p + 1) begin
+        for (e = 0; e < PARTS; e = e + 1) begin
+          part_next_hot_q[p*PARTS+e] <= tag_mchk_part[p*PART_W+:PART_W] == e[PART_W-1:0];
+          part_hold_hot_q[p*PARTS+e] <= tag_mcmd_part[p*PART_W+:PART_W] == e[PART_W-1:0];
+        end
+      end
+      free_flags_q <= free_flags_d;
+    end
+  end
+
+  wire free_one = free_flags_q[0];
+  wire free_two = free_flags_q[1];
+  wire free_pf_one = free_flags_q[2];
+  wire free_pf_two = free_flags_q[3];
 
   // The merge is re-checked a cycle ahead, for the stage-4 request and for a waiting stage 5.
   // A fill taken in the check cycle refuses it, and nothing else can change the answer because
@@ -419,20 +493,25 @@ module fl_msh_ent (
   reg [PIPES-1:0] room_ok;
   reg [PIPES-1:0] room_ok_shared;
   reg [PIPES-1:0] pool_ok;
+  reg [PIPES-1:0] pool_ok_shared;
   reg [PIPES-1:0] mq_ok;
+  reg [PIPES-1:0] sel_room_one;
+  reg [PIPES-1:0] sel_room_two;
+  reg [PIPES-1:0] sel_pf_one;
+  reg [PIPES-1:0] sel_pf_two;
+  reg [PIPES-1:0] sel_wait;
+  reg [PIPES-1:0] sel_soon;
+  reg [PIPES-1:0] part_firm;
+  reg [NAK_W-1:0] nak_room;
   reg [PIPES*NAK_W-1:0] nak_alone;
   reg [PIPES*NAK_W-1:0] nak_shared;
   reg [PIPES*NAK_W-1:0] nak;
   reg [PIPES-1:0] claim_alloc;
   reg [PIPES-1:0] claim_mq;
-  reg [PART_W-1:0] cmd_part;
-  reg [PART_W-1:0] other_part;
-  reg [1:0] room_mshr;
-  reg [1:0] room_pf;
-  reg [MSHR_CNT_W-1:0] free_avail;
+  reg same_part;
+  reg take_mshr;
+  reg take_pf;
   reg mq_full;
-  reg [1:0] take_mshr;
-  reg [1:0] take_pf;
 
   always @(*) begin
     for (p = 0; p < PIPES; p = p + 1) begin
@@ -442,21 +521,29 @@ module fl_msh_ent (
       cmd_read[p] = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_READ;
       cmd_pf[p] = tag_mcmd_prefetch[p];
       merge_ok[p] = tag_mcmd_fresh[p] ? chk_next_ok_q[p] : chk_hold_ok_q[p];
+      part_hot[p*PARTS+:PARTS] = tag_mcmd_fresh[p] ? part_next_hot_q[p*PARTS+:PARTS] :
+          part_hold_hot_q[p*PARTS+:PARTS];
+      sel_room_one[p] = |(part_hot[p*PARTS+:PARTS] & room_one);
+      sel_room_two[p] = |(part_hot[p*PARTS+:PARTS] & room_two);
+      sel_pf_one[p] = |(part_hot[p*PARTS+:PARTS] & pf_room_one);
+      sel_pf_two[p] = |(part_hot[p*PARTS+:PARTS] & pf_room_two);
+      sel_wait[p] = |(part_hot[p*PARTS+:PARTS] & axs_quota_wait);
+      sel_soon[p] = |(part_hot[p*PARTS+:PARTS] & room_soon);
     end
+    same_part = |(part_hot[0+:PARTS] & part_hot[PARTS+:PARTS]);
 
     // alone; an empty pool is reported ahead of the partition quota, so the demand miss waits in
     // stage 5 and takes the next released entry instead of going round the refusal loop
     for (p = 0; p < PIPES; p = p + 1) begin
-      cmd_part = tag_mcmd_part[p*PART_W+:PART_W];
-      room_mshr = mshr_room[cmd_part*2+:2];
-      room_pf = qos_pf_room[cmd_part*2+:2];
-      room_ok[p] = (room_mshr != 2'd0) & (~cmd_pf[p] | ((room_pf != 2'd0) & ~axs_quota_wait[cmd_part]));
-      pool_ok[p] = cmd_pf[p] ? (free_cnt_q > POOL_RSV) : (free_cnt_q != {MSHR_CNT_W{1'b0}});
+      room_ok[p] = sel_room_one[p] & (~cmd_pf[p] | (sel_pf_one[p] & ~sel_wait[p]));
+      part_firm[p] = ~(sel_room_one[p] | sel_soon[p]) | (cmd_pf[p] & ~(sel_pf_one[p] & ~sel_wait[p]));
+      pool_ok[p] = cmd_pf[p] ? free_pf_one : free_one;
       mq_ok[p] = ~cmd_write[p] | (mq_used_pipe < MQ_LIMIT);
+      nak_room = part_firm[p] ? NAK_PART : NAK_POOL;
       if (cmd_merge[p]) begin
         nak_alone[p*NAK_W+:NAK_W] = !mq_ok[p] ? NAK_POOL : NAK_NONE;
       end else begin
-        nak_alone[p*NAK_W+:NAK_W] = !pool_ok[p] ? NAK_POOL : !room_ok[p] ? NAK_PART :
+        nak_alone[p*NAK_W+:NAK_W] = !pool_ok[p] ? NAK_POOL : !room_ok[p] ? nak_room :
             !mq_ok[p] ? NAK_POOL : NAK_NONE;
       end
       claim_alloc[p] = cmd_alloc[p] & (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE);
@@ -466,21 +553,18 @@ module fl_msh_ent (
 
     // after the other pipe's claim; a shortage caused only by that claim waits a cycle
     for (p = 0; p < PIPES; p = p + 1) begin
-      cmd_part = tag_mcmd_part[p*PART_W+:PART_W];
-      other_part = tag_mcmd_part[(PIPES-1-p)*PART_W+:PART_W];
-      room_mshr = mshr_room[cmd_part*2+:2];
-      room_pf = qos_pf_room[cmd_part*2+:2];
-      take_mshr = {1'b0, claim_alloc[PIPES-1-p] & (other_part == cmd_part)};
-      take_pf = {1'b0, claim_alloc[PIPES-1-p] & cmd_pf[PIPES-1-p] & (other_part == cmd_part)};
-      room_ok_shared[p] = (room_mshr > take_mshr) & (~cmd_pf[p] | (room_pf > take_pf));
-      free_avail = free_cnt_q - {{(MSHR_CNT_W - 1) {1'b0}}, claim_alloc[PIPES-1-p]};
+      take_mshr = claim_alloc[PIPES-1-p] & same_part;
+      take_pf = take_mshr & cmd_pf[PIPES-1-p];
+      room_ok_shared[p] = (take_mshr ? sel_room_two[p] : sel_room_one[p]) &
+          (~cmd_pf[p] | (take_pf ? sel_pf_two[p] : sel_pf_one[p]));
+      pool_ok_shared[p] = claim_alloc[PIPES-1-p] ? (cmd_pf[p] ? free_pf_two : free_two) : pool_ok[p];
       mq_full = claim_mq[PIPES-1-p] ? (mq_used_pipe >= MQ_LIMIT - 1'b1) : (mq_used_pipe >= MQ_LIMIT);
       if (cmd_merge[p]) begin
         nak_shared[p*NAK_W+:NAK_W] = (cmd_write[p] & mq_full) ? NAK_POOL : NAK_NONE;
-      end else if (cmd_pf[p] ? (free_avail <= POOL_RSV) : (free_avail == {MSHR_CNT_W{1'b0}})) begin
+      end else if (!pool_ok_shared[p]) begin
         nak_shared[p*NAK_W+:NAK_W] = NAK_POOL;
       end else if (!room_ok[p]) begin
-        nak_shared[p*NAK_W+:NAK_W] = NAK_PART;
+        nak_shared[p*NAK_W+:NAK_W] = part_firm[p] ? NAK_PART : NAK_POOL;
       end else if (!room_ok_shared[p]) begin
         nak_shared[p*NAK_W+:NAK_W] = NAK_POOL;
       end else if (cmd_write[p] & mq_full) begin

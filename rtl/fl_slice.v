@@ -412,6 +412,7 @@ module fl_slice (
   wire [PIPES*MSHR_W-1:0] tag_mchk_idx;
   wire [PIPES*LA_W-1:0] tag_mchk_addr;
   wire [PIPES-1:0] tag_mchk_write;
+  wire [PIPES*PART_W-1:0] tag_mchk_part;
   wire [PIPES-1:0] wbb_wb_inc;
   wire [PIPES*PART_W-1:0] wbb_wb_inc_part;
   wire [PIPES-1:0] wbb_wb_dec;
@@ -689,6 +690,7 @@ module fl_slice (
           .tag_mchk_idx(tag_mchk_idx[pipe*MSHR_W+:MSHR_W]),
           .tag_mchk_addr(tag_mchk_addr[pipe*LA_W+:LA_W]),
           .tag_mchk_write(tag_mchk_write[pipe]),
+          .tag_mchk_part(tag_mchk_part[pipe*PART_W+:PART_W]),
           .tag_blk_addr(tag_blk_addr[pipe*LA_W+:LA_W]),
           .wbb_blk_hit(wbb_blk_hit[pipe]),
           .wbb_blk_idx(wbb_blk_idx[pipe*WBB_W+:WBB_W]),
@@ -851,6 +853,7 @@ module fl_slice (
       .tag_mchk_idx(tag_mchk_idx),
       .tag_mchk_addr(tag_mchk_addr),
       .tag_mchk_write(tag_mchk_write),
+      .tag_mchk_part(tag_mchk_part),
       .msh_mcmd_nak(msh_mcmd_nak),
       .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
       .qos_mshr_room(qos_mshr_room),

@@ -95,6 +95,7 @@ module fl_tag (
     tag_mchk_idx,
     tag_mchk_addr,
     tag_mchk_write,
+    tag_mchk_part,
     msh_mcmd_nak,
     msh_mcmd_alloc_idx,
     tag_blk_valid,
@@ -313,6 +314,7 @@ module fl_tag (
   output wire [MSHR_W-1:0] tag_mchk_idx;
   output wire [LA_W-1:0] tag_mchk_addr;
   output wire tag_mchk_write;
+  output wire [PART_W-1:0] tag_mchk_part;
   input wire [NAK_W-1:0] msh_mcmd_nak;
   input wire [MSHR_W-1:0] msh_mcmd_alloc_idx;
 
@@ -945,6 +947,7 @@ module fl_tag (
       .tag_mchk_idx(tag_mchk_idx),
       .tag_mchk_addr(tag_mchk_addr),
       .tag_mchk_write(tag_mchk_write),
+      .tag_mchk_part(tag_mchk_part),
       .msh_mcmd_nak(msh_mcmd_nak),
       .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
       .tag_bcmd_valid(tag_bcmd_valid),

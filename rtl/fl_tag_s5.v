@@ -95,6 +95,7 @@ module fl_tag_s5 (
     tag_mchk_idx,
     tag_mchk_addr,
     tag_mchk_write,
+    tag_mchk_part,
     msh_mcmd_nak,
     msh_mcmd_alloc_idx,
     tag_bcmd_valid,
@@ -303,6 +304,7 @@ module fl_tag_s5 (
   output wire [MSHR_W-1:0] tag_mchk_idx;
   output wire [LA_W-1:0] tag_mchk_addr;
   output wire tag_mchk_write;
+  output wire [PART_W-1:0] tag_mchk_part;
   input wire [NAK_W-1:0] msh_mcmd_nak;
   input wire [MSHR_W-1:0] msh_mcmd_alloc_idx;
 
@@ -679,6 +681,7 @@ module fl_tag_s5 (
   assign tag_mchk_idx = tag_midx_s4;
   assign tag_mchk_addr = tag_req_s4[R_ADDR+:LA_W];
   assign tag_mchk_write = tag_req_s4[R_SRC+:MSRC_W] == MSRC_WRITE;
+  assign tag_mchk_part = tag_req_s4[R_PART+:PART_W];
 
   assign tag_bcmd_valid = tag_bv_s5;
   assign tag_bcmd_op = tag_bcmd_op_s5;

@@ -45,6 +45,7 @@ module fl_msh_chk #(
     ent_written_q,
     ent_addr_q,
     ent_cnt_q,
+    free_flags_q,
     ent_ans_rdy_q,
     tgt_wen,
     write_idx,
@@ -110,6 +111,7 @@ module fl_msh_chk #(
   input logic [MSHRS-1:0] ent_written_q;
   input logic [LA_W-1:0] ent_addr_q[MSHRS];
   input logic [TCNT_W-1:0] ent_cnt_q[MSHRS];
+  input logic [3:0] free_flags_q;
   input logic [MSHRS-1:0] ent_ans_rdy_q;
   input logic [PIPES-1:0] tgt_wen;
   input logic [PIPES*MSHR_W-1:0] write_idx;
@@ -147,6 +149,10 @@ module fl_msh_chk #(
   // free count matches the live entries
   a_free_count :
   assert property (msh_free_cnt == MSHRS - $countones(ent_live_q));
+  // the pool flags found a cycle ahead
+  a_free_flags :
+  assert property (free_flags_q == {msh_free_cnt >= MSHR_RSV + 2, msh_free_cnt >= MSHR_RSV + 1,
+      msh_free_cnt >= 2, msh_free_cnt >= 1});
 
   // commands fire only on a clean answer, a prefetch leaves the reserve
   for (genvar p = 0; p < PIPES; p++) begin : g_pipe
@@ -244,6 +250,9 @@ module fl_msh_chk #(
         msh_mcmd_nak[p*NAK_W+:NAK_W] == NAK_PART |->
         qos_mshr_room[tag_mcmd_part[p*PART_W+:PART_W]*2+:2] == 2'd0 &&
         !(msh_rel_evt && msh_rel_part == tag_mcmd_part[p*PART_W+:PART_W]));
+    // a release not yet counted in the room never lets an allocation pass it
+    a_alloc_room :
+    assert property (msh_alloc_evt[p] |-> qos_mshr_room[tag_mcmd_part[p*PART_W+:PART_W]*2+:2] != 2'd0);
   end
   for (genvar e = 0; e < MSHRS; e++) begin : g_raise
     a_pf_waiting_raised :
@@ -300,6 +309,7 @@ bind fl_msh fl_msh_chk #(
     .ent_written_q(u_ent.ent_written_q),
     .ent_addr_q(u_ent.ent_addr_q),
     .ent_cnt_q(u_ent.ent_cnt_q),
+    .free_flags_q(u_ent.free_flags_q),
     .ent_ans_rdy_q(ent_ans_rdy_q),
     .tgt_wen(tgt_wen),
     .write_idx(write_idx),

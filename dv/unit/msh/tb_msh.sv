@@ -47,6 +47,7 @@ module tb_msh;
   logic [PIPES-1:0] tag_mcmd_fresh;
   logic [PIPES*MSHR_W-1:0] tag_mchk_idx;
   logic [PIPES*LA_W-1:0] tag_mchk_addr;
+  logic [PIPES*PART_W-1:0] tag_mchk_part;
   logic [PIPES-1:0] tag_mchk_write;
   logic [PIPES*NAK_W-1:0] msh_mcmd_nak;
   logic [PIPES*MSHR_W-1:0] msh_mcmd_alloc_idx;
@@ -141,6 +142,7 @@ module tb_msh;
       .tag_mcmd_fresh(tag_mcmd_fresh),
       .tag_mchk_idx(tag_mchk_idx),
       .tag_mchk_addr(tag_mchk_addr),
+      .tag_mchk_part(tag_mchk_part),
       .tag_mchk_write(tag_mchk_write),
       .msh_mcmd_nak(msh_mcmd_nak),
       .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
@@ -294,11 +296,16 @@ module tb_msh;
     return !ents[e].noalloc && (!ents[e].written || ents[e].written_late);
   endfunction
 
-  // the quota count lags the release by a cycle, which the owner adds back
+  // the quota count lags the release by a cycle; the owner adds it to a room of one, and a room
+  // of zero waits a cycle for the count, since the partition may be above a lowered MSHR_MAX
   function automatic int room_now(int part);
     automatic int room = qos_mshr_room[part*2+:2];
-    if (msh_rel_evt && msh_rel_part == part && room < 2) room++;
+    if (msh_rel_evt && msh_rel_part == part && room == 1) room++;
     return room;
+  endfunction
+
+  function automatic bit room_soon(int part);
+    return msh_rel_evt && msh_rel_part == part && qos_mshr_room[part*2+:2] == 0;
   endfunction
 
   function automatic bit ent_done(int e);
@@ -358,6 +365,7 @@ module tb_msh;
   int stat_promote;
   int stat_mnt_promote;
   int stat_contest;
+  int stat_soon;
   int stat_wait_promote;
   int stat_wait_raise;
   int stat_wait_pf_nak;
@@ -490,6 +498,8 @@ module tb_msh;
             if (nak == NAK_PART && room != 0 && !(pf && (pfroom == 0 || waiting)))
               fail($sformatf("pipe %0d NAK_PART with room", p));
             if (nak == NAK_PART && room != 0 && pf && pfroom != 0) stat_wait_pf_nak++;
+            if (nak == NAK_PART && room_soon(part) && !(pf && (pfroom == 0 || waiting)))
+              fail($sformatf("pipe %0d NAK_PART on a release not yet counted", p));
             if (nak == NAK_LINE) fail($sformatf("pipe %0d alloc answered NAK_LINE", p));
             // an empty pool makes a demand miss wait in stage 5 even at its quota
             if (!pf && free_model == 0 && nak != NAK_POOL)
@@ -504,7 +514,8 @@ module tb_msh;
                 fail($sformatf("pipe %0d prefetch granted in the reserve", p));
             end
             // the pipe with priority is judged alone, the other may wait on its claim
-            if (nak == NAK_POOL && !wr && free_model > (pf ? MSHR_RSV : 0)) begin
+            if (nak == NAK_POOL && room_soon(part)) stat_soon++;
+            if (nak == NAK_POOL && !wr && free_model > (pf ? MSHR_RSV : 0) && !room_soon(part)) begin
               if (p == prio_pipe)
                 fail($sformatf("pipe %0d NAK_POOL with free mshrs while holding priority", p));
               else if (!other_alloc) fail($sformatf("pipe %0d NAK_POOL with free mshrs", p));
@@ -812,6 +823,7 @@ module tb_msh;
       tag_mcmd_fresh <= '0;
       tag_mchk_idx <= '0;
       tag_mchk_addr <= '0;
+      tag_mchk_part <= '0;
       tag_mchk_write <= '0;
       mem_mrsp_valid <= 1'b0;
       wbb_fwd_valid <= 1'b0;
@@ -908,6 +920,7 @@ module tb_msh;
                 tag_mchk_idx[p*MSHR_W+:MSHR_W] <= MSHR_W'(lk_idx_c[p]);
                 tag_mchk_addr[p*LA_W+:LA_W] <= gen_line[p];
                 tag_mchk_write[p] <= kind == 1;
+                tag_mchk_part[p*PART_W+:PART_W] <= PART_W'(gen_part[p]);
                 tag_mcmd_op[p*MCMD_W+:MCMD_W] <= lk_hit_c[p] ? MCMD_MERGE : MCMD_ALLOC;
                 tag_mcmd_idx[p*MSHR_W+:MSHR_W] <= MSHR_W'(lk_idx_c[p]);
                 tag_mcmd_addr[p*LA_W+:LA_W] <= gen_line[p];
@@ -934,6 +947,7 @@ module tb_msh;
             tag_mchk_idx[p*MSHR_W+:MSHR_W] <= MSHR_W'($urandom_range(0, MSHRS - 1));
             tag_mchk_addr[p*LA_W+:LA_W] <= lines[p][$urandom_range(0, LINES_PER_PIPE-1)];
             tag_mchk_write[p] <= $urandom_range(0, 1);
+            tag_mchk_part[p*PART_W+:PART_W] <= PART_W'($urandom_range(0, PARTS - 1));
             gen_state[p] = G_CMD;
           end
           G_CMD: begin
@@ -1043,6 +1057,11 @@ module tb_msh;
     qos_pf_room = '1;
     mrd_pct = 25;
     rdy_pct = 100;
+    // every directed command is of partition 1, which the owner sees a cycle ahead
+    for (int p = 0; p < PIPES; p++) begin
+      tag_mchk_part[p*PART_W+:PART_W] = PART_W'(1);
+      tag_mcmd_part[p*PART_W+:PART_W] = PART_W'(1);
+    end
     @(negedge clk);
     tag_mlk_valid = '0;
     tag_mcmd_valid = '0;
@@ -1131,7 +1150,11 @@ module tb_msh;
     mrd_pct = 50;
     repeat (RUN_CYCLES / 3) @(posedge clk);
     mrd_pct = 8;
-    repeat (RUN_CYCLES / 6) @(posedge clk);
+    repeat (RUN_CYCLES / 12) @(posedge clk);
+    // MSHR_MAX lowered under a full pool, so releases meet a partition above its quota
+    part_max[1] = MSHRS / 4;
+    repeat (RUN_CYCLES / 12) @(posedge clk);
+    part_max[1] = MSHRS;
     err_pct = 0;
     rdy_pct = 100;
     mrd_pct = 100;
@@ -1169,6 +1192,7 @@ module tb_msh;
         stat_alloc, stat_merge, stat_rret, stat_wdone, stat_err, stat_fwd, stat_promote);
     $display("prefetch reads raised by maintenance %0d", stat_mnt_promote);
     $display("allocations waiting on the other pipe's claim %0d", stat_contest);
+    $display("allocations waiting a cycle on an uncounted release %0d", stat_soon);
     $display(
         "prefetches raised while their partition waits %0d (%0d with the read unsent), prefetches refused for it %0d",
         stat_wait_raise, stat_wait_promote, stat_wait_pf_nak);

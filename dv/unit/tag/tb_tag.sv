@@ -54,6 +54,7 @@ module tb_tag;
   logic [MSHR_W-1:0] tag_mchk_idx;
   logic [LA_W-1:0] tag_mchk_addr;
   logic tag_mchk_write;
+  logic [PART_W-1:0] tag_mchk_part;
   logic tag_fupd_ready;
   logic [SET_W-1:0] msh_fupd_set;
   logic [WAY_W-1:0] msh_fupd_way;
