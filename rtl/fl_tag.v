@@ -436,6 +436,8 @@ module fl_tag (
   wire [REQ_W-1:0] tag_req_s3;
   wire tag_valid_s4;
   wire [REQ_W-1:0] tag_req_s4;
+  wire tag_park_valid_q;
+  wire [REQ_W-1:0] tag_park_req_q;
   wire tag_valid_s5;
   wire [REQ_W-1:0] tag_req_s5;
   wire [WAKE_W-1:0] tag_saw_s5;
@@ -491,6 +493,8 @@ module fl_tag (
       .tag_req_s3(tag_req_s3),
       .tag_valid_s4(tag_valid_s4),
       .tag_req_s4(tag_req_s4),
+      .tag_park_valid_q(tag_park_valid_q),
+      .tag_park_req_q(tag_park_req_q),
       .tag_valid_s5(tag_valid_s5),
       .tag_req_s5(tag_req_s5),
       .tag_twb_entry_valid(tag_twb_entry_valid),
@@ -536,6 +540,8 @@ module fl_tag (
       .tag_req_s3(tag_req_s3),
       .tag_valid_s4(tag_valid_s4),
       .tag_req_s4(tag_req_s4),
+      .tag_park_valid_q(tag_park_valid_q),
+      .tag_park_req_q(tag_park_req_q),
       .tag_valid_s5(tag_valid_s5),
       .tag_req_s5(tag_req_s5),
       .tag_saw_s5(tag_saw_s5)
@@ -855,6 +861,8 @@ module fl_tag (
       .rst_n(rst_n),
       .tag_hold_s5(tag_hold_s5),
       .tag_adv(tag_adv),
+      .tag_park_valid_q(tag_park_valid_q),
+      .tag_park_req_q(tag_park_req_q),
       .tag_valid_s4(tag_valid_s4),
       .tag_valid_s5(tag_valid_s5),
       .tag_req_s5(tag_req_s5),

@@ -24,6 +24,8 @@ module fl_tag_ctl (
     tag_req_s3,
     tag_valid_s4,
     tag_req_s4,
+    tag_park_valid_q,
+    tag_park_req_q,
     tag_valid_s5,
     tag_req_s5,
     tag_saw_s5
@@ -60,6 +62,8 @@ module fl_tag_ctl (
   output reg [REQ_W-1:0] tag_req_s3;
   output reg tag_valid_s4;
   output reg [REQ_W-1:0] tag_req_s4;
+  output reg tag_park_valid_q;
+  output reg [REQ_W-1:0] tag_park_req_q;
   output reg tag_valid_s5;
   output reg [REQ_W-1:0] tag_req_s5;
   output reg [WAKE_W-1:0] tag_saw_s5;
@@ -88,8 +92,10 @@ module fl_tag_ctl (
 
   // pipeline control
 
+  // A stage 5 that waits holds only itself. The request behind it parks, and the pipe holds from
+  // the next cycle, so the owners' answers never reach the enables of stages 2 to 4.
   assign tag_hold_s5 = tag_valid_s5 & ~tag_leave_s5;
-  assign tag_adv = ~tag_hold_s5 & ~tag_drd_stall_s4;
+  assign tag_adv = ~tag_park_valid_q & ~tag_drd_stall_s4;
   assign tag_evt = {wbb_free_evt, msh_free_evt};
 
   reg [WAKE_W-1:0] tag_saw_s2;
@@ -97,6 +103,8 @@ module fl_tag_ctl (
   reg [WAKE_W-1:0] tag_saw_s4;
   wire tag_grant_any_s1 = |tag_grant_s1;
   wire tag_load_s5 = ~tag_hold_s5;
+  wire tag_enter_s5 = tag_valid_s4 & tag_adv;
+  reg [WAKE_W-1:0] tag_park_saw_q;
 
   // a grant made while stage 2 is held waits in the skid register, so ready never sees owner naks
   always @(posedge clk or negedge rst_n) begin
@@ -148,18 +156,33 @@ module fl_tag_ctl (
     end
   end
 
+  // parking slot
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_park_valid_q <= 1'b0;
+      tag_park_req_q <= {REQ_W{1'b0}};
+      tag_park_saw_q <= {WAKE_W{1'b0}};
+    end else if (!tag_park_valid_q) begin
+      tag_park_valid_q <= tag_enter_s5 & tag_hold_s5;
+      tag_park_req_q <= tag_req_s4;
+      tag_park_saw_q <= tag_saw_s4 | tag_evt;
+    end else begin
+      tag_park_valid_q <= tag_hold_s5;
+      tag_park_saw_q <= tag_park_saw_q | tag_evt;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_valid_s5 <= 1'b0;
       tag_req_s5   <= {REQ_W{1'b0}};
       tag_saw_s5   <= {WAKE_W{1'b0}};
     end else if (tag_load_s5) begin
-      tag_valid_s5 <= tag_valid_s4 & tag_adv;
-      tag_req_s5   <= tag_req_s4;
-      tag_saw_s5   <= tag_saw_s4 | tag_evt;
+      tag_valid_s5 <= tag_park_valid_q | tag_enter_s5;
+      tag_req_s5   <= tag_park_valid_q ? tag_park_req_q : tag_req_s4;
+      tag_saw_s5   <= (tag_park_valid_q ? tag_park_saw_q : tag_saw_s4) | tag_evt;
     end else begin
       tag_saw_s5 <= tag_saw_s5 | tag_evt;
     end
   end
-
 endmodule

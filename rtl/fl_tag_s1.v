@@ -34,6 +34,8 @@ module fl_tag_s1 (
     tag_req_s3,
     tag_valid_s4,
     tag_req_s4,
+    tag_park_valid_q,
+    tag_park_req_q,
     tag_valid_s5,
     tag_req_s5,
     tag_twb_entry_valid,
@@ -89,6 +91,8 @@ module fl_tag_s1 (
   input wire [REQ_W-1:0] tag_req_s3;
   input wire tag_valid_s4;
   input wire [REQ_W-1:0] tag_req_s4;
+  input wire tag_park_valid_q;
+  input wire [REQ_W-1:0] tag_park_req_q;
   input wire tag_valid_s5;
   input wire [REQ_W-1:0] tag_req_s5;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -166,6 +170,7 @@ module fl_tag_s1 (
           (tag_valid_s2 & (tag_req_s2[R_SET+:SET_W] == tag_set)) |
           (tag_valid_s3 & (tag_req_s3[R_SET+:SET_W] == tag_set)) |
           (tag_valid_s4 & (tag_req_s4[R_SET+:SET_W] == tag_set)) |
+          (tag_park_valid_q & (tag_park_req_q[R_SET+:SET_W] == tag_set)) |
           (tag_valid_s5 & (tag_req_s5[R_SET+:SET_W] == tag_set));
       assign tag_src_twb_s1[k] =
           (tag_twb_entry_valid[0] & (tag_twb_entry_set[0+:SET_W] == tag_set)) |

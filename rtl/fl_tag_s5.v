@@ -3,6 +3,8 @@ module fl_tag_s5 (
     rst_n,
     tag_hold_s5,
     tag_adv,
+    tag_park_valid_q,
+    tag_park_req_q,
     tag_valid_s4,
     tag_valid_s5,
     tag_req_s5,
@@ -198,12 +200,14 @@ module fl_tag_s5 (
   input wire rst_n;
   input wire tag_hold_s5;
   input wire tag_adv;
+  input wire tag_park_valid_q;
   input wire tag_valid_s4;
   input wire tag_valid_s5;
   // stage 5 reads only the op of the maintenance fields
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [REQ_W-1:0] tag_req_s5;
   input wire [REQ_W-1:0] tag_req_s4;
+  input wire [REQ_W-1:0] tag_park_req_q;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [WAKE_W-1:0] tag_saw_s5;
   input wire [WAKE_W-1:0] tag_evt;
@@ -451,6 +455,54 @@ module fl_tag_s5 (
   reg tag_near_s5;
   reg [PART_W-1:0] tag_mcmd_part_s5;
 
+  // parking slot
+  reg [MOUT_W-1:0] tag_out_park;
+  reg tag_refuse_park;
+  reg [WAKE_W-1:0] tag_wake_park;
+  reg tag_slverr_park;
+  reg [MCMD_W-1:0] tag_mcmd_op_park;
+  reg [MSHR_W-1:0] tag_midx_park;
+  reg tag_noalloc_park;
+  reg tag_prefetch_park;
+  reg tag_from_wbb_park;
+  reg [BCMD_W-1:0] tag_bcmd_op_park;
+  reg [WBB_W-1:0] tag_widx_park;
+  reg [LA_W-1:0] tag_bcmd_addr_park;
+  reg [PART_W-1:0] tag_bcmd_part_park;
+  reg tag_dop_rd_park;
+  reg tag_dop_wr_park;
+  reg [WAY_W-1:0] tag_way_park;
+  reg tag_tag_we_park;
+  reg [WAYS*TENT_W-1:0] tag_payload_park;
+  reg tag_edit_park;
+  reg [TENT_W-1:0] tag_edit_keep_park;
+  reg [TENT_W-1:0] tag_edit_set_park;
+  reg [WAYS-1:0] tag_lost_keep_park;
+  reg tag_rs_we_park;
+  reg [RS_BITS-1:0] tag_rs_new_park;
+  reg tag_adopt_cand_park;
+  reg [9:0] tag_ev_park;
+  reg [PART_W-1:0] tag_ev_vpart_park;
+  reg tag_mon_vvalid_park;
+  reg [LA_W-1:0] tag_mon_vaddr_park;
+  reg tag_mon_vdirty_park;
+  reg [WAYS-1:0] tag_mon_busy_park;
+  reg tag_err_valid_park;
+  reg [ERR_W-1:0] tag_err_code_park;
+  reg [WAY_W-1:0] tag_err_way_park;
+  reg [WAY_W:0] tag_err_ce_cnt_park;
+  reg [WAY_W:0] tag_err_ue_cnt_park;
+  reg tag_promote_park;
+  reg tag_trig_park;
+  reg tag_prb_alloc_park;
+  reg tag_mans_retry_park;
+  reg [DATA_W-1:0] tag_wdata_park;
+  reg [STRB_W-1:0] tag_wstrb_park;
+  reg [PART_W-1:0] tag_mcmd_part_park;
+  reg [WAYS-1:0] tag_mask_park;
+  reg [1:0] tag_quota_park;
+  reg tag_near_park;
+
   wire tag_load_s5 = ~tag_hold_s5;
   wire tag_enter_s5 = tag_valid_s4 & tag_adv;
 
@@ -459,6 +511,12 @@ module fl_tag_s5 (
   reg tag_mv_q;
   reg tag_bv_q;
   reg tag_dv_q;
+  reg tag_mv_park;
+  reg tag_bv_park;
+  reg tag_dv_park;
+  wire tag_mv_enter = tag_enter_s5 & tag_mcmd_v_s4 & ~tag_merge_block_s4;
+  wire tag_bv_enter = tag_enter_s5 & tag_bcmd_v_s4 & tag_keep_s4;
+  wire tag_dv_enter = tag_enter_s5 & tag_dop_v_s4 & tag_keep_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -466,60 +524,173 @@ module fl_tag_s5 (
       tag_bv_q <= 1'b0;
       tag_dv_q <= 1'b0;
     end else if (tag_load_s5) begin
-      tag_mv_q <= tag_enter_s5 & tag_mcmd_v_s4 & ~tag_merge_block_s4;
-      tag_bv_q <= tag_enter_s5 & tag_bcmd_v_s4 & tag_keep_s4;
-      tag_dv_q <= tag_enter_s5 & tag_dop_v_s4 & tag_keep_s4;
+      tag_mv_q <= tag_park_valid_q ? tag_mv_park : tag_mv_enter;
+      tag_bv_q <= tag_park_valid_q ? tag_bv_park : tag_bv_enter;
+      tag_dv_q <= tag_park_valid_q ? tag_dv_park : tag_dv_enter;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_mv_park <= 1'b0;
+      tag_bv_park <= 1'b0;
+      tag_dv_park <= 1'b0;
+    end else if (!tag_park_valid_q) begin
+      tag_mv_park <= tag_mv_enter;
+      tag_bv_park <= tag_bv_enter;
+      tag_dv_park <= tag_dv_enter;
+    end
+  end
+
+  // the stage-5 values of a request parked behind a waiting stage 5
+  always @(posedge clk) begin
+    if (!tag_park_valid_q) begin
+      tag_out_park <= tag_merge_block_s4 ? MOUT_REFUSE : tag_out_s4;
+      tag_refuse_park <= tag_refused_s4;
+      tag_wake_park <= tag_merge_block_s4 ? {{(WAKE_W - 1) {1'b0}}, 1'b1} : tag_wake_s4;
+      tag_slverr_park <= tag_slverr_s4;
+      tag_mcmd_op_park <= tag_mcmd_op_s4;
+      tag_midx_park <= tag_midx_s4;
+      tag_noalloc_park <= tag_noalloc_s4;
+      tag_prefetch_park <= tag_prefetch_s4;
+      tag_from_wbb_park <= tag_from_wbb_s4;
+      tag_bcmd_op_park <= tag_bcmd_op_s4;
+      tag_widx_park <= tag_widx_s4;
+      tag_bcmd_addr_park <= tag_bcmd_addr_s4;
+      tag_bcmd_part_park <= tag_bcmd_part_s4;
+      tag_dop_rd_park <= tag_dop_rd_s4;
+      tag_dop_wr_park <= tag_dop_wr_s4;
+      tag_way_park <= tag_way_s4;
+      tag_tag_we_park <= tag_tag_we_s4 & tag_keep_s4;
+      tag_payload_park <= tag_payload_s4;
+      tag_edit_park <= tag_edit_s4;
+      tag_edit_keep_park <= tag_edit_keep_s4;
+      tag_edit_set_park <= tag_edit_set_s4;
+      tag_lost_keep_park <= tag_lost_keep_s4;
+      tag_rs_we_park <= tag_rs_we_s4 & tag_keep_s4;
+      tag_rs_new_park <= tag_rs_new_s4;
+      tag_adopt_cand_park <= tag_adopt_cand_s4;
+      tag_ev_park <= tag_ev_s4;
+      tag_ev_vpart_park <= tag_ev_vpart_s4;
+      tag_mon_vvalid_park <= tag_mon_vvalid_s4;
+      tag_mon_vaddr_park <= tag_mon_vaddr_s4;
+      tag_mon_vdirty_park <= tag_mon_vdirty_s4;
+      tag_mon_busy_park <= tag_busy_s4;
+      tag_err_valid_park <= tag_err_valid_s4 & tag_keep_s4;
+      tag_err_code_park <= tag_err_code_s4;
+      tag_err_way_park <= tag_err_way_s4;
+      tag_err_ce_cnt_park <= tag_err_ce_cnt_s4;
+      tag_err_ue_cnt_park <= tag_err_ue_cnt_s4;
+      tag_promote_park <= tag_promote_s4;
+      tag_trig_park <= tag_trig_s4;
+      tag_prb_alloc_park <= tag_prb_alloc_s4;
+      tag_mans_retry_park <= tag_mans_retry_s4;
+      tag_wdata_park <= tag_wdata_s4;
+      tag_wstrb_park <= tag_wstrb_s4;
+      tag_mcmd_part_park <= tag_req_s4[R_PART+:PART_W];
+      tag_mask_park <= qos_way_mask[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS];
+      tag_quota_park <= qos_ret_quota[tag_req_s4[R_PART+:PART_W]*2+:2];
+      tag_near_park <= qos_pf_near[tag_req_s4[R_PART+:PART_W]];
     end
   end
 
   always @(posedge clk) begin
     if (tag_load_s5) begin
-      tag_out_s5 <= tag_merge_block_s4 ? MOUT_REFUSE : tag_out_s4;
-      tag_refuse_s5 <= tag_refused_s4;
-      tag_wake_s5 <= tag_merge_block_s4 ? {{(WAKE_W - 1) {1'b0}}, 1'b1} : tag_wake_s4;
-      tag_slverr_s5 <= tag_slverr_s4;
-      tag_mcmd_op_s5 <= tag_mcmd_op_s4;
-      tag_midx_s5 <= tag_midx_s4;
-      tag_noalloc_s5 <= tag_noalloc_s4;
-      tag_prefetch_s5 <= tag_prefetch_s4;
-      tag_from_wbb_s5 <= tag_from_wbb_s4;
-      tag_bcmd_op_s5 <= tag_bcmd_op_s4;
-      tag_widx_s5 <= tag_widx_s4;
-      tag_bcmd_addr_s5 <= tag_bcmd_addr_s4;
-      tag_bcmd_part_s5 <= tag_bcmd_part_s4;
-      tag_dop_rd_s5 <= tag_dop_rd_s4;
-      tag_dop_wr_s5 <= tag_dop_wr_s4;
-      tag_way_s5 <= tag_way_s4;
-      tag_tag_we_s5 <= tag_tag_we_s4 & tag_keep_s4;
-      tag_payload_s5 <= tag_payload_s4;
-      tag_edit_s5 <= tag_edit_s4;
-      tag_edit_keep_s5 <= tag_edit_keep_s4;
-      tag_edit_set_s5 <= tag_edit_set_s4;
-      tag_lost_keep_s5 <= tag_lost_keep_s4;
-      tag_rs_we_q5 <= tag_rs_we_s4 & tag_keep_s4;
-      tag_rs_new_s5 <= tag_rs_new_s4;
-      tag_adopt_cand_s5 <= tag_adopt_cand_s4;
-      tag_ev_s5 <= tag_ev_s4;
-      tag_ev_vpart_s5 <= tag_ev_vpart_s4;
-      tag_mon_vvalid_s5 <= tag_mon_vvalid_s4;
-      tag_mon_vaddr_s5 <= tag_mon_vaddr_s4;
-      tag_mon_vdirty_s5 <= tag_mon_vdirty_s4;
-      tag_mon_busy_s5 <= tag_busy_s4;
-      tag_err_valid_s5 <= tag_err_valid_s4 & tag_keep_s4;
-      tag_err_code_s5 <= tag_err_code_s4;
-      tag_err_way_s5 <= tag_err_way_s4;
-      tag_err_ce_cnt_s5 <= tag_err_ce_cnt_s4;
-      tag_err_ue_cnt_s5 <= tag_err_ue_cnt_s4;
-      tag_promote_s5 <= tag_promote_s4;
-      tag_trig_s5 <= tag_trig_s4;
-      tag_prb_alloc_s5 <= tag_prb_alloc_s4;
-      tag_mans_retry_s5 <= tag_mans_retry_s4;
-      tag_wdata_s5 <= tag_wdata_s4;
-      tag_wstrb_s5 <= tag_wstrb_s4;
-      tag_mcmd_part_s5 <= tag_req_s4[R_PART+:PART_W];
-      tag_mask_s5 <= qos_way_mask[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS];
-      tag_quota_s5 <= qos_ret_quota[tag_req_s4[R_PART+:PART_W]*2+:2];
-      tag_near_s5 <= qos_pf_near[tag_req_s4[R_PART+:PART_W]];
+      if (tag_park_valid_q) begin
+        tag_out_s5 <= tag_out_park;
+        tag_refuse_s5 <= tag_refuse_park;
+        tag_wake_s5 <= tag_wake_park;
+        tag_slverr_s5 <= tag_slverr_park;
+        tag_mcmd_op_s5 <= tag_mcmd_op_park;
+        tag_midx_s5 <= tag_midx_park;
+        tag_noalloc_s5 <= tag_noalloc_park;
+        tag_prefetch_s5 <= tag_prefetch_park;
+        tag_from_wbb_s5 <= tag_from_wbb_park;
+        tag_bcmd_op_s5 <= tag_bcmd_op_park;
+        tag_widx_s5 <= tag_widx_park;
+        tag_bcmd_addr_s5 <= tag_bcmd_addr_park;
+        tag_bcmd_part_s5 <= tag_bcmd_part_park;
+        tag_dop_rd_s5 <= tag_dop_rd_park;
+        tag_dop_wr_s5 <= tag_dop_wr_park;
+        tag_way_s5 <= tag_way_park;
+        tag_tag_we_s5 <= tag_tag_we_park;
+        tag_payload_s5 <= tag_payload_park;
+        tag_edit_s5 <= tag_edit_park;
+        tag_edit_keep_s5 <= tag_edit_keep_park;
+        tag_edit_set_s5 <= tag_edit_set_park;
+        tag_lost_keep_s5 <= tag_lost_keep_park;
+        tag_rs_we_q5 <= tag_rs_we_park;
+        tag_rs_new_s5 <= tag_rs_new_park;
+        tag_adopt_cand_s5 <= tag_adopt_cand_park;
+        tag_ev_s5 <= tag_ev_park;
+        tag_ev_vpart_s5 <= tag_ev_vpart_park;
+        tag_mon_vvalid_s5 <= tag_mon_vvalid_park;
+        tag_mon_vaddr_s5 <= tag_mon_vaddr_park;
+        tag_mon_vdirty_s5 <= tag_mon_vdirty_park;
+        tag_mon_busy_s5 <= tag_mon_busy_park;
+        tag_err_valid_s5 <= tag_err_valid_park;
+        tag_err_code_s5 <= tag_err_code_park;
+        tag_err_way_s5 <= tag_err_way_park;
+        tag_err_ce_cnt_s5 <= tag_err_ce_cnt_park;
+        tag_err_ue_cnt_s5 <= tag_err_ue_cnt_park;
+        tag_promote_s5 <= tag_promote_park;
+        tag_trig_s5 <= tag_trig_park;
+        tag_prb_alloc_s5 <= tag_prb_alloc_park;
+        tag_mans_retry_s5 <= tag_mans_retry_park;
+        tag_wdata_s5 <= tag_wdata_park;
+        tag_wstrb_s5 <= tag_wstrb_park;
+        tag_mcmd_part_s5 <= tag_mcmd_part_park;
+        tag_mask_s5 <= tag_mask_park;
+        tag_quota_s5 <= tag_quota_park;
+        tag_near_s5 <= tag_near_park;
+      end else begin
+        tag_out_s5 <= tag_merge_block_s4 ? MOUT_REFUSE : tag_out_s4;
+        tag_refuse_s5 <= tag_refused_s4;
+        tag_wake_s5 <= tag_merge_block_s4 ? {{(WAKE_W - 1) {1'b0}}, 1'b1} : tag_wake_s4;
+        tag_slverr_s5 <= tag_slverr_s4;
+        tag_mcmd_op_s5 <= tag_mcmd_op_s4;
+        tag_midx_s5 <= tag_midx_s4;
+        tag_noalloc_s5 <= tag_noalloc_s4;
+        tag_prefetch_s5 <= tag_prefetch_s4;
+        tag_from_wbb_s5 <= tag_from_wbb_s4;
+        tag_bcmd_op_s5 <= tag_bcmd_op_s4;
+        tag_widx_s5 <= tag_widx_s4;
+        tag_bcmd_addr_s5 <= tag_bcmd_addr_s4;
+        tag_bcmd_part_s5 <= tag_bcmd_part_s4;
+        tag_dop_rd_s5 <= tag_dop_rd_s4;
+        tag_dop_wr_s5 <= tag_dop_wr_s4;
+        tag_way_s5 <= tag_way_s4;
+        tag_tag_we_s5 <= tag_tag_we_s4 & tag_keep_s4;
+        tag_payload_s5 <= tag_payload_s4;
+        tag_edit_s5 <= tag_edit_s4;
+        tag_edit_keep_s5 <= tag_edit_keep_s4;
+        tag_edit_set_s5 <= tag_edit_set_s4;
+        tag_lost_keep_s5 <= tag_lost_keep_s4;
+        tag_rs_we_q5 <= tag_rs_we_s4 & tag_keep_s4;
+        tag_rs_new_s5 <= tag_rs_new_s4;
+        tag_adopt_cand_s5 <= tag_adopt_cand_s4;
+        tag_ev_s5 <= tag_ev_s4;
+        tag_ev_vpart_s5 <= tag_ev_vpart_s4;
+        tag_mon_vvalid_s5 <= tag_mon_vvalid_s4;
+        tag_mon_vaddr_s5 <= tag_mon_vaddr_s4;
+        tag_mon_vdirty_s5 <= tag_mon_vdirty_s4;
+        tag_mon_busy_s5 <= tag_busy_s4;
+        tag_err_valid_s5 <= tag_err_valid_s4 & tag_keep_s4;
+        tag_err_code_s5 <= tag_err_code_s4;
+        tag_err_way_s5 <= tag_err_way_s4;
+        tag_err_ce_cnt_s5 <= tag_err_ce_cnt_s4;
+        tag_err_ue_cnt_s5 <= tag_err_ue_cnt_s4;
+        tag_promote_s5 <= tag_promote_s4;
+        tag_trig_s5 <= tag_trig_s4;
+        tag_prb_alloc_s5 <= tag_prb_alloc_s4;
+        tag_mans_retry_s5 <= tag_mans_retry_s4;
+        tag_wdata_s5 <= tag_wdata_s4;
+        tag_wstrb_s5 <= tag_wstrb_s4;
+        tag_mcmd_part_s5 <= tag_req_s4[R_PART+:PART_W];
+        tag_mask_s5 <= qos_way_mask[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS];
+        tag_quota_s5 <= qos_ret_quota[tag_req_s4[R_PART+:PART_W]*2+:2];
+        tag_near_s5 <= qos_pf_near[tag_req_s4[R_PART+:PART_W]];
+      end
     end
   end
 
@@ -553,24 +724,43 @@ module fl_tag_s5 (
       ({tag_mask_s5, tag_quota_s5, tag_near_s5} !=
        {qos_way_mask[tag_part_s5*WAYS+:WAYS], qos_ret_quota[tag_part_s5*2+:2], qos_pf_near[tag_part_s5]});
 
-  // A probe in the range of a running maintenance operation is dropped. The entering request
-  // and a held one are compared side by side, so that the hold decision feeds only the select.
+  // A probe in the range of a running maintenance operation is dropped. The stage-4, parked and
+  // held requests are compared apart into flops, and the registered load picks one after them,
+  // so that the late hold does not sit in front of a shared comparator.
   wire tag_prb_s4 = (tag_req_s4[R_SRC+:MSRC_W] == MSRC_PREFETCH);
+  wire tag_prb_park = (tag_park_req_q[R_SRC+:MSRC_W] == MSRC_PREFETCH);
   wire [LA_W-1:0] tag_addr_s4 = tag_req_s4[R_ADDR+:LA_W];
+  wire [LA_W-1:0] tag_addr_park = tag_park_req_q[R_ADDR+:LA_W];
   wire [LA_W-1:0] tag_addr_s5 = tag_req_s5[R_ADDR+:LA_W];
   wire tag_rng_enter = tag_valid_s4 & tag_prb_s4 & mnt_rng_active & (tag_addr_s4 >= mnt_rng_base) &
       (tag_addr_s4 <= mnt_rng_limit);
+  wire tag_rng_parked = tag_prb_park & mnt_rng_active & (tag_addr_park >= mnt_rng_base) &
+      (tag_addr_park <= mnt_rng_limit);
   wire tag_rng_held = tag_valid_s5 & tag_is_prb_s5 & mnt_rng_active & (tag_addr_s5 >= mnt_rng_base) &
       (tag_addr_s5 <= mnt_rng_limit);
-  reg tag_rng_s5;
+  reg tag_rng_enter_q;
+  reg tag_rng_park_q;
+  reg tag_rng_held_q;
+  reg tag_from_park_q;
+  reg tag_loaded_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_rng_s5 <= 1'b0;
+      tag_rng_enter_q <= 1'b0;
+      tag_rng_park_q <= 1'b0;
+      tag_rng_held_q <= 1'b0;
+      tag_from_park_q <= 1'b0;
+      tag_loaded_q <= 1'b0;
     end else begin
-      tag_rng_s5 <= tag_load_s5 ? tag_rng_enter : tag_rng_held;
+      tag_rng_enter_q <= tag_rng_enter;
+      tag_rng_park_q <= tag_rng_parked;
+      tag_rng_held_q <= tag_rng_held;
+      tag_from_park_q <= tag_park_valid_q;
+      tag_loaded_q <= tag_load_s5;
     end
   end
+
+  wire tag_rng_s5 = tag_loaded_q ? (tag_from_park_q ? tag_rng_park_q : tag_rng_enter_q) : tag_rng_held_q;
 
   wire tag_all_ok = tag_m_ok & tag_b_ok & tag_d_ok & tag_t_ok & ~tag_stale_s5 & ~tag_rng_s5;
   wire tag_fail = tag_m_soft | tag_b_soft | tag_m_pool | tag_b_pool | tag_stale_s5 | tag_rng_s5;
@@ -665,23 +855,14 @@ module fl_tag_s5 (
   assign tag_mcmd_from_wbb = tag_from_wbb_s5;
   assign tag_mcmd_fire = tag_mv_s5 & tag_commit_s5;
 
-  // the mshr owner re-checks a merge a cycle ahead, for the stage-4 request and for the waiting
-  // stage-5 one, and takes the first when stage 5 was loaded at the last edge
-  reg tag_fresh_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_fresh_q <= 1'b0;
-    end else begin
-      tag_fresh_q <= tag_load_s5;
-    end
-  end
-
-  assign tag_mcmd_fresh = tag_fresh_q;
-  assign tag_mchk_idx = tag_midx_s4;
-  assign tag_mchk_addr = tag_req_s4[R_ADDR+:LA_W];
-  assign tag_mchk_write = tag_req_s4[R_SRC+:MSRC_W] == MSRC_WRITE;
-  assign tag_mchk_part = tag_req_s4[R_PART+:PART_W];
+  // the mshr owner re-checks a merge a cycle ahead, for the request that loads stage 5 next and
+  // for the waiting stage-5 one, and takes the first when stage 5 was loaded at the last edge
+  assign tag_mcmd_fresh = tag_loaded_q;
+  assign tag_mchk_idx = tag_park_valid_q ? tag_midx_park : tag_midx_s4;
+  assign tag_mchk_addr = tag_park_valid_q ? tag_addr_park : tag_addr_s4;
+  assign tag_mchk_write = (tag_park_valid_q ? tag_park_req_q[R_SRC+:MSRC_W] : tag_req_s4[R_SRC+:MSRC_W]) ==
+      MSRC_WRITE;
+  assign tag_mchk_part = tag_park_valid_q ? tag_mcmd_part_park : tag_req_s4[R_PART+:PART_W];
 
   assign tag_bcmd_valid = tag_bv_s5;
   assign tag_bcmd_op = tag_bcmd_op_s5;

@@ -41,8 +41,10 @@ module fl_tag_chk #(
     input logic tag_dop_valid,
     input logic tag_dop_fire,
     input logic dat_dop_ready,
-    input logic [4:0] stage_valid,
-    input logic [5*16-1:0] stage_set,
+    input logic [5:0] stage_valid,
+    input logic [6*16-1:0] stage_set,
+    input logic park_valid,
+    input logic park_hold,
     input logic [1:0] twb_valid,
     input logic [2*16-1:0] twb_set,
     input logic [1:0] twb_age0,
@@ -114,18 +116,24 @@ module fl_tag_chk #(
       $stable(tag_mcmd_write));
 
   // one request per set between the skid register and stage 5, and none of them in the write buffer
-  for (genvar i = 0; i < 5; i++) begin : g_one_set
-    for (genvar j = i + 1; j < 5; j++) begin : g_pair
+  for (genvar i = 0; i < 6; i++) begin : g_one_set
+    for (genvar j = i + 1; j < 6; j++) begin : g_pair
       a_one_set :
       assert property (!(stage_valid[i] && stage_valid[j] && stage_set[i*16+:16] == stage_set[j*16+:16]));
     end
     for (genvar t = 0; t < 2; t++) begin : g_twb
       a_not_buffered :
-      assert property (!(stage_valid[i] && i < 4 && twb_valid[t] && stage_set[i*16+:16] == twb_set[t*16+:16]));
+      assert property (!(stage_valid[i] && i < 5 && twb_valid[t] && stage_set[i*16+:16] == twb_set[t*16+:16]));
     end
     a_own_sets :
     assert property (stage_valid[i] |-> stage_set[i*16] == PIPE[0]);
   end
+
+  // a request parks only behind a waiting stage 5, and leaves when stage 5 does
+  a_park_behind_hold :
+  assert property (park_valid && !$past(park_valid) |-> $past(park_hold));
+  a_park_leaves_with_s5 :
+  assert property ($past(park_valid) && !park_valid |-> !$past(park_hold));
 
   // tag write buffer
   a_twb_distinct :
@@ -242,14 +250,17 @@ bind fl_tag fl_tag_chk #(
     .tag_dop_valid(tag_dop_valid),
     .tag_dop_fire(tag_dop_fire),
     .dat_dop_ready(dat_dop_ready),
-    .stage_valid({tag_skid_valid_q, tag_valid_s2, tag_valid_s3, tag_valid_s4, tag_valid_s5}),
+    .stage_valid({tag_skid_valid_q, tag_valid_s2, tag_valid_s3, tag_valid_s4, tag_park_valid_q, tag_valid_s5}),
     .stage_set({
       16'(tag_skid_req_q[R_SET+:SET_W]),
       16'(tag_req_s2[R_SET+:SET_W]),
       16'(tag_req_s3[R_SET+:SET_W]),
       16'(tag_req_s4[R_SET+:SET_W]),
+      16'(tag_park_req_q[R_SET+:SET_W]),
       16'(tag_req_s5[R_SET+:SET_W])
     }),
+    .park_valid(tag_park_valid_q),
+    .park_hold(tag_hold_s5),
     .twb_valid(tag_twb_entry_valid),
     .twb_set({16'(tag_twb_entry_set[SET_W+:SET_W]), 16'(tag_twb_entry_set[0+:SET_W])}),
     .twb_age0(u_twb.twb_age_q[0]),
@@ -266,7 +277,7 @@ bind fl_tag fl_tag_chk #(
     .whit_s4(u_s4.tag_whit_s4),
     .cancel_s4(u_s4.tag_bcmd_v_s4 && (u_s4.tag_bcmd_op_s4 == BCMD_TAKE || u_s4.tag_bcmd_op_s4 == BCMD_DROP)),
     .refused_s4(tag_refused_s4),
-    .hold(tag_hold_s5 | tag_drd_stall_s4),
+    .hold(!tag_adv),
     .init_done(tag_init_done),
     .rng_s5(tag_valid_s5 && u_s5.tag_rng_s5),
     .prb_s5(u_s5.tag_is_prb_s5),
