@@ -210,9 +210,10 @@ every later stage is one register stage.
 Stage  Work
 =====  ========================================================================
 1      Set of every source from ``fl_set_hash``. A source is blocked when its
-       set is in the skid register, in stages 2 to 5 or in the tag write
-       buffer. ``fl_tag_arb`` grants one source. The grant is registered into
-       stage 2, or into the skid register when the pipe is stalled.
+       set is in the skid register, in stages 2 to 5, in the parking slot
+       or in the tag write buffer. ``fl_tag_arb`` grants one source. The
+       grant is registered into stage 2, or into the skid register when the
+       pipe is stalled.
 2      Read of the tag bank row and the replacement-state row. MSHR lookup
        (``tag_mlk``), write-back buffer lookup (``tag_blk``) and, for a write,
        the write-data buffer read. All answers are registered by their owners.
@@ -260,11 +261,31 @@ ahead of all others, the lowest source number first among urgent ones. No
 grant is made before initialization has finished, while the skid register is
 full, or in a bubble cycle of the tag write buffer.
 
-The pipe stalls in two places. A stage 5 that waits holds stages 2 to 4 and the
-skid register. A stage-4 read that the data bank does not accept holds stages
-2 to 4, while stage 5 may still drain. Ready toward a source never depends on
-owner answers, so at most one grant is taken during a stall and parked in the
-skid register.
+The pipe stalls in two places. A stage 5 that waits holds only itself in the
+cycle of the wait. The request that enters from stage 4 in that cycle goes to
+the parking slot, a copy of every stage-5 register with a valid bit
+(``tag_park_valid_q``), and stages 2 to 4 and the skid register hold from the
+next cycle while the slot is full. Stage 5 loads from the slot when it is full
+and from stage 4 otherwise. The owners' answers therefore reach only the
+stage-5 registers, the slot's valid bit and the commit outputs, and the
+enables of stages 2 to 4 come from the slot's valid bit and the data-bank
+read below. The number of advances is the same as with a hold in the cycle of
+the wait, so no commit moves. The slot loads its copy in every cycle in which
+it is empty and carries the events seen since stage 2, as every held stage
+does. A stage-4 read that the data bank does not accept holds stages 2 to 4,
+while stage 5 may still drain. Ready toward a source never depends on owner
+answers, so at most one grant is taken during a stall and parked in the skid
+register.
+
+=================================  =======================  ==============================
+Cycle                              Stage 5                  Parking slot and stages 2 to 4
+=================================  =======================  ==============================
+Request A waits in stage 5         A holds                  B enters the slot from stage 4,
+                                                            the pipe advances
+A commits                          A leaves, B loads from   Slot full, stages 2 to 4 hold
+                                   the slot
+B in stage 5                       B commits                Slot empty, the pipe advances
+=================================  =======================  ==============================
 
 A held stage 2 keeps its tag row in a hold register and does not read the bank
 again, because the tag write buffer that a waiting stage 5 may need drains only
@@ -343,16 +364,25 @@ the target is a write. The merge part of this re-check is made one cycle before
 the commit and registered, because the read of the named entry and its address
 compare would otherwise sit in the loop from the stage-5 registers through the
 owners' answers and the fire back into the MSHR table. ``fl_msh`` checks both
-the stage-4 request (``tag_mchk_idx``, ``tag_mchk_addr``, ``tag_mchk_write``)
-and the stage-5 request as it stands, and uses the first when stage 5 was
-loaded at the last edge (``tag_mcmd_fresh``) and the second while stage 5
-waits. A fill or forward taken into the merge queue in the check cycle refuses
-the merge, since it sets the filled flag at the commit. No other event can
+the request that loads stage 5 next, which is the parked one when the parking
+slot is full and the stage-4 one otherwise (``tag_mchk_idx``,
+``tag_mchk_addr``, ``tag_mchk_write``, ``tag_mchk_part``), and the stage-5
+request as it stands, and uses the first when stage 5 was loaded at the last
+edge (``tag_mcmd_fresh``) and the second while stage 5 waits. A fill or
+forward taken into the merge queue in the check cycle refuses the merge, since
+it sets the filled flag at the commit. No other event can
 change the answer in between: an entry that is not filled is never released, an
 allocation takes a free entry, and stage 1 never lets stage 4 hold a set that
-stage 5 holds. The pool, partition and merge-queue rooms are still judged in
-the commit cycle, from registers. The free count is tested before the partition
-room, so a demand miss that finds the pool empty waits in stage 5 and takes the
+stage 5 holds, and the same holds for the parking slot. The partition of
+both candidates is kept one-hot in registers, and four pool flags (at least
+one and at least two free, more than ``MSHR_RSV`` and more than ``MSHR_RSV``
+plus one free) are registered from the next free count, which already counts
+the allocations and the release of the check cycle, so they equal the tests
+on ``free_cnt_q`` in the commit cycle. The commit cycle then only selects the
+partition's rooms from ``qos_mshr_room`` and ``qos_pf_room`` with the one-hot
+register and combines them with the flags and the other pipe's claim. The
+merge-queue room is judged in the commit cycle from the queue count. The free
+count is tested before the partition room, so a demand miss that finds the pool empty waits in stage 5 and takes the
 next released MSHR, even when its partition is also at its quota. ``fl_wbb``
 answers ``NAK_POOL`` for a push with no free entry (or a partial push whose
 per-pipe hold register is busy), ``NAK_PART`` for a write-back room of zero
@@ -571,10 +601,12 @@ write has been accepted, and one cycle after an update was accepted, so that
 bit change at the end of that cycle, and ``msh_free_evt``, ``msh_rel_evt`` and
 ``msh_rel_part`` follow from flops in the next one. Because ``fl_qos`` lowers
 the partition's MSHR count only at the end of that next cycle, the commit
-answers add the registered release back to its partition's room, so a demand
-miss waiting on an empty pool takes the freed entry even when its partition was
-at MSHR_MAX before the release. A read answer carries the fill's error
-response, or SLVERR when the forwarded line had poisoned words.
+answers add the registered release to a partition room of one, which makes it
+two. A room of zero is not raised, because the partition may hold more than a
+lowered MSHR_MAX. A request that finds a room of zero and a release of its
+partition in the register is answered ``NAK_POOL`` instead, so a demand miss
+waits in stage 5 and is judged again in the next cycle on a count that
+includes the release. A read answer carries the fill's error response, or SLVERR when the forwarded line had poisoned words.
 
 Memory read picker
 ------------------
@@ -756,10 +788,11 @@ kill bit).
 
 A probe may have entered the pipe before the range became active. Stage 5
 therefore drops any probe whose line lies in the running range, from a
-register (``tag_rng_s5``) loaded from a compare of the stage-4 address and
-recomputed from the stage-5 address while stage 5 holds, both against the
-range of the previous cycle. The probe leaves through the drop path and is
-never sent back. With the start in the third cycle after the accepted
+flag (``tag_rng_s5``) that compares the line with the range of the previous
+cycle. The stage-4, parked and stage-5 addresses are compared apart into
+flops, and the registered load of stage 5 selects among the results, so the
+late hold of stage 5 never sits in front of the comparators. The probe leaves
+through the drop path and is never sent back. With the start in the third cycle after the accepted
 MAINT_CMD write, every probe that commits four or more cycles after the write
 is dropped.
 
@@ -1079,11 +1112,15 @@ c+7+L       Answer engine starts
 c+8+L       Line answered, bank write accepted, MSHR freed
 c+9+L       Free count updated, a waiting stage 5 can allocate the entry,
             release event to the pipes and ``fl_qos``
+c+10+L      A waiting stage 5 whose partition had no room allocates
 ==========  ===========================================================
 
 An MSHR is thus held ``L + 9`` cycles from commit to reuse, one cycle more than
 the planned eight. With ``L = 100`` the 96 MSHRs of the large build sustain
-96 / 109 = 0.88 lines per cycle. Each extra target adds one cycle. The
+96 / 109 = 0.88 lines per cycle. When the partition holds its whole
+MSHR_MAX, as a single stream at the reset value does once the pool is full, the
+waiting miss allocates in ``c+10+L`` and the figure is 96 / 110 = 0.87. Each
+extra target adds one cycle. The
 reorder buffer holds 128 line requests.
 
 

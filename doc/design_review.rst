@@ -47,6 +47,13 @@ which outputs become flops were answered in the change and showed no fault.
 The same change moves the MSHR merge re-check one cycle ahead of the commit.
 Its proposed bypass for the pipe's own stage-5 merge into the entry was
 dropped, because stage 1 never lets stage 4 hold a set that stage 5 holds.
+Rows W1 and W2 come from the review of a change that finds the partition and
+the pool flags of the MSHR answer one cycle ahead and parks the request behind
+a waiting stage 5, so that the owners' answers no longer reach the enables of
+stages 2 to 4. That review worked from the specification, the microarchitecture
+manual and the change alone. Its questions on what the parking slot carries,
+on the slot's valid bit and on the reset of the new flags were answered in the
+change and showed no fault.
 
 .. list-table::
    :header-rows: 1
@@ -532,3 +539,27 @@ dropped, because stage 1 never lets stage 4 hold a set that stage 5 holds.
        Answer engine and MSHR occupancy were rewritten for the new timing. The
        specification is unchanged.
      - None (documentation)
+   * - W1
+     - A partition holds all 96 MSHRs and its demand misses wait in stage 5 on
+       the empty pool when its MSHR_MAX is written to 48. A release makes the
+       pool test pass, and the room of zero plus the registered release gives
+       one, so the waiting miss allocates while the partition still holds 95.
+       Every later release is taken the same way, and the partition never
+       falls to its new limit.
+     - Rule broken (quota, isolation)
+     - The registered release is added only to a room of one. A room of zero
+       with a release of the same partition in the register is answered
+       ``NAK_POOL``, so the request waits one cycle and is judged on the count
+       that includes the release.
+     - Checker assertion ``a_alloc_room``, the msh unit test (MSHR_MAX
+       lowered under a full pool), test perf_stream (large build)
+   * - W2
+     - The range flag of a waiting probe was loaded through a select by the
+       stage-5 hold, which synthesis moved in front of one comparator shared
+       by the entering and the held address. The path from an owner's answer
+       to that flop then takes longer than the period leaves after the
+       answer's arrival.
+     - Timing miss
+     - The stage-4, parked and held addresses are compared apart into flops,
+       and the registered load of stage 5 selects among the results.
+     - make synth-unit UNIT=fl_tag (large build)
