@@ -277,7 +277,7 @@ bind fl_tag fl_tag_chk #(
     .whit_s4(u_s4.tag_whit_s4),
     .cancel_s4(u_s4.tag_bcmd_v_s4 && (u_s4.tag_bcmd_op_s4 == BCMD_TAKE || u_s4.tag_bcmd_op_s4 == BCMD_DROP)),
     .refused_s4(tag_refused_s4),
-    .hold(!tag_adv),
+    .hold(tag_hold_s5 | !tag_adv),
     .init_done(tag_init_done),
     .rng_s5(tag_valid_s5 && u_s5.tag_rng_s5),
     .prb_s5(u_s5.tag_is_prb_s5),
