@@ -33,6 +33,7 @@ module fl_msh (
     tag_mchk_idx,
     tag_mchk_addr,
     tag_mchk_write,
+    tag_mchk_part,
     msh_mcmd_nak,
     msh_mcmd_alloc_idx,
     qos_mshr_room,
@@ -131,6 +132,7 @@ module fl_msh (
   input wire [PIPES*MSHR_W-1:0] tag_mchk_idx;
   input wire [PIPES*LA_W-1:0] tag_mchk_addr;
   input wire [PIPES-1:0] tag_mchk_write;
+  input wire [PIPES*PART_W-1:0] tag_mchk_part;
 
   // partition quotas
   input wire [PARTS*2-1:0] qos_mshr_room;
@@ -289,6 +291,7 @@ module fl_msh (
       .tag_mchk_idx(tag_mchk_idx),
       .tag_mchk_addr(tag_mchk_addr),
       .tag_mchk_write(tag_mchk_write),
+      .tag_mchk_part(tag_mchk_part),
       .msh_mcmd_nak(msh_mcmd_nak),
       .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
       .qos_mshr_room(qos_mshr_room),

@@ -95,6 +95,7 @@ module fl_tag (
     tag_mchk_idx,
     tag_mchk_addr,
     tag_mchk_write,
+    tag_mchk_part,
     msh_mcmd_nak,
     msh_mcmd_alloc_idx,
     tag_blk_valid,
@@ -313,6 +314,7 @@ module fl_tag (
   output wire [MSHR_W-1:0] tag_mchk_idx;
   output wire [LA_W-1:0] tag_mchk_addr;
   output wire tag_mchk_write;
+  output wire [PART_W-1:0] tag_mchk_part;
   input wire [NAK_W-1:0] msh_mcmd_nak;
   input wire [MSHR_W-1:0] msh_mcmd_alloc_idx;
 
@@ -434,6 +436,8 @@ module fl_tag (
   wire [REQ_W-1:0] tag_req_s3;
   wire tag_valid_s4;
   wire [REQ_W-1:0] tag_req_s4;
+  wire tag_park_valid_q;
+  wire [REQ_W-1:0] tag_park_req_q;
   wire tag_valid_s5;
   wire [REQ_W-1:0] tag_req_s5;
   wire [WAKE_W-1:0] tag_saw_s5;
@@ -489,6 +493,8 @@ module fl_tag (
       .tag_req_s3(tag_req_s3),
       .tag_valid_s4(tag_valid_s4),
       .tag_req_s4(tag_req_s4),
+      .tag_park_valid_q(tag_park_valid_q),
+      .tag_park_req_q(tag_park_req_q),
       .tag_valid_s5(tag_valid_s5),
       .tag_req_s5(tag_req_s5),
       .tag_twb_entry_valid(tag_twb_entry_valid),
@@ -534,6 +540,8 @@ module fl_tag (
       .tag_req_s3(tag_req_s3),
       .tag_valid_s4(tag_valid_s4),
       .tag_req_s4(tag_req_s4),
+      .tag_park_valid_q(tag_park_valid_q),
+      .tag_park_req_q(tag_park_req_q),
       .tag_valid_s5(tag_valid_s5),
       .tag_req_s5(tag_req_s5),
       .tag_saw_s5(tag_saw_s5)
@@ -853,6 +861,8 @@ module fl_tag (
       .rst_n(rst_n),
       .tag_hold_s5(tag_hold_s5),
       .tag_adv(tag_adv),
+      .tag_park_valid_q(tag_park_valid_q),
+      .tag_park_req_q(tag_park_req_q),
       .tag_valid_s4(tag_valid_s4),
       .tag_valid_s5(tag_valid_s5),
       .tag_req_s5(tag_req_s5),
@@ -945,6 +955,7 @@ module fl_tag (
       .tag_mchk_idx(tag_mchk_idx),
       .tag_mchk_addr(tag_mchk_addr),
       .tag_mchk_write(tag_mchk_write),
+      .tag_mchk_part(tag_mchk_part),
       .msh_mcmd_nak(msh_mcmd_nak),
       .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
       .tag_bcmd_valid(tag_bcmd_valid),
