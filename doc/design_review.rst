@@ -38,32 +38,31 @@ not built, because its review found a lost wake when a round ended while a
 refused line was in the pipe and a retry priority that lines refused on the
 write-back room could hold. Rows N6 to N9 come from the review of the fix of
 N4. Rows B1 to B13 come from the review of the change that budgets the ports
-between the units of the slice, which worked from the synthesis logs, the
-manual and the change alone. Rows V1 to V3 come from the review of a change that makes the free and
-release events leave flops at their owners and picks the next MSHR to answer
-one cycle ahead, which worked from the specification, the microarchitecture
-manual and the change alone. Its questions on the pick (the engine's own entry
-is no longer answer-ready once it starts, and the response and poison are
-written two cycles before the pick can take a fresh entry), on reset and on
-which outputs become flops were answered in the change and showed no fault.
-The same change moves the MSHR merge re-check one cycle ahead of the commit.
-Its proposed bypass for the pipe's own stage-5 merge into the entry was
-dropped, because stage 1 never lets stage 4 hold a set that stage 5 holds. Rows W1 to W6 come from the review of a change that makes the outputs of
-the write-back buffer, the memory port, the partition controls, the registers
-and the maintenance unit leave registers at the unit borders. That review
-worked from the specification, the microarchitecture manual and the change
-alone. Rows W7 and W8 were found by top-level tests of the built change. Rows A1 to A17 come from the review of a change that gives lines refused on
+between the units of the slice, which worked from the microarchitecture manual,
+the specification, the constraints and the change alone. Rows V1 to V3 come
+from the review of a change that makes the free and release events leave flops
+at their owners and picks the next MSHR to answer one cycle ahead. Its
+questions on the pick (the engine's own entry is no longer answer-ready once it
+starts, and the response and poison are written two cycles before the pick can
+take a fresh entry), on reset and on which outputs become flops were answered
+in the change and showed no fault. The same change moves the MSHR merge
+re-check one cycle ahead of the commit. Its proposed bypass for the pipe's own
+stage-5 merge into the entry was dropped, because stage 1 never lets stage 4
+hold a set that stage 5 holds. Rows W1 to W6 come from the review of a change
+that makes the outputs of the write-back buffer, the memory port, the partition
+controls, the registers and the maintenance unit leave registers at the unit
+borders, and rows W7 and W8 were found by top-level tests of the built change.
+Rows A1 to A17 come from the review of a change that gives lines refused on
 WB_MAX the quota wait, limits the reorder entries and write slots of each
 partition (ENTRIES), passes a duplicate prefetch line to the partitions that
-met it, and registers the slave's offers toward the tag pipes. That review
-worked from the specification, the microarchitecture manual and the change
-alone. Rows K1 and K2 come from the review of a change that finds the partition and
-the pool flags of the MSHR answer one cycle ahead and parks the request behind
-a waiting stage 5, so that the owners' answers no longer reach the enables of
-stages 2 to 4. That review worked from the specification, the microarchitecture
-manual and the change alone. Its questions on what the parking slot carries,
-on the slot's valid bit and on the reset of the new flags were answered in the
-change and showed no fault.
+met it, and registers the slave's offers toward the tag pipes. Rows K1 and K2
+come from the review of a change that finds the partition and the pool flags of
+the MSHR answer one cycle ahead and parks the request behind a waiting stage 5,
+so that the owners' answers no longer reach the enables of stages 2 to 4. Its
+questions on what the parking slot carries, on the slot's valid bit and on the
+reset of the new flags were answered in the change and showed no fault. The
+reviews of these four changes worked from the specification, the
+microarchitecture manual and the change alone.
 
 .. list-table::
    :header-rows: 1
