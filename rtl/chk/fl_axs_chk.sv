@@ -85,7 +85,13 @@ module fl_axs_chk #(
     input logic [511:0] rob_held,
     input logic [511:0] wr_held,
     input logic [3:0] tag_rans_wake,
-    input logic [3:0] tag_wans_wake
+    input logic [3:0] tag_wans_wake,
+    input logic ret_dat_valid,
+    input logic ret_msh_valid,
+    input logic ret_dat_first,
+    input logic ret_msh_first,
+    input logic ret_dat_take,
+    input logic ret_msh_take
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -450,6 +456,26 @@ module fl_axs_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       wr_load && wr_load_first && quota_wait[wr_pt[wr_load_wdb[WDB_W-1:0]]]);
 
+  // data returns: with both sources waiting and neither heading its id in the r turn partition,
+  // or both doing so, hits and misses alternate
+  wire ret_even = ret_dat_valid && ret_msh_valid && (ret_dat_first == ret_msh_first);
+  logic ret_even_dat_q;
+  logic ret_even_msh_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_even_dat_q <= 1'b0;
+      ret_even_msh_q <= 1'b0;
+    end else begin
+      ret_even_dat_q <= ret_even && ret_dat_take;
+      ret_even_msh_q <= ret_even && ret_msh_take;
+    end
+  end
+
+  a_ret_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_even |-> !(ret_even_dat_q && ret_dat_take) && !(ret_even_msh_q && ret_msh_take))
+  else $error("data return source taken twice in a row while the other waited");
+
 endmodule
 
 bind fl_axs fl_axs_chk #(
@@ -539,5 +565,11 @@ bind fl_axs fl_axs_chk #(
     .rob_alloc_part(u_rob.alloc_part),
     .wr_make_part(u_wr.mk_part),
     .rob_mark(256'(u_rob.ent_mark)),
-    .wr_mark(u_wr.sl_mark)
+    .wr_mark(u_wr.sl_mark),
+    .ret_dat_valid(u_rob.dat_rret_valid),
+    .ret_msh_valid(u_rob.msh_rret_valid),
+    .ret_dat_first(u_rob.dat_first),
+    .ret_msh_first(u_rob.msh_first),
+    .ret_dat_take(u_rob.ret_dat),
+    .ret_msh_take(u_rob.ret_msh)
 );
