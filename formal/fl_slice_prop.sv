@@ -79,6 +79,10 @@ module fl_slice_prop #(
     msh_noalloc,
     msh_written,
     msh_addr,
+    msh_free_cnt,
+    tag_mcmd_valid,
+    tag_mcmd_op,
+    tag_mcmd_addr,
     wbb_live,
     wbb_addr,
     trk_valid,
@@ -192,6 +196,10 @@ module fl_slice_prop #(
   input logic [MSHRS-1:0] msh_noalloc;
   input logic [MSHRS-1:0] msh_written;
   input logic [LA_W-1:0] msh_addr[MSHRS];
+  input logic [MSHR_CNT_W-1:0] msh_free_cnt;
+  input logic [PIPES-1:0] tag_mcmd_valid;
+  input logic [PIPES*MCMD_W-1:0] tag_mcmd_op;
+  input logic [PIPES*LA_W-1:0] tag_mcmd_addr;
   input logic [WBBS-1:0] wbb_live;
   input logic [LA_W-1:0] wbb_addr[WBBS];
   input logic [MWRS-1:0] trk_valid;
@@ -519,6 +527,16 @@ module fl_slice_prop #(
   end
 `endif
 
+`ifdef FL_QUICK
+  // a memory that takes every request at once and answers whenever it owes a response,
+  // and a slave master that takes every response, to shorten the event searches
+  always_comb begin
+    as_quick_ready : assume (m_arready && m_awready && m_wready && s_rready && s_bready);
+    as_quick_read : assume (!(|mrd_open_q) || m_rvalid);
+    as_quick_write : assume (!(|mw_done_q) || m_bvalid);
+  end
+`endif
+
   logic reg_prev_q;
   always_ff @(posedge clk) reg_prev_q <= top_reg_wr || top_reg_rd;
   always_comb as_reg_spaced : assume (!reg_prev_q || !(top_reg_wr || top_reg_rd));
@@ -549,6 +567,35 @@ module fl_slice_prop #(
     for (int i = 0; i < MSHRS; i++) begin
       for (int j = i + 1; j < MSHRS; j++) begin
         if (msh_live[i] && msh_live[j] && msh_addr[i] == msh_addr[j]) two_mshrs = 1'b1;
+      end
+    end
+  end
+
+  // helper invariants of property 2, the MSHR unit's own proof and its rules for the pipe
+  logic [PIPES*SET_W-1:0] cmd_set;
+  for (genvar p = 0; p < PIPES; p++) begin : g_cmd_hash
+    fl_set_hash #(
+        .BUILD(BUILD)
+    ) u_cmd_hash (
+        .line_addr(tag_mcmd_addr[p*LA_W+:LA_W]),
+        .set(cmd_set[p*SET_W+:SET_W])
+    );
+  end
+
+  logic [MSHR_CNT_W-1:0] live_count;
+  logic alloc_held;
+  logic cmd_off_pipe;
+  always_comb begin
+    live_count = '0;
+    for (int i = 0; i < MSHRS; i++) live_count = live_count + msh_live[i];
+    alloc_held = 1'b0;
+    cmd_off_pipe = 1'b0;
+    for (int p = 0; p < PIPES; p++) begin
+      if (tag_mcmd_valid[p] && cmd_set[p*SET_W] != p[0]) cmd_off_pipe = 1'b1;
+      for (int i = 0; i < MSHRS; i++) begin
+        if (tag_mcmd_valid[p] && tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_ALLOC && msh_live[i] &&
+            msh_addr[i] == tag_mcmd_addr[p*LA_W+:LA_W])
+          alloc_held = 1'b1;
       end
     end
   end
@@ -781,6 +828,9 @@ module fl_slice_prop #(
       p_r_last : assert (r_last_ok);
       p_b_asked : assert (b_asked);
       p_one_mshr_per_line : assert (!two_mshrs);
+      p_free_count : assert (msh_free_cnt == MSHRS - live_count);
+      p_alloc_new : assert (!alloc_held);
+      p_cmd_own_set : assert (!cmd_off_pipe);
       p_one_dirty_copy : assert (!(&tag_init_done) || dirty_copies <= 3'd1);
       p_one_tracked_write : assert (tracked_writes <= 2'd1);
       p_write_hit_refused : assert (!write_hit_beside_entry);
@@ -885,6 +935,10 @@ bind fl_slice fl_slice_prop #(
     .msh_noalloc(u_msh.u_ent.ent_noalloc_q),
     .msh_written(u_msh.u_ent.ent_written_q),
     .msh_addr(u_msh.u_ent.ent_addr_q),
+    .msh_free_cnt(msh_free_cnt),
+    .tag_mcmd_valid(tag_mcmd_valid),
+    .tag_mcmd_op(tag_mcmd_op),
+    .tag_mcmd_addr(tag_mcmd_addr),
     .wbb_live(u_wbb.ent_live_q),
     .wbb_addr(u_wbb.ent_addr_q),
     .trk_valid(u_mem.trk_valid_q),

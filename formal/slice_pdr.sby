@@ -1,6 +1,8 @@
 [tasks]
 answers maint
 lines maint
+lines_held maint
+lines_kind maint
 dirty maint
 refusal maint
 victims maint
@@ -12,9 +14,11 @@ grant
 
 [options]
 mode prove
+lines_kind: depth 6
 
 [engines]
-abc pdr
+~lines_kind: abc pdr
+lines_kind: smtbmc yices
 
 [script]
 maint: read_slang -D FORMAL -D FL_MAINT -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
@@ -27,6 +31,8 @@ delete -output
 cutpoint w:u_dat.g_bank*.u_bank.s2_raw_q w:u_dat.g_bank*.u_bank.s2_syndrome_q
 answers: select -set keep c:u_slice_prop.p_r_asked c:u_slice_prop.p_r_last c:u_slice_prop.p_b_asked
 lines: select -set keep c:u_slice_prop.p_one_mshr_per_line
+lines_held: select -set keep c:u_slice_prop.p_one_mshr_per_line c:u_slice_prop.p_free_count c:u_slice_prop.p_alloc_new c:u_slice_prop.p_cmd_own_set
+lines_kind: select -set keep c:u_slice_prop.p_one_mshr_per_line c:u_slice_prop.p_free_count c:u_slice_prop.p_alloc_new c:u_slice_prop.p_cmd_own_set
 dirty: select -set keep c:u_slice_prop.p_one_dirty_copy
 refusal: select -set keep c:u_slice_prop.p_write_hit_refused
 victims: select -set keep c:u_slice_prop.p_victim_*
