@@ -3,16 +3,20 @@ read_miss_data
 victim_written
 line_from_buffer
 range_clean_written
+victim_quick quick
+range_clean_quick quick
 
 [options]
 mode bmc
-depth 26
+~quick: depth 26
+quick: depth 40
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -D FORMAL -D FL_MAINT -D FL_REACH -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
+~quick: read_slang -D FORMAL -D FL_MAINT -D FL_REACH -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
+quick: read_slang -D FORMAL -D FL_MAINT -D FL_REACH -D FL_QUICK -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
 hierarchy -check -top fl_slice
 proc
 flatten
@@ -22,6 +26,8 @@ read_miss_data: chformal -assert -remove c:u_slice_prop.* c:u_slice_prop.reach_r
 victim_written: chformal -assert -remove c:u_slice_prop.* c:u_slice_prop.reach_victim_written %d
 line_from_buffer: chformal -assert -remove c:u_slice_prop.* c:u_slice_prop.reach_line_from_buffer %d
 range_clean_written: chformal -assert -remove c:u_slice_prop.* c:u_slice_prop.reach_range_clean_written %d
+victim_quick: chformal -assert -remove c:u_slice_prop.* c:u_slice_prop.reach_victim_written %d
+range_clean_quick: chformal -assert -remove c:u_slice_prop.* c:u_slice_prop.reach_range_clean_written %d
 opt_clean
 memory -nomap
 memory_map -formal
