@@ -537,6 +537,10 @@ module fl_slice_prop #(
   end
 `endif
 
+`ifdef FL_QUICK_WRITES
+  always_comb as_quick_no_reads : assume (!s_arvalid);
+`endif
+
   logic reg_prev_q;
   always_ff @(posedge clk) reg_prev_q <= top_reg_wr || top_reg_rd;
   always_comb as_reg_spaced : assume (!reg_prev_q || !(top_reg_wr || top_reg_rd));

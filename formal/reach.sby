@@ -3,20 +3,28 @@ read_miss_data
 victim_written
 line_from_buffer
 range_clean_written
-victim_quick quick
-range_clean_quick quick
+victim_quick
+range_clean_quick
 
 [options]
 mode bmc
-~quick: depth 26
-quick: depth 40
+read_miss_data: depth 26
+victim_written: depth 26
+line_from_buffer: depth 26
+range_clean_written: depth 26
+victim_quick: depth 40
+range_clean_quick: depth 40
 
 [engines]
 abc bmc3
 
 [script]
-~quick: read_slang -D FORMAL -D FL_MAINT -D FL_REACH -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
-quick: read_slang -D FORMAL -D FL_MAINT -D FL_REACH -D FL_QUICK -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
+read_miss_data: read_slang -D FORMAL -D FL_MAINT -D FL_REACH -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
+victim_written: read_slang -D FORMAL -D FL_MAINT -D FL_REACH -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
+line_from_buffer: read_slang -D FORMAL -D FL_MAINT -D FL_REACH -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
+range_clean_written: read_slang -D FORMAL -D FL_MAINT -D FL_REACH -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
+victim_quick: read_slang -D FORMAL -D FL_MAINT -D FL_REACH -D FL_QUICK -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
+range_clean_quick: read_slang -D FORMAL -D FL_MAINT -D FL_REACH -D FL_QUICK -D FL_QUICK_WRITES -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
 hierarchy -check -top fl_slice
 proc
 flatten
