@@ -275,6 +275,14 @@ module fl_csr (
   wire [LA_FULL_W-1:0] csr_err_addr_full = {{(LA_FULL_W - LA_W) {1'b0}}, csr_err_addr};
   wire [LA_FULL_W-1:0] csr_pq_head_full = {{(LA_FULL_W - LA_W) {1'b0}}, csr_pq_head};
   wire csr_maint_done = mnt_done & ~csr_mnt_start_q;
+  wire csr_maint_wb_err = mnt_wb_err & ~csr_mnt_start_q;
+
+  // The lfsrs load at the end of the cycle after a seed write, so a read set up in that cycle
+  // returns the seeds as fl_qos loads them, a zero field as 1.
+  wire [15:0] csr_seed_next0 = (csr_lfsr_seed_q[15:0] == 16'd0) ? 16'd1 : csr_lfsr_seed_q[15:0];
+  wire [15:0] csr_seed_next1 = (csr_lfsr_seed_q[31:16] == 16'd0) ? 16'd1 : csr_lfsr_seed_q[31:16];
+  wire [REG_W-1:0] csr_lfsr_state = csr_lfsr_load_q ? {csr_seed_next1, csr_seed_next0} :
+      {qos_lfsr[16+:16], qos_lfsr[0+:16]};
   wire [PARTS*LEVEL_W-1:0] csr_level = thr_level;
 
   reg [REG_W-1:0] csr_rdata;
@@ -294,7 +302,7 @@ module fl_csr (
         FL_MAINT_ADDR_LO[11:0]: csr_rdata = csr_addr_lo_q;
         FL_MAINT_ADDR_HI[11:0]: csr_rdata = csr_addr_hi_q;
         FL_MAINT_SIZE[11:0]: csr_rdata = csr_size_q;
-        FL_MAINT_STATUS[11:0]: csr_rdata = {{(REG_W - 2) {1'b0}}, mnt_wb_err, csr_maint_done};
+        FL_MAINT_STATUS[11:0]: csr_rdata = {{(REG_W - 2) {1'b0}}, csr_maint_wb_err, csr_maint_done};
         FL_INT_STATUS[11:0]: csr_rdata = {{(REG_W - FL_INT_W) {1'b0}}, csr_int_status_q};
         FL_INT_ENABLE[11:0]: csr_rdata = {{(REG_W - FL_INT_W) {1'b0}}, csr_int_enable_q};
         FL_SCRUB[11:0]: csr_rdata = csr_scrub_q;
@@ -335,7 +343,7 @@ module fl_csr (
           if (csr_pq_valid) csr_rdata = {csr_pq_head_full[25:0], 5'd0, 1'b1};
         end
         FL_SLICE_PQ_STATUS[11:0]: csr_rdata = {23'd0, csr_pq_ovf, 4'd0, csr_pq_count};
-        FL_SLICE_LFSR_STATE[11:0]: csr_rdata = {qos_lfsr[16+:16], qos_lfsr[0+:16]};
+        FL_SLICE_LFSR_STATE[11:0]: csr_rdata = csr_lfsr_state;
         default: csr_hit = 1'b0;
       endcase
     end else if (csr_in_counters) begin

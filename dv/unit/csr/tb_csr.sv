@@ -223,6 +223,24 @@ module tb_csr;
     top_reg_rd <= 1'b0;
   endtask
 
+  // a write and a read whose setup cycle follows the write's transfer at once
+  task automatic wr_rd(logic [15:0] waddr, logic [31:0] wdata, logic [15:0] raddr,
+                       output logic [31:0] data);
+    top_reg_wr <= 1'b1;
+    top_reg_addr <= waddr;
+    top_reg_wdata <= wdata;
+    top_reg_strb <= 4'hF;
+    @(negedge clk);
+    top_reg_wr <= 1'b0;
+    top_reg_addr <= raddr;
+    @(negedge clk);
+    top_reg_rd <= 1'b1;
+    #0.1;
+    data = csr_reg_rdata;
+    @(negedge clk);
+    top_reg_rd <= 1'b0;
+  endtask
+
   task automatic expect_rd(logic [15:0] addr, logic [31:0] value, string what,
                            logic [31:0] mask = '1);
     logic [31:0] data;
@@ -427,6 +445,7 @@ module tb_csr;
 
   task automatic test_maint();
     int starts_prev;
+    logic [31:0] data;
     mnt_busy = 1'b0;
     mnt_done = 1'b1;
     starts_prev = starts;
@@ -479,6 +498,13 @@ module tb_csr;
     // write-back error flag and done, as given by the maintenance unit
     mnt_wb_err = 1'b1;
     expect_rd(16'h030, 3, "MAINT_STATUS with a write-back error");
+
+    // the next command clears the error for a read set up right behind it
+    starts_prev = starts;
+    wr_rd(16'h020, 32'h0000_0008, 16'h030, data);
+    if (starts != starts_prev + 1) fail("command after a write-back error did not start");
+    if (data[1:0] !== 2'b00)
+      fail($sformatf("MAINT_STATUS read right after the command returned %b, expected 00", data[1:0]));
     mnt_wb_err = 1'b0;
   endtask
 
@@ -502,6 +528,7 @@ module tb_csr;
 
   // seed writes load the lfsrs
   task automatic test_seed();
+    logic [31:0] data;
     wr(16'h058, 32'h0000_1234, 4'b0011);
     #0.5;
     if (!csr_lfsr_load || csr_lfsr_seed != 32'h1D2B1234) fail("LFSR load pulse with the new seed");
@@ -510,6 +537,11 @@ module tb_csr;
     qos_lfsr = 32'hBEEF_0001;
     expect_rd(SBASE + 16'h030, 32'hBEEF0001, "LFSR_STATE");
     expect_rd(16'h058, 32'h1D2B1234, "LFSR_SEED returns the seed");
+
+    // a read set up in the cycle after the write sees the seeds, a zero field as 1
+    wr_rd(16'h058, 32'h0000_5678, SBASE + 16'h030, data);
+    if (data !== 32'h0001_5678)
+      fail($sformatf("LFSR_STATE read right after the seed write returned %h, expected 00015678", data));
     wr(16'h058, 32'h1D2BACE1);
   endtask
 
