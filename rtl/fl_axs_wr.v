@@ -220,7 +220,7 @@ module fl_axs_wr (
   wire w_run_end = w_last_beat || (w_off_next[PAGE_W-1:OFF_W] != w_off[PAGE_W-1:OFF_W]);
   wire [LA_W-1:0] w_la = {head_addr[PA_W-1:PAGE_W], w_off[PAGE_W-1:OFF_W]};
 
-  // preallocated data slot, preferring slots without an owed completion
+  // preallocated data slot, never one that owes a completion
   reg sl_pre_valid_q;
   reg [WDB_W-1:0] sl_pre_idx_q;
   reg [WDBS-1:0] sl_free;

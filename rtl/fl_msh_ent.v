@@ -450,7 +450,8 @@ module fl_msh_ent (
   wire free_pf_one = free_flags_q[2];
   wire free_pf_two = free_flags_q[3];
 
-  // The merge is re-checked a cycle ahead, for the stage-4 request and for a waiting stage 5.
+  // The merge is re-checked a cycle ahead for the request that loads stage 5 next (from stage 4
+  // or the parking slot) and for a waiting stage 5.
   // A fill taken in the check cycle refuses it, and nothing else can change the answer because
   // stage 5 never holds the set of stage 4.
   wire [PIPES-1:0] chk_next_ok;
