@@ -816,8 +816,11 @@ The adoption LFSRs are 16-bit Fibonacci LFSRs with taps 16, 14, 13 and 11,
 reset to 0xACE1 and 0x1D2B and stepped by ``tag_lfsr_step`` of their pipe. A
 write to LFSR_SEED loads them with the load strobe of ``fl_csr``, so the new
 state is in place from the second cycle after the write's transfer, like the
-other controls, and a read whose setup cycle comes later returns it. A zero
-seed loads 1.
+other controls. A read set up in the cycle between returns the seeds from
+``fl_csr``'s own copy while the load strobe is high, so every read after the
+write sees the new state. A zero seed loads 1. MAINT_STATUS.WB_ERR is masked
+in that cycle after a MAINT_CMD write like DONE, because ``fl_mnt`` clears its
+flag only at the end of it.
 
 
 Throttle
@@ -1301,9 +1304,9 @@ Pair (sender to receiver)                           V     A     Reason
 ==================================================  ====  ====  ==============================================
 
 The register read data (``csr_reg_rdata``, ``csr_reg_err``) has no pair, so it
-must leave flops in ``fl_csr``. Its decode and read multiplexer take about
-1,340 ps from ``top_reg_addr``, which leaves no room to return it to
-``prdata`` in the access cycle.
+must leave flops in ``fl_csr``. The decode and read multiplexer start from
+``top_reg_addr`` at 1,067 ps, so they end at the flops of the setup cycle, and
+the access cycle only carries those flops to ``prdata``.
 
 ``fl_dat_bank`` and ``fl_axs_rob`` are laid out in place of their units. They
 take their unit's pairs on ports of the same name, and ``fl_dat_bank`` takes

@@ -512,9 +512,10 @@ microarchitecture manual and the change alone.
      - A miss whose dirty victim is refused on its partition's WB_MAX can be
        overtaken by the partition's newer misses in the same way as Q1.
      - Starvation
-     - Not fixed. The quota wait covers MSHR_MAX only. Listed as a known
-       issue.
-     - None
+     - Fixed by the change of rows A1 to A17: a line refused on WB_MAX is
+       marked and its partition waits as for MSHR_MAX.
+     - ``wb_quota_wait``, the slave's unit test (quota section, WB_MAX run),
+       the slave checker
    * - B1
      - ``fl_dat_bank`` and ``fl_axs_rob`` are laid out in place of their
        units but took none of their units' pairs. The bank's ``dop_go`` had
@@ -644,7 +645,9 @@ microarchitecture manual and the change alone.
      - Rule broken (quota), target missed
      - ``fl_msh`` adds its registered release back to the partition's room,
        so the room is as current as the free count and a waiting demand miss
-       takes the freed MSHR in the same cycle as before.
+       takes the freed MSHR in the same cycle as before. Since the answer
+       terms are found a cycle ahead (row K1), the miss of this case takes it
+       one cycle later.
      - Checker assertion ``a_part_after_release``, the msh unit test, test
        perf_stream (large build)
    * - V2
@@ -653,9 +656,12 @@ microarchitecture manual and the change alone.
        the first, because the room is capped at 2 and lags the push by two
        cycles.
      - Rule broken (isolation)
-     - Only ``wbb_free_evt`` is registered in ``fl_wbb``. The push event stays
-       one gate after the commit fire, like ``msh_alloc_evt``, and both keep a
-       timing budget of their own.
+     - Only ``wbb_free_evt`` was registered in ``fl_wbb`` by this change.
+       ``wbb_wb_inc`` later left a flop too, with the room lowered by the
+       buffer's own pushes of the last cycle (rows B3 and B4).
+       ``msh_alloc_evt`` stays one gate after the commit fire and has no pair
+       of its own, so ``fl_msh`` misses its output budget there (``[timing]``
+       in the known issues).
      - The qos checker, test perf_isolation (large build)
    * - V3
      - The change cited a wake rule of the interface specification, which has
@@ -751,11 +757,22 @@ microarchitecture manual and the change alone.
      - The LFSRs load with the strobe of ``fl_csr``, in the same cycle as the
        seed register copy, so the new state is in place from the second cycle
        after the write's transfer, like the other controls.
-     - ``registers_directed``, the partition controls unit test
-     - Fixed by the change of rows W1 to W17: a line refused on WB_MAX is
-       marked and its partition waits as for MSHR_MAX.
-     - ``wb_quota_wait``, the slave's unit test (quota section, WB_MAX run),
-       the slave checker
+     - ``registers_directed``, the partition controls unit test. The read
+       set up in the cycle right after the write is row W9.
+   * - W9
+     - Found in a read of the change. With reads sampled in the setup cycle,
+       a MAINT_STATUS read set up in the cycle right after an accepted
+       MAINT_CMD write returned the last operation's WB_ERR, because
+       ``fl_mnt`` clears its flag only at the end of that cycle, and an
+       LFSR_STATE read set up there returned the old states, because the
+       LFSRs load at its end. The testbench's APB driver idles a cycle
+       between transfers, so no top-level test could see either.
+     - Wrong register value
+     - ``fl_csr`` masks WB_ERR with its start flag as it does DONE, and
+       returns the seeds (a zero field as 1) while its load strobe is high.
+       The specification states both reads.
+     - The csr unit test (reads set up right after the writes, both failed
+       before the fix)
    * - A1
      - A partial write miss of A is answered PENDING and its slot no longer
        counted, but the slot keeps its PENDING flag until A's fill. Soon

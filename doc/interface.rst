@@ -1247,11 +1247,13 @@ Registers
 The APB port has zero wait states. Every transfer completes with PREADY high in
 its first access cycle, except while the block is in reset (see Reset). A read
 returns the register's value in the setup cycle of its transfer, and its side
-effects (PQ_POP) take place in the access cycle. MAINT_STATUS.DONE reads 0 in
-every read whose setup cycle follows the access cycle of an accepted MAINT_CMD
-write, until the operation is done. Byte lanes whose PSTRB bit is 0 are not
-written. A write to a command or W1C register
-acts on the bytes written. Bits 1:0 of PADDR are ignored.
+effects (PQ_POP) take place in the access cycle. In every read whose setup
+cycle follows the access cycle of an accepted MAINT_CMD write, MAINT_STATUS
+reads DONE = 0 until the operation is done and WB_ERR = 0 until one of its
+memory writes fails. In every read whose setup cycle follows the access cycle
+of an LFSR_SEED write, LFSR_STATE returns the seeds until the LFSRs step. Byte
+lanes whose PSTRB bit is 0 are not written. A write to a command or W1C
+register acts on the bytes written. Bits 1:0 of PADDR are ignored.
 
 An access to an unmapped address reads 0, writes nothing and is answered
 PSLVERR. Writes to read-only registers and read-only fields are ignored without
