@@ -28,6 +28,8 @@ class fl_axi_master;
   longint r_lines;
   longint r_beats;
   longint bursts_done;
+  longint reads_behind_fill;
+  longint writes_behind_fill;
   fl_burst finished[$];
   bit keep_finished;
 
@@ -141,6 +143,7 @@ class fl_axi_master;
     if (env.trace) env.note($sformatf("AR %s", b.describe()));
     b.tag = next_tag++;
     rd_pend.push_back(b);
+    if (b.cached()) foreach (b.req_la[r]) if (env.mem[slice].reading(b.req_la[r])) reads_behind_fill++;
     if (b.cached() && b.to_model)
       for (int r = 0; r < b.nreq(); r++) env.model.read_issued(slice, b.req_la[r], env.cfg.part_of(b.user), b.tag, r);
   endfunction
@@ -262,6 +265,7 @@ class fl_axi_master;
     end
     b.tag = next_tag++;
     wr_pend.push_back(b);
+    if (b.cached()) foreach (b.req_la[r]) if (env.mem[slice].reading(b.req_la[r])) writes_behind_fill++;
     if (b.cached() && b.to_model)
       for (int r = 0; r < b.nreq(); r++)
         env.model.write_issued(slice, b.req_la[r], b.req_wdata[r], b.req_wstrb[r], env.cfg.part_of(b.user), b.tag,

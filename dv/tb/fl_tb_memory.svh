@@ -58,6 +58,11 @@ class fl_mem_slave;
     this.vif = vif;
   endfunction
 
+  // a read of the line is outstanding here
+  function bit reading(addr_t la);
+    return rd_line.exists(la) && rd_line[la] > 0;
+  endfunction
+
   function line_t peek(addr_t la);
     if (img.exists(la)) return img[la];
     return fl_mem_init_line(la);

@@ -285,6 +285,9 @@ class fl_tests;
     env.drain(200000);
     foreach (later[i]) env.send(later[i]);
     env.drain(200000);
+`ifdef FL_NETLIST
+    netlist_reached(0);
+`endif
   endtask
 
   // misrouted bursts answer DECERR and leave the cache alone
@@ -414,7 +417,32 @@ class fl_tests;
     env.drain(200000);
     env.maint(MOP_FLUSH_ALL);
     env.drain();
+`ifdef FL_NETLIST
+    netlist_reached(1);
+`endif
   endtask
+
+`ifdef FL_NETLIST
+  // without commits the concurrent cases are counted at the ports and by the model's versions
+  task netlist_reached(bit mixed);
+    longint reads_behind = 0;
+    longint writes_behind = 0;
+    longint mem_writes = 0;
+    foreach (env.mst[s]) begin
+      reads_behind += env.mst[s].reads_behind_fill;
+      writes_behind += env.mst[s].writes_behind_fill;
+      mem_writes += env.mem[s].writes;
+    end
+    $display("netlist: %0d read and %0d write line requests accepted while a memory read of their line was outstanding, %0d memory writes",
+             reads_behind, writes_behind, mem_writes);
+    if (mem_writes == 0) env.error("no memory write");
+    if (!mixed) return;
+    if (reads_behind == 0) env.error("no read line request met a fill of its line in flight");
+    if (writes_behind == 0) env.error("no write line request met a fill of its line in flight");
+    if (env.model.netlist_reads_newer == 0) env.error("no read was answered with a write that had no B at its AR");
+    if (env.model.netlist_mem_older == 0) env.error("no memory write was passed by a newer write of its line");
+  endtask
+`endif
 
   // slave ports stay closed from reset until initialization, then take an
   // access in their first ready cycle

@@ -341,6 +341,9 @@ package fl_ref_pkg;
     bit answered;
     line_t data;
     bit [1:0] resp;
+    // netlist only: the versions the answer may show
+    longint oldest;
+    longint newest;
   endclass
 
   // a committed read line request, which belongs to one issued request of its partition
@@ -364,6 +367,7 @@ package fl_ref_pkg;
     strb_t strb;
     int kind;
     fl_miss miss;
+    longint ver;
   endclass
 
   // a memory write the model expects, with exact or with minimum strobes
@@ -401,6 +405,9 @@ package fl_ref_pkg;
     int wb_pushed;
     int wb_sent;
     fl_wb_exp wb_exp[$];
+    // netlist only: the newest version whose B has been seen, and that of the last memory write
+    longint visible;
+    longint mem_ver;
 
     function new(la_t la);
       this.la = la;
@@ -445,6 +452,10 @@ package fl_ref_pkg;
       if (vers.size() < 32) return;
       lim = head();
       foreach (rd_done[i]) if (rd_done[i].ver < lim) lim = rd_done[i].ver;
+`ifdef FL_NETLIST
+      if (visible < lim) lim = visible;
+      if (mem_ver < lim) lim = mem_ver;
+`endif
       while (base_ver < lim && vers.size() > 0 && !vers[0].pinned) begin
         fl_ver v = vers.pop_front();
         if (!v.cancelled)
@@ -1195,20 +1206,33 @@ package fl_ref_pkg;
     // testbench calls
 
 `ifdef FL_NETLIST
-    // a netlist has no commit monitor, so each request takes effect when the testbench reports it, which is
-    // exact only for tests that wait for every burst before the next one
+    // A netlist has no commit monitor, so a write takes effect at its AW, in AW order, and a read may show
+    // any prefix of the line's writes from those whose B came before its AR to those reported by its answer.
+    // Memory writes of a line carry versions that never go back.
+    longint netlist_reads_open;
+    longint netlist_writes_open;
+    longint netlist_reads_max;
+    longint netlist_writes_max;
+    longint netlist_reads_racing;
+    longint netlist_reads_newer;
+    longint netlist_mem_older;
+
     function void read_issued(int slice, la_t line_addr, int part, int burst, int index);
       fl_line l = line(line_addr);
       fl_rexp x = new;
       add_request(l, part, burst, index);
+      l.rd_req[$].oldest = l.visible;
       x.part = part;
       x.seq = ++read_seq;
-      x.ver = l.head();
+      x.ver = l.visible;
       x.cycle = now;
       l.rd_done.push_back(x);
+      if (l.head() > l.visible) netlist_reads_racing++;
+      if (++netlist_reads_open > netlist_reads_max) netlist_reads_max = netlist_reads_open;
     endfunction
 
     function void write_issued(int slice, la_t line_addr, line_t data, strb_t strb, int part, int burst, int index);
+      fl_line l = line(line_addr);
       fl_wreq w = new;
       w.slice = slice;
       w.part  = part;
@@ -1216,8 +1240,23 @@ package fl_ref_pkg;
       w.index = index;
       w.data  = data;
       w.strb  = strb;
-      void'(line(line_addr).add(data, strb, 0));
-      line(line_addr).wr_done.push_back(w);
+      void'(l.add(data, strb, 0));
+      w.ver = l.head();
+      l.wr_done.push_back(w);
+      if (++netlist_writes_open > netlist_writes_max) netlist_writes_max = netlist_writes_open;
+    endfunction
+
+    // the oldest version in the range whose bytes under strb the data fits, or -1
+    function longint first_fit(fl_line l, longint oldest, longint newest, line_t data, strb_t strb);
+      for (longint v = oldest; v <= newest; v++) begin
+        line_t d;
+        strb_t unknown;
+        bit fits = 1;
+        l.value_at(v, d, unknown);
+        for (int b = 0; b < 64 && fits; b++) if (strb[b] && !unknown[b] && d[b*8+:8] != data[b*8+:8]) fits = 0;
+        if (fits) return v;
+      end
+      return -1;
     endfunction
 `else
     function void read_issued(int slice, la_t line_addr, int part, int burst, int index);
@@ -1268,6 +1307,11 @@ package fl_ref_pkg;
       q.answered = 1;
       q.data = data;
       q.resp = resp;
+`ifdef FL_NETLIST
+      q.newest = l.head();
+      netlist_reads_open--;
+      if (resp == R_OKAY && first_fit(l, q.oldest, q.newest, data, '1) > q.oldest) netlist_reads_newer++;
+`endif
       if (reads_paired(l, q.part)) begin
         settle_reads(l, q.part);
         return 1;
@@ -1346,6 +1390,12 @@ package fl_ref_pkg;
       edge_ok = new[nq * nr];
 
       // candidate pairs
+`ifdef FL_NETLIST
+      foreach (recs[j])
+        foreach (reqs[i])
+        edge_ok[i*nr+j] = recs[j].seq > reqs[i].seq && (!reqs[i].answered ||
+            (reqs[i].resp == R_OKAY && first_fit(l, recs[j].ver, reqs[i].newest, reqs[i].data, '1) >= 0));
+`else
       foreach (recs[j]) begin
         bit [1:0] want;
         bit any_error;
@@ -1356,6 +1406,7 @@ package fl_ref_pkg;
         edge_ok[i*nr+j] = recs[j].seq > reqs[i].seq &&
             (!reqs[i].answered || answer_fits(want, any_error, d, free, reqs[i].data, reqs[i].resp));
       end
+`endif
 
       // every answer to a commit
       foreach (reqs[i]) if (reqs[i].answered) answered.push_back(i);
@@ -1427,6 +1478,23 @@ package fl_ref_pkg;
       if (l.rd_done[j].part == part && l.rd_done[j].seq < open) l.rd_done.delete(j);
     endfunction
 
+`ifdef FL_NETLIST
+    function string read_mismatch(fl_line l, fl_rreq q);
+      line_t d;
+      strb_t unknown;
+      string first = "";
+      if (q.resp != R_OKAY) return $sformatf("resp %0d, expected %0d", q.resp, R_OKAY);
+      if (first_fit(l, q.oldest, q.newest, q.data, '1) >= 0)
+        return "the answer fits one of its versions, but the other answers of the line need them";
+      l.value_at(q.oldest, d, unknown);
+      for (int b = 0; b < 64 && first == ""; b++)
+      if (!unknown[b] && d[b*8+:8] != q.data[b*8+:8])
+        first = $sformatf("; oldest: byte %0d expected 0x%02h observed 0x%02h", b, d[b*8+:8], q.data[b*8+:8]);
+      if (q.oldest > l.base_ver && first_fit(l, l.base_ver, q.oldest - 1, q.data, '1) >= 0)
+        first = {first, $sformatf(", and it fits the older version %0d", first_fit(l, l.base_ver, q.oldest - 1, q.data, '1))};
+      return $sformatf("the answer fits none of versions %0d to %0d of the line%s", q.oldest, q.newest, first);
+    endfunction
+`else
     function string read_mismatch(fl_line l, fl_rreq q);
       string first = "";
       int own = 0;
@@ -1445,6 +1513,7 @@ package fl_ref_pkg;
       return $sformatf("the answer fits %0d of %0d reads of partition %0d committed since this one was issued, %s",
                        fits, own, q.part, "but the other answers of the line need them");
     endfunction
+`endif
 
     // After a mismatch the request leaves with the oldest commit it could have made whose removal lets the
     // rest of the line pair again, so one fault is reported once and does not spread to the next answers.
@@ -1501,6 +1570,10 @@ package fl_ref_pkg;
           if (missing < 0) missing = i;
           continue;
         end
+`ifdef FL_NETLIST
+        if (w.ver > l.visible) l.visible = w.ver;
+        netlist_writes_open--;
+`endif
         r = write_resp(w, any);
         if (any) loose = 1;
         if (severity(r) > severity(worst)) worst = r;
@@ -1621,7 +1694,8 @@ package fl_ref_pkg;
       int found = -1;
       la &= cfg.la_mask();
 `ifdef FL_NETLIST
-      // no write-back is predicted without commits, so a memory write must carry the line's reported value
+      // no write-back is predicted without commits, so a memory write must carry a version of the line that
+      // a reported write made, no older than the last one written
       mem_writes_checked++;
       if (!line_written(la)) begin
         error($sformatf("slice %0d cycle %0d: memory write of line 0x%0h, which no reported write changed",
@@ -1629,15 +1703,26 @@ package fl_ref_pkg;
         return;
       end
       begin
-        line_t want;
-        strb_t unknown;
-        line_value(la, want, unknown);
-        for (int b = 0; b < 64; b++)
-        if (strb[b] && !unknown[b] && d[b*8+:8] != want[b*8+:8]) begin
-          error($sformatf("slice %0d cycle %0d: memory write of line 0x%0h byte %0d is 0x%02h, expected 0x%02h",
-                          slice, cycle, la, b, d[b*8+:8], want[b*8+:8]));
+        longint oldest;
+        longint ver;
+        l = line(la);
+        oldest = (l.mem_ver == 0 && !preset.exists(la)) ? 1 : l.mem_ver;
+        ver = first_fit(l, oldest, l.head(), d, strb);
+        if (ver < 0) begin
+          line_t want;
+          strb_t unknown;
+          l.value_at(l.head(), want, unknown);
+          for (int b = 0; b < 64; b++)
+          if (strb[b] && !unknown[b] && d[b*8+:8] != want[b*8+:8]) begin
+            first = $sformatf("; newest: byte %0d is 0x%02h, expected 0x%02h", b, d[b*8+:8], want[b*8+:8]);
+            break;
+          end
+          error($sformatf("slice %0d cycle %0d: memory write of line 0x%0h fits none of versions %0d to %0d%s",
+                          slice, cycle, la, oldest, l.head(), first));
           return;
         end
+        if (ver < l.head()) netlist_mem_older++;
+        l.mem_ver = ver;
       end
       return;
 `endif
@@ -3319,6 +3404,10 @@ package fl_ref_pkg;
           commits, refusals, mem_events, reads_checked, thr_checked, thr_unsynced, ambiguous_victims, n_errors);
       if (pending_reads + pending_writes > 0)
         $display("[model] %0d committed reads and %0d committed writes not answered", pending_reads, pending_writes);
+`ifdef FL_NETLIST
+      $display("[model] netlist: at most %0d read and %0d write line requests outstanding, %0d reads issued beside a write of the line without B, %0d reads answered with a write that had no B at their AR, %0d memory writes older than the line's newest version",
+               netlist_reads_max, netlist_writes_max, netlist_reads_racing, netlist_reads_newer, netlist_mem_older);
+`endif
       if (scrub_steps > 0)
         $display("[model] %0d scrub steps found %0d tag CE, %0d tag UE, %0d data CE and %0d data UE, %0d of them during a command",
                  scrub_steps, scrub_finds[SCRUB_TAG_CE], scrub_finds[SCRUB_TAG_UE], scrub_finds[SCRUB_DATA_CE],
