@@ -369,9 +369,9 @@ $(GLS_OUT)/reset.f: $(GLS_OUT)/netlist.done
 	@{ echo $(abspath $(GLS_NETLIST)); for model in $(GLS_CELL_MODELS); do echo $$model; done; \
 	  echo $(CURDIR)/$(GLS_RESET_TB); echo +incdir+$(CURDIR)/rtl/include; } > $@
 
-# tests of the list that run on the netlist; without commits the model takes each request when the testbench
-# reports it, so these tests wait for every answer before the next request
-GLS_TESTS := smoke registers_directed
+# tests of the list that run on the netlist; without commits the model checks every answer against the writes
+# that may have reached it, and it predicts no counter, error log or maintenance outcome there
+GLS_TESTS := smoke registers_directed bursts random_traffic line_collisions
 
 # $(call run_gls,FILELIST,TOP,EXTRA_ARGS,LOG) sets result
 define run_gls
@@ -385,8 +385,16 @@ $(GLS_OUT)/%.result: $(GLS_OUT)/tb.f FORCE
 	echo "$$result" > $@; \
 	echo "$$result  netlist $*  $(basename $@).log"
 
+# known issues are named gls/<test>
 gls: $(GLS_TESTS:%=$(GLS_OUT)/%.result)
-	@failed=0; for result in $^; do [ "$$(cat $$result)" = PASS ] || failed=1; done; exit $$failed
+	@failed=0; \
+	for result in $^; do \
+	  name=gls/$$(basename $$result .result); \
+	  if [ "$$(cat $$result)" = PASS ]; then :; \
+	  elif echo " $(KNOWN) " | grep -q " $$name "; then echo "known issue: $$name"; \
+	  else echo "failed: $$name"; failed=1; fi; \
+	done; \
+	exit $$failed
 
 gls-reset: $(GLS_OUT)/reset.f
 	@$(call run_gls,$<,tb_gls_reset,,$(GLS_OUT)/reset.log); \
