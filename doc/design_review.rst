@@ -772,7 +772,8 @@ microarchitecture manual and the change alone.
        returns the seeds (a zero field as 1) while its load strobe is high.
        The specification states both reads.
      - The csr unit test (reads set up right after the writes, both failed
-       before the fix)
+       before the fix), ``registers_back_to_back`` (small and formal
+       builds, both reads failed with ``fl_csr`` before the fix)
    * - A1
      - A partial write miss of A is answered PENDING and its slot no longer
        counted, but the slot keeps its PENDING flag until A's fill. Soon

@@ -73,6 +73,7 @@ class fl_tests;
       "mem_errors": t_mem_errors();
       "registers": t_registers();
       "registers_directed": t_registers_directed();
+      "registers_back_to_back": t_registers_back_to_back();
       "review_r1": t_r1();
       "review_r2": t_r2();
       "review_r3": t_r3();
@@ -2882,6 +2883,7 @@ class fl_tests;
   `include "fl_tb_tests_held.svh"
   `include "fl_tb_tests_errors.svh"
   `include "fl_tb_tests_registers.svh"
+  `include "fl_tb_tests_back_to_back.svh"
   `include "fl_tb_tests_quota.svh"
   `include "fl_tb_tests_token_share.svh"
   `include "fl_tb_tests_waits.svh"
