@@ -49,8 +49,17 @@ TESTS := $(shell $(test_rows) | \
 # make test-<name> runs a test of the list in any build, also one that make test leaves out there
 ALL_TESTS := $(shell $(test_rows) | awk 'NF >= 1 {print $$1}')
 
+# The longest runs of the small build go first, by the times of its coverage runs in the last ci run, so that
+# make -j leaves no long run to the end. The large build keeps the list's order, because its longest runs
+# are also its largest (up to 8 GB each) and would start side by side.
+LONG_TESTS_small := line_collisions scrub_errors maintenance random_config_a random_config_c random_config_b \
+  random_config_errors prefetch_stream review_s5 rstate_errors reset_all_work registers_directed review_p3 \
+  quota_wait_isolation throttle
+TEST_ORDER := $(foreach name,$(LONG_TESTS_$(BUILD)),$(filter $(name),$(TESTS))) \
+  $(filter-out $(LONG_TESTS_$(BUILD)),$(TESTS))
+
 UNIT_RESULTS := $(UNITS:%=$(OUT_BUILD)/unit/%.result)
-TEST_RESULTS := $(TESTS:%=$(OUT_BUILD)/test/%.result)
+TEST_RESULTS := $(TEST_ORDER:%=$(OUT_BUILD)/test/%.result)
 
 # known issues: "<build|all> <test or unit/name> <reason>" per line; they run and are reported but do not fail the target
 KNOWN_LIST := dv/known_issues.list
@@ -157,7 +166,8 @@ test_args = +TEST=$(1) $(if $(filter random_init%,$(1)),$(SIM_RANDOM_INIT)) $(SI
 $(OUT_BUILD)/test/%.result: FORCE
 	$(call run_sim,$(TB_LIST),$(TB_TOP),$(call test_args,$*),test $*)
 
-test: $(UNIT_RESULTS) $(TEST_RESULTS)
+# unit tests last, since each takes seconds
+test: $(TEST_RESULTS) $(UNIT_RESULTS)
 	@test -f $(TEST_LIST) || echo "no $(TEST_LIST): no top-level tests"
 	@passed=0; failed=0; known=0; \
 	for result in $(UNIT_RESULTS) $(TEST_RESULTS); do \
@@ -196,7 +206,7 @@ mutant-proofs:
 # line and branch coverage of rtl/: one instrumented testbench per build, every test of the list on it
 COV_DIR := $(OUT)/cov/$(BUILD)
 COV_OBJ := $(COV_DIR)/obj
-COV_RESULTS := $(TESTS:%=$(COV_DIR)/run/%.result)
+COV_RESULTS := $(TEST_ORDER:%=$(COV_DIR)/run/%.result)
 COV_EXCLUDE := cov/exclude.txt
 COV_MIN := 90
 
