@@ -225,53 +225,73 @@ class fl_env;
   endtask
 
   // interval results are due within 28 cycles per partition of their close
+  // A stream paced by a long token window can commit long after the last demand request, and a counter
+  // read just before such a commit lags the model by one, so a sweep that differs while a commit arrived
+  // is read again after the next quiet span.
   task check_registers(string where, bit occupancy_only = 0);
     bit [15:0] offsets[] = '{CNT_HIT, CNT_MISS, CNT_PF_ISSUED, CNT_PF_USED, CNT_EVICT_UNUSED, CNT_OCCUPANCY,
                              CNT_THR_LEVEL, CNT_THR_AVG, CNT_THR_RAW, CNT_THR_CNT0, CNT_THR_CNT1, CNT_THR_CNT2};
     string names[] = '{"HIT", "MISS", "PF_ISSUED", "PF_USED", "EVICT_UNUSED", "OCCUPANCY", "THR_LEVEL", "THR_AVG",
                        "THR_RAW", "THR_CNT0", "THR_CNT1", "THR_CNT2"};
-    int mismatches = 0;
-    int compared = 0;
+    int compared;
+    int sweeps = 0;
+    bit raced;
+    string differ[$];
     longint occupied[] = new[cfg.slices];
-    wait_commits_quiet();
-    tick(28 * cfg.parts + 16);
-    if (!model.throttle_settled()) error($sformatf("%s: interval results still pending", where));
-    for (int s = 0; s < cfg.slices; s++)
-      for (int p = 0; p < cfg.parts; p++)
-        foreach (offsets[i]) begin
-          bit [31:0] v;
-          longint lo;
-          longint hi;
-          longint lo2;
-          longint hi2;
-          bit known;
-          bit ok = 1;
-          if (occupancy_only && offsets[i] != CNT_OCCUPANCY) continue;
-          apb.rd(cnt_reg(s, p, offsets[i]), v);
-          if (offsets[i] == CNT_OCCUPANCY) occupied[s] += v[15:0];
-          model.reg_range(s, p, offsets[i], lo, hi, lo2, hi2, known);
-          if (!known) continue;
-          compared++;
-          case (offsets[i])
-            CNT_HIT, CNT_MISS, CNT_PF_ISSUED, CNT_PF_USED, CNT_EVICT_UNUSED:
-              ok = (32'(hi) - v) <= 32'(hi - lo);
-            CNT_OCCUPANCY: ok = v == 32'(16'(lo));
-            CNT_THR_LEVEL: ok = v == {16'(lo2), 13'h0, 3'(lo)};
-            CNT_THR_AVG: ok = v == {16'(lo2), 16'(lo)};
-            CNT_THR_RAW: ok = v == 32'(16'(lo));
-            CNT_THR_CNT1: ok = v[31:16] == 0 && v[15:0] >= lo && v[15:0] <= hi;
-            default: ok = v[15:0] >= lo && v[15:0] <= hi && v[31:16] >= lo2 && v[31:16] <= hi2;
-          endcase
-          if (!ok) begin
-            mismatches++;
-            error($sformatf("%s: slice %0d partition %0d %s reads 0x%08h, model expects %s", where, s, p, names[i],
-                            v, (lo == hi && lo2 == hi2) ? $sformatf("0x%0h and 0x%0h", lo, lo2) :
-                            $sformatf("%0d to %0d and %0d to %0d", lo, hi, lo2, hi2)));
+
+    do begin
+      longint commits_before;
+      wait_commits_quiet();
+      tick(28 * cfg.parts + 16);
+      if (!model.throttle_settled()) error($sformatf("%s: interval results still pending", where));
+      commits_before = model.commits;
+      differ.delete();
+      compared = 0;
+      foreach (occupied[s]) occupied[s] = 0;
+      for (int s = 0; s < cfg.slices; s++)
+        for (int p = 0; p < cfg.parts; p++)
+          foreach (offsets[i]) begin
+            bit [31:0] v;
+            longint lo;
+            longint hi;
+            longint lo2;
+            longint hi2;
+            bit known;
+            bit ok = 1;
+            if (occupancy_only && offsets[i] != CNT_OCCUPANCY) continue;
+            apb.rd(cnt_reg(s, p, offsets[i]), v);
+            if (offsets[i] == CNT_OCCUPANCY) occupied[s] += v[15:0];
+            model.reg_range(s, p, offsets[i], lo, hi, lo2, hi2, known);
+            if (!known) continue;
+            compared++;
+            case (offsets[i])
+              CNT_HIT, CNT_MISS, CNT_PF_ISSUED, CNT_PF_USED, CNT_EVICT_UNUSED:
+                ok = (32'(hi) - v) <= 32'(hi - lo);
+              CNT_OCCUPANCY: ok = v == 32'(16'(lo));
+              CNT_THR_LEVEL: ok = v == {16'(lo2), 13'h0, 3'(lo)};
+              CNT_THR_AVG: ok = v == {16'(lo2), 16'(lo)};
+              CNT_THR_RAW: ok = v == 32'(16'(lo));
+              CNT_THR_CNT1: ok = v[31:16] == 0 && v[15:0] >= lo && v[15:0] <= hi;
+              default: ok = v[15:0] >= lo && v[15:0] <= hi && v[31:16] >= lo2 && v[31:16] <= hi2;
+            endcase
+            if (!ok)
+              differ.push_back($sformatf("%s: slice %0d partition %0d %s reads 0x%08h, model expects %s", where, s, p,
+                                         names[i], v, (lo == hi && lo2 == hi2) ? $sformatf("0x%0h and 0x%0h", lo, lo2) :
+                                         $sformatf("%0d to %0d and %0d to %0d", lo, hi, lo2, hi2)));
           end
-        end
+      // a commit just after the last read still reaches the model a cycle later
+      if (differ.size() > 0) tick(8);
+      sweeps++;
+      raced = model.commits != commits_before;
+      if (raced && differ.size() > 0 && sweeps < 8)
+        note($sformatf("%s: %0d registers differ in a sweep during which commits arrived, read again", where,
+                       differ.size()));
+    end while (raced && differ.size() > 0 && sweeps < 8);
+    foreach (differ[i]) error(differ[i]);
     foreach (occupied[s]) check_occupancy_bound(s, occupied[s], where);
     note($sformatf("%s: %0d partition registers compared, %0d differ, %0d throttle registers not predicted",
-                   where, compared, mismatches, cfg.slices * cfg.parts * (occupancy_only ? 1 : offsets.size()) - compared));
+                   where, compared, differ.size(),
+                   cfg.slices * cfg.parts * (occupancy_only ? 1 : offsets.size()) - compared));
   endtask
 
   // A slice holds at most SETS x WAYS valid lines. A way lost to a tag UE stays
