@@ -14,5 +14,6 @@ fl_apb_if.sv
 fl_rst_if.sv
 fl_tb_pkg.sv
 fl_wait_mon.sv
+fl_release_mon.sv
 fl_err_inject.sv
 tb_top.sv

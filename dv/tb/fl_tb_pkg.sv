@@ -40,6 +40,16 @@ package fl_tb_pkg;
   longint wait_report = 1000;
   longint wait_longest;
 
+  // MSHR releases and live MSHR counts of every slice, from fl_release_mon while log_releases is set
+  typedef struct {
+    int slice;
+    int part;
+    longint cycle;
+  } release_t;
+  release_t releases[$];
+  int live_count[int][longint];
+  bit log_releases;
+
   typedef class fl_env;
 
   `include "fl_tb_build.svh"

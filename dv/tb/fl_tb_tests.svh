@@ -36,7 +36,7 @@ class fl_tests;
       "scrub_errors": return 1500000;
       "scrub_walk_progress": return 800000;
       "line_collisions", "line_collisions_deep": return 2000000;
-      "pf_token_share": return 400000;
+      "pf_token_share", "probe_release_drop": return 400000;
       "quota_wait_isolation": return 600000;
       default: return 200000;
     endcase
@@ -125,6 +125,7 @@ class fl_tests;
       "quota_wait_share": t_quota_wait_share(0);
       "quota_wait_isolation": t_quota_wait_share(1);
       "pfe_dup_sent": t_pfe_dup_sent();
+      "probe_release_drop": t_probe_release_drop();
       default: env.error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -2886,4 +2887,5 @@ class fl_tests;
   `include "fl_tb_tests_token_share.svh"
   `include "fl_tb_tests_waits.svh"
   `include "fl_tb_tests_pf_claim.svh"
+  `include "fl_tb_tests_release.svh"
 endclass
