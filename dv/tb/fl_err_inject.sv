@@ -86,7 +86,9 @@ module fl_err_inject (
             g_slice[s].u_slice.g_pipe[p].u_tag.u_rstate.g_model.ram_mem[row] = value;
           endfunction
 
-          // a request in stages 1 to 5 or a buffered write of the set rewrites its row
+          // a request in stages 1 to 5 or a buffered write of the set rewrites its row. A request in the
+          // parking slot read the row before the flip and commits on that read, so any parked request
+          // holds the flip back, whatever its set.
           function bit busy(int set);
             logic [SET_W-1:0] set_bits = SET_W'(set);
             int r_set = g_slice[s].u_slice.g_pipe[p].u_tag.R_SET;
@@ -101,6 +103,7 @@ module fl_err_inject (
                 SET_W'(g_slice[s].u_slice.g_pipe[p].u_tag.tag_req_s4 >> r_set) == set_bits;
             hit |= g_slice[s].u_slice.g_pipe[p].u_tag.tag_valid_s5 &&
                 SET_W'(g_slice[s].u_slice.g_pipe[p].u_tag.tag_req_s5 >> r_set) == set_bits;
+            hit |= g_slice[s].u_slice.g_pipe[p].u_tag.u_s5.tag_park_valid_q;
             for (int e = 0; e < TWB_ENTRIES; e++) begin
               hit |= g_slice[s].u_slice.g_pipe[p].u_tag.u_twb.twb_valid_q[e] &&
                   g_slice[s].u_slice.g_pipe[p].u_tag.u_twb.twb_set_q[e] == set_bits;
