@@ -424,6 +424,45 @@ module fl_slice_prop_chk #(
   logic [PARTS*WAYS-1:0] mask_before;
   always_ff @(posedge clk) mask_before <= qos_way_mask;
 
+  // The rows are read raw, and an injected flip can set a stored retained bit that the pipe corrects
+  // away, so the victim's entry is corrected first. An uncorrectable entry is a lost way, whose bits
+  // mean nothing.
+  logic [TCHK_W-1:0] tag_columns[TENT_W];
+  initial begin : l_tag_columns
+    int count;
+    count = 0;
+    for (int weight = 3; weight <= TCHK_W; weight += 2) begin
+      for (int value = 0; value < (1 << TCHK_W); value++) begin
+        if ($countones(value) == weight && count < TENT_W) begin
+          tag_columns[count] = TCHK_W'(value);
+          count++;
+        end
+      end
+    end
+  end
+
+  function automatic logic retained_entry(input logic [TCODE_W-1:0] code);
+    logic [TCHK_W-1:0] syndrome;
+    logic [TENT_W-1:0] payload;
+    syndrome = code[TCODE_W-1:TENT_W];
+    payload = code[TENT_W-1:0];
+    for (int i = 0; i < TENT_W; i++) begin
+      if (payload[i]) syndrome = syndrome ^ tag_columns[i];
+    end
+    if ($countones(syndrome) > 1) begin
+      logic fixed;
+      fixed = 1'b0;
+      for (int i = 0; i < TENT_W; i++) begin
+        if (syndrome == tag_columns[i]) begin
+          payload[i] = ~payload[i];
+          fixed = 1'b1;
+        end
+      end
+      if (!fixed) return 1'b0;
+    end
+    return payload[TP_VALID] && payload[TP_RETAINED];
+  endfunction
+
   for (genvar p = 0; p < PIPES; p++) begin : g_pipe
     wire [MOUT_W-1:0] out = tag_mon_out[p*MOUT_W+:MOUT_W];
     wire [PART_W-1:0] part = tag_mon_part[p*PART_W+:PART_W];
@@ -452,8 +491,7 @@ module fl_slice_prop_chk #(
     else fail($sformatf("slice %0d pipe %0d: victim way %0d outside the mask", SLICE, p, way));
 
     a_victim_not_retained :
-    assert property (allocated |->
-        !(row_before[int'(way)*TCODE_W+TP_VALID] && row_before[int'(way)*TCODE_W+TP_RETAINED]))
+    assert property (allocated |-> !retained_entry(row_before[int'(way)*TCODE_W+:TCODE_W]))
     else fail($sformatf("slice %0d pipe %0d: retained way %0d taken as victim", SLICE, p, way));
 
     // 6. a waiting demand read is granted
