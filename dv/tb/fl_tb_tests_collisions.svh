@@ -616,6 +616,13 @@
           env.mem[s].rd_err[lc_hot[s][i]>>6] = SLVERR;
           n++;
         end
+
+    // one line at least, or the fill-error collision cannot be reached in this run
+    if (n == 0) begin
+      int s = lc_slices[$urandom_range(lc_slices.size() - 1)];
+      env.mem[s].rd_err[lc_hot_line(s) >> 6] = SLVERR;
+      n++;
+    end
     env.note($sformatf("line_collisions: %0d hot lines answer SLVERR on every memory read in this phase", n));
   endfunction
 
