@@ -126,6 +126,7 @@ class fl_tests;
       "quota_wait_isolation": t_quota_wait_share(1);
       "pfe_dup_sent": t_pfe_dup_sent();
       "probe_release_drop": t_probe_release_drop();
+      "read_grant_probe": t_read_grant_probe();
       default: env.error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -2888,4 +2889,5 @@ class fl_tests;
   `include "fl_tb_tests_waits.svh"
   `include "fl_tb_tests_pf_claim.svh"
   `include "fl_tb_tests_release.svh"
+  `include "fl_tb_tests_grant.svh"
 endclass
