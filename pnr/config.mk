@@ -52,6 +52,11 @@ PNR_UTILIZATION_fl_wbb = 30
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),50)
 export PLACE_DENSITY = 0.60
 
+# the write data buffer RAMs of fl_axs drive axs_wdb_rd_data straight from their read data, which
+# takes 218 ps of the 250 ps that an output has, so the outputs of fl_axs get no port buffer
+PNR_UNBUFFERED_OUTPUTS := fl_axs
+export BUFFER_PORTS_ARGS = $(if $(filter $(PNR_UNIT),$(PNR_UNBUFFERED_OUTPUTS)),-inputs)
+
 # units with many pins for their size need every track of the edge for them (fl_mem has 2,374)
 PNR_DENSE_PINS := fl_mem fl_wbb fl_csr fl_msh
 export PLACE_PINS_ARGS = $(if $(filter $(PNR_UNIT),$(PNR_DENSE_PINS)),-min_distance 1 -min_distance_in_tracks)
@@ -75,10 +80,13 @@ export PRE_DETAIL_PLACE_TCL = $(PNR_DIR)/reset_timed.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PNR_DIR)/reset_timed.tcl
 export PRE_CTS_TCL = $(PNR_DIR)/reset_timed.tcl
 
-# port delays follow the clock tree; before the tree every leaf is ideal, so the leaves are
-# chosen again once it is built and its repairs are done
-export POST_DETAIL_PLACE_TCL = $(PNR_DIR)/port_latency.tcl
+# port delays follow the clock tree, so they are moved once it is built
 export POST_CTS_TCL = $(PNR_DIR)/port_latency.tcl
+
+# the tree stage reads the floorplan's constraints, whose port delays still count from the ideal
+# virtual clock, so its repair would pad every input by the whole insertion delay, and timing is
+# first repaired in global routing, after the hook has moved the port delays
+export SKIP_CTS_REPAIR_TIMING = 1
 
 # sign-off figures per corner
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
