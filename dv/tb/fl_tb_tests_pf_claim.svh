@@ -50,10 +50,11 @@
     return r;
   endfunction
 
-  // D: two dirty lines in each of its ways' rows of a number of even sets, then misses there with
-  // memory AW held until one of them no longer answers
+  // D: a dirty line in each of its ways of a number of even sets, then misses there with memory AW
+  // held until one of them no longer answers
   task claim_stall_pipe0(int s, output bit stalled);
     int sets[$];
+    int d_ways = cfg.ways / 4;
     fl_burst pending;
     stalled = 0;
     while (sets.size() < cfg.wbbs + 8) begin
@@ -62,8 +63,9 @@
       foreach (sets[i]) if (sets[i] == st) known = 1;
       if (!known) sets.push_back(st);
     end
+    // every way of D must hold a dirty line, or a miss takes an empty way and leaves no write-back
     foreach (sets[i])
-      for (int k = 0; k < 2; k++) begin
+      for (int k = 0; k < d_ways; k++) begin
         fl_burst w = env.write(cfg.line_in_set(s, sets[i], 10), 0, 6, INCR, 12'h3F0 + 12'(k), claim_d);
         w.expect_resp = OKAY;
       end
