@@ -34,6 +34,11 @@ PNR_MACRO_CHANNEL_fl_msh = 5
 PNR_MACRO_CHANNEL_fl_wbb = 5
 export MACRO_ROWS_HALO_X = $(or $(PNR_MACRO_CHANNEL_$(PNR_UNIT)),2)
 
+# A tie cell placed at the channel's edge beside a register file of fl_tag routed onto the inner end
+# of a write mask pin next to the M4 power pin and shorted it, so its tie cells stand further off.
+PNR_TIE_SEPARATION_fl_tag = 4
+export TIE_SEPARATION = $(or $(PNR_TIE_SEPARATION_$(PNR_UNIT)),0)
+
 # no port goes onto the die edge behind a macro that stands near it
 export PRE_IO_PLACEMENT_TCL = $(if $(MACRO_PLACEMENT_TCL),$(PNR_DIR)/pin_keepout.tcl)
 
