@@ -65,6 +65,17 @@ TEST_RESULTS := $(TEST_ORDER:%=$(OUT_BUILD)/test/%.result)
 KNOWN_LIST := dv/known_issues.list
 KNOWN := $(shell test -f $(KNOWN_LIST) && sed -e 's/\#.*//' $(KNOWN_LIST) | awk '$$1 == "$(BUILD)" || $$1 == "all" {print $$2}')
 
+# $(call check_results,PREFIX,RESULTS) sets failed for a result other than PASS whose PREFIX<name> is no known issue
+define check_results
+failed=0; \
+for result in $(2); do \
+  name=$(1)$$(basename $$result .result); \
+  if [ "$$(cat $$result 2> /dev/null)" = PASS ]; then :; \
+  elif echo " $(KNOWN) " | grep -q " $$name "; then echo "known issue: $$name"; \
+  else echo "failed: $$name"; failed=1; fi; \
+done
+endef
+
 .PHONY: pnr-unit pnr-report equiv gls gls-reset
 .PHONY: all lint lint-lists elab test tools-check model coverage coverage-build formal formal-deep mutants mutant-proofs synth pnr clean FORCE
 .PHONY: $(UNITS:%=unit-%) $(ALL_TESTS:%=test-%) $(TESTS:%=cov-%)
@@ -245,13 +256,7 @@ coverage:
 	@echo "coverage $(BUILD): building $(TB_TOP), log in $(COV_DIR)/build.log"
 	@$(MAKE) --no-print-directory coverage-build
 	@$(MAKE) --no-print-directory -j$(COV_JOBS) $(COV_RESULTS) || true
-	@failed=0; \
-	for result in $(COV_RESULTS); do \
-	  name=$$(basename $$result .result); \
-	  if [ "$$(cat $$result 2> /dev/null)" = PASS ]; then :; \
-	  elif echo " $(KNOWN) " | grep -q " $$name "; then echo "known issue: $$name"; \
-	  else echo "failed: $$name"; failed=1; fi; \
-	done; \
+	@$(call check_results,,$(COV_RESULTS)); \
 	$(call cov_merge_cmd,$(COV_DIR)/merged.dat,$(COV_DIR)/merged.info,$$(ls $(COV_DIR)/run/*/coverage.dat 2> /dev/null)) > $(COV_DIR)/merge.log 2>&1 || \
 	  { echo "coverage $(BUILD): merge failed, see $(COV_DIR)/merge.log"; exit 1; }; \
 	python3 cov/report.py --min $(COV_MIN) --exclude $(COV_EXCLUDE) $(COV_DIR)/merged.dat > $(COV_DIR)/report.txt; \
@@ -397,14 +402,7 @@ $(GLS_OUT)/%.result: $(GLS_OUT)/tb.f FORCE
 
 # known issues are named gls/<test>
 gls: $(GLS_TESTS:%=$(GLS_OUT)/%.result)
-	@failed=0; \
-	for result in $^; do \
-	  name=gls/$$(basename $$result .result); \
-	  if [ "$$(cat $$result)" = PASS ]; then :; \
-	  elif echo " $(KNOWN) " | grep -q " $$name "; then echo "known issue: $$name"; \
-	  else echo "failed: $$name"; failed=1; fi; \
-	done; \
-	exit $$failed
+	@$(call check_results,gls/,$^); exit $$failed
 
 gls-reset: $(GLS_OUT)/reset.f
 	@$(call run_gls,$<,tb_gls_reset,,$(GLS_OUT)/reset.log); \

@@ -98,11 +98,4 @@ $(OUT_BUILD)/macros/%.result: FORCE
 
 # known issues are named macros/<test>, or macros/unit-lib
 test-macros: $(MACRO_RESULTS)
-	@failed=0; \
-	for result in $(MACRO_RESULTS); do \
-	  name=macros/$$(basename $$result .result); \
-	  if [ "$$(cat $$result)" = PASS ]; then :; \
-	  elif echo " $(KNOWN) " | grep -q " $$name "; then echo "known issue: $$name"; \
-	  else echo "failed: $$name"; failed=1; fi; \
-	done; \
-	exit $$failed
+	@$(call check_results,macros/,$(MACRO_RESULTS)); exit $$failed
