@@ -378,68 +378,177 @@ a read-modify-write that writes the row back only when a word had an error.
 Commit protocol
 ===============
 
-Stage 5 presents up to four commitments at once: the MSHR command
-(``tag_mcmd``), the write-back buffer command (``tag_bcmd``), the data-bank
-operation (``tag_dop``) and the tag write. ``fl_msh`` and ``fl_wbb`` re-check the
-entry named by the stage-2 lookup and answer in the same cycle with a nak code.
-The data bank answers with ``dat_dop_ready`` and the tag write buffer with its
-room. The pipe raises the fire signal of every command only when all of them
-accept, so an owner's state never changes for a request that does not commit.
+Stage 5 decides from registers alone. Every owner of a resource that a commit
+may use (``fl_msh`` for MSHRs, merges and prefetch tokens, ``fl_wbb`` for
+write-back entries, partition write-back room and the entries named by a
+lookup, ``fl_dat`` for bank queue slots) answers one cycle ahead, for the
+request that will stand in stage 5 in the next cycle, and registers its answer.
+The commit, the stage-5 hold and every fire then leave ``fl_tag`` from flops
+with a gate or two, and no answer crosses a unit border in the cycle in which
+it is used.
 
-The outcome of a request that cannot commit depends on its source and on the
-answer:
+Candidates and stage-5 status
+-----------------------------
 
-============================================  ===============  =======  ===============
-Answer                                        Demand           Probe    Maintenance
-============================================  ===============  =======  ===============
-``NAK_POOL`` from ``fl_msh`` or ``fl_wbb``    Wait in stage 5  Dropped  Wait in stage 5
-``NAK_POOL``, fill-side update waiting        Refused          Dropped  Retry
-``NAK_PART`` or ``NAK_LINE``                  Refused          Dropped  Retry
-Refusal decided in stage 4                    Refused          Dropped  Retry
-Bank not ready, tag write buffer full         Wait             Wait     Wait
-============================================  ===============  =======  ===============
+In every cycle ``fl_tag`` presents two candidates to the owners of each pipe.
+The *next* candidate (``tag_cand_*``) is the request that loads stage 5 at the
+end of the cycle when stage 5 does not hold: the parked request when the
+parking slot is full, the stage-4 request otherwise. Its fields come from the
+stage-4 and parking registers, which hold the results of stages 2 and 3, and
+never from the stage-4 decision:
 
-``fl_msh`` answers ``NAK_POOL`` for an allocation with no free MSHR, for a
-prefetch allocation with ``MSHR_RSV`` or fewer free, and for a write target
-that finds no room in the merge queue. It answers ``NAK_PART`` for a partition
-or token room of zero, and ``NAK_LINE`` when the MSHR named by the lookup no
-longer holds the line, is filling, has eight targets, or has a waiting read and
-the target is a write. The merge part of this re-check is made one cycle before
-the commit and registered, because the read of the named entry and its address
-compare would otherwise sit in the loop from the stage-5 registers through the
-owners' answers and the fire back into the MSHR table. ``fl_msh`` checks both
-the request that loads stage 5 next, which is the parked one when the parking
-slot is full and the stage-4 one otherwise (``tag_mchk_idx``,
-``tag_mchk_addr``, ``tag_mchk_write``, ``tag_mchk_part``), and the stage-5
-request as it stands, and uses the first when stage 5 was loaded at the last
-edge (``tag_mcmd_fresh``) and the second while stage 5 waits. A fill or
-forward taken into the merge queue in the check cycle refuses the merge, since
-it sets the filled flag at the commit. No other event can
-change the answer in between: an entry that is not filled is never released, an
-allocation takes a free entry, and stage 1 never lets stage 4 hold a set that
-stage 5 holds, and the same holds for the parking slot. The partition of
-both candidates is kept one-hot in registers, and four pool flags (at least
-one and at least two free, more than ``MSHR_RSV`` and more than ``MSHR_RSV``
-plus one free) are registered from the next free count, which already counts
-the allocations and the release of the check cycle, so they equal the tests
-on ``free_cnt_q`` in the commit cycle. The commit cycle then only selects the
-partition's rooms from ``qos_mshr_room`` and ``qos_pf_room`` with the one-hot
-register and combines them with the flags and the other pipe's claim. The
-merge-queue room is judged in the commit cycle from the queue count. The free
-count is tested before the partition room, so a demand miss that finds the pool empty waits in stage 5 and takes the
-next released MSHR, even when its partition is also at its quota. ``fl_wbb``
-answers ``NAK_POOL`` for a push with no free entry (or a partial push whose
-per-pipe hold register is busy), ``NAK_PART`` for a write-back room of zero
-(never for a maintenance push), and ``NAK_LINE`` when a TAKE, COPY or DROP
-names an entry that is no longer live for that line, is staged for memory or is
-already forwarding, and when a TAKE or DROP names a held entry.
+=====================  ===============================================================
+Field                  Meaning
+=====================  ===============================================================
+``tag_cand_valid``     A request loads stage 5 at the end of the cycle if stage 5 does
+                       not hold
+``tag_cand_src``       Source (read, write, probe, maintenance)
+``tag_cand_addr``      Line address
+``tag_cand_part``      Partition
+``tag_cand_miss``      No valid way of the set hit (a possible allocation or bypass)
+``tag_cand_mhit``      The stage-2 MSHR lookup hit, with ``tag_cand_midx``
+``tag_cand_bhit``      The stage-2 write-back lookup hit, with ``tag_cand_bidx`` and
+                       ``tag_cand_bfull``
+=====================  ===============================================================
 
-Both owners judge the two pipes consistently. A priority bit alternates every
-cycle. The pipe it names is judged alone, and the other pipe is judged after
-the first pipe's claim on the free count, partition room and merge-queue room.
-A shortage caused only by the other pipe's claim in the same cycle is answered
-``NAK_POOL``, so the request waits one cycle and is then judged on the updated
-rooms. Pipe 0 takes the lowest free index and pipe 1 the highest.
+The *held* candidate is the request in stage 5, whose command fields
+(``tag_mcmd_*``, ``tag_bcmd_*``, ``tag_dop_*``) are registers. ``fl_tag`` also
+drives, from flops and at most a gate or two, the status of each pipe's stage 5
+in the cycle:
+
+==================  ===========================================================
+Signal              Meaning
+==================  ===========================================================
+``tag_s5_commit``   Stage 5 commits. Every command it presents fires.
+``tag_s5_leave``    Stage 5 leaves without committing (refused, dropped, retry)
+``tag_s5_hold``     Stage 5 holds its request for another cycle
+==================  ===========================================================
+
+Exactly one of the three is high while stage 5 is valid. Each owner prepares an
+answer for the next candidate and one for the held candidate and registers the
+held one when ``tag_s5_hold`` is high, the next one when ``tag_cand_valid`` is
+high and stage 5 does not hold, and none otherwise. Both pipes are answered in
+the same cycle by the same logic, so one entry, token or unit of room is never
+promised to two requests.
+
+Answers and promises
+--------------------
+
+An answer either accepts, with the entry it will use, or refuses, with its
+cause. The cause travels with the refusal, and ``fl_tag`` never infers it from
+other state.
+
+=================  ============================================================
+Cause              Meaning
+=================  ============================================================
+``NAK_NONE``       Accepted. The entry is promised.
+``NAK_POOL``       No free entry in the pool (MSHRs, write-back entries), or the
+                   demand reservation for a prefetch, or merge-queue room
+``NAK_PART``       The partition's MSHR_MAX or WB_MAX room is zero
+``NAK_TOKEN``      The partition holds no prefetch token
+``NAK_LINE``       The named MSHR or write-back entry no longer serves the line:
+                   not live for it, filling, targets full, a write behind a
+                   waiting read, staged for memory, forwarding, or held
+=================  ============================================================
+
+``fl_msh`` answers every candidate that missed in the tags. With
+``tag_cand_mhit`` the answer is for a merge into ``tag_cand_midx``, otherwise
+for an allocation, which also covers a probe's prefetch token and the demand
+reservation. ``fl_wbb`` answers with ``tag_cand_bhit`` for a TAKE, COPY or DROP
+of ``tag_cand_bidx``, and for every candidate with the partition's write-back
+room for a push. For a TAKE or COPY, ``fl_wbb`` takes the destination MSHR
+from ``fl_msh``'s registered answer (``msh_ans_idx``), not through ``fl_tag``.
+A read hit needs no answer. Stage 5 uses an answer only for a
+command that the stage-4 decision gave it, so a full-line write miss that
+needs no MSHR is never refused on an MSHR answer.
+
+A promise freezes what it promised until its request commits or leaves:
+
+* A promised MSHR or write-back entry is taken off the free list, and the
+  promise counts against the partition's MSHR or write-back room and, for a
+  probe, against its prefetch tokens. The commit takes the promised entry
+  without a second check.
+* An MSHR with a merge promise outstanding starts no fill and is not freed
+  until the promised request commits or leaves. A fill or forward that arrives
+  for it waits in ``fl_msh``'s input buffer for that cycle.
+* A write-back entry named by a TAKE, COPY or DROP promise is neither offered
+  to memory nor reclaimed until the request commits or leaves.
+* A promise that ends without a commit (``tag_s5_leave``, or a commit whose
+  decision did not use the command) is released. A released allocation raises
+  the same pool and partition free events as a freed entry, so a request
+  refused against the promised entry is woken. A write of MSHR_MAX, WB_MAX or
+  ENTRIES raises the free event of its partition.
+
+While stage 5 holds, the held candidate keeps a promise it already has, and a
+refused answer is made again every cycle on the owner's state after the
+cycle's own events. A freed MSHR therefore goes to a waiting stage 5 before any
+new candidate of either pipe. The owners judge the two pipes with a priority
+bit that alternates every cycle, as before, and a shortage caused only by the
+other pipe's promise in the same cycle is answered ``NAK_POOL``.
+
+Credits
+-------
+
+Two needs are known only late in stage 4, after victim selection: a write-back
+entry for a dirty victim, a write that cannot allocate or a maintenance clean,
+and the bank queue slot of a stage-5 data operation. These are credits held in
+``fl_tag`` and spent by stage 5 only when the decision needs them.
+
+* ``fl_wbb`` keeps one free entry pre-granted to each pipe
+  (``wbb_credit_valid``, ``wbb_credit_idx``). A push spends it, and the buffer
+  grants the next free entry from its flops at the earliest one cycle later.
+  The victim read's destination in ``fl_dat`` is the credited index, which
+  ``fl_dat`` takes from ``fl_wbb`` directly. The partition's write-back room
+  for a push is part of ``fl_wbb``'s registered answer.
+* ``fl_dat`` keeps a queue of ``DOP_SLOTS`` data operations for each pipe and
+  bank. ``fl_tag`` counts the free slots of each from the fires it made and
+  ``dat_dop_credit`` pulses, which ``fl_dat`` raises from a flop when a slot
+  issues into its bank. The stage-4 bank read of a read hit is credited the same
+  way (``DRD_SLOTS`` and ``dat_drd_credit``), and a queue that is empty passes
+  its operation straight into the bank, so the hit latency holds.
+
+A pipe without the credit it needs waits in stage 5 as for a pool.
+
+Stage-5 decision
+----------------
+
+Stage 5 combines the registered answers, the credits, the tag write buffer room
+and the partition-control checks it owns (the stale way mask, retention quota
+and prefetch insertion, the maintenance range of a probe). The outcome of a
+request that cannot commit depends on its source and on the cause:
+
+============================================  ===============  ========  ===============
+Cause                                         Demand           Probe     Maintenance
+============================================  ===============  ========  ===============
+``NAK_POOL``, no credit, no tag write room    Wait in stage 5  See below Wait in stage 5
+``NAK_POOL``, fill-side update waiting        Refused          Dropped   Retry
+``NAK_PART`` or ``NAK_LINE``                  Refused          Dropped   Retry
+``NAK_TOKEN``                                 (none)           Back      (none)
+Refusal decided in stage 4                    Refused          Dropped   Retry
+============================================  ===============  ========  ===============
+
+A probe answered ``NAK_POOL`` by ``fl_msh`` or ``NAK_TOKEN`` goes back to the
+prefetcher. A probe short of any other resource is dropped. ``NAK_PART`` for a
+probe means its partition is at MSHR_MAX, or that its partition's lines wait on
+the quota, and the probe is dropped.
+
+Timing of a commit
+------------------
+
+==========  ==============================================================  ================================
+Cycle       ``fl_tag``                                                      Owner
+==========  ==============================================================  ================================
+c-1         Request R in stage 4 (or parked) is the next candidate          Answers R, registers the answer
+                                                                            and promise at the end of c-1
+c           R in stage 5. Commit, hold or leave from the registered         Takes the fire (commit) or
+            answers and credits. The next candidate is presented.           releases the promise (leave),
+                                                                            and answers the next candidate
+                                                                            or, on hold, R again
+c+1         Answer, events and monitor record of R leave ``fl_tag``         Allocation events to ``fl_qos``
+==========  ==============================================================  ================================
+
+A request that waits in stage 5 for a pool commits one cycle after the
+owner's state first allows it, one cycle later than with a same-cycle answer.
 
 The commit monitor (``tag_mon_*``) reports every request that leaves stage 5,
 one cycle later, with its outcome, the victim, the set and the busy ways that

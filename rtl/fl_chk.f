@@ -11,3 +11,4 @@ chk/fl_mnt_chk.sv
 chk/fl_csr_err_chk.sv
 chk/fl_csr_chk.sv
 chk/fl_apb_chk.sv
+chk/fl_rx_buf_chk.sv

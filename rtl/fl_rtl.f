@@ -7,6 +7,7 @@ lib/fl_ecc_dec.v
 lib/fl_ecc_fix.v
 lib/fl_set_hash.v
 lib/fl_slice_hash.v
+lib/fl_rx_buf.v
 fl_axs_arb.v
 fl_axs_turn_arb.v
 fl_axs_rsplit.v

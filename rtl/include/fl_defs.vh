@@ -35,12 +35,13 @@ localparam [1:0] TGT_NONE = 2'd0;
 localparam [1:0] TGT_READ = 2'd1;
 localparam [1:0] TGT_WRITE = 2'd2;
 
-// owner answers at commit
-localparam integer NAK_W = 2;
-localparam [1:0] NAK_NONE = 2'd0;
-localparam [1:0] NAK_POOL = 2'd1;
-localparam [1:0] NAK_PART = 2'd2;
-localparam [1:0] NAK_LINE = 2'd3;
+// registered owner answers for the next stage-5 request
+localparam integer NAK_W = 3;
+localparam [2:0] NAK_NONE = 3'd0;
+localparam [2:0] NAK_POOL = 3'd1;
+localparam [2:0] NAK_PART = 3'd2;
+localparam [2:0] NAK_LINE = 3'd3;
+localparam [2:0] NAK_TOKEN = 3'd4;
 
 // stage-5 commands to the write-back buffer
 localparam integer BCMD_W = 3;

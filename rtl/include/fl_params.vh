@@ -47,6 +47,10 @@ localparam integer MWRS = (BUILD == FL_FORMAL) ? 2 : 32;
 localparam integer MWR_W = $clog2(MWRS);
 localparam integer STREAMS = (BUILD == FL_FORMAL) ? 2 : 32;
 localparam integer STREAM_W = $clog2(STREAMS);
+// data-bank queue slots of each pipe and bank, counted as credits in the tag pipe
+localparam integer DOP_SLOTS = 2;
+localparam integer DRD_SLOTS = 2;
+localparam integer SLOT_CNT_W = 2;
 localparam integer SPLIT_BURSTS = (BUILD == FL_FORMAL) ? 2 : 8;
 
 // axi
