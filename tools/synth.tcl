@@ -5,7 +5,8 @@
 #   ports of the text, optional), FL_BOXES (modules read as black boxes, optional),
 #   FL_STAGES (folder for the inner stages that guide an equivalence check, optional),
 #   FL_MEMORY_LIMIT (bits, optional; only for a trial, as arrays over 4,096 bits belong behind the
-#   RAM wrappers)
+#   RAM wrappers), FL_FEEDTHROUGH (1 lists every path from an input port to an output port,
+#   optional)
 
 proc env_or {name default} {
   if {[info exists ::env($name)] && $::env($name) ne ""} {
@@ -103,6 +104,25 @@ section results
 report_results
 section estimate
 report_estimate -path_count 4
+
+# every input bus to every output it reaches without a register, one line for each output bit
+# and bus; the report reader checks them against the exception pairs of the constraints
+if {[env_or FL_FEEDTHROUGH 0]} {
+  section feedthrough
+  set buses [dict create]
+  foreach port [all_inputs] {
+    set name [get_full_name $port]
+    if {$name ne "clk"} {
+      dict lappend buses [regsub {\[[0-9]+\]$} $name ""] $port
+    }
+  }
+  set outputs [all_outputs]
+  if {[llength $outputs] > 0} {
+    dict for {bus ports} $buses {
+      report_checks -from $ports -to $outputs -format end -path_count 100000 -as_given
+    }
+  }
+}
 
 section memories
 report_memories

@@ -16,6 +16,7 @@ ESTIMATE_NOTE = re.compile(
     r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); the clock of ([\d.]+) ps is "
     r"(?:met with ([\d.]+) ps to spare|missed by ([\d.]+) ps)")
 PROGRESS_NOTE = re.compile(r"^Note: \[BASE-010\] ")
+FEED_LINE = re.compile(r"^Endpoint (\S+), slack ([-\d.]+), from (\S+)$")
 PATH_LINE = re.compile(
     r"^Path from (\S+) to (\S+?)( over borders.*)?: starts at ([-\d.]+), arrives at ([-\d.]+), "
     r"is needed at ([-\d.]+), slack ([-\d.]+)$")
@@ -40,6 +41,7 @@ KNOWN_LINES = {
         r"^Operators that were built whole",
         r"^\s+[\d.]+\s+[-\d.]+\s+[-\d.]+\s+\d+ bits, ",
     ],
+    "feedthrough": [r"^no path is found$"],
     "memories": [r"^\S+ \S+: \d+ x \d+ = \d+ bits, \d+ read and \d+ write ports$",
                  r"^no memories"],
     "cells": [
@@ -185,6 +187,60 @@ def latest_path(path, lines):
     raise ReportError(f"{path}: no latest path (FLOW-046)")
 
 
+def bus_name(name):
+    return re.sub(r"\[\d+\]$", "", name)
+
+
+def allowed_outputs(sdc_path, unit):
+    """Outputs of a unit that an exception pair or a block time of the constraints lets follow an input."""
+    try:
+        with open(sdc_path, encoding="utf-8") as handle:
+            text = handle.read()
+    except OSError as error:
+        raise ReportError(f"{sdc_path}: {error}") from error
+    allowed = set()
+    for name in ("boundary_exceptions", "inner_ports"):
+        block = re.search(rf"^set {name} \{{\n(.*?)^\}}", text, re.M | re.S)
+        if not block:
+            raise ReportError(f"{sdc_path}: no list {name}")
+        for line in block.group(1).splitlines():
+            if not line.strip():
+                continue
+            pair = re.fullmatch(r"\s*\{(\w+)\.(\w+) (\w+)\.(\w+) (\d+) (\d+)\}", line)
+            inner = re.fullmatch(r"\s*\{(\w+) (input|output) (\w+) (\d+)\}", line)
+            if pair:
+                if pair.group(1) == unit:
+                    allowed.add(pair.group(2))
+            elif inner:
+                if inner.group(1) == unit and inner.group(2) == "output":
+                    allowed.add(inner.group(3))
+            else:
+                raise ReportError(f"{sdc_path}: unread row of {name}: {line.strip()}")
+    return allowed
+
+
+def feedthrough(path, sections, unit, sdc_path):
+    """Paths from an input port to an output port, and those that no row of the constraints allows."""
+    if "feedthrough" not in sections:
+        raise ReportError(f"{path}: missing report section: feedthrough")
+    check_lines(path, "feedthrough", sections["feedthrough"], [FEED_LINE])
+    pairs = set()
+    for line in sections["feedthrough"]:
+        match = FEED_LINE.match(line)
+        if match:
+            pairs.add((bus_name(match.group(3)), bus_name(match.group(1))))
+    allowed = allowed_outputs(sdc_path, unit)
+    stray = sorted(pair for pair in pairs if pair[1] not in allowed)
+    return sorted(pairs), stray
+
+
+def print_feedthrough(unit, pairs, stray):
+    print(f"{unit}: {len(pairs)} input-to-output port pairs without a register, "
+          f"{len(stray)} of them without an exception pair")
+    for source, sink in stray:
+        print(f"  no pair: {unit} {source} -> {sink}")
+
+
 def print_paths(paths, count):
     print("worst paths by the estimate, slack in ps, module, start and end:")
     for path in paths[:count]:
@@ -198,8 +254,8 @@ def trial_limit(lines):
             print(f"note: a trial, arrays of up to {match.group(1)} bits were built from flops")
 
 
-def read_alone(path):
-    """Figures of one run of a module alone: estimate and its worst listed path."""
+def read_alone(path, sdc_path=None, unit=None):
+    """Figures of one run of a module alone: estimate, its worst listed path, and its feed-throughs."""
     lines, sections = read_log(path)
     trial_limit(lines)
     need_sections(path, sections, ["results", "estimate", "memories", "cells", "end"])
@@ -210,7 +266,8 @@ def read_alone(path):
     latest_path(path, lines)
     if not paths:
         raise ReportError(f"{path}: the estimate shows no path")
-    return estimate, paths
+    feeds = feedthrough(path, sections, unit, sdc_path) if sdc_path else None
+    return estimate, paths, feeds
 
 
 def check_slice(args):
@@ -244,8 +301,8 @@ def check_slice(args):
 
     alone = {}
     for unit in units:
-        alone[unit] = read_alone(f"{args.unit_dir}/{unit}.log")
-    flat_estimate, flat_paths = read_alone(args.flat)
+        alone[unit] = read_alone(f"{args.unit_dir}/{unit}.log", args.sdc, unit)
+    flat_estimate, flat_paths, _ = read_alone(args.flat)
 
     slices = args.slices
     print(f"slice: {slice_total['cells']} cells, area {slice_total['area']:.1f} um2, "
@@ -265,7 +322,7 @@ def check_slice(args):
           "port budgets, the wires between the units and the slice with its units as blocks, the flat slice):")
     rows = []
     for unit in units:
-        unit_estimate, unit_paths = alone[unit]
+        unit_estimate, unit_paths, _ = alone[unit]
         rows.append((unit, unit_estimate["slack"], unit_paths[0]))
     rows.append(("wires", wires["slack"], wires))
     rows.append(("slice", estimate["slack"], None))
@@ -288,9 +345,19 @@ def check_slice(args):
     for path in flat_paths[:6]:
         print(f"  {path['slack']:9.1f}  {path['start']} -> {path['end']}")
 
+    stray_units = []
+    for unit in units:
+        pairs, stray = alone[unit][2]
+        print_feedthrough(unit, pairs, stray)
+        if stray:
+            stray_units.append(unit)
+
     failing = [name for name, slack, _ in rows if slack < 0]
     if top_estimate["slack"] < 0:
         failing.append("top")
+    if stray_units:
+        print(f"synthesis FAILED: outputs that follow an input without an exception pair in: {' '.join(stray_units)}")
+        return 1
     if failing:
         print(f"synthesis FAILED: negative slack by the estimate in: {' '.join(failing)}")
         return 1
@@ -311,10 +378,18 @@ def check_unit(args):
     start, end, borders = latest_path(args.unit, lines)
     print(f"latest path: {start} -> {end}")
     print_paths(paths, 10)
+    status = 0
+    if args.sdc:
+        unit = re.sub(r"\.log$", "", args.unit.split("/")[-1])
+        pairs, stray = feedthrough(args.unit, sections, unit, args.sdc)
+        print_feedthrough(unit, pairs, stray)
+        if stray:
+            print("synthesis FAILED: outputs that follow an input without an exception pair")
+            status = 1
     if estimate["slack"] < 0:
         print("synthesis FAILED: negative slack by the estimate")
-        return 1
-    return 0
+        status = 1
+    return status
 
 
 def main():
@@ -326,12 +401,13 @@ def main():
     parser.add_argument("--unit-dir", help="folder of the logs of each unit alone")
     parser.add_argument("--flat", help="log of the flat slice")
     parser.add_argument("--unit", help="log of a run of one unit")
+    parser.add_argument("--sdc", help="constraints whose exception pairs allow an output to follow an input")
     args = parser.parse_args()
     try:
         if args.unit:
             return check_unit(args)
-        if not (args.slice and args.top and args.unit_dir and args.flat):
-            parser.error("give --slice, --top, --unit-dir and --flat, or --unit")
+        if not (args.slice and args.top and args.unit_dir and args.flat and args.sdc):
+            parser.error("give --slice, --top, --unit-dir, --flat and --sdc, or --unit")
         return check_slice(args)
     except ReportError as error:
         print(f"synthesis report: {error}")
