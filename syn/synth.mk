@@ -29,6 +29,10 @@ SLICE_COUNT_large := 8
 SLICE_COUNT_small := 2
 SLICE_COUNT_formal := 1
 
+# units whose outputs may follow an input only as an exception pair of the constraints allows, and
+# the blocks laid out in place of theirs
+SYNTH_BORDER_UNITS := $(SYNTH_UNITS) fl_dat_bank fl_axs_rob
+
 # $(call synth_run,TOP,KEPT_MODULES,BOXED_MODULES,LOG,STAGES_DIR)
 define synth_run
 	@mkdir -p $(dir $(4))
@@ -37,6 +41,7 @@ define synth_run
 	@FL_TOP=$(1) FL_BUILD=$(BUILD_NUM) FL_FILELIST=$(RTL_LIST) FL_SDC=$(SYNTH_SDC) \
 	  FL_LIBS="$(SYNTH_LIBS)" FL_DONT_USE="$(SYNTH_DONT_USE)" FL_THREADS=$(SYNTH_THREADS) \
 	  FL_KEEP="$(2)" FL_BOXES="$(3)" FL_STAGES="$(5)" FL_MEMORY_LIMIT=$(SYNTH_MEMORY_LIMIT) \
+	  FL_FEEDTHROUGH=$(if $(filter $(1),$(SYNTH_BORDER_UNITS)),1,0) \
 	  FL_OUT=$(basename $(4)).v \
 	  $(synth_cmd) > $(4) 2>&1 || { tail -20 $(4); echo "synthesis of $(1) failed, see $(4)"; exit 1; }
 endef
@@ -69,7 +74,7 @@ synth: $(SYNTH_SLICE_LOG) $(SYNTH_TOP_LOG) $(SYNTH_UNIT_LOGS) $(SYNTH_FLAT_LOG)
 	@$(SYNTH_BORDER_CHECK) > $(SYNTH_DIR)/borders.txt; borders=$$?; \
 	  $(synth_check_cmd) --slice $(SYNTH_SLICE_LOG) --top $(SYNTH_TOP_LOG) \
 	  --slices $(SLICE_COUNT_$(BUILD)) --units "$(SYNTH_UNITS)" --unit-dir $(SYNTH_DIR)/unit \
-	  --flat $(SYNTH_FLAT_LOG) > $(SYNTH_DIR)/summary.txt; status=$$?; \
+	  --flat $(SYNTH_FLAT_LOG) --sdc $(SYNTH_SDC) > $(SYNTH_DIR)/summary.txt; status=$$?; \
 	  cat $(SYNTH_DIR)/borders.txt $(SYNTH_DIR)/summary.txt; \
 	  [ $$borders -eq 0 ] && exit $$status; exit 1
 
@@ -82,7 +87,8 @@ synth-unit:
 	@test -f rtl/$(UNIT).v || { echo "synth-unit: no module file rtl/$(UNIT).v"; exit 1; }
 	@rm -rf $(SYNTH_UNIT_STAGES)
 	$(call synth_run,$(UNIT),,,$(SYNTH_DIR)/unit/$(UNIT).log,$(abspath $(SYNTH_UNIT_STAGES)))
-	@$(synth_check_cmd) --unit $(SYNTH_DIR)/unit/$(UNIT).log > $(SYNTH_DIR)/unit/$(UNIT).txt; \
+	@$(synth_check_cmd) --unit $(SYNTH_DIR)/unit/$(UNIT).log \
+	  $(if $(filter $(UNIT),$(SYNTH_BORDER_UNITS)),--sdc $(SYNTH_SDC)) > $(SYNTH_DIR)/unit/$(UNIT).txt; \
 	  status=$$?; cat $(SYNTH_DIR)/unit/$(UNIT).txt; exit $$status
 
 # the wrappers' macro branch in simulation: the library unit test and a few top-level tests
