@@ -2,22 +2,22 @@ module fl_dat (
     clk,
     rst_n,
     tag_drd_valid,
-    dat_drd_ready,
     tag_drd_bank,
     tag_drd_row,
     tag_drd_rob,
     tag_drd_addr,
+    dat_drd_credit,
     tag_dop_valid,
-    dat_dop_ready,
     tag_dop_bank,
     tag_dop_row,
     tag_dop_rd,
-    tag_dop_wbb,
     tag_dop_wr,
     tag_dop_data,
     tag_dop_strb,
     tag_dop_addr,
     tag_dop_fire,
+    dat_dop_credit,
+    wbb_credit_idx,
     msh_fill_valid,
     dat_fill_ready,
     msh_fill_bank,
@@ -51,26 +51,28 @@ module fl_dat (
   input wire clk;
   input wire rst_n;
 
-  // read hits per pipe, from stage 4
+  // read hits per pipe, fired from stage 4 with a slot credit
   input wire [PIPES-1:0] tag_drd_valid;
-  output wire [PIPES-1:0] dat_drd_ready;
   input wire [PIPES-1:0] tag_drd_bank;
   input wire [PIPES*DROW_W-1:0] tag_drd_row;
   input wire [PIPES*ROB_W-1:0] tag_drd_rob;
   input wire [PIPES*LA_W-1:0] tag_drd_addr;
+  output wire [PIPES*2-1:0] dat_drd_credit;
 
   // operations per pipe, at commit
   input wire [PIPES-1:0] tag_dop_valid;
-  output wire [PIPES-1:0] dat_dop_ready;
   input wire [PIPES-1:0] tag_dop_bank;
   input wire [PIPES*DROW_W-1:0] tag_dop_row;
   input wire [PIPES-1:0] tag_dop_rd;
-  input wire [PIPES*WBB_W-1:0] tag_dop_wbb;
   input wire [PIPES-1:0] tag_dop_wr;
   input wire [PIPES*DATA_W-1:0] tag_dop_data;
   input wire [PIPES*STRB_W-1:0] tag_dop_strb;
   input wire [PIPES*LA_W-1:0] tag_dop_addr;
   input wire [PIPES-1:0] tag_dop_fire;
+  output wire [PIPES*2-1:0] dat_dop_credit;
+
+  // victim read destination, the write-back entry credited to each pipe
+  input wire [PIPES*WBB_W-1:0] wbb_credit_idx;
 
   // fills
   input wire msh_fill_valid;
@@ -112,6 +114,7 @@ module fl_dat (
   localparam integer VIC_CNT_W = 2;
   localparam integer RET_W = ROB_W + DATA_W + 2;
   localparam integer VIC_W = WBB_W + DATA_W + ECC_WORDS;
+  localparam integer FILL_W = 2 + DROW_W + ECC_WORDS + DATA_W;
   localparam [RET_CNT_W-1:0] RET_FULL = RET_DEPTH[RET_CNT_W-1:0];
   localparam [VIC_CNT_W-1:0] VIC_FULL = VIC_DEPTH[VIC_CNT_W-1:0];
 
@@ -120,14 +123,17 @@ module fl_dat (
   integer i;
 
   // per-bank wiring, bank = {select, pipe}
-  wire [BANKS-1:0] bank_fill_ready;
-  wire [BANKS-1:0] bank_dop_ready;
-  wire [BANKS-1:0] bank_drd_ready;
   wire [BANKS-1:0] bank_fill_valid;
-  wire [BANKS-1:0] bank_fill_go;
-  wire [BANKS-1:0] bank_dop_valid;
-  wire [BANKS-1:0] bank_dop_go;
-  wire [BANKS-1:0] bank_drd_go;
+  wire [BANKS-1:0] bank_fill_ready;
+  wire [BANKS-1:0] bank_fill_arrive;
+  wire [BANKS-1:0] bank_dop_arrive;
+  wire [BANKS-1:0] bank_drd_arrive;
+  wire [BANKS-1:0] bank_drd_pend;
+  wire [BANKS-1:0] bank_vic_pend;
+  wire [BANKS-1:0] bank_drd_flight;
+  wire [BANKS-1:0] bank_vic_flight;
+  wire [BANKS-1:0] bank_dop_credit;
+  wire [BANKS-1:0] bank_drd_credit;
   wire [BANKS-1:0] bank_ret_valid;
   wire [BANKS*ROB_W-1:0] bank_ret_rob;
   wire [BANKS*DATA_W-1:0] bank_ret_data;
@@ -141,53 +147,87 @@ module fl_dat (
   wire [BANKS*LA_W-1:0] bank_err_info;
   wire [BANKS*WAY_W-1:0] bank_err_way;
 
-  // credits for the return and victim queues count reads in flight as well as entries held
+  // fill buffer
+  wire fill_head_valid;
+  wire [FILL_W-1:0] fill_head;
+  wire [1:0] fill_head_bank = fill_head[FILL_W-1-:2];
+  wire [DROW_W-1:0] fill_head_row = fill_head[ECC_WORDS+DATA_W+:DROW_W];
+  wire [ECC_WORDS-1:0] fill_head_poison = fill_head[DATA_W+:ECC_WORDS];
+  wire [DATA_W-1:0] fill_head_data = fill_head[DATA_W-1:0];
+  wire fill_take = msh_fill_valid & dat_fill_ready;
+
+  fl_rx_buf #(
+      .WIDTH(FILL_W)
+  ) u_fill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(msh_fill_valid),
+      .in_ready(dat_fill_ready),
+      .in_data({msh_fill_bank, msh_fill_row, msh_fill_poison, msh_fill_data}),
+      .out_valid(fill_head_valid),
+      .out_ready(|(bank_fill_valid & bank_fill_ready)),
+      .out_data(fill_head)
+  );
+
+  // Room in the return and victim queues counts entries held and reads past the array cycle.
+  // A read in its array cycle is counted through the banks' flight flags, so the room seen by a
+  // bank covers every earlier read of the pipe.
   reg [RET_CNT_W-1:0] ret_credit_q[0:PIPES-1];
   reg [VIC_CNT_W-1:0] vic_credit_q[0:PIPES-1];
-  wire [PIPES-1:0] ret_pop;
-  wire [PIPES-1:0] vic_pop;
-  wire [PIPES-1:0] drd_go;
-  wire [PIPES-1:0] dop_go;
-
-  assign dat_fill_ready = bank_fill_ready[msh_fill_bank];
+  reg turn_q;
+  wire [PIPES-1:0] ret_room;
+  wire [PIPES-1:0] vic_room;
+  wire [PIPES-1:0] ret_leave;
+  wire [PIPES-1:0] vic_leave;
 
   generate
     for (p = 0; p < PIPES; p = p + 1) begin : g_pipe
-      wire drd_bank_ready = tag_drd_bank[p] ? bank_drd_ready[p+2] : bank_drd_ready[p];
-      wire dop_bank_ready = tag_dop_bank[p] ? bank_dop_ready[p+2] : bank_dop_ready[p];
+      wire ret_enter = bank_drd_flight[p] | bank_drd_flight[p+2];
+      wire vic_enter = bank_vic_flight[p] | bank_vic_flight[p+2];
 
-      assign dat_drd_ready[p] = drd_bank_ready & (ret_credit_q[p] != RET_FULL);
-      assign dat_dop_ready[p] = dop_bank_ready & (vic_credit_q[p] != VIC_FULL);
-      assign drd_go[p] = tag_drd_valid[p] & dat_drd_ready[p];
-      assign dop_go[p] = tag_dop_valid[p] & tag_dop_fire[p] & dat_dop_ready[p];
+      assign ret_room[p] = (ret_credit_q[p] + {{(RET_CNT_W - 1) {1'b0}}, ret_enter}) != RET_FULL;
+      assign vic_room[p] = (vic_credit_q[p] + {{(VIC_CNT_W - 1) {1'b0}}, vic_enter}) != VIC_FULL;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ret_credit_q[p] <= {RET_CNT_W{1'b0}};
           vic_credit_q[p] <= {VIC_CNT_W{1'b0}};
         end else begin
-          if (drd_go[p] & ~ret_pop[p]) ret_credit_q[p] <= ret_credit_q[p] + 1'b1;
-          else if (~drd_go[p] & ret_pop[p]) ret_credit_q[p] <= ret_credit_q[p] - 1'b1;
+          if (ret_enter & ~ret_leave[p]) ret_credit_q[p] <= ret_credit_q[p] + 1'b1;
+          else if (~ret_enter & ret_leave[p]) ret_credit_q[p] <= ret_credit_q[p] - 1'b1;
 
-          if (dop_go[p] & tag_dop_rd[p] & ~vic_pop[p]) vic_credit_q[p] <= vic_credit_q[p] + 1'b1;
-          else if (~(dop_go[p] & tag_dop_rd[p]) & vic_pop[p])
-            vic_credit_q[p] <= vic_credit_q[p] - 1'b1;
+          if (vic_enter & ~vic_leave[p]) vic_credit_q[p] <= vic_credit_q[p] + 1'b1;
+          else if (~vic_enter & vic_leave[p]) vic_credit_q[p] <= vic_credit_q[p] - 1'b1;
         end
       end
     end
   endgenerate
+
+  // the two banks of a pipe alternate in the cycles in which both want the same queue
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) turn_q <= 1'b0;
+    else turn_q <= ~turn_q;
+  end
 
   // banks
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       localparam integer PIPE = b % PIPES;
       localparam integer SELECT = b / PIPES;
+      localparam integer PEER = (b + PIPES) % BANKS;
 
-      assign bank_fill_valid[b] = msh_fill_valid & (msh_fill_bank == b);
-      assign bank_fill_go[b] = bank_fill_valid[b] & dat_fill_ready;
-      assign bank_dop_valid[b] = tag_dop_valid[PIPE] & (tag_dop_bank[PIPE] == (SELECT != 0));
-      assign bank_dop_go[b] = dop_go[PIPE] & (tag_dop_bank[PIPE] == (SELECT != 0));
-      assign bank_drd_go[b] = drd_go[PIPE] & (tag_drd_bank[PIPE] == (SELECT != 0));
+      wire dop_here = tag_dop_bank[PIPE] == (SELECT != 0);
+      wire drd_here = tag_drd_bank[PIPE] == (SELECT != 0);
+      wire peer_drd_want = bank_drd_pend[PEER] | (tag_drd_valid[PIPE] & ~drd_here);
+      wire peer_vic_want = bank_vic_pend[PEER] |
+          (tag_dop_valid[PIPE] & tag_dop_fire[PIPE] & tag_dop_rd[PIPE] & ~dop_here);
+
+      assign bank_fill_valid[b] = fill_head_valid & (fill_head_bank == b);
+      assign bank_fill_arrive[b] = fill_take & (msh_fill_bank == b);
+      assign bank_dop_arrive[b] = tag_dop_valid[PIPE] & tag_dop_fire[PIPE] & dop_here;
+      assign bank_drd_arrive[b] = tag_drd_valid[PIPE] & drd_here;
+      assign dat_dop_credit[PIPE*2+SELECT] = bank_dop_credit[b];
+      assign dat_drd_credit[PIPE*2+SELECT] = bank_drd_credit[b];
 
       fl_dat_bank #(
           .BUILD(BUILD)
@@ -195,26 +235,34 @@ module fl_dat (
           .clk(clk),
           .rst_n(rst_n),
           .fill_valid(bank_fill_valid[b]),
-          .fill_go(bank_fill_go[b]),
           .fill_ready(bank_fill_ready[b]),
-          .fill_row(msh_fill_row),
-          .fill_data(msh_fill_data),
-          .fill_poison(msh_fill_poison),
-          .dop_valid(bank_dop_valid[b]),
-          .dop_go(bank_dop_go[b]),
-          .dop_ready(bank_dop_ready[b]),
+          .fill_arrive(bank_fill_arrive[b]),
+          .fill_row(fill_head_row),
+          .fill_data(fill_head_data),
+          .fill_poison(fill_head_poison),
+          .dop_arrive(bank_dop_arrive[b]),
           .dop_row(tag_dop_row[PIPE*DROW_W+:DROW_W]),
           .dop_rd(tag_dop_rd[PIPE]),
-          .dop_wbb(tag_dop_wbb[PIPE*WBB_W+:WBB_W]),
+          .dop_wbb(wbb_credit_idx[PIPE*WBB_W+:WBB_W]),
           .dop_wr(tag_dop_wr[PIPE]),
           .dop_data(tag_dop_data[PIPE*DATA_W+:DATA_W]),
           .dop_strb(tag_dop_strb[PIPE*STRB_W+:STRB_W]),
           .dop_addr(tag_dop_addr[PIPE*LA_W+:LA_W]),
-          .drd_go(bank_drd_go[b]),
-          .drd_ready(bank_drd_ready[b]),
+          .drd_arrive(bank_drd_arrive[b]),
           .drd_row(tag_drd_row[PIPE*DROW_W+:DROW_W]),
           .drd_rob(tag_drd_rob[PIPE*ROB_W+:ROB_W]),
           .drd_addr(tag_drd_addr[PIPE*LA_W+:LA_W]),
+          .ret_room(ret_room[PIPE]),
+          .vic_room(vic_room[PIPE]),
+          .turn(turn_q == (SELECT != 0)),
+          .peer_drd_want(peer_drd_want),
+          .peer_vic_want(peer_vic_want),
+          .drd_pend(bank_drd_pend[b]),
+          .vic_pend(bank_vic_pend[b]),
+          .drd_flight(bank_drd_flight[b]),
+          .vic_flight(bank_vic_flight[b]),
+          .dop_credit(bank_dop_credit[b]),
+          .drd_credit(bank_drd_credit[b]),
           .ret_valid(bank_ret_valid[b]),
           .ret_rob(bank_ret_rob[b*ROB_W+:ROB_W]),
           .ret_data(bank_ret_data[b*DATA_W+:DATA_W]),
@@ -231,17 +279,41 @@ module fl_dat (
     end
   endgenerate
 
-  // return and victim queues, one of each per pipe
+  // return and victim queues, one of each per pipe, and the output registers
+  // A result goes straight into the output register when its queue is empty and the register is
+  // free, so the queue adds no cycle to a hit.
   wire [PIPES*RET_W-1:0] ret_head;
   wire [PIPES*RET_CNT_W-1:0] ret_count;
   wire [PIPES*VIC_W-1:0] vic_head;
   wire [PIPES*VIC_CNT_W-1:0] vic_count;
-  wire [PIPES-1:0] ret_ready_next;
-  wire [PIPES-1:0] vic_ready_next;
+  wire [PIPES*RET_W-1:0] ret_next;
+  wire [PIPES*VIC_W-1:0] vic_next;
+  wire [PIPES-1:0] ret_avail;
+  wire [PIPES-1:0] vic_avail;
+  wire [PIPES-1:0] ret_held;
+  wire [PIPES-1:0] vic_held;
+
+  reg ret_turn_q;
+  reg ret_valid_q;
+  reg [RET_W-1:0] ret_q;
+  reg vic_turn_q;
+  reg vic_valid_q;
+  reg [VIC_W-1:0] vic_q;
+
+  wire ret_free = ~ret_valid_q | axs_dret_ready;
+  wire ret_pick = (ret_avail[0] & ret_avail[1]) ? ret_turn_q : ret_avail[1];
+  wire ret_load = ret_free & (|ret_avail);
+  wire vic_pick = (vic_avail[0] & vic_avail[1]) ? vic_turn_q : vic_avail[1];
+  wire vic_load = |vic_avail;
+
+  assign ret_leave[0] = ret_load & ~ret_pick;
+  assign ret_leave[1] = ret_load & ret_pick;
+  assign vic_leave[0] = vic_load & ~vic_pick;
+  assign vic_leave[1] = vic_load & vic_pick;
 
   generate
     for (p = 0; p < PIPES; p = p + 1) begin : g_queue
-      // at most one bank of a pipe returns per cycle, because a pipe issues one read per cycle
+      // at most one bank of a pipe returns per cycle, because the banks of a pipe take turns
       wire from_high = bank_ret_valid[p+2];
       wire ret_push = bank_ret_valid[p] | bank_ret_valid[p+2];
       wire [RET_W-1:0] ret_entry = from_high ?
@@ -253,6 +325,13 @@ module fl_dat (
           {bank_vic_wbb[(p+2)*WBB_W+:WBB_W], bank_vic_poison[(p+2)*ECC_WORDS+:ECC_WORDS], bank_vic_data[(p+2)*DATA_W+:DATA_W]} :
           {bank_vic_wbb[p*WBB_W+:WBB_W], bank_vic_poison[p*ECC_WORDS+:ECC_WORDS], bank_vic_data[p*DATA_W+:DATA_W]};
 
+      assign ret_held[p] = ret_count[p*RET_CNT_W+:RET_CNT_W] != {RET_CNT_W{1'b0}};
+      assign vic_held[p] = vic_count[p*VIC_CNT_W+:VIC_CNT_W] != {VIC_CNT_W{1'b0}};
+      assign ret_avail[p] = ret_held[p] | ret_push;
+      assign vic_avail[p] = vic_held[p] | vic_push;
+      assign ret_next[p*RET_W+:RET_W] = ret_held[p] ? ret_head[p*RET_W+:RET_W] : ret_entry;
+      assign vic_next[p*VIC_W+:VIC_W] = vic_held[p] ? vic_head[p*VIC_W+:VIC_W] : vic_entry;
+
       fl_dat_fifo #(
           .WIDTH(RET_W),
           .DEPTH(RET_DEPTH),
@@ -260,9 +339,9 @@ module fl_dat (
       ) u_ret (
           .clk(clk),
           .rst_n(rst_n),
-          .push(ret_push),
+          .push(ret_push & (ret_held[p] | ~ret_leave[p])),
           .push_data(ret_entry),
-          .pop(ret_pop[p]),
+          .pop(ret_leave[p] & ret_held[p]),
           .head(ret_head[p*RET_W+:RET_W]),
           .count(ret_count[p*RET_CNT_W+:RET_CNT_W])
       );
@@ -274,100 +353,43 @@ module fl_dat (
       ) u_vic (
           .clk(clk),
           .rst_n(rst_n),
-          .push(vic_push),
+          .push(vic_push & (vic_held[p] | ~vic_leave[p])),
           .push_data(vic_entry),
-          .pop(vic_pop[p]),
+          .pop(vic_leave[p] & vic_held[p]),
           .head(vic_head[p*VIC_W+:VIC_W]),
           .count(vic_count[p*VIC_CNT_W+:VIC_CNT_W])
       );
-
-      // a queue holds an entry next cycle if it gains one or keeps one after the pop
-      assign ret_ready_next[p] = ret_push |
-          (ret_count[p*RET_CNT_W+:RET_CNT_W] > {{(RET_CNT_W - 1) {1'b0}}, ret_pop[p]});
-      assign vic_ready_next[p] = vic_push |
-          (vic_count[p*VIC_CNT_W+:VIC_CNT_W] > {{(VIC_CNT_W - 1) {1'b0}}, vic_pop[p]});
     end
   endgenerate
-
-  // The queue choice of the read return and of the victim data is registered from the queues'
-  // next state, one select flop per group of bits, so that each output bit is one mux behind
-  // its queue head with no buffer tree on the select.
-  localparam integer GROUP_W = 16;
-  localparam integer RET_GROUPS = (RET_W + GROUP_W - 1) / GROUP_W;
-  localparam integer VIC_GROUPS = (VIC_W + GROUP_W - 1) / GROUP_W;
 
   // read return: round robin, held while the slave stalls
-  reg ret_turn_q;
-  reg ret_valid_q;
-  (* dont_touch = "true" *) reg [RET_GROUPS-1:0] ret_sel_q;
-  wire ret_sel = ret_sel_q[0];
-  wire ret_go = ret_valid_q & axs_dret_ready;
-  wire ret_hold_next = ret_valid_q & ~axs_dret_ready;
-  wire ret_turn_next = ret_go ? ~ret_sel : ret_turn_q;
-  wire ret_sel_next = ret_hold_next ? ret_sel :
-      (ret_ready_next[0] & ret_ready_next[1]) ? ret_turn_next : ret_ready_next[1];
-  wire [RET_W-1:0] ret_out;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_turn_q  <= 1'b0;
+      ret_valid_q <= 1'b0;
+      vic_turn_q  <= 1'b0;
+      vic_valid_q <= 1'b0;
+    end else begin
+      if (ret_free) ret_valid_q <= ret_load;
+      if (ret_load) ret_turn_q <= ~ret_pick;
+      vic_valid_q <= vic_load;
+      if (vic_load) vic_turn_q <= ~vic_pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ret_load) ret_q <= ret_pick ? ret_next[RET_W+:RET_W] : ret_next[RET_W-1:0];
+    if (vic_load) vic_q <= vic_pick ? vic_next[VIC_W+:VIC_W] : vic_next[VIC_W-1:0];
+  end
 
   assign dat_rret_valid = ret_valid_q;
-  assign dat_rret_data = ret_out[DATA_W-1:0];
-  assign dat_rret_resp = ret_out[DATA_W+:2];
-  assign dat_rret_rob = ret_out[DATA_W+2+:ROB_W];
-  assign ret_pop[0] = ret_go & ~ret_sel;
-  assign ret_pop[1] = ret_go & ret_sel;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ret_turn_q <= 1'b0;
-      ret_valid_q <= 1'b0;
-      ret_sel_q <= {RET_GROUPS{1'b0}};
-    end else begin
-      ret_turn_q <= ret_turn_next;
-      ret_valid_q <= |ret_ready_next;
-      ret_sel_q <= {RET_GROUPS{ret_sel_next}};
-    end
-  end
-
-  // victim data: no backpressure, one per cycle
-  reg vic_turn_q;
-  reg vic_valid_q;
-  (* dont_touch = "true" *) reg [VIC_GROUPS-1:0] vic_sel_q;
-  wire vic_sel = vic_sel_q[0];
-  wire vic_turn_next = vic_valid_q ? ~vic_sel : vic_turn_q;
-  wire vic_sel_next = (vic_ready_next[0] & vic_ready_next[1]) ? vic_turn_next : vic_ready_next[1];
-  wire [VIC_W-1:0] vic_out;
-
+  assign dat_rret_data = ret_q[DATA_W-1:0];
+  assign dat_rret_resp = ret_q[DATA_W+:2];
+  assign dat_rret_rob = ret_q[DATA_W+2+:ROB_W];
   assign dat_vic_valid = vic_valid_q;
-  assign dat_vic_data = vic_out[DATA_W-1:0];
-  assign dat_vic_poison = vic_out[DATA_W+:ECC_WORDS];
-  assign dat_vic_wbb = vic_out[DATA_W+ECC_WORDS+:WBB_W];
-  assign vic_pop[0] = vic_valid_q & ~vic_sel;
-  assign vic_pop[1] = vic_valid_q & vic_sel;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vic_turn_q <= 1'b0;
-      vic_valid_q <= 1'b0;
-      vic_sel_q <= {VIC_GROUPS{1'b0}};
-    end else begin
-      vic_turn_q <= vic_turn_next;
-      vic_valid_q <= |vic_ready_next;
-      vic_sel_q <= {VIC_GROUPS{vic_sel_next}};
-    end
-  end
-
-  genvar g;
-  generate
-    for (g = 0; g < RET_GROUPS; g = g + 1) begin : g_ret
-      localparam integer LO = g * GROUP_W;
-      localparam integer N = (RET_W - LO < GROUP_W) ? RET_W - LO : GROUP_W;
-      assign ret_out[LO+:N] = ret_sel_q[g] ? ret_head[RET_W+LO+:N] : ret_head[LO+:N];
-    end
-    for (g = 0; g < VIC_GROUPS; g = g + 1) begin : g_vic
-      localparam integer LO = g * GROUP_W;
-      localparam integer N = (VIC_W - LO < GROUP_W) ? VIC_W - LO : GROUP_W;
-      assign vic_out[LO+:N] = vic_sel_q[g] ? vic_head[VIC_W+LO+:N] : vic_head[LO+:N];
-    end
-  endgenerate
+  assign dat_vic_data = vic_q[DATA_W-1:0];
+  assign dat_vic_poison = vic_q[DATA_W+:ECC_WORDS];
+  assign dat_vic_wbb = vic_q[DATA_W+ECC_WORDS+:WBB_W];
 
   // error log: one pending event per bank, taken round robin. A bank that reports again while its
   // event waits adds to that event's counts, so every event is counted and the first one is kept.
@@ -415,9 +437,11 @@ module fl_dat (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_pend_q  <= {BANKS{1'b0}};
-      err_turn_q  <= 2'd0;
+      err_pend_q <= {BANKS{1'b0}};
+      err_turn_q <= 2'd0;
       err_valid_q <= 1'b0;
+      err_ce_q <= {ERRN_W{1'b0}};
+      err_ue_q <= {ERRN_W{1'b0}};
       for (i = 0; i < BANKS; i = i + 1) begin
         err_pend_ce_q[i] <= {ERRN_W{1'b0}};
         err_pend_ue_q[i] <= {ERRN_W{1'b0}};
@@ -436,6 +460,8 @@ module fl_dat (
         end
       end
       err_valid_q <= err_take;
+      err_ce_q <= err_take ? err_pend_ce_q[err_pick] : {ERRN_W{1'b0}};
+      err_ue_q <= err_take ? err_pend_ue_q[err_pick] : {ERRN_W{1'b0}};
       if (err_take) err_turn_q <= err_pick + 1'b1;
     end
   end
@@ -452,8 +478,6 @@ module fl_dat (
       err_code_q <= err_pend_code_q[err_pick];
       err_info_q <= err_pend_info_q[err_pick];
       err_way_q  <= err_pend_way_q[err_pick];
-      err_ce_q   <= err_pend_ce_q[err_pick];
-      err_ue_q   <= err_pend_ue_q[err_pick];
     end
   end
 
@@ -461,7 +485,7 @@ module fl_dat (
   assign dat_err_code   = err_code_q;
   assign dat_err_info   = err_info_q;
   assign dat_err_way    = err_way_q;
-  assign dat_err_ce_cnt = err_valid_q ? err_ce_q : {ERRN_W{1'b0}};
-  assign dat_err_ue_cnt = err_valid_q ? err_ue_q : {ERRN_W{1'b0}};
+  assign dat_err_ce_cnt = err_ce_q;
+  assign dat_err_ue_cnt = err_ue_q;
 
 endmodule

@@ -2,14 +2,12 @@ module fl_dat_bank (
     clk,
     rst_n,
     fill_valid,
-    fill_go,
     fill_ready,
+    fill_arrive,
     fill_row,
     fill_data,
     fill_poison,
-    dop_valid,
-    dop_go,
-    dop_ready,
+    dop_arrive,
     dop_row,
     dop_rd,
     dop_wbb,
@@ -17,11 +15,21 @@ module fl_dat_bank (
     dop_data,
     dop_strb,
     dop_addr,
-    drd_go,
-    drd_ready,
+    drd_arrive,
     drd_row,
     drd_rob,
     drd_addr,
+    ret_room,
+    vic_room,
+    turn,
+    peer_drd_want,
+    peer_vic_want,
+    drd_pend,
+    vic_pend,
+    drd_flight,
+    vic_flight,
+    dop_credit,
+    drd_credit,
     ret_valid,
     ret_rob,
     ret_data,
@@ -46,22 +54,27 @@ module fl_dat_bank (
   localparam integer RCW_DEPTH = 3;
   localparam integer RCW_CNT_W = 2;
   localparam [RCW_CNT_W-1:0] RCW_FULL = RCW_DEPTH[RCW_CNT_W-1:0];
+  localparam integer DOP_PTR_W = (DOP_SLOTS > 1) ? $clog2(DOP_SLOTS) : 1;
+  localparam integer DRD_PTR_W = (DRD_SLOTS > 1) ? $clog2(DRD_SLOTS) : 1;
+  localparam integer DOP_LAST_INDEX = DOP_SLOTS - 1;
+  localparam integer DRD_LAST_INDEX = DRD_SLOTS - 1;
+  localparam [DOP_PTR_W-1:0] DOP_LAST = DOP_LAST_INDEX[DOP_PTR_W-1:0];
+  localparam [DRD_PTR_W-1:0] DRD_LAST = DRD_LAST_INDEX[DRD_PTR_W-1:0];
+  localparam integer FILLS_W = 2;
 
   input wire clk;
   input wire rst_n;
 
-  // fill writes
+  // fill at the head of the fill buffer, and fills taken into the buffer for this bank
   input wire fill_valid;
-  input wire fill_go;
   output wire fill_ready;
+  input wire fill_arrive;
   input wire [DROW_W-1:0] fill_row;
   input wire [DATA_W-1:0] fill_data;
   input wire [ECC_WORDS-1:0] fill_poison;
 
-  // stage-5 operations
-  input wire dop_valid;
-  input wire dop_go;
-  output wire dop_ready;
+  // stage-5 operation fired to this bank
+  input wire dop_arrive;
   input wire [DROW_W-1:0] dop_row;
   input wire dop_rd;
   input wire [WBB_W-1:0] dop_wbb;
@@ -70,12 +83,26 @@ module fl_dat_bank (
   input wire [STRB_W-1:0] dop_strb;
   input wire [LA_W-1:0] dop_addr;
 
-  // stage-4 read hits
-  input wire drd_go;
-  output wire drd_ready;
+  // stage-4 read hit fired to this bank
+  input wire drd_arrive;
   input wire [DROW_W-1:0] drd_row;
   input wire [ROB_W-1:0] drd_rob;
   input wire [LA_W-1:0] drd_addr;
+
+  // return and victim room of the pipe, shared with the other bank of the pipe
+  input wire ret_room;
+  input wire vic_room;
+  input wire turn;
+  input wire peer_drd_want;
+  input wire peer_vic_want;
+  output wire drd_pend;
+  output wire vic_pend;
+  output wire drd_flight;
+  output wire vic_flight;
+
+  // slot credits to the tag pipe
+  output wire dop_credit;
+  output wire drd_credit;
 
   // results, two cycles after the array read
   output wire ret_valid;
@@ -103,6 +130,36 @@ module fl_dat_bank (
   reg [DROW_W-1:0] rcw_row_q[0:RCW_DEPTH-1];
   reg [RCW_CNT_W-1:0] rcw_cnt_q;
 
+  // operation queue
+  reg [DOP_SLOTS-1:0] dop_slot_valid_q;
+  reg [DROW_W-1:0] dop_slot_row_q[0:DOP_SLOTS-1];
+  reg [DOP_SLOTS-1:0] dop_slot_rd_q;
+  reg [DOP_SLOTS-1:0] dop_slot_wr_q;
+  reg [WBB_W-1:0] dop_slot_wbb_q[0:DOP_SLOTS-1];
+  reg [DATA_W-1:0] dop_slot_data_q[0:DOP_SLOTS-1];
+  reg [STRB_W-1:0] dop_slot_strb_q[0:DOP_SLOTS-1];
+  reg [LA_W-1:0] dop_slot_addr_q[0:DOP_SLOTS-1];
+  reg [FILLS_W-1:0] dop_slot_fills_q[0:DOP_SLOTS-1];
+  reg [DRD_SLOTS-1:0] dop_slot_wait_q[0:DOP_SLOTS-1];
+  reg [DOP_PTR_W-1:0] dop_head_q;
+  reg [DOP_PTR_W-1:0] dop_tail_q;
+
+  // read queue
+  reg [DRD_SLOTS-1:0] drd_slot_valid_q;
+  reg [DROW_W-1:0] drd_slot_row_q[0:DRD_SLOTS-1];
+  reg [ROB_W-1:0] drd_slot_rob_q[0:DRD_SLOTS-1];
+  reg [LA_W-1:0] drd_slot_addr_q[0:DRD_SLOTS-1];
+  reg [FILLS_W-1:0] drd_slot_fills_q[0:DRD_SLOTS-1];
+  reg [DOP_SLOTS-1:0] drd_slot_wait_q[0:DRD_SLOTS-1];
+  reg [DRD_PTR_W-1:0] drd_head_q;
+  reg [DRD_PTR_W-1:0] drd_tail_q;
+
+  reg [FILLS_W-1:0] fill_count_q;
+  reg dop_credit_q;
+  reg vic_pend_q;
+  reg drd_pend_q;
+  reg drd_credit_q;
+
   // read pipeline: s1 is the array cycle, s2 the check cycle
   reg s1_valid_q;
   reg s1_drd_q;
@@ -127,17 +184,79 @@ module fl_dat_bank (
   reg [DATA_W-1:0] s2_raw_q;
   reg [ECC_WORDS*CHECK_W-1:0] s2_syndrome_q;
 
+  // candidates: the queue head, or the arriving operation when the queue is empty
+  wire dop_queued = |dop_slot_valid_q;
+  wire drd_queued = |drd_slot_valid_q;
+  wire dop_valid = dop_queued | dop_arrive;
+  wire drd_valid = drd_queued | drd_arrive;
+  wire [DROW_W-1:0] dop_head_row = dop_slot_row_q[dop_head_q];
+  wire [DROW_W-1:0] drd_head_row = drd_slot_row_q[drd_head_q];
+
+  wire [DROW_W-1:0] op_row = dop_queued ? dop_head_row : dop_row;
+  wire op_rd = dop_queued ? dop_slot_rd_q[dop_head_q] : dop_rd;
+  wire op_wr = dop_queued ? dop_slot_wr_q[dop_head_q] : dop_wr;
+  wire [WBB_W-1:0] op_wbb = dop_queued ? dop_slot_wbb_q[dop_head_q] : dop_wbb;
+  wire [DATA_W-1:0] op_data = dop_queued ? dop_slot_data_q[dop_head_q] : dop_data;
+  wire [STRB_W-1:0] op_strb = dop_queued ? dop_slot_strb_q[dop_head_q] : dop_strb;
+  wire [LA_W-1:0] op_addr = dop_queued ? dop_slot_addr_q[dop_head_q] : dop_addr;
+  wire [DROW_W-1:0] rd_row = drd_queued ? drd_head_row : drd_row;
+  wire [ROB_W-1:0] rd_rob = drd_queued ? drd_slot_rob_q[drd_head_q] : drd_rob;
+  wire [LA_W-1:0] rd_addr = drd_queued ? drd_slot_addr_q[drd_head_q] : drd_addr;
+
+  // ordering within the bank
+  // An entry waits for the fills that reached the fill buffer before it and for the older entries
+  // of the other queue on its row, and a fill waits for the older entries on its row. Age is
+  // arrival at the unit, with a fill ahead of a pipe operation and a stage-5 operation ahead of a
+  // stage-4 read of the same cycle. The arriving operation is held back by its row match alone.
+  reg [DRD_SLOTS-1:0] dop_new_match;
+  reg [DOP_SLOTS-1:0] drd_new_match;
+  reg fill_block;
+
+  always @(*) begin
+    fill_block = 1'b0;
+    for (i = 0; i < DRD_SLOTS; i = i + 1) begin
+      dop_new_match[i] = drd_slot_valid_q[i] & (drd_slot_row_q[i] == dop_row);
+      if (drd_slot_valid_q[i] && (drd_slot_fills_q[i] == {FILLS_W{1'b0}}) &&
+          (drd_slot_row_q[i] == fill_row))
+        fill_block = 1'b1;
+    end
+    for (i = 0; i < DOP_SLOTS; i = i + 1) begin
+      drd_new_match[i] = dop_slot_valid_q[i] & (dop_slot_row_q[i] == drd_row);
+      if (dop_slot_valid_q[i] && (dop_slot_fills_q[i] == {FILLS_W{1'b0}}) &&
+          (dop_slot_row_q[i] == fill_row))
+        fill_block = 1'b1;
+    end
+  end
+
+  wire fills_clear = (fill_count_q == {FILLS_W{1'b0}}) & ~fill_arrive;
+  wire dop_clear = dop_queued ?
+      (dop_slot_fills_q[dop_head_q] == {FILLS_W{1'b0}}) & ~|dop_slot_wait_q[dop_head_q] :
+      fills_clear & ~|dop_new_match;
+  wire drd_clear = drd_queued ?
+      (drd_slot_fills_q[drd_head_q] == {FILLS_W{1'b0}}) & ~|drd_slot_wait_q[drd_head_q] :
+      fills_clear & ~|drd_new_match & ~(dop_arrive & (dop_row == drd_row));
+
   // arbitration: write-back, locked read-correct-write, fill, stage 5, stage 4
+  // A victim read and a read hit also need room in the pipe's victim or return queue, and take
+  // turns with the other bank of the pipe, because each queue takes one entry per cycle.
   wire bank_open = ~lock_q & ~wb_valid_q & (rcw_cnt_q == {RCW_CNT_W{1'b0}});
   wire rcw_issue = ~lock_q & ~wb_valid_q & (rcw_cnt_q != {RCW_CNT_W{1'b0}});
-  wire dop_full = &dop_strb;
-  wire dop_partial = dop_wr & ~dop_full;
-  wire dop_read = dop_rd | dop_partial;
-  wire dop_write = dop_wr & dop_full & ~dop_rd;
+  wire dop_full = &op_strb;
+  wire dop_partial = op_wr & ~dop_full;
+  wire dop_read = op_rd | dop_partial;
+  wire dop_write = op_wr & dop_full & ~op_rd;
 
-  assign fill_ready = bank_open;
-  assign dop_ready  = bank_open & ~fill_valid;
-  assign drd_ready  = bank_open & ~fill_valid & ~dop_valid;
+  assign fill_ready = bank_open & ~fill_block;
+  wire fill_go = fill_valid & fill_ready;
+  wire vic_slot = vic_room & (turn | ~peer_vic_want);
+  wire ret_slot = ret_room & (turn | ~peer_drd_want);
+  wire dop_go = dop_valid & dop_clear & bank_open & ~fill_go & (~op_rd | vic_slot);
+  wire drd_go = drd_valid & drd_clear & bank_open & ~fill_go & ~dop_go & ret_slot;
+
+  assign drd_pend   = drd_pend_q;
+  assign vic_pend   = vic_pend_q;
+  assign dop_credit = dop_credit_q;
+  assign drd_credit = drd_credit_q;
 
   wire ram_we = wb_valid_q | fill_go | (dop_go & dop_write);
   wire ram_rd = rcw_issue | (dop_go & dop_read) | drd_go;
@@ -148,13 +267,135 @@ module fl_dat_bank (
     if (wb_valid_q) ram_addr = wb_row_q;
     else if (rcw_issue) ram_addr = rcw_row_q[0];
     else if (fill_go) ram_addr = fill_row;
-    else if (dop_go) ram_addr = dop_row;
-    else ram_addr = drd_row;
+    else if (dop_go) ram_addr = op_row;
+    else ram_addr = rd_row;
+  end
+
+  // queues
+  wire dop_pop = dop_go & dop_queued;
+  wire dop_push = dop_arrive & (dop_queued | ~dop_go);
+  wire drd_pop = drd_go & drd_queued;
+  wire drd_push = drd_arrive & (drd_queued | ~drd_go);
+  wire [FILLS_W-1:0] fill_count_next = fill_count_q + {{(FILLS_W - 1) {1'b0}}, fill_arrive} -
+      {{(FILLS_W - 1) {1'b0}}, fill_go};
+  wire [DOP_PTR_W-1:0] dop_head_next = (dop_head_q == DOP_LAST) ? {DOP_PTR_W{1'b0}} : dop_head_q + 1'b1;
+  wire [DOP_PTR_W-1:0] dop_tail_next = (dop_tail_q == DOP_LAST) ? {DOP_PTR_W{1'b0}} : dop_tail_q + 1'b1;
+  wire [DRD_PTR_W-1:0] drd_head_next = (drd_head_q == DRD_LAST) ? {DRD_PTR_W{1'b0}} : drd_head_q + 1'b1;
+  wire [DRD_PTR_W-1:0] drd_tail_next = (drd_tail_q == DRD_LAST) ? {DRD_PTR_W{1'b0}} : drd_tail_q + 1'b1;
+
+  reg [DOP_SLOTS-1:0] dop_leave;
+  reg [DRD_SLOTS-1:0] drd_leave;
+  reg [DOP_SLOTS-1:0] drd_new_wait;
+  reg [DRD_SLOTS-1:0] dop_new_wait;
+
+  always @(*) begin
+    for (i = 0; i < DOP_SLOTS; i = i + 1) begin
+      dop_leave[i] = dop_pop & (dop_head_q == i[DOP_PTR_W-1:0]);
+    end
+    for (i = 0; i < DRD_SLOTS; i = i + 1) begin
+      drd_leave[i] = drd_pop & (drd_head_q == i[DRD_PTR_W-1:0]);
+    end
+    dop_new_wait = dop_new_match & ~drd_leave;
+    drd_new_wait = drd_new_match & ~dop_leave;
+    for (i = 0; i < DOP_SLOTS; i = i + 1) begin
+      if (dop_push && (dop_tail_q == i[DOP_PTR_W-1:0]) && (dop_row == drd_row))
+        drd_new_wait[i] = 1'b1;
+    end
+  end
+
+  // what the other bank of the pipe sees of this one, kept in flops
+  wire [DOP_PTR_W-1:0] dop_head_after = dop_pop ? dop_head_next : dop_head_q;
+  wire dop_head_stays = dop_slot_valid_q[dop_head_after] & ~dop_leave[dop_head_after];
+  wire vic_pend_next = dop_head_stays ? dop_slot_rd_q[dop_head_after] :
+      dop_push & dop_rd & (dop_tail_q == dop_head_after);
+  wire drd_pend_next = |(drd_slot_valid_q & ~drd_leave) | drd_push;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vic_pend_q <= 1'b0;
+      drd_pend_q <= 1'b0;
+      dop_slot_valid_q <= {DOP_SLOTS{1'b0}};
+      drd_slot_valid_q <= {DRD_SLOTS{1'b0}};
+      dop_head_q <= {DOP_PTR_W{1'b0}};
+      dop_tail_q <= {DOP_PTR_W{1'b0}};
+      drd_head_q <= {DRD_PTR_W{1'b0}};
+      drd_tail_q <= {DRD_PTR_W{1'b0}};
+      fill_count_q <= {FILLS_W{1'b0}};
+      dop_credit_q <= 1'b0;
+      drd_credit_q <= 1'b0;
+      for (i = 0; i < DOP_SLOTS; i = i + 1) begin
+        dop_slot_fills_q[i] <= {FILLS_W{1'b0}};
+        dop_slot_wait_q[i]  <= {DRD_SLOTS{1'b0}};
+      end
+      for (i = 0; i < DRD_SLOTS; i = i + 1) begin
+        drd_slot_fills_q[i] <= {FILLS_W{1'b0}};
+        drd_slot_wait_q[i]  <= {DOP_SLOTS{1'b0}};
+      end
+    end else begin
+      fill_count_q <= fill_count_next;
+      vic_pend_q   <= vic_pend_next;
+      drd_pend_q   <= drd_pend_next;
+      dop_credit_q <= dop_go;
+      drd_credit_q <= drd_go;
+      if (dop_pop) dop_head_q <= dop_head_next;
+      if (dop_push) dop_tail_q <= dop_tail_next;
+      if (drd_pop) drd_head_q <= drd_head_next;
+      if (drd_push) drd_tail_q <= drd_tail_next;
+
+      for (i = 0; i < DOP_SLOTS; i = i + 1) begin
+        if (dop_push && (dop_tail_q == i[DOP_PTR_W-1:0])) begin
+          dop_slot_valid_q[i] <= 1'b1;
+          dop_slot_fills_q[i] <= fill_count_next;
+          dop_slot_wait_q[i]  <= dop_new_wait;
+        end else begin
+          if (dop_leave[i]) dop_slot_valid_q[i] <= 1'b0;
+          if (fill_go && (dop_slot_fills_q[i] != {FILLS_W{1'b0}}))
+            dop_slot_fills_q[i] <= dop_slot_fills_q[i] - 1'b1;
+          dop_slot_wait_q[i] <= dop_slot_wait_q[i] & ~drd_leave;
+        end
+      end
+
+      for (i = 0; i < DRD_SLOTS; i = i + 1) begin
+        if (drd_push && (drd_tail_q == i[DRD_PTR_W-1:0])) begin
+          drd_slot_valid_q[i] <= 1'b1;
+          drd_slot_fills_q[i] <= fill_count_next;
+          drd_slot_wait_q[i]  <= drd_new_wait;
+        end else begin
+          if (drd_leave[i]) drd_slot_valid_q[i] <= 1'b0;
+          if (fill_go && (drd_slot_fills_q[i] != {FILLS_W{1'b0}}))
+            drd_slot_fills_q[i] <= drd_slot_fills_q[i] - 1'b1;
+          drd_slot_wait_q[i] <= drd_slot_wait_q[i] & ~dop_leave;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < DOP_SLOTS; i = i + 1) begin
+      if (dop_push && (dop_tail_q == i[DOP_PTR_W-1:0])) begin
+        dop_slot_row_q[i]  <= dop_row;
+        dop_slot_rd_q[i]   <= dop_rd;
+        dop_slot_wr_q[i]   <= dop_wr;
+        dop_slot_wbb_q[i]  <= dop_wbb;
+        dop_slot_data_q[i] <= dop_data;
+        dop_slot_strb_q[i] <= dop_strb;
+        dop_slot_addr_q[i] <= dop_addr;
+      end
+    end
+    for (i = 0; i < DRD_SLOTS; i = i + 1) begin
+      if (drd_push && (drd_tail_q == i[DRD_PTR_W-1:0])) begin
+        drd_slot_row_q[i]  <= drd_row;
+        drd_slot_rob_q[i]  <= drd_rob;
+        drd_slot_addr_q[i] <= drd_addr;
+      end
+    end
   end
 
   // encode
-  wire [DATA_W-1:0] enc_data = wb_valid_q ? wb_data_q : fill_go ? fill_data : dop_data;
-  wire [ECC_WORDS-1:0] enc_poison = wb_valid_q ? wb_poison_q : fill_go ? fill_poison : {ECC_WORDS{1'b0}};
+  // The fill has an encoder of its own, so the fill decision, which waits for the row compare,
+  // selects only the finished code words.
+  wire [DATA_W-1:0] enc_data = wb_valid_q ? wb_data_q : op_data;
+  wire [ECC_WORDS-1:0] enc_poison = wb_valid_q ? wb_poison_q : {ECC_WORDS{1'b0}};
   wire [ECC_LINE_W-1:0] ram_wdata;
   wire [ECC_LINE_W-1:0] ram_rdata;
 
@@ -162,6 +403,7 @@ module fl_dat_bank (
   generate
     for (w = 0; w < ECC_WORDS; w = w + 1) begin : g_enc
       wire [CHECK_W-1:0] check;
+      wire [CHECK_W-1:0] fill_check;
       fl_ecc_enc #(
           .DW(WORD_W),
           .CW(CHECK_W)
@@ -170,7 +412,16 @@ module fl_dat_bank (
           .poison(enc_poison[w]),
           .check (check)
       );
-      assign ram_wdata[w*CODE_W+:CODE_W] = {check, enc_data[w*WORD_W+:WORD_W]};
+      fl_ecc_enc #(
+          .DW(WORD_W),
+          .CW(CHECK_W)
+      ) u_fill_enc (
+          .data  (fill_data[w*WORD_W+:WORD_W]),
+          .poison(fill_poison[w]),
+          .check (fill_check)
+      );
+      assign ram_wdata[w*CODE_W+:CODE_W] = fill_go ? {fill_check, fill_data[w*WORD_W+:WORD_W]} :
+          {check, enc_data[w*WORD_W+:WORD_W]};
     end
   endgenerate
 
@@ -260,10 +511,29 @@ module fl_dat_bank (
 
   // the read-correct-write logs nothing because its first read already did, and a victim read
   // that finds poison leaves the event to the write-back buffer (POISON_WB)
-  assign err_valid = s2_valid_q & ~s2_rcw_q & (s2_vic_q ? (s2_any_ce & ~s2_any_ue) : (s2_any_ce | s2_any_ue));
-  assign err_code = s2_any_ue ? ERR_DATA_UE : ERR_DATA_CE;
-  assign err_info = s2_addr_q;
-  assign err_way = s2_row_q[WAY_W-1:0];
+  wire s2_err = s2_valid_q & ~s2_rcw_q & (s2_vic_q ? (s2_any_ce & ~s2_any_ue) : (s2_any_ce | s2_any_ue));
+  reg err_valid_q;
+  reg err_ue_q;
+  reg [LA_W-1:0] err_info_q;
+  reg [WAY_W-1:0] err_way_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) err_valid_q <= 1'b0;
+    else err_valid_q <= s2_err;
+  end
+
+  always @(posedge clk) begin
+    if (s2_valid_q) begin
+      err_ue_q   <= s2_any_ue;
+      err_info_q <= s2_addr_q;
+      err_way_q  <= s2_row_q[WAY_W-1:0];
+    end
+  end
+
+  assign err_valid = err_valid_q;
+  assign err_code  = err_ue_q ? ERR_DATA_UE : ERR_DATA_CE;
+  assign err_info  = err_info_q;
+  assign err_way   = err_way_q;
 
   // lock and write-back
   always @(posedge clk or negedge rst_n) begin
@@ -275,18 +545,20 @@ module fl_dat_bank (
       else if (s2_rmw_done | s2_rcw_done) lock_q <= 1'b0;
 
       if (wb_valid_q) wb_valid_q <= 1'b0;
-      else if ((dop_go & dop_rd & dop_wr & dop_full) | s2_rmw_write | s2_rcw_write)
+      else if ((dop_go & op_rd & op_wr & dop_full) | s2_rmw_write | s2_rcw_write)
         wb_valid_q <= 1'b1;
     end
   end
 
   // every read-correct-write loads the write-back registers, and only one that found an error
   // makes them valid, which keeps the error decision off the enables of the 512 data bits
+  // A write candidate loads them whenever the bank is open, when they hold nothing, so the issue
+  // decision with its row compares stays off those enables as well.
   always @(posedge clk) begin
-    if (dop_go & dop_wr) begin
-      wb_row_q <= dop_row;
-      wb_data_q <= dop_data;
-      wb_strb_q <= dop_strb;
+    if (bank_open & dop_valid & op_wr) begin
+      wb_row_q <= op_row;
+      wb_data_q <= op_data;
+      wb_strb_q <= op_strb;
       wb_poison_q <= {ECC_WORDS{1'b0}};
     end else if (s2_rmw_done) begin
       wb_data_q   <= s2_merged;
@@ -337,11 +609,11 @@ module fl_dat_bank (
       s2_over_q  <= 1'b0;
     end else begin
       s1_valid_q <= ram_rd;
-      s1_drd_q   <= drd_go & ~rcw_issue & ~dop_go & ~fill_go;
-      s1_vic_q   <= dop_go & dop_rd & ~rcw_issue;
-      s1_rmw_q   <= dop_go & dop_partial & ~rcw_issue;
+      s1_drd_q   <= drd_go;
+      s1_vic_q   <= dop_go & op_rd;
+      s1_rmw_q   <= dop_go & dop_partial;
       s1_rcw_q   <= rcw_issue;
-      s1_over_q  <= dop_go & dop_rd & dop_wr & dop_full;
+      s1_over_q  <= dop_go & op_rd & op_wr & dop_full;
       s2_valid_q <= s1_valid_q;
       s2_drd_q   <= s1_drd_q;
       s2_vic_q   <= s1_vic_q;
@@ -351,19 +623,22 @@ module fl_dat_bank (
     end
   end
 
+  assign drd_flight = s1_drd_q;
+  assign vic_flight = s1_vic_q;
+
   always @(posedge clk) begin
     if (ram_rd) begin
       s1_row_q  <= ram_addr;
-      s1_rob_q  <= drd_rob;
-      s1_wbb_q  <= dop_wbb;
-      s1_addr_q <= dop_go ? dop_addr : drd_addr;
+      s1_rob_q  <= rd_rob;
+      s1_wbb_q  <= op_wbb;
+      s1_addr_q <= dop_go ? op_addr : rd_addr;
     end
     if (s1_valid_q) begin
-      s2_row_q  <= s1_row_q;
-      s2_rob_q  <= s1_rob_q;
-      s2_wbb_q  <= s1_wbb_q;
+      s2_row_q <= s1_row_q;
+      s2_rob_q <= s1_rob_q;
+      s2_wbb_q <= s1_wbb_q;
       s2_addr_q <= s1_addr_q;
-      s2_raw_q  <= s1_data;
+      s2_raw_q <= s1_data;
       s2_syndrome_q <= s1_syndrome;
     end
   end

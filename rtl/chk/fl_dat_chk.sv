@@ -3,10 +3,7 @@ module fl_dat_chk #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [1:0] tag_drd_valid,
-    input logic [1:0] dat_drd_ready,
     input logic [1:0] tag_dop_valid,
-    input logic [1:0] dat_dop_ready,
     input logic [1:0] tag_dop_fire,
     input logic msh_fill_valid,
     input logic dat_fill_ready,
@@ -27,6 +24,8 @@ module fl_dat_chk #(
     input logic [3:0] vic_count1,
     input logic [3:0] bank_ret_valid,
     input logic [3:0] bank_vic_valid,
+    input logic [3:0] bank_drd_flight,
+    input logic [3:0] bank_vic_flight,
     input logic dat_err_valid,
     input logic [2:0] dat_err_code,
     input logic [2:0] dat_err_ce_cnt,
@@ -57,10 +56,10 @@ module fl_dat_chk #(
       msh_fill_row
   ));
 
-  // commit fire only with an op the banks can take
+  // a fire always comes with its operation
   for (genvar p = 0; p < 2; p++) begin : g_pipe
-    a_fire_ready :
-    assert property (tag_dop_fire[p] |-> tag_dop_valid[p] && dat_dop_ready[p]);
+    a_fire_valid :
+    assert property (tag_dop_fire[p] |-> tag_dop_valid[p]);
   end
 
   // queue bounds: credit covers reads in flight plus entries held
@@ -73,7 +72,7 @@ module fl_dat_chk #(
   a_vic_credit1 :
   assert property (vic_credit1 <= VIC_DEPTH && vic_count1 <= vic_credit1);
 
-  // one return and one victim per pipe per cycle
+  // one return and one victim per pipe per cycle, from one read of the pipe per array cycle
   a_ret_one_pipe0 :
   assert property (!(bank_ret_valid[0] && bank_ret_valid[2]));
   a_ret_one_pipe1 :
@@ -82,10 +81,10 @@ module fl_dat_chk #(
   assert property (!(bank_vic_valid[0] && bank_vic_valid[2]));
   a_vic_one_pipe1 :
   assert property (!(bank_vic_valid[1] && bank_vic_valid[3]));
-
-  // returns leave only from a non-empty queue
-  a_rret_has_entry :
-  assert property (dat_rret_valid |-> (ret_count0 != 0 || ret_count1 != 0));
+  a_read_one_pipe0 :
+  assert property (!(bank_drd_flight[0] && bank_drd_flight[2]) && !(bank_vic_flight[0] && bank_vic_flight[2]));
+  a_read_one_pipe1 :
+  assert property (!(bank_drd_flight[1] && bank_drd_flight[3]) && !(bank_vic_flight[1] && bank_vic_flight[3]));
 
   // every logged record stands for at least its own event and at most one per bank and cycle waited
   a_err_counts :
@@ -101,8 +100,23 @@ module fl_dat_bank_chk (
     input logic clk,
     input logic rst_n,
     input logic fill_go,
+    input logic fill_arrive,
+    input logic [63:0] fill_row,
     input logic dop_go,
     input logic drd_go,
+    input logic dop_arrive,
+    input logic drd_arrive,
+    input logic [63:0] dop_row,
+    input logic [63:0] drd_row,
+    input logic dop_rd,
+    input logic [63:0] op_row,
+    input logic [63:0] rd_row,
+    input logic op_rd,
+    input logic op_write_any,
+    input logic [3:0] dop_slot_valid_q,
+    input logic [3:0] drd_slot_valid_q,
+    input logic dop_credit,
+    input logic drd_credit,
     input logic rcw_issue,
     input logic wb_valid_q,
     input logic lock_q,
@@ -119,6 +133,9 @@ module fl_dat_bank_chk (
     input logic [63:0] wb_strb_q,
     input logic err_valid
 );
+  localparam int DOP_SLOTS = 2;
+  localparam int DRD_SLOTS = 2;
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -150,6 +167,105 @@ module fl_dat_bank_chk (
   // a scrub that found the row clean writes nothing
   a_scrub_clean :
   assert property (s2_valid_q && s2_rmw_q && wb_strb_q == '0 && !s2_any_ce && !s2_any_ue |=> !wb_valid_q);
+
+  // a fire always finds a free slot, counted before the issues of its own cycle
+  a_dop_slot :
+  assert property (dop_arrive |-> !(&dop_slot_valid_q[DOP_SLOTS-1:0]));
+  a_drd_slot :
+  assert property (drd_arrive |-> !(&drd_slot_valid_q[DRD_SLOTS-1:0]));
+
+  // every credit pulse follows exactly one issue
+  a_dop_credit :
+  assert property (dop_credit == $past(dop_go));
+  a_drd_credit :
+  assert property (drd_credit == $past(drd_go));
+
+  // Shadow model of the arrivals in order, with their cycle, and of the fills taken into the fill
+  // buffer. An issue must be the oldest arrival of its queue, must not pass an older fill, and must
+  // not pass an older entry of its row in the other queue, and a fill must not pass an older entry
+  // of its row. A fill counts as older than a pipe operation of its own cycle, and a stage-5
+  // operation as older than a read of its own cycle.
+  int cycle;
+  int dop_cycle[$];
+  logic [63:0] dop_rows[$];
+  logic dop_vic[$];
+  int drd_cycle[$];
+  logic [63:0] drd_rows[$];
+  int fill_cycle[$];
+  int dop_issue_cycle;
+  int drd_issue_cycle;
+  int fill_issue_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle = 0;
+      dop_cycle.delete();
+      dop_rows.delete();
+      dop_vic.delete();
+      drd_cycle.delete();
+      drd_rows.delete();
+      fill_cycle.delete();
+    end else begin
+      cycle++;
+      if (fill_arrive) fill_cycle.push_back(cycle);
+      if (dop_arrive) begin
+        dop_cycle.push_back(cycle);
+        dop_rows.push_back(dop_row);
+        dop_vic.push_back(dop_rd);
+      end
+      if (drd_arrive) begin
+        drd_cycle.push_back(cycle);
+        drd_rows.push_back(drd_row);
+      end
+
+      if (fill_go) begin
+        a_fill_known : assert (fill_cycle.size() != 0);
+        fill_issue_cycle = fill_cycle.pop_front();
+        foreach (dop_rows[i]) begin
+          a_victim_before_fill :
+          assert (!(dop_vic[i] && dop_rows[i] == fill_row && dop_cycle[i] < fill_issue_cycle));
+          a_dop_before_fill :
+          assert (!(dop_rows[i] == fill_row && dop_cycle[i] < fill_issue_cycle));
+        end
+        foreach (drd_rows[i]) begin
+          a_drd_before_fill :
+          assert (!(drd_rows[i] == fill_row && drd_cycle[i] < fill_issue_cycle));
+        end
+      end
+
+      if (dop_go) begin
+        a_dop_known : assert (dop_rows.size() != 0);
+        a_dop_order : assert (dop_rows[0] == op_row && dop_vic[0] == op_rd);
+        dop_issue_cycle = dop_cycle[0];
+        foreach (fill_cycle[i]) begin
+          a_fill_before_dop : assert (fill_cycle[i] > dop_issue_cycle);
+        end
+        if (op_write_any) begin
+          foreach (drd_rows[i]) begin
+            a_read_before_write :
+            assert (!(drd_rows[i] == op_row && drd_cycle[i] < dop_issue_cycle));
+          end
+        end
+        void'(dop_cycle.pop_front());
+        void'(dop_rows.pop_front());
+        void'(dop_vic.pop_front());
+      end
+
+      if (drd_go) begin
+        a_drd_known : assert (drd_rows.size() != 0);
+        a_drd_order : assert (drd_rows[0] == rd_row);
+        drd_issue_cycle = drd_cycle[0];
+        foreach (fill_cycle[i]) begin
+          a_fill_before_drd : assert (fill_cycle[i] > drd_issue_cycle);
+        end
+        foreach (dop_rows[i]) begin
+          a_dop_before_read : assert (!(dop_rows[i] == rd_row && dop_cycle[i] <= drd_issue_cycle));
+        end
+        void'(drd_cycle.pop_front());
+        void'(drd_rows.pop_front());
+      end
+    end
+  end
 endmodule
 
 bind fl_dat fl_dat_chk #(
@@ -157,10 +273,7 @@ bind fl_dat fl_dat_chk #(
 ) u_fl_dat_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .tag_drd_valid(tag_drd_valid),
-    .dat_drd_ready(dat_drd_ready),
     .tag_dop_valid(tag_dop_valid),
-    .dat_dop_ready(dat_dop_ready),
     .tag_dop_fire(tag_dop_fire),
     .msh_fill_valid(msh_fill_valid),
     .dat_fill_ready(dat_fill_ready),
@@ -181,6 +294,8 @@ bind fl_dat fl_dat_chk #(
     .vic_count1(4'(vic_count[3:2])),
     .bank_ret_valid(bank_ret_valid),
     .bank_vic_valid(bank_vic_valid),
+    .bank_drd_flight(bank_drd_flight),
+    .bank_vic_flight(bank_vic_flight),
     .dat_err_valid(dat_err_valid),
     .dat_err_code(dat_err_code),
     .dat_err_ce_cnt(dat_err_ce_cnt),
@@ -191,8 +306,23 @@ bind fl_dat_bank fl_dat_bank_chk u_fl_dat_bank_chk (
     .clk(clk),
     .rst_n(rst_n),
     .fill_go(fill_go),
+    .fill_arrive(fill_arrive),
+    .fill_row(64'(fill_row)),
     .dop_go(dop_go),
     .drd_go(drd_go),
+    .dop_arrive(dop_arrive),
+    .drd_arrive(drd_arrive),
+    .dop_row(64'(dop_row)),
+    .drd_row(64'(drd_row)),
+    .dop_rd(dop_rd),
+    .op_row(64'(op_row)),
+    .rd_row(64'(rd_row)),
+    .op_rd(op_rd),
+    .op_write_any(op_wr),
+    .dop_slot_valid_q(4'(dop_slot_valid_q)),
+    .drd_slot_valid_q(4'(drd_slot_valid_q)),
+    .dop_credit(dop_credit),
+    .drd_credit(drd_credit),
     .rcw_issue(rcw_issue),
     .wb_valid_q(wb_valid_q),
     .lock_q(lock_q),
@@ -207,5 +337,5 @@ bind fl_dat_bank fl_dat_bank_chk u_fl_dat_bank_chk (
     .s2_any_ce(s2_any_ce),
     .s2_any_ue(s2_any_ue),
     .wb_strb_q(wb_strb_q),
-    .err_valid(err_valid)
+    .err_valid(s2_err)
 );

@@ -19,17 +19,17 @@ module tb_dat;
 
   // dut ports
   logic [PIPES-1:0] tag_drd_valid;
-  logic [PIPES-1:0] dat_drd_ready;
+  logic [PIPES*2-1:0] dat_drd_credit;
   logic [PIPES-1:0] tag_drd_bank;
   logic [PIPES*DROW_W-1:0] tag_drd_row;
   logic [PIPES*ROB_W-1:0] tag_drd_rob;
   logic [PIPES*LA_W-1:0] tag_drd_addr;
   logic [PIPES-1:0] tag_dop_valid;
-  logic [PIPES-1:0] dat_dop_ready;
+  logic [PIPES*2-1:0] dat_dop_credit;
   logic [PIPES-1:0] tag_dop_bank;
   logic [PIPES*DROW_W-1:0] tag_dop_row;
   logic [PIPES-1:0] tag_dop_rd;
-  logic [PIPES*WBB_W-1:0] tag_dop_wbb;
+  logic [PIPES*WBB_W-1:0] wbb_credit_idx;
   logic [PIPES-1:0] tag_dop_wr;
   logic [PIPES*DATA_W-1:0] tag_dop_data;
   logic [PIPES*STRB_W-1:0] tag_dop_strb;
@@ -59,30 +59,28 @@ module tb_dat;
   logic [2:0] dat_err_ue_cnt;
   logic [PIPES-1:0] fire_en;
 
-  assign tag_dop_fire = tag_dop_valid & dat_dop_ready & fire_en;
-
   fl_dat #(
       .BUILD(BUILD)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .tag_drd_valid(tag_drd_valid),
-      .dat_drd_ready(dat_drd_ready),
       .tag_drd_bank(tag_drd_bank),
       .tag_drd_row(tag_drd_row),
       .tag_drd_rob(tag_drd_rob),
       .tag_drd_addr(tag_drd_addr),
+      .dat_drd_credit(dat_drd_credit),
       .tag_dop_valid(tag_dop_valid),
-      .dat_dop_ready(dat_dop_ready),
       .tag_dop_bank(tag_dop_bank),
       .tag_dop_row(tag_dop_row),
       .tag_dop_rd(tag_dop_rd),
-      .tag_dop_wbb(tag_dop_wbb),
       .tag_dop_wr(tag_dop_wr),
       .tag_dop_data(tag_dop_data),
       .tag_dop_strb(tag_dop_strb),
       .tag_dop_addr(tag_dop_addr),
       .tag_dop_fire(tag_dop_fire),
+      .dat_dop_credit(dat_dop_credit),
+      .wbb_credit_idx(wbb_credit_idx),
       .msh_fill_valid(msh_fill_valid),
       .dat_fill_ready(dat_fill_ready),
       .msh_fill_bank(msh_fill_bank),
@@ -119,6 +117,12 @@ module tb_dat;
   logic wbb_busy[WBBS];
   logic [DATA_W-1:0] exp_vic_data[WBBS];
   logic [ECC_WORDS-1:0] exp_vic_ue[WBBS];
+
+  // slot credits as the tag pipe counts them, per pipe and bank select
+  int dop_free[PIPES][2];
+  int drd_free[PIPES][2];
+  int n_pass;
+  int n_pulse;
 
   int cycle;
   int errors;
@@ -179,16 +183,51 @@ module tb_dat;
     endcase
   endfunction
 
+  // nothing in flight, queued or waiting to write the bank
   function automatic logic bank_idle(int b);
     case (b)
       0:
-      return !(dut.g_bank[0].u_bank.lock_q || dut.g_bank[0].u_bank.wb_valid_q || dut.g_bank[0].u_bank.rcw_cnt_q != 0 || dut.g_bank[0].u_bank.s1_valid_q || dut.g_bank[0].u_bank.s2_valid_q);
+      return !(dut.g_bank[0].u_bank.lock_q || dut.g_bank[0].u_bank.wb_valid_q || dut.g_bank[0].u_bank.rcw_cnt_q != 0 || dut.g_bank[0].u_bank.s1_valid_q || dut.g_bank[0].u_bank.s2_valid_q || dut.g_bank[0].u_bank.dop_slot_valid_q != 0 || dut.g_bank[0].u_bank.drd_slot_valid_q != 0 || dut.g_bank[0].u_bank.fill_count_q != 0 || dut.g_bank[0].u_bank.fill_valid);
       1:
-      return !(dut.g_bank[1].u_bank.lock_q || dut.g_bank[1].u_bank.wb_valid_q || dut.g_bank[1].u_bank.rcw_cnt_q != 0 || dut.g_bank[1].u_bank.s1_valid_q || dut.g_bank[1].u_bank.s2_valid_q);
+      return !(dut.g_bank[1].u_bank.lock_q || dut.g_bank[1].u_bank.wb_valid_q || dut.g_bank[1].u_bank.rcw_cnt_q != 0 || dut.g_bank[1].u_bank.s1_valid_q || dut.g_bank[1].u_bank.s2_valid_q || dut.g_bank[1].u_bank.dop_slot_valid_q != 0 || dut.g_bank[1].u_bank.drd_slot_valid_q != 0 || dut.g_bank[1].u_bank.fill_count_q != 0 || dut.g_bank[1].u_bank.fill_valid);
       2:
-      return !(dut.g_bank[2].u_bank.lock_q || dut.g_bank[2].u_bank.wb_valid_q || dut.g_bank[2].u_bank.rcw_cnt_q != 0 || dut.g_bank[2].u_bank.s1_valid_q || dut.g_bank[2].u_bank.s2_valid_q);
+      return !(dut.g_bank[2].u_bank.lock_q || dut.g_bank[2].u_bank.wb_valid_q || dut.g_bank[2].u_bank.rcw_cnt_q != 0 || dut.g_bank[2].u_bank.s1_valid_q || dut.g_bank[2].u_bank.s2_valid_q || dut.g_bank[2].u_bank.dop_slot_valid_q != 0 || dut.g_bank[2].u_bank.drd_slot_valid_q != 0 || dut.g_bank[2].u_bank.fill_count_q != 0 || dut.g_bank[2].u_bank.fill_valid);
       default:
-      return !(dut.g_bank[3].u_bank.lock_q || dut.g_bank[3].u_bank.wb_valid_q || dut.g_bank[3].u_bank.rcw_cnt_q != 0 || dut.g_bank[3].u_bank.s1_valid_q || dut.g_bank[3].u_bank.s2_valid_q);
+      return !(dut.g_bank[3].u_bank.lock_q || dut.g_bank[3].u_bank.wb_valid_q || dut.g_bank[3].u_bank.rcw_cnt_q != 0 || dut.g_bank[3].u_bank.s1_valid_q || dut.g_bank[3].u_bank.s2_valid_q || dut.g_bank[3].u_bank.dop_slot_valid_q != 0 || dut.g_bank[3].u_bank.drd_slot_valid_q != 0 || dut.g_bank[3].u_bank.fill_count_q != 0 || dut.g_bank[3].u_bank.fill_valid);
+    endcase
+  endfunction
+
+  // open to a pipe read in this cycle: no lock, pending write or correction, nothing queued and no
+  // fill waiting for it
+  function automatic logic bank_free(int b);
+    case (b)
+      0:
+      return !(dut.g_bank[0].u_bank.lock_q || dut.g_bank[0].u_bank.wb_valid_q || dut.g_bank[0].u_bank.rcw_cnt_q != 0 || dut.g_bank[0].u_bank.dop_slot_valid_q != 0 || dut.g_bank[0].u_bank.drd_slot_valid_q != 0 || dut.g_bank[0].u_bank.fill_count_q != 0 || dut.g_bank[0].u_bank.fill_valid);
+      1:
+      return !(dut.g_bank[1].u_bank.lock_q || dut.g_bank[1].u_bank.wb_valid_q || dut.g_bank[1].u_bank.rcw_cnt_q != 0 || dut.g_bank[1].u_bank.dop_slot_valid_q != 0 || dut.g_bank[1].u_bank.drd_slot_valid_q != 0 || dut.g_bank[1].u_bank.fill_count_q != 0 || dut.g_bank[1].u_bank.fill_valid);
+      2:
+      return !(dut.g_bank[2].u_bank.lock_q || dut.g_bank[2].u_bank.wb_valid_q || dut.g_bank[2].u_bank.rcw_cnt_q != 0 || dut.g_bank[2].u_bank.dop_slot_valid_q != 0 || dut.g_bank[2].u_bank.drd_slot_valid_q != 0 || dut.g_bank[2].u_bank.fill_count_q != 0 || dut.g_bank[2].u_bank.fill_valid);
+      default:
+      return !(dut.g_bank[3].u_bank.lock_q || dut.g_bank[3].u_bank.wb_valid_q || dut.g_bank[3].u_bank.rcw_cnt_q != 0 || dut.g_bank[3].u_bank.dop_slot_valid_q != 0 || dut.g_bank[3].u_bank.drd_slot_valid_q != 0 || dut.g_bank[3].u_bank.fill_count_q != 0 || dut.g_bank[3].u_bank.fill_valid);
+    endcase
+  endfunction
+
+  function automatic logic reads_queued(int b);
+    case (b)
+      0: return dut.g_bank[0].u_bank.drd_slot_valid_q != 0;
+      1: return dut.g_bank[1].u_bank.drd_slot_valid_q != 0;
+      2: return dut.g_bank[2].u_bank.drd_slot_valid_q != 0;
+      default: return dut.g_bank[3].u_bank.drd_slot_valid_q != 0;
+    endcase
+  endfunction
+
+  // the array is read for a pipe read in this cycle
+  function automatic logic array_read(int b);
+    case (b)
+      0: return dut.g_bank[0].u_bank.drd_go && dut.g_bank[0].u_bank.ram_en;
+      1: return dut.g_bank[1].u_bank.drd_go && dut.g_bank[1].u_bank.ram_en;
+      2: return dut.g_bank[2].u_bank.drd_go && dut.g_bank[2].u_bank.ram_en;
+      default: return dut.g_bank[3].u_bank.drd_go && dut.g_bank[3].u_bank.ram_en;
     endcase
   endfunction
 
@@ -240,7 +279,7 @@ module tb_dat;
           r = tag_dop_row[p*DROW_W+:DROW_W];
           if (tag_dop_rd[p]) begin
             int x;
-            x = tag_dop_wbb[p*WBB_W+:WBB_W];
+            x = wbb_credit_idx[p*WBB_W+:WBB_W];
             exp_vic_ue[x] = ue_mask(b, r);
             exp_vic_data[x] = ref_data[b][r];
           end
@@ -248,16 +287,43 @@ module tb_dat;
             apply_write(b, r, tag_dop_data[p*DATA_W+:DATA_W], tag_dop_strb[p*STRB_W+:STRB_W]);
         end
         // stage-4 reads
-        if (tag_drd_valid[p] && dat_drd_ready[p]) begin
+        if (tag_drd_valid[p]) begin
           int b;
           int r;
           int x;
           b = tag_drd_bank[p] * 2 + p;
+          // a read that finds its bank free, and the other bank of its pipe with no read waiting,
+          // is read from the array in the cycle it arrives
+          if (bank_free(
+                  b
+              ) && !reads_queued(
+                  b ^ 2
+              ) && dut.ret_room[p] && !(msh_fill_valid && dat_fill_ready && msh_fill_bank == b) &&
+                  !(tag_dop_valid[p] && tag_dop_fire[p] &&
+                    tag_dop_bank[p] == tag_drd_bank[p])) begin
+            n_pass++;
+            if (!array_read(b)) fail($sformatf("read hit to idle bank %0d not issued at once", b));
+          end
           r = tag_drd_row[p*DROW_W+:DROW_W];
           x = tag_drd_rob[p*ROB_W+:ROB_W];
           exp_ret_data[x] = ref_data[b][r];
           exp_ret_ue[x] = ue_mask(b, r);
           exp_ret_cycle[x] = cycle;
+        end
+      end
+
+      // slot credits: a fire spends one, a pulse returns one
+      for (int p = 0; p < PIPES; p++) begin
+        for (int s = 0; s < 2; s++) begin
+          dop_free[p][s] += dat_dop_credit[p*2+s];
+          drd_free[p][s] += dat_drd_credit[p*2+s];
+          n_pulse += dat_dop_credit[p*2+s] + dat_drd_credit[p*2+s];
+          if (tag_dop_valid[p] && tag_dop_fire[p] && tag_dop_bank[p] == s) dop_free[p][s]--;
+          if (tag_drd_valid[p] && tag_drd_bank[p] == s) drd_free[p][s]--;
+          if (dop_free[p][s] < 0 || dop_free[p][s] > DOP_SLOTS)
+            fail($sformatf("pipe %0d select %0d operation credits at %0d", p, s, dop_free[p][s]));
+          if (drd_free[p][s] < 0 || drd_free[p][s] > DRD_SLOTS)
+            fail($sformatf("pipe %0d select %0d read credits at %0d", p, s, drd_free[p][s]));
         end
       end
 
@@ -310,16 +376,25 @@ module tb_dat;
   end
 
   // drivers
+  // a slot is free when the count allows it or a pulse returns one in this cycle
+  function automatic logic drd_slot(int p, int b_sel);
+    return drd_free[p][b_sel] + dat_drd_credit[p*2+b_sel] > 0;
+  endfunction
+
+  function automatic logic dop_slot(int p, int b_sel);
+    return dop_free[p][b_sel] + dat_dop_credit[p*2+b_sel] > 0;
+  endfunction
+
   task automatic drd_send(int p, int b_sel, int r, output int rob);
     while (rob_busy.sum() with (int'(item)) == ROBS) @(negedge clk);
     do rob = $urandom_range(ROBS - 1); while (rob_busy[rob]);
     rob_busy[rob] = 1'b1;
+    while (!(drd_slot(p, b_sel) && fire_en[p])) @(negedge clk);
     tag_drd_valid[p] <= 1'b1;
     tag_drd_bank[p] <= b_sel[0];
     tag_drd_row[p*DROW_W+:DROW_W] <= DROW_W'(r);
     tag_drd_rob[p*ROB_W+:ROB_W] <= ROB_W'(rob);
     tag_drd_addr[p*LA_W+:LA_W] <= addr_of(b_sel * 2 + p, r);
-    do @(posedge clk); while (!dat_drd_ready[p]);
     @(negedge clk);
     tag_drd_valid[p] <= 1'b0;
   endtask
@@ -337,13 +412,17 @@ module tb_dat;
     tag_dop_row[p*DROW_W+:DROW_W] <= DROW_W'(r);
     tag_dop_rd[p] <= rd;
     tag_dop_wr[p] <= wr;
-    tag_dop_wbb[p*WBB_W+:WBB_W] <= WBB_W'(wbb);
     tag_dop_data[p*DATA_W+:DATA_W] <= data;
     tag_dop_strb[p*STRB_W+:STRB_W] <= strb;
     tag_dop_addr[p*LA_W+:LA_W] <= addr_of(b_sel * 2 + p, r);
-    do @(posedge clk); while (!tag_dop_fire[p]);
     @(negedge clk);
+    while (!(dop_slot(p, b_sel) && fire_en[p])) @(negedge clk);
+    wbb_credit_idx[p*WBB_W+:WBB_W] <= WBB_W'(wbb);
+    tag_dop_fire[p] <= 1'b1;
+    @(negedge clk);
+    tag_dop_fire[p] <= 1'b0;
     tag_dop_valid[p] <= 1'b0;
+    wbb_credit_idx[p*WBB_W+:WBB_W] <= WBB_W'($urandom);
   endtask
 
   task automatic fill_send(int b, int r, logic [DATA_W-1:0] data, logic [ECC_WORDS-1:0] poison);
@@ -440,6 +519,93 @@ module tb_dat;
     fire_en <= '1;
   endtask
 
+  // Streams of read hits and stage-5 operations, each fired in every cycle in which its slot is
+  // free. Cycles in which the testbench has no reorder or write-back entry to give are not counted.
+  // A clean stream has no fills and no return stall and must find a free slot in every cycle.
+  int stream_free;
+  int stream_fired;
+  int stream_cycles;
+
+  task automatic drd_stream(int p, int cycles, logic clean, int b_fixed);
+    for (int i = 0; i < cycles; i++) begin
+      int b_sel;
+      int r;
+      int rob;
+      b_sel = clean ? b_fixed : $urandom_range(1);
+      r = $urandom_range(ROWS_USED - 1);
+      if (rob_busy.sum() with (int'(item)) < ROBS) stream_cycles++;
+      if (drd_slot(p, b_sel) && rob_busy.sum() with (int'(item)) < ROBS) begin
+        do rob = $urandom_range(ROBS - 1); while (rob_busy[rob]);
+        rob_busy[rob] = 1'b1;
+        tag_drd_valid[p] <= 1'b1;
+        tag_drd_bank[p] <= b_sel[0];
+        tag_drd_row[p*DROW_W+:DROW_W] <= DROW_W'(r);
+        tag_drd_rob[p*ROB_W+:ROB_W] <= ROB_W'(rob);
+        tag_drd_addr[p*LA_W+:LA_W] <= addr_of(b_sel * 2 + p, r);
+        stream_free++;
+        stream_fired++;
+      end else begin
+        tag_drd_valid[p] <= 1'b0;
+      end
+      @(negedge clk);
+    end
+    tag_drd_valid[p] <= 1'b0;
+  endtask
+
+  task automatic dop_stream(int p, int cycles, logic clean, int b_fixed);
+    for (int i = 0; i < cycles; i++) begin
+      int b_sel;
+      int r;
+      int kind;
+      int wbb;
+      logic rd;
+      logic wr;
+      logic [STRB_W-1:0] strb;
+      b_sel = clean ? b_fixed : $urandom_range(1);
+      r = $urandom_range(ROWS_USED - 1);
+      kind = clean ? 6 : $urandom_range(5, 10);
+      rd = (kind == 5 || kind == 8 || kind == 9);
+      wr = (kind != 5);
+      strb = (kind == 6 || kind == 8) ? {STRB_W{1'b1}} : (kind == 10) ? '0 : rand_partial();
+      wbb = $urandom_range(WBBS - 1);
+      if (!(rd && wbb_busy[wbb])) stream_cycles++;
+      if (dop_slot(p, b_sel) && !(rd && wbb_busy[wbb])) begin
+        if (rd) wbb_busy[wbb] = 1'b1;
+        tag_dop_valid[p] <= 1'b1;
+        tag_dop_fire[p] <= 1'b1;
+        tag_dop_bank[p] <= b_sel[0];
+        tag_dop_row[p*DROW_W+:DROW_W] <= DROW_W'(r);
+        tag_dop_rd[p] <= rd;
+        tag_dop_wr[p] <= wr;
+        tag_dop_data[p*DATA_W+:DATA_W] <= rand_line();
+        tag_dop_strb[p*STRB_W+:STRB_W] <= strb;
+        tag_dop_addr[p*LA_W+:LA_W] <= addr_of(b_sel * 2 + p, r);
+        wbb_credit_idx[p*WBB_W+:WBB_W] <= WBB_W'(wbb);
+        stream_free++;
+        stream_fired++;
+      end else begin
+        // stage 5 may hold an operation without a slot
+        tag_dop_valid[p] <= ($urandom_range(1) == 0);
+        tag_dop_fire[p] <= 1'b0;
+        wbb_credit_idx[p*WBB_W+:WBB_W] <= WBB_W'($urandom);
+      end
+      @(negedge clk);
+    end
+    tag_dop_valid[p] <= 1'b0;
+    tag_dop_fire[p]  <= 1'b0;
+  endtask
+
+  task automatic check_credits_home();
+    foreach (dop_free[i, j]) begin
+      if (dop_free[i][j] != DOP_SLOTS)
+        fail($sformatf(
+             "pipe %0d select %0d kept %0d operation credits", i, j, DOP_SLOTS - dop_free[i][j]));
+      if (drd_free[i][j] != DRD_SLOTS)
+        fail($sformatf("pipe %0d select %0d kept %0d read credits", i, j, DRD_SLOTS - drd_free[i][j]
+             ));
+    end
+  endtask
+
   initial begin
     int tag;
     int b;
@@ -460,7 +626,8 @@ module tb_dat;
     tag_dop_row = '0;
     tag_dop_rd = '0;
     tag_dop_wr = '0;
-    tag_dop_wbb = '0;
+    tag_dop_fire = '0;
+    wbb_credit_idx = '0;
     tag_dop_data = '0;
     tag_dop_strb = '0;
     tag_dop_addr = '0;
@@ -474,6 +641,8 @@ module tb_dat;
     csr_scrub_cfg = '0;
     check_latency = 1'b0;
     foreach (rob_busy[i]) rob_busy[i] = 1'b0;
+    foreach (dop_free[i, j]) dop_free[i][j] = DOP_SLOTS;
+    foreach (drd_free[i, j]) drd_free[i][j] = DRD_SLOTS;
     foreach (wbb_busy[i]) wbb_busy[i] = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -570,6 +739,52 @@ module tb_dat;
     join
     drain();
 
+    check_credits_home();
+
+    // full rate: reads to one bank of one pipe, which is all that the return port takes, and full
+    // writes to the other bank of each pipe, with no fills and no stall
+    for (int sel = 0; sel < 2; sel++) begin
+      stream_free   = 0;
+      stream_fired  = 0;
+      stream_cycles = 0;
+      @(negedge clk);
+      fork
+        drd_stream(sel, 400, 1'b1, sel);
+        dop_stream(0, 400, 1'b1, 1 - sel);
+        dop_stream(1, 400, 1'b1, 1 - sel);
+      join
+      drain();
+      if (stream_fired != stream_cycles)
+        fail($sformatf(
+             "clean stream fired %0d times in %0d slot cycles", stream_fired, stream_cycles));
+      check_credits_home();
+    end
+
+    // streams of every kind under fills, return stalls and injected errors: every cycle with a free
+    // slot carries a transfer
+    stream_free   = 0;
+    stream_fired  = 0;
+    stream_cycles = 0;
+    @(negedge clk);
+    fork
+      drd_stream(0, 6000, 1'b0, 0);
+      drd_stream(1, 6000, 1'b0, 0);
+      dop_stream(0, 6000, 1'b0, 0);
+      dop_stream(1, 6000, 1'b0, 0);
+      fill_traffic(800);
+      inject_traffic(80);
+      stall_traffic(6000);
+    join
+    drain();
+    if (stream_fired != stream_free)
+      fail($sformatf(
+           "stream fired %0d times in %0d cycles with a free slot", stream_fired, stream_free));
+    if (stream_free == stream_cycles) fail("streams never ran out of slots");
+    if (stream_free < stream_cycles / 4)
+      fail($sformatf("streams found a slot in %0d of %0d cycles", stream_free, stream_cycles));
+    check_credits_home();
+    $display("streams: %0d of %0d cycles with a free slot", stream_free, stream_cycles);
+
     // scrub, a write with no strobes: a clean row is left alone, a correctable row is corrected, an
     // uncorrectable row stays poisoned, each logged with its line and way
     begin
@@ -646,10 +861,13 @@ module tb_dat;
     drain();
 
     if (n_ce_log == 0 || n_ue_log == 0) fail("no error logs seen");
+    if (n_pass == 0) fail("no read hit met an idle bank");
+    check_credits_home();
     if (n_ce_cnt < n_ce_log || n_ue_cnt < n_ue_log) fail("fewer events counted than logged");
     $display(
-        "returns %0d victims %0d injections %0d ce logs %0d ue logs %0d counted %0d/%0d merged %0d max latency %0d",
-        n_ret, n_vic, n_inject, n_ce_log, n_ue_log, n_ce_cnt, n_ue_cnt, n_merged, max_latency);
+        "returns %0d victims %0d injections %0d ce logs %0d ue logs %0d counted %0d/%0d merged %0d max latency %0d pass-through %0d credits %0d",
+        n_ret, n_vic, n_inject, n_ce_log, n_ue_log, n_ce_cnt, n_ue_cnt, n_merged, max_latency,
+        n_pass, n_pulse);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
