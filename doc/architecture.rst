@@ -618,11 +618,29 @@ candidate that commits.
 Data banks
 ==========
 
-``fl_dat`` has four ``fl_dat_bank`` instances. Bank ``b`` serves pipe ``b % 2``.
-Each bank holds one ``fl_ram_1rw`` of ``DBANK_ROWS`` rows of eight 72-bit words
-and performs one array access per cycle. A read is checked two cycles after the
-array access. The syndromes are formed from the array output and registered
-with it, and the next cycle corrects the words (``fl_ecc_fix``).
+``fl_dat`` has four ``fl_dat_bank`` instances. Bank ``b`` serves pipe ``b % 2``,
+and the pipe's bank select is ``b / 2``. Each bank holds one ``fl_ram_1rw`` of
+``DBANK_ROWS`` rows of eight 72-bit words and performs one array access per
+cycle. A read is checked two cycles after the array access. The syndromes are
+formed from the array output and registered with it, and the next cycle
+corrects the words (``fl_ecc_fix``).
+
+Bank queues and credits
+-----------------------
+
+Each bank has a queue of ``DOP_SLOTS`` stage-5 operations and a queue of
+``DRD_SLOTS`` stage-4 read hits of its pipe. ``fl_tag`` counts the free slots of
+each queue, starting at the queue size. A fire to the bank spends one slot, and
+the bank returns one with a pulse on ``dat_dop_credit[pipe*2+select]`` or
+``dat_drd_credit[pipe*2+select]`` in the cycle after every issue from the
+queue into the array. The pulses come from flops. A fire therefore always finds
+a free slot, even when the pulse of the same cycle is counted at once.
+
+An operation that reaches an empty queue while the bank is free goes into the
+array in the cycle it arrives, so a read hit keeps the latency of Budgets. In
+any other case it waits in the queue. A victim read takes its write-back
+destination from ``wbb_credit_idx`` of its pipe in the cycle of the fire and
+keeps it in the queue entry.
 
 Bank arbitration, highest first:
 
@@ -633,14 +651,34 @@ Rank   Operation
        write-back, victim read followed by a full write)
 2      Locked read-correct-write from the bank's queue
 3      Fill write from ``fl_msh``
-4      Stage-5 operation of the pipe
-5      Stage-4 read hit of the pipe
+4      The older of the heads of the stage-5 queue and the stage-4
+       queue
 =====  ===============================================================
 
-A fill, a stage-5 operation and a stage-4 read are accepted only when the bank
-is open (no lock, no pending write, empty correction queue). The stage-5 ready
-does not depend on the stage-5 valid. A stage-4 read also yields to a stage-5
-operation that is presented to the same bank.
+A fill and a queued operation start only when the bank is open (no lock, no
+pending write, empty correction queue). The stage-5 operations and stage-4
+reads of a bank issue in the order in which they were fired, and an operation
+fired by stage 5 is older than a stage-4 read of the same cycle. A read
+therefore never waits behind a younger operation.
+
+Fills enter through a two-entry receive buffer (``fl_rx_buf``), whose ready
+(``dat_fill_ready``) comes from its count alone. The order of a fill against
+the pipe operations of its bank is the order in which they reach ``fl_dat``,
+and a fill taken into the buffer is older than a pipe operation of the same
+cycle. A pipe operation waits for every older fill of its bank, which the bank
+counts, and a fill at the head of the buffer waits for the older queue entries
+of its own row. A victim read is thus always done before the fill of its way,
+and a read hit that the tags allowed after a fill's acceptance reads the filled
+line. A fill that waits holds the buffer, and the fills behind it wait as well.
+
+A victim read needs a free entry in its pipe's victim queue and a read hit one
+in the return queue. Each of those queues takes one entry per cycle, so when
+both banks of a pipe have such a read ready, they take turns on a bit that
+toggles every cycle. A bank with no competing read of the other bank uses the
+queue in every cycle.
+
+Operations
+----------
 
 ===============================  ======  =============================================
 Operation                        Cycles  Notes
@@ -659,16 +697,30 @@ for a read-correct-write when any word was correctable. The queue holds three
 rows per bank, and the bank is locked from the re-read to the write, so the
 correction never overwrites a newer write. Every read-correct-write loads the
 write-back registers, and only one that still finds an error makes them valid.
-This keeps the error decision off the enables of the 512 data bits. A word that
-decoded as uncorrectable is rewritten with the reserved check pattern of
-``fl_ecc_enc`` (all check bits inverted), which always decodes as
-uncorrectable. A full write clears it.
+This keeps the error decision off the enables of the 512 data bits. For the
+same reason a write at the head of the stage-5 queue loads them whenever the
+bank is open, before its issue is decided. A word that decoded as
+uncorrectable is rewritten with the reserved check pattern of ``fl_ecc_enc``
+(all check bits inverted), which always decodes as uncorrectable. A full write
+clears it. A fill is encoded by an encoder of its own, so its issue selects
+only finished code words.
 
-Each pipe has a four-entry return queue and a two-entry victim queue, with
-credits that count reads in flight. The two return queues are served
-round-robin toward ``fl_axs``, with the choice held while the slave is not
-ready. Victim data has no back-pressure and is written into the buffer in the
-cycle it appears.
+Results
+-------
+
+Each pipe has a four-entry return queue and a two-entry victim queue. Their
+room counts the entries held and the reads past their array cycle, and a read
+in its array cycle is counted through the bank's flight flag, so the room seen
+by a bank covers every earlier read of the pipe. The return data
+(``dat_rret_*``) and the victim data (``dat_vic_*``) leave output registers.
+A result goes straight into its register when its queue is empty and the
+register is free, so the queues add no cycle. The two return queues are served
+round-robin toward ``fl_axs`` while ``axs_dret_ready`` allows it, and the
+register holds while the slave is not ready. Victim data has no back-pressure
+and is written into the buffer in the cycle it appears.
+
+Each bank registers its error report, so a data error reaches the error log one
+cycle after the check (see Errors).
 
 
 MSHRs

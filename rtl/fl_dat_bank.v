@@ -204,24 +204,20 @@ module fl_dat_bank (
   wire [LA_W-1:0] rd_addr = drd_queued ? drd_slot_addr_q[drd_head_q] : drd_addr;
 
   // ordering within the bank
-  // An entry waits for the fills that reached the fill buffer before it and for the older entries
-  // of the other queue on its row, and a fill waits for the older entries on its row. Age is
-  // arrival at the unit, with a fill ahead of a pipe operation and a stage-5 operation ahead of a
-  // stage-4 read of the same cycle. The arriving operation is held back by its row match alone.
-  reg [DRD_SLOTS-1:0] dop_new_match;
-  reg [DOP_SLOTS-1:0] drd_new_match;
+  // Stage-5 operations and stage-4 reads issue in the order in which they arrived, and each waits
+  // for the fills taken into the fill buffer before it. A fill waits only for the older entries of
+  // its own row, which keeps a victim read ahead of the fill of its way. A fill counts as older
+  // than a pipe operation of its cycle, and a stage-5 operation as older than a read of its cycle.
   reg fill_block;
 
   always @(*) begin
     fill_block = 1'b0;
     for (i = 0; i < DRD_SLOTS; i = i + 1) begin
-      dop_new_match[i] = drd_slot_valid_q[i] & (drd_slot_row_q[i] == dop_row);
       if (drd_slot_valid_q[i] && (drd_slot_fills_q[i] == {FILLS_W{1'b0}}) &&
           (drd_slot_row_q[i] == fill_row))
         fill_block = 1'b1;
     end
     for (i = 0; i < DOP_SLOTS; i = i + 1) begin
-      drd_new_match[i] = dop_slot_valid_q[i] & (dop_slot_row_q[i] == drd_row);
       if (dop_slot_valid_q[i] && (dop_slot_fills_q[i] == {FILLS_W{1'b0}}) &&
           (dop_slot_row_q[i] == fill_row))
         fill_block = 1'b1;
@@ -231,12 +227,12 @@ module fl_dat_bank (
   wire fills_clear = (fill_count_q == {FILLS_W{1'b0}}) & ~fill_arrive;
   wire dop_clear = dop_queued ?
       (dop_slot_fills_q[dop_head_q] == {FILLS_W{1'b0}}) & ~|dop_slot_wait_q[dop_head_q] :
-      fills_clear & ~|dop_new_match;
+      fills_clear & ~drd_queued;
   wire drd_clear = drd_queued ?
       (drd_slot_fills_q[drd_head_q] == {FILLS_W{1'b0}}) & ~|drd_slot_wait_q[drd_head_q] :
-      fills_clear & ~|drd_new_match & ~(dop_arrive & (dop_row == drd_row));
+      fills_clear & ~dop_queued & ~dop_arrive;
 
-  // arbitration: write-back, locked read-correct-write, fill, stage 5, stage 4
+  // arbitration: write-back, locked read-correct-write, fill, then the older pipe operation
   // A victim read and a read hit also need room in the pipe's victim or return queue, and take
   // turns with the other bank of the pipe, because each queue takes one entry per cycle.
   wire bank_open = ~lock_q & ~wb_valid_q & (rcw_cnt_q == {RCW_CNT_W{1'b0}});
@@ -295,11 +291,10 @@ module fl_dat_bank (
     for (i = 0; i < DRD_SLOTS; i = i + 1) begin
       drd_leave[i] = drd_pop & (drd_head_q == i[DRD_PTR_W-1:0]);
     end
-    dop_new_wait = dop_new_match & ~drd_leave;
-    drd_new_wait = drd_new_match & ~dop_leave;
+    dop_new_wait = drd_slot_valid_q & ~drd_leave;
+    drd_new_wait = dop_slot_valid_q & ~dop_leave;
     for (i = 0; i < DOP_SLOTS; i = i + 1) begin
-      if (dop_push && (dop_tail_q == i[DOP_PTR_W-1:0]) && (dop_row == drd_row))
-        drd_new_wait[i] = 1'b1;
+      if (dop_push && (dop_tail_q == i[DOP_PTR_W-1:0])) drd_new_wait[i] = 1'b1;
     end
   end
 

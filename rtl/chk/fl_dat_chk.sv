@@ -112,7 +112,6 @@ module fl_dat_bank_chk (
     input logic [63:0] op_row,
     input logic [63:0] rd_row,
     input logic op_rd,
-    input logic op_write_any,
     input logic [3:0] dop_slot_valid_q,
     input logic [3:0] drd_slot_valid_q,
     input logic dop_credit,
@@ -181,10 +180,9 @@ module fl_dat_bank_chk (
   assert property (drd_credit == $past(drd_go));
 
   // Shadow model of the arrivals in order, with their cycle, and of the fills taken into the fill
-  // buffer. An issue must be the oldest arrival of its queue, must not pass an older fill, and must
-  // not pass an older entry of its row in the other queue, and a fill must not pass an older entry
-  // of its row. A fill counts as older than a pipe operation of its own cycle, and a stage-5
-  // operation as older than a read of its own cycle.
+  // buffer. Pipe operations of both queues issue in arrival order and never pass an older fill,
+  // and a fill never passes an older entry of its row. A fill counts as older than a pipe
+  // operation of its own cycle, and a stage-5 operation as older than a read of its own cycle.
   int cycle;
   int dop_cycle[$];
   logic [63:0] dop_rows[$];
@@ -240,11 +238,8 @@ module fl_dat_bank_chk (
         foreach (fill_cycle[i]) begin
           a_fill_before_dop : assert (fill_cycle[i] > dop_issue_cycle);
         end
-        if (op_write_any) begin
-          foreach (drd_rows[i]) begin
-            a_read_before_write :
-            assert (!(drd_rows[i] == op_row && drd_cycle[i] < dop_issue_cycle));
-          end
+        foreach (drd_rows[i]) begin
+          a_read_before_dop : assert (drd_cycle[i] >= dop_issue_cycle);
         end
         void'(dop_cycle.pop_front());
         void'(dop_rows.pop_front());
@@ -259,7 +254,7 @@ module fl_dat_bank_chk (
           a_fill_before_drd : assert (fill_cycle[i] > drd_issue_cycle);
         end
         foreach (dop_rows[i]) begin
-          a_dop_before_read : assert (!(dop_rows[i] == rd_row && dop_cycle[i] <= drd_issue_cycle));
+          a_dop_before_read : assert (dop_cycle[i] > drd_issue_cycle);
         end
         void'(drd_cycle.pop_front());
         void'(drd_rows.pop_front());
@@ -318,7 +313,6 @@ bind fl_dat_bank fl_dat_bank_chk u_fl_dat_bank_chk (
     .op_row(64'(op_row)),
     .rd_row(64'(rd_row)),
     .op_rd(op_rd),
-    .op_write_any(op_wr),
     .dop_slot_valid_q(4'(dop_slot_valid_q)),
     .drd_slot_valid_q(4'(drd_slot_valid_q)),
     .dop_credit(dop_credit),
