@@ -7,18 +7,31 @@ module fl_wbb (
     wbb_blk_hit,
     wbb_blk_idx,
     wbb_blk_full,
+    tag_cand_valid,
+    tag_cand_src,
+    tag_cand_addr,
+    tag_cand_part,
+    tag_cand_miss,
+    tag_cand_bhit,
+    tag_cand_bidx,
+    tag_cand_bfull,
+    tag_s5_commit,
+    tag_s5_leave,
+    tag_s5_hold,
+    wbb_ans_nak,
+    wbb_push_nak,
+    wbb_credit_valid,
+    wbb_credit_idx,
     tag_bcmd_valid,
     tag_bcmd_op,
     tag_bcmd_idx,
     tag_bcmd_addr,
     tag_bcmd_part,
-    tag_bcmd_mshr,
     tag_bcmd_data,
     tag_bcmd_strb,
     tag_bcmd_mnt,
     tag_bcmd_fire,
-    wbb_bcmd_nak,
-    wbb_bcmd_alloc_idx,
+    msh_ans_idx,
     qos_wb_room,
     dat_vic_valid,
     dat_vic_wbb,
@@ -66,19 +79,36 @@ module fl_wbb (
   output wire [PIPES*WBB_W-1:0] wbb_blk_idx;
   output wire [PIPES-1:0] wbb_blk_full;
 
+  // next stage-5 request and the fate of the present one
+  input wire [PIPES-1:0] tag_cand_valid;
+  input wire [PIPES*MSRC_W-1:0] tag_cand_src;
+  input wire [PIPES*LA_W-1:0] tag_cand_addr;
+  input wire [PIPES*PART_W-1:0] tag_cand_part;
+  input wire [PIPES-1:0] tag_cand_miss;
+  input wire [PIPES-1:0] tag_cand_bhit;
+  input wire [PIPES*WBB_W-1:0] tag_cand_bidx;
+  input wire [PIPES-1:0] tag_cand_bfull;
+  input wire [PIPES-1:0] tag_s5_commit;
+  input wire [PIPES-1:0] tag_s5_leave;
+  input wire [PIPES-1:0] tag_s5_hold;
+
+  // registered answers and credits
+  output wire [PIPES*NAK_W-1:0] wbb_ans_nak;
+  output wire [PIPES*NAK_W-1:0] wbb_push_nak;
+  output wire [PIPES-1:0] wbb_credit_valid;
+  output wire [PIPES*WBB_W-1:0] wbb_credit_idx;
+
   // commands per pipe, at commit
   input wire [PIPES-1:0] tag_bcmd_valid;
   input wire [PIPES*BCMD_W-1:0] tag_bcmd_op;
   input wire [PIPES*WBB_W-1:0] tag_bcmd_idx;
   input wire [PIPES*LA_W-1:0] tag_bcmd_addr;
   input wire [PIPES*PART_W-1:0] tag_bcmd_part;
-  input wire [PIPES*MSHR_W-1:0] tag_bcmd_mshr;
   input wire [PIPES*DATA_W-1:0] tag_bcmd_data;
   input wire [PIPES*STRB_W-1:0] tag_bcmd_strb;
   input wire [PIPES-1:0] tag_bcmd_mnt;
   input wire [PIPES-1:0] tag_bcmd_fire;
-  output wire [PIPES*NAK_W-1:0] wbb_bcmd_nak;
-  output wire [PIPES*WBB_W-1:0] wbb_bcmd_alloc_idx;
+  input wire [PIPES*MSHR_W-1:0] msh_ans_idx;
 
   // partition quota
   input wire [PARTS*2-1:0] qos_wb_room;
@@ -123,13 +153,13 @@ module fl_wbb (
   output wire [LA_W-1:0] wbb_perr_addr;
 
   localparam integer ROW_W = DATA_W + STRB_W;
-  localparam [WBB_CNT_W-1:0] POOL_SIZE = WBBS[WBB_CNT_W-1:0];
   localparam integer GRACE_W = 3;
   localparam [GRACE_W-1:0] GRACE = 3'd7;
+  localparam integer USED_W = 3;
 
   integer e;
-  integer j;
   integer p;
+  integer q;
 
   // entry state: occupied slots, of which live ones are unsent and visible to lookups
   reg [WBBS-1:0] ent_occ_q;
@@ -154,10 +184,9 @@ module fl_wbb (
   reg [DATA_W-1:0] hold_data_q[0:PIPES-1];
   reg [STRB_W-1:0] hold_strb_q[0:PIPES-1];
 
-  // memory write offer
-  localparam integer ROW_GROUPS = 36;
-  localparam integer GROUP_W = ROW_W / ROW_GROUPS;
-
+  // memory write offer, with the row read one cycle ahead of it
+  reg rd_valid_q;
+  reg [WBB_W-1:0] rd_idx_q;
   reg snd_valid_q;
   reg [WBB_W-1:0] snd_idx_q;
   reg [ROW_W-1:0] snd_row_q;
@@ -169,10 +198,13 @@ module fl_wbb (
 
   wire [WBBS-1:0] ent_urg = ent_urg_q | {WBBS{mnt_drain}};
   reg [WBBS-1:0] ent_staged;
+  reg [WBBS-1:0] ent_read;
 
   always @(*) begin
     ent_staged = {WBBS{1'b0}};
     ent_staged[snd_idx_q] = snd_valid_q;
+    ent_read = {WBBS{1'b0}};
+    ent_read[rd_idx_q] = rd_valid_q;
   end
 
   // lookups
@@ -222,188 +254,302 @@ module fl_wbb (
   assign wbb_blk_hit  = lk_hit_q;
   assign wbb_blk_idx  = lk_idx_q;
   assign wbb_blk_full = lk_full_q;
-
-  // Free slots and count, registered from the next occupancy: pipe 0 takes the lowest, pipe 1 the
-  // highest. The pushes are fired late in the cycle, so the four outcomes of the two push slots
-  // are worked out from the occupancy without them and the pushes pick one.
-  localparam integer SLOTS_W = 2 * WBB_W + WBB_CNT_W;
-
-  wire [PIPES-1:0] go_push;
-
-  function [SLOTS_W-1:0] slots_of;
-    input [WBBS-1:0] occupied;
-    integer k;
-    reg [WBB_W-1:0] lowest;
-    reg [WBB_W-1:0] highest;
-    reg [WBB_CNT_W-1:0] count;
-    begin
-      lowest = {WBB_W{1'b0}};
-      highest = {WBB_W{1'b0}};
-      count = {WBB_CNT_W{1'b0}};
-      for (k = WBBS - 1; k >= 0; k = k - 1) begin
-        if (!occupied[k]) lowest = k[WBB_W-1:0];
-      end
-      for (k = 0; k < WBBS; k = k + 1) begin
-        if (!occupied[k]) highest = k[WBB_W-1:0];
-        count = count + {{(WBB_CNT_W - 1) {1'b0}}, occupied[k]};
-      end
-      slots_of = {highest, lowest, count};
-    end
-  endfunction
-
-  reg [WBBS-1:0] occ_next;
-  reg [WBBS-1:0] reclaim;
-  reg [WBBS-1:0] live_next;
-  reg [WBBS-1:0] snap_next;
-  reg [WBB_W-1:0] free_lo_q;
-  reg [WBB_W-1:0] free_hi_q;
-  reg [WBB_CNT_W-1:0] occ_cnt_q;
-  reg [WBBS-1:0] occ_kept;
-  reg [WBBS-1:0] slot_lo;
-  reg [WBBS-1:0] slot_hi;
-  reg [SLOTS_W-1:0] slots_none;
-  reg [SLOTS_W-1:0] slots_lo;
-  reg [SLOTS_W-1:0] slots_hi;
-  reg [SLOTS_W-1:0] slots_both;
-  reg [SLOTS_W-1:0] slots_next;
+  // stage-5 promises: an entry named by a take, copy or drop, and a unit of write-back room
+  reg [PIPES-1:0] prm_ent_q;
+  reg [WBB_W-1:0] prm_idx_q[0:PIPES-1];
+  reg [PIPES-1:0] prm_room_q;
+  reg [PART_W-1:0] prm_part_q[0:PIPES-1];
+  reg [PIPES*NAK_W-1:0] ans_nak_q;
+  reg [PIPES*NAK_W-1:0] push_nak_q;
+  reg [WBBS-1:0] prm_vec;
 
   always @(*) begin
-    occ_kept = ent_occ_q & ~(ent_occ_q & ~ent_live_q & ent_dat_q & ~ent_fwd_q);
-    slot_lo = {WBBS{1'b0}};
-    slot_hi = {WBBS{1'b0}};
-    slot_lo[free_lo_q] = 1'b1;
-    slot_hi[free_hi_q] = 1'b1;
-    slots_none = slots_of(occ_kept);
-    slots_lo = slots_of(occ_kept | slot_lo);
-    slots_hi = slots_of(occ_kept | slot_hi);
-    slots_both = slots_of(occ_kept | slot_lo | slot_hi);
-    case (go_push)
-      2'b01: slots_next = slots_lo;
-      2'b10: slots_next = slots_hi;
-      2'b11: slots_next = slots_both;
-      default: slots_next = slots_none;
-    endcase
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_lo_q <= {WBB_W{1'b0}};
-      free_hi_q <= WBBS[WBB_W-1:0] - 1'b1;
-      occ_cnt_q <= {WBB_CNT_W{1'b0}};
-    end else begin
-      {free_hi_q, free_lo_q, occ_cnt_q} <= slots_next;
+    prm_vec = {WBBS{1'b0}};
+    for (p = 0; p < PIPES; p = p + 1) begin
+      if (prm_ent_q[p]) prm_vec[prm_idx_q[p]] = 1'b1;
     end
   end
 
-  wire [WBB_CNT_W-1:0] free_cnt = POOL_SIZE - occ_cnt_q;
-
-  assign wbb_bcmd_alloc_idx = {free_hi_q, free_lo_q};
-  assign wbb_count = occ_cnt_q;
-
-  // The write-back count in fl_qos sees a push one cycle after it, so the room of the cycle
-  // after a push does not hold it yet. Such a room is lowered here by this buffer's own
-  // pushes of the last cycle, and a shortage found only that way waits a cycle.
-  reg [PIPES-1:0] inc_q;
-  reg [PIPES*PART_W-1:0] inc_part_q;
-  reg [PIPES-1:0] dec_q;
-  reg [PIPES*PART_W-1:0] dec_part_q;
-  reg [1:0] pend;
-  reg [PIPES-1:0] room_short;
-  reg [PIPES-1:0] room_one;
-
-  // commit answers: the pipe named by prio_q is judged alone, the other one after its claim
-  reg prio_q;
+  // commands of the stage-5 requests
   reg [PIPES-1:0] cmd_push;
   reg [PIPES-1:0] cmd_partial;
   reg [PIPES-1:0] cmd_take;
   reg [PIPES-1:0] cmd_copy;
   reg [PIPES-1:0] cmd_drop;
-  reg [PIPES-1:0] line_ok;
-  reg [PIPES-1:0] room_ok;
-  reg [PIPES-1:0] claim;
-  reg [PIPES-1:0] held_mark;
-  reg [PIPES-1:0] line_hit;
-  reg [PIPES*NAK_W-1:0] nak_alone;
-  reg [PIPES*NAK_W-1:0] nak_shared;
-  reg [PIPES*NAK_W-1:0] nak;
-  reg [WBB_W-1:0] cmd_ent;
-  reg [WBBS-1:0] cmd_sel;
-  reg [WBBS-1:0] cmd_line;
-  reg [WBBS-1:0] cmd_fit;
-  reg [PART_W-1:0] cmd_part;
-  reg [1:0] room;
-  reg other_takes;
+  reg [PIPES-1:0] cmd_named;
 
   always @(*) begin
     for (p = 0; p < PIPES; p = p + 1) begin
-      cmd_ent = tag_bcmd_idx[p*WBB_W+:WBB_W];
-      cmd_part = tag_bcmd_part[p*PART_W+:PART_W];
       cmd_partial[p] = tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_PUSH_PARTIAL);
       cmd_push[p] = cmd_partial[p] |
           (tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_PUSH_VICTIM));
       cmd_take[p] = tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_TAKE);
       cmd_copy[p] = tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_COPY);
       cmd_drop[p] = tag_bcmd_valid[p] & (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_DROP);
-      // Every entry is compared with the command's line while the index is decoded, and the index
-      // then picks one result, which is shorter than a compare behind the index mux. An entry
-      // pushed or found by maintenance is held until it is sent, and every entry is held while
-      // mnt_hold is up: a copy may still read it, a take or drop refused on it makes it urgent.
+      cmd_named[p] = cmd_take[p] | cmd_copy[p] | cmd_drop[p];
+    end
+  end
+
+  wire [PIPES-1:0] go_push = cmd_push & tag_bcmd_fire;
+  wire [PIPES-1:0] go_take = cmd_take & tag_bcmd_fire;
+  wire [PIPES-1:0] go_copy = cmd_copy & tag_bcmd_fire;
+  wire [PIPES-1:0] go_drop = cmd_drop & tag_bcmd_fire;
+  wire [PIPES-1:0] go_charge = go_push & ~tag_bcmd_mnt;
+
+  // A promise lives on while stage 5 holds. A commit that uses the entry ends it with the
+  // command, and every other commit or leave gives it back.
+  wire [PIPES-1:0] ent_kept = prm_ent_q & ~tag_s5_leave & ~(tag_s5_commit & ~cmd_named);
+  wire [PIPES-1:0] room_kept = prm_room_q & (tag_s5_hold | go_charge);
+  wire [PIPES-1:0] room_freed = prm_room_q & ~tag_s5_hold & ~go_charge;
+
+  reg  [ WBBS-1:0] lock_vec;
+
+  always @(*) begin
+    lock_vec = {WBBS{1'b0}};
+    for (p = 0; p < PIPES; p = p + 1) begin
+      if (ent_kept[p]) lock_vec[prm_idx_q[p]] = 1'b1;
+    end
+  end
+
+  // write-back room taken outside fl_qos: last cycle's charges, which the room does not hold
+  // yet, and the room promises that live on or are charged in this cycle
+  reg [PIPES-1:0] inc_q;
+  reg [PIPES*PART_W-1:0] inc_part_q;
+  reg [PIPES-1:0] dec_q;
+  reg [PIPES*PART_W-1:0] dec_part_q;
+
+  function [USED_W-1:0] used_of;
+    input [PART_W-1:0] part;
+    input [PIPES-1:0] inc;
+    input [PIPES*PART_W-1:0] inc_part;
+    input [PIPES-1:0] kept;
+    input [PART_W-1:0] kept_part0;
+    input [PART_W-1:0] kept_part1;
+    begin
+      used_of = {{(USED_W - 1) {1'b0}}, inc[0] & (inc_part[0+:PART_W] == part)} +
+          {{(USED_W - 1) {1'b0}}, inc[1] & (inc_part[PART_W+:PART_W] == part)} +
+          {{(USED_W - 1) {1'b0}}, kept[0] & (kept_part0 == part)} +
+          {{(USED_W - 1) {1'b0}}, kept[1] & (kept_part1 == part)};
+    end
+  endfunction
+
+  // the partial-push hold register of each pipe as it will stand next cycle
+  wire hold_go0 = hold_valid_q[0] & ~dat_vic_valid;
+  wire hold_go1 = hold_valid_q[1] & ~dat_vic_valid & ~hold_valid_q[0];
+  wire [PIPES-1:0] hold_busy_next = (hold_valid_q & ~{hold_go1, hold_go0}) | (go_push & cmd_partial);
+
+  // Answers for the request in stage 5 next cycle: the held one when stage 5 holds, the next
+  // candidate otherwise. The pipe named by prio_q is judged alone, the other one after its
+  // promise. The next candidate's command is not known yet, so it is refused a held entry and
+  // a partial one, which only a copy or a drop could use.
+  reg prio_q;
+  reg [PIPES-1:0] use_held;
+  reg [PIPES-1:0] line_hit;
+  reg [PIPES-1:0] line_ok;
+  reg [PIPES-1:0] held_mark;
+  reg [PIPES-1:0] ent_new;
+  reg [WBB_W-1:0] ans_idx[0:PIPES-1];
+  reg [PIPES*NAK_W-1:0] ans_nak;
+  reg [PIPES-1:0] room_chg;
+  reg [PIPES-1:0] room_hold_busy;
+  reg [PART_W-1:0] room_part[0:PIPES-1];
+  reg [PIPES-1:0] room_alone;
+  reg [PIPES-1:0] room_new;
+  reg [PIPES*NAK_W-1:0] push_nak;
+  reg [WBBS-1:0] ans_line;
+  reg [WBBS-1:0] ans_sel;
+  reg [WBBS-1:0] ans_fit;
+  reg [LA_W-1:0] ans_addr;
+  reg [USED_W-1:0] used;
+  reg [1:0] room;
+  reg take_or_drop;
+  reg copy_only;
+  reg other_new;
+
+  always @(*) begin
+    q = 0;
+    other_new = 1'b0;
+    ans_nak = {PIPES * NAK_W{1'b0}};
+    room_new = {PIPES{1'b0}};
+    for (p = 0; p < PIPES; p = p + 1) begin
+      use_held[p] = tag_s5_hold[p];
+
+      // named entry: line checks on the entry as it stands after this cycle
+      ans_idx[p] = use_held[p] ? (prm_ent_q[p] ? prm_idx_q[p] : tag_bcmd_idx[p*WBB_W+:WBB_W]) :
+          tag_cand_bidx[p*WBB_W+:WBB_W];
+      ans_addr = use_held[p] ? tag_bcmd_addr[p*LA_W+:LA_W] : tag_cand_addr[p*LA_W+:LA_W];
+      take_or_drop = use_held[p] ? (cmd_take[p] | cmd_drop[p]) : tag_cand_bhit[p];
+      copy_only = use_held[p] & cmd_copy[p];
       for (e = 0; e < WBBS; e = e + 1) begin
-        cmd_sel[e]  = (cmd_ent == e[WBB_W-1:0]) & ent_live_q[e];
-        cmd_line[e] = (ent_addr_q[e] == tag_bcmd_addr[p*LA_W+:LA_W]);
+        ans_sel[e]  = (ans_idx[p] == e[WBB_W-1:0]) & ent_live_q[e];
+        ans_line[e] = (ent_addr_q[e] == ans_addr);
       end
-      cmd_fit = cmd_sel & ~ent_staged & ~ent_fwd_q & (ent_full_q | {WBBS{cmd_drop[p]}}) &
-          (~(ent_hold_q | {WBBS{mnt_hold}}) | {WBBS{cmd_copy[p]}});
-      line_hit[p] = |(cmd_sel & cmd_line);
-      line_ok[p] = |(cmd_fit & cmd_line);
-      held_mark[p] = (cmd_take[p] | cmd_drop[p]) & mnt_hold & line_hit[p];
-      room = qos_wb_room[cmd_part*2+:2];
-      room_ok[p] = (room != 2'd0) | tag_bcmd_mnt[p];  // maintenance is charged to no partition
-      pend = {1'b0, inc_q[0] & (inc_part_q[0+:PART_W] == cmd_part)} +
-          {1'b0, inc_q[1] & (inc_part_q[PART_W+:PART_W] == cmd_part)};
-      room_short[p] = ~tag_bcmd_mnt[p] & (room != 2'd0) & (room <= pend);
-      room_one[p] = (room == 2'd1) | ((room == 2'd2) & (pend == 2'd1));
-      nak_alone[p*NAK_W+:NAK_W] = !room_ok[p] ? NAK_PART :
-          ((free_cnt == {WBB_CNT_W{1'b0}}) | (cmd_partial[p] & hold_valid_q[p]) | room_short[p]) ?
-          NAK_POOL : NAK_NONE;
-      claim[p] = cmd_push[p] & (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE);
+      ans_fit = ans_sel & ~ent_staged & ~ent_fwd_q & ~lock_vec &
+          (ent_full_q | {WBBS{use_held[p] & cmd_drop[p]}}) &
+          (~(ent_hold_q | lk_hold | {WBBS{mnt_hold}}) | {WBBS{copy_only}});
+      line_hit[p] = |(ans_sel & ans_line);
+      line_ok[p] = |(ans_fit & ans_line);
+      held_mark[p] = (use_held[p] | tag_cand_valid[p]) & take_or_drop & mnt_hold & line_hit[p] &
+          ~(use_held[p] & prm_ent_q[p]);
+      if (use_held[p]) begin
+        ent_new[p] = prm_ent_q[p] | (cmd_named[p] & line_ok[p]);
+      end else begin
+        ent_new[p] = tag_cand_valid[p] & tag_cand_bhit[p] & line_ok[p];
+      end
+
+      // write-back room: maintenance and fill-side updates are charged to no partition
+      if (use_held[p]) begin
+        room_chg[p] = cmd_push[p] & ~tag_bcmd_mnt[p];
+        room_part[p] = tag_bcmd_part[p*PART_W+:PART_W];
+        room_hold_busy[p] = cmd_partial[p] & hold_busy_next[p];
+      end else begin
+        room_chg[p] = (tag_cand_src[p*MSRC_W+:MSRC_W] != MSRC_MAINT) &
+            (tag_cand_src[p*MSRC_W+:MSRC_W] != MSRC_FILLUPD);
+        room_part[p] = tag_cand_part[p*PART_W+:PART_W];
+        room_hold_busy[p] = (tag_cand_src[p*MSRC_W+:MSRC_W] == MSRC_WRITE) & tag_cand_miss[p] &
+            ~tag_cand_bhit[p] & hold_busy_next[p];
+      end
+      room = qos_wb_room[room_part[p]*2+:2];
+      used = used_of(room_part[p], inc_q, inc_part_q, room_kept, prm_part_q[0], prm_part_q[1]);
+      room_alone[p] = ~room_hold_busy[p] & (room > {1'b0, used[0]}) & (used[USED_W-1:1] == 2'd0);
+      if (use_held[p] & prm_room_q[p]) begin
+        push_nak[p*NAK_W+:NAK_W] = NAK_NONE;
+      end else if (!room_chg[p]) begin
+        push_nak[p*NAK_W+:NAK_W] = room_hold_busy[p] ? NAK_POOL : NAK_NONE;
+      end else if (room == 2'd0) begin
+        push_nak[p*NAK_W+:NAK_W] = NAK_PART;
+      end else begin
+        push_nak[p*NAK_W+:NAK_W] = room_alone[p] ? NAK_NONE : NAK_POOL;
+      end
     end
 
-    // a shortage caused only by the other pipe's claim waits a cycle
+    // the pipe after the priority pipe also counts that pipe's new promise
     for (p = 0; p < PIPES; p = p + 1) begin
-      cmd_part = tag_bcmd_part[p*PART_W+:PART_W];
-      other_takes = claim[PIPES-1-p] & ~tag_bcmd_mnt[PIPES-1-p] & ~tag_bcmd_mnt[p] &
-          (tag_bcmd_part[(PIPES-1-p)*PART_W+:PART_W] == cmd_part);
-      if (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE) begin
-        nak_shared[p*NAK_W+:NAK_W] =
-            ((free_cnt == {{(WBB_CNT_W - 1) {1'b0}}, claim[PIPES-1-p]}) | (other_takes & room_one[p])) ?
-            NAK_POOL : NAK_NONE;
-      end else begin
-        nak_shared[p*NAK_W+:NAK_W] = nak_alone[p*NAK_W+:NAK_W];
+      q = PIPES - 1 - p;
+      if (prio_q != p[0]) begin
+        if (ent_new[p] && ent_new[q] && !(use_held[p] && prm_ent_q[p]) && (ans_idx[p] == ans_idx[q])) begin
+          ent_new[p] = 1'b0;
+        end
+        other_new = (use_held[q] | tag_cand_valid[q]) & room_chg[q] & ~(use_held[q] & prm_room_q[q]) &
+            (push_nak[q*NAK_W+:NAK_W] == NAK_NONE) & (room_part[q] == room_part[p]);
+        room = qos_wb_room[room_part[p]*2+:2];
+        used = used_of(room_part[p], inc_q, inc_part_q, room_kept, prm_part_q[0], prm_part_q[1]) +
+            {{(USED_W - 1) {1'b0}}, other_new};
+        if (room_chg[p] && !(use_held[p] && prm_room_q[p]) && (push_nak[p*NAK_W+:NAK_W] == NAK_NONE) &&
+            (room <= used[1:0] || used[USED_W-1])) begin
+          push_nak[p*NAK_W+:NAK_W] = NAK_POOL;
+        end
       end
-      if (cmd_push[p]) begin
-        nak[p*NAK_W+:NAK_W] = (prio_q == p[0]) ? nak_alone[p*NAK_W+:NAK_W] : nak_shared[p*NAK_W+:NAK_W];
-      end else begin
-        nak[p*NAK_W+:NAK_W] = line_ok[p] ? NAK_NONE : NAK_LINE;
+    end
+
+    for (p = 0; p < PIPES; p = p + 1) begin
+      ans_nak[p*NAK_W+:NAK_W] = ent_new[p] ? NAK_NONE : NAK_LINE;
+      room_new[p] = (use_held[p] & prm_room_q[p]) | ((use_held[p] | tag_cand_valid[p]) & room_chg[p] &
+          (push_nak[p*NAK_W+:NAK_W] == NAK_NONE));
+    end
+  end
+
+  reg [WBBS-1:0] ent_new_vec;
+
+  always @(*) begin
+    ent_new_vec = {WBBS{1'b0}};
+    for (p = 0; p < PIPES; p = p + 1) begin
+      if (ent_new[p]) ent_new_vec[ans_idx[p]] = 1'b1;
+    end
+  end
+
+  // a push refused on its room waits for a promise to come back
+  reg room_wait_q;
+  reg [PIPES-1:0] room_pool;
+  wire room_back = |room_freed;
+
+  always @(*) begin
+    for (p = 0; p < PIPES; p = p + 1) begin
+      room_pool[p] = (use_held[p] | tag_cand_valid[p]) & room_chg[p] & (push_nak[p*NAK_W+:NAK_W] == NAK_POOL);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prm_ent_q   <= {PIPES{1'b0}};
+      prm_room_q  <= {PIPES{1'b0}};
+      ans_nak_q   <= {PIPES * NAK_W{1'b0}};
+      push_nak_q  <= {PIPES * NAK_W{1'b0}};
+      room_wait_q <= 1'b0;
+      for (p = 0; p < PIPES; p = p + 1) begin
+        prm_idx_q[p]  <= {WBB_W{1'b0}};
+        prm_part_q[p] <= {PART_W{1'b0}};
+      end
+    end else begin
+      prm_ent_q   <= ent_new;
+      prm_room_q  <= room_new;
+      ans_nak_q   <= ans_nak;
+      push_nak_q  <= push_nak;
+      room_wait_q <= (room_wait_q & ~room_back) | (|room_pool);
+      for (p = 0; p < PIPES; p = p + 1) begin
+        if (ent_new[p]) prm_idx_q[p] <= ans_idx[p];
+        if (!(use_held[p] && prm_room_q[p])) prm_part_q[p] <= room_part[p];
       end
     end
   end
 
-  assign wbb_bcmd_nak = nak;
+  assign wbb_ans_nak  = ans_nak_q;
+  assign wbb_push_nak = push_nak_q;
 
-  assign go_push = cmd_push & tag_bcmd_fire;
-  wire [PIPES-1:0] go_take = cmd_take & tag_bcmd_fire;
-  wire [PIPES-1:0] go_copy = cmd_copy & tag_bcmd_fire;
-  wire [PIPES-1:0] go_drop = cmd_drop & tag_bcmd_fire;
+  // Credits: one free entry is granted to each pipe from the flops, pipe 0 the lowest and pipe 1
+  // the highest. A push spends its pipe's credit, and a single free entry goes by priority.
+  reg [PIPES-1:0] cred_valid_q;
+  reg [WBB_W-1:0] cred_idx_q[0:PIPES-1];
+  reg [WBBS-1:0] cred_vec;
+  reg [WBBS-1:0] free_vec;
+  reg [WBB_W-1:0] free_lo;
+  reg [WBB_W-1:0] free_hi;
+  reg [PIPES-1:0] cred_need;
+  reg [PIPES-1:0] cred_grant;
 
-  // a request refused on its partition's quota waits for that partition's entries
-  reg  [ WBBS-1:0] quota_mark;
+  always @(*) begin
+    cred_vec = {WBBS{1'b0}};
+    for (p = 0; p < PIPES; p = p + 1) begin
+      if (cred_valid_q[p]) cred_vec[cred_idx_q[p]] = 1'b1;
+    end
+    free_vec = ~ent_occ_q & ~cred_vec;
+    free_lo  = {WBB_W{1'b0}};
+    free_hi  = {WBB_W{1'b0}};
+    for (e = WBBS - 1; e >= 0; e = e - 1) begin
+      if (free_vec[e]) free_lo = e[WBB_W-1:0];
+    end
+    for (e = 0; e < WBBS; e = e + 1) begin
+      if (free_vec[e]) free_hi = e[WBB_W-1:0];
+    end
+    cred_need  = ~cred_valid_q | go_push;
+    cred_grant = cred_need & {PIPES{|free_vec}};
+    if (&cred_need && (free_lo == free_hi)) cred_grant[~prio_q] = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cred_valid_q <= {PIPES{1'b0}};
+      for (p = 0; p < PIPES; p = p + 1) cred_idx_q[p] <= {WBB_W{1'b0}};
+    end else begin
+      for (p = 0; p < PIPES; p = p + 1) begin
+        if (cred_need[p]) cred_valid_q[p] <= cred_grant[p];
+      end
+      if (cred_grant[0]) cred_idx_q[0] <= free_lo;
+      if (cred_grant[1]) cred_idx_q[1] <= free_hi;
+    end
+  end
+
+  assign wbb_credit_valid = cred_valid_q;
+  assign wbb_credit_idx   = {cred_idx_q[1], cred_idx_q[0]};
+
+  // a push refused on its partition's room makes that partition's entries urgent
+  reg [WBBS-1:0] quota_mark;
 
   always @(*) begin
     quota_mark = {WBBS{1'b0}};
     for (p = 0; p < PIPES; p = p + 1) begin
       for (e = 0; e < WBBS; e = e + 1) begin
-        if (cmd_push[p] && (nak[p*NAK_W+:NAK_W] == NAK_PART) &&
+        if (cmd_push[p] && !tag_bcmd_mnt[p] && (push_nak_q[p*NAK_W+:NAK_W] == NAK_PART) &&
             (ent_part_q[e] == tag_bcmd_part[p*PART_W+:PART_W])) begin
           quota_mark[e] = ent_live_q[e];
         end
@@ -411,59 +557,76 @@ module fl_wbb (
     end
   end
 
-  // an entry taken, copied or dropped this cycle is not offered to memory
-  reg [WBBS-1:0] cmd_hit;
+  // a take or drop refused under mnt_hold makes the entry urgent
   reg [WBBS-1:0] held_urg;
 
   always @(*) begin
-    cmd_hit  = {WBBS{1'b0}};
     held_urg = {WBBS{1'b0}};
     for (p = 0; p < PIPES; p = p + 1) begin
-      if (go_take[p] | go_copy[p] | go_drop[p]) cmd_hit[tag_bcmd_idx[p*WBB_W+:WBB_W]] = 1'b1;
-      if (held_mark[p]) held_urg[tag_bcmd_idx[p*WBB_W+:WBB_W]] = 1'b1;
+      if (held_mark[p]) held_urg[ans_idx[p]] = 1'b1;
     end
   end
 
   // ram write port: victim data has no ready, partial data waits
-  wire hold_go0 = hold_valid_q[0] & ~dat_vic_valid;
-  wire hold_go1 = hold_valid_q[1] & ~dat_vic_valid & ~hold_valid_q[0];
   wire ram_wen = dat_vic_valid | hold_valid_q[0] | hold_valid_q[1];
   wire [WBB_W-1:0] ram_waddr = dat_vic_valid ? dat_vic_wbb : hold_go0 ? hold_idx_q[0] : hold_idx_q[1];
   wire [ROW_W-1:0] ram_wdata = dat_vic_valid ? {{STRB_W{1'b1}}, dat_vic_data} :
       hold_go0 ? {hold_strb_q[0], hold_data_q[0]} : {hold_strb_q[1], hold_data_q[1]};
 
-  // ram read port: forwards first, then the memory write offer
+  // The row read last cycle moves into the offer register when that is free, unless its entry
+  // is promised now. Otherwise it is dropped and read again, which keeps one write per cycle
+  // without a second row register.
+  wire snd_free = ~snd_valid_q | snd_take;
+  wire snd_load = rd_valid_q & snd_free & ~prm_vec[rd_idx_q] & ~ent_new_vec[rd_idx_q];
+
+  // ram read port: forwards first, then the row for the memory write offer
   reg [WBBS-1:0] fwd_cand;
   reg [WBB_W-1:0] fwd_pick;
   reg [WBBS-1:0] snd_cand;
-  reg [WBBS-1:0] snd_use;
-  reg [WBBS-1:0] snd_sel;
-  reg [WBB_W-1:0] snd_pick;
+  reg [WBB_W-1:0] pick_kept;
+  reg [WBB_W-1:0] pick_moved;
+
+  function [WBB_W-1:0] oldest_of;
+    input [WBBS-1:0] cand;
+    input [WBBS*WBBS-1:0] older;
+    input [WBBS-1:0] urgent;
+    reg [WBBS-1:0] use_set;
+    reg sel;
+    integer k;
+    integer m;
+    begin
+      use_set   = (|(cand & ent_urg)) ? (cand & ent_urg) : cand;
+      oldest_of = {WBB_W{1'b0}};
+      for (k = 0; k < WBBS; k = k + 1) begin
+        sel = use_set[k];
+        for (m = 0; m < WBBS; m = m + 1) begin
+          if (use_set[m] && older[m*WBBS+k]) sel = 1'b0;
+        end
+        if (sel) oldest_of = k[WBB_W-1:0];
+      end
+    end
+  endfunction
+
+  reg [WBBS*WBBS-1:0] older_flat;
 
   always @(*) begin
+    for (e = 0; e < WBBS; e = e + 1) older_flat[e*WBBS+:WBBS] = ent_older_q[e];
     fwd_cand = ent_occ_q & ent_fwd_q & ent_dat_q;
     fwd_pick = {WBB_W{1'b0}};
     for (e = WBBS - 1; e >= 0; e = e - 1) begin
       if (fwd_cand[e]) fwd_pick = e[WBB_W-1:0];
     end
-    snd_cand = ent_live_q & ent_dat_q & ~ent_fwd_q & ~ent_staged;
-    snd_use  = (|(snd_cand & ent_urg)) ? (snd_cand & ent_urg) : snd_cand;
-    snd_pick = {WBB_W{1'b0}};
-    for (e = 0; e < WBBS; e = e + 1) begin
-      snd_sel[e] = snd_use[e];
-      for (j = 0; j < WBBS; j = j + 1) begin
-        if (snd_use[j] && ent_older_q[j][e]) snd_sel[e] = 1'b0;
-      end
-      if (snd_sel[e]) snd_pick = e[WBB_W-1:0];
-    end
+    snd_cand   = ent_live_q & ent_dat_q & ~ent_fwd_q & ~ent_staged & ~prm_vec;
+    pick_kept  = oldest_of(snd_cand, older_flat, ent_urg);
+    pick_moved = oldest_of(snd_cand & ~ent_read, older_flat, ent_urg);
   end
 
-  // The pick leaves out the commands of this cycle, which the tag pipe fires late in the cycle. An
-  // entry that a fired take, copy or drop hits is not offered, and the offer waits a cycle.
+  // the two picks differ only in the row read last cycle, which is left out when it moves on
   wire fwd_go = |fwd_cand;
-  wire snd_load = (|snd_use) & ~fwd_go & (~snd_valid_q | snd_take);
-  wire snd_go = snd_load & ~cmd_hit[snd_pick];
-  wire ram_ren = fwd_go | snd_load;
+  wire snd_any = snd_load ? |(snd_cand & ~ent_read) : |snd_cand;
+  wire snd_read = snd_any & ~fwd_go;
+  wire [WBB_W-1:0] snd_pick = snd_load ? pick_moved : pick_kept;
+  wire ram_ren = fwd_go | snd_read;
   wire [WBB_W-1:0] ram_raddr = fwd_go ? fwd_pick : snd_pick;
   wire [ROW_W-1:0] ram_rdata;
 
@@ -505,21 +668,25 @@ module fl_wbb (
   assign wbb_fwd_data   = ram_rdata[DATA_W-1:0];
   assign wbb_fwd_poison = fwd_poison_q;
 
-  // memory write offer holds until taken, with its fields loaded beside the ram read; a live
-  // entry's snapshot flag follows mnt_snap, and a push never lands on a live entry
-  wire [WBB_W-1:0] snd_idx_next = snd_load ? snd_pick : snd_idx_q;
-  wire [WBBS-1:0] snap_live = mnt_snap ? ent_live_q : ent_snap_q;
+  // memory write offer holds until taken; a live entry's snapshot flag follows mnt_snap, and a
+  // push never lands on a live entry
+  wire [WBB_W-1:0] snd_idx_next = snd_load ? rd_idx_q : snd_idx_q;
+  wire [ WBBS-1:0] snap_live = mnt_snap ? ent_live_q : ent_snap_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rd_valid_q  <= 1'b0;
+      rd_idx_q    <= {WBB_W{1'b0}};
       snd_valid_q <= 1'b0;
       snd_idx_q   <= {WBB_W{1'b0}};
       snd_snap_q  <= 1'b0;
     end else begin
+      rd_valid_q <= snd_read;
+      if (snd_read) rd_idx_q <= snd_pick;
       snd_snap_q <= snap_live[snd_idx_next];
       if (snd_load) begin
-        snd_valid_q <= snd_go;
-        snd_idx_q   <= snd_pick;
+        snd_valid_q <= 1'b1;
+        snd_idx_q   <= rd_idx_q;
       end else if (snd_take) begin
         snd_valid_q <= 1'b0;
       end
@@ -528,39 +695,19 @@ module fl_wbb (
 
   always @(posedge clk) begin
     if (snd_load) begin
-      snd_addr_q <= ent_addr_q[snd_pick];
-      snd_part_q <= ent_part_q[snd_pick];
-      snd_chg_q  <= ent_chg_q[snd_pick];
+      snd_row_q  <= ram_rdata;
+      snd_addr_q <= ent_addr_q[rd_idx_q];
+      snd_part_q <= ent_part_q[rd_idx_q];
+      snd_chg_q  <= ent_chg_q[rd_idx_q];
     end
   end
-
-  // The fresh flag selects the ram output over the held row for 576 bits. It is kept as one
-  // flop per group of bits, so that no buffer tree sits between the flop and the port.
-  (* dont_touch = "true" *) reg [ROW_GROUPS-1:0] snd_fresh_q;
-  wire [ROW_W-1:0] snd_row;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) snd_fresh_q <= {ROW_GROUPS{1'b0}};
-    else snd_fresh_q <= {ROW_GROUPS{snd_load}};
-  end
-
-  genvar g;
-  generate
-    for (g = 0; g < ROW_GROUPS; g = g + 1) begin : g_row
-      always @(posedge clk) begin
-        if (snd_fresh_q[g]) snd_row_q[g*GROUP_W+:GROUP_W] <= ram_rdata[g*GROUP_W+:GROUP_W];
-      end
-
-      assign snd_row[g*GROUP_W+:GROUP_W] = snd_fresh_q[g] ? ram_rdata[g*GROUP_W+:GROUP_W] :
-          snd_row_q[g*GROUP_W+:GROUP_W];
-    end
-  endgenerate
 
   assign wbb_mwr_valid = snd_valid_q;
-  assign wbb_mwr_addr = snd_addr_q;
-  assign wbb_mwr_data = snd_row[DATA_W-1:0];
-  assign wbb_mwr_strb = snd_row[DATA_W+:STRB_W];
-  assign wbb_mwr_part = snd_part_q;
+  assign wbb_mwr_addr  = snd_addr_q;
+  assign wbb_mwr_data  = snd_row_q[DATA_W-1:0];
+  assign wbb_mwr_strb  = snd_row_q[DATA_W+:STRB_W];
+  assign wbb_mwr_part  = snd_part_q;
+
   // the urgency of the offer, or of any entry behind it, as of the last cycle
   reg urgent_q;
 
@@ -588,18 +735,17 @@ module fl_wbb (
   end
 
   assign wbb_perr_valid = perr_valid_q;
-  assign wbb_perr_addr = perr_addr_q;
+  assign wbb_perr_addr  = perr_addr_q;
 
-  // events
-  // The free event leaves a flop, because go_take and go_drop follow the commit fire of the same
-  // cycle.
+  // A room promise given back while a push waits on the room also raises the free event, so a
+  // request refused on that room is woken.
   reg wbb_free_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wbb_free_q <= 1'b0;
     end else begin
-      wbb_free_q <= snd_take | (|go_take) | (|go_drop);
+      wbb_free_q <= snd_take | (|go_take) | (|go_drop) | (room_back & room_wait_q);
     end
   end
 
@@ -610,7 +756,7 @@ module fl_wbb (
       inc_q <= {PIPES{1'b0}};
       dec_q <= {PIPES{1'b0}};
     end else begin
-      inc_q <= go_push & ~tag_bcmd_mnt;
+      inc_q <= go_charge;
       dec_q <= go_take | go_drop;
     end
   end
@@ -639,16 +785,23 @@ module fl_wbb (
   reg [WBB_W-1:0] push_idx[0:PIPES-1];
   reg [WBB_W-1:0] cmd_idx[0:PIPES-1];
   reg [WBBS-1:0] push_vec[0:PIPES-1];
+  reg [WBBS-1:0] occ_next;
+  reg [WBBS-1:0] occ_kept;
+  reg [WBBS-1:0] live_next;
+  reg [WBBS-1:0] snap_next;
+  reg [WBB_CNT_W-1:0] kept_cnt;
 
   always @(*) begin
     for (p = 0; p < PIPES; p = p + 1) begin
-      push_idx[p] = wbb_bcmd_alloc_idx[p*WBB_W+:WBB_W];
+      push_idx[p] = cred_idx_q[p];
       cmd_idx[p] = tag_bcmd_idx[p*WBB_W+:WBB_W];
       push_vec[p] = {WBBS{1'b0}};
       push_vec[p][push_idx[p]] = go_push[p];
     end
-    reclaim = ent_occ_q & ~ent_live_q & ent_dat_q & ~ent_fwd_q;
-    occ_next = (ent_occ_q & ~reclaim) | push_vec[0] | push_vec[1];
+    occ_kept = ent_occ_q & ~(ent_occ_q & ~ent_live_q & ent_dat_q & ~ent_fwd_q);
+    occ_next = occ_kept | push_vec[0] | push_vec[1];
+    kept_cnt = {WBB_CNT_W{1'b0}};
+    for (e = 0; e < WBBS; e = e + 1) kept_cnt = kept_cnt + {{(WBB_CNT_W - 1) {1'b0}}, occ_kept[e]};
     live_next = ent_live_q;
     if (snd_take) live_next[snd_idx_q] = 1'b0;
     snap_next = mnt_snap ? ent_live_q : ent_snap_q;
@@ -660,6 +813,17 @@ module fl_wbb (
       if (go_take[p] | go_drop[p]) live_next[cmd_idx[p]] = 1'b0;
     end
   end
+
+  // the count leaves a flop, loaded from the next occupancy
+  reg [WBB_CNT_W-1:0] occ_cnt_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) occ_cnt_q <= {WBB_CNT_W{1'b0}};
+    else
+      occ_cnt_q <= kept_cnt + {{(WBB_CNT_W - 1) {1'b0}}, go_push[0]} + {{(WBB_CNT_W - 1) {1'b0}}, go_push[1]};
+  end
+
+  assign wbb_count = occ_cnt_q;
 
   reg snap_busy_q;
 
@@ -748,10 +912,10 @@ module fl_wbb (
         hold_data_q[p] <= tag_bcmd_data[p*DATA_W+:DATA_W];
         hold_strb_q[p] <= tag_bcmd_strb[p*STRB_W+:STRB_W];
       end
-      if (go_take[p] | go_copy[p]) ent_mshr_q[cmd_idx[p]] <= tag_bcmd_mshr[p*MSHR_W+:MSHR_W];
+      if (go_take[p] | go_copy[p]) ent_mshr_q[cmd_idx[p]] <= msh_ans_idx[p*MSHR_W+:MSHR_W];
     end
   end
 
-  wire unused_ok = &{1'b0, room_ok};
+  wire unused_ok = &{1'b0, tag_cand_bfull};
 
 endmodule
