@@ -7,10 +7,14 @@ module fl_wbb_chk #(
     tag_bcmd_op,
     tag_bcmd_idx,
     tag_bcmd_addr,
+    tag_bcmd_part,
     tag_bcmd_mnt,
     tag_bcmd_fire,
-    wbb_bcmd_nak,
+    qos_wb_room,
+    wbb_push_nak,
     wbb_wb_inc,
+    wbb_credit_valid,
+    wbb_credit_idx,
     mnt_snap,
     mnt_hold,
     wbb_snap_busy,
@@ -30,7 +34,24 @@ module fl_wbb_chk #(
     ent_hold_q,
     ent_chg_q,
     ent_snap_q,
-    ent_addr_q
+    ent_addr_q,
+    prm_ent_q,
+    prm_idx_q,
+    prm_room_q,
+    prm_part_q,
+    ent_new,
+    ans_idx,
+    room_new,
+    room_part,
+    use_held,
+    inc_q,
+    inc_part_q,
+    room_kept,
+    prm_vec,
+    ent_staged,
+    snd_load,
+    rd_idx_q,
+    lk_hold
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -41,10 +62,14 @@ module fl_wbb_chk #(
   input logic [PIPES*BCMD_W-1:0] tag_bcmd_op;
   input logic [PIPES*WBB_W-1:0] tag_bcmd_idx;
   input logic [PIPES*LA_W-1:0] tag_bcmd_addr;
+  input logic [PIPES*PART_W-1:0] tag_bcmd_part;
   input logic [PIPES-1:0] tag_bcmd_mnt;
   input logic [PIPES-1:0] tag_bcmd_fire;
-  input logic [PIPES*NAK_W-1:0] wbb_bcmd_nak;
+  input logic [PARTS*2-1:0] qos_wb_room;
+  input logic [PIPES*NAK_W-1:0] wbb_push_nak;
   input logic [PIPES-1:0] wbb_wb_inc;
+  input logic [PIPES-1:0] wbb_credit_valid;
+  input logic [PIPES*WBB_W-1:0] wbb_credit_idx;
   input logic mnt_snap;
   input logic mnt_hold;
   input logic wbb_snap_busy;
@@ -65,6 +90,23 @@ module fl_wbb_chk #(
   input logic [WBBS-1:0] ent_chg_q;
   input logic [WBBS-1:0] ent_snap_q;
   input logic [LA_W-1:0] ent_addr_q[WBBS];
+  input logic [PIPES-1:0] prm_ent_q;
+  input logic [WBB_W-1:0] prm_idx_q[PIPES];
+  input logic [PIPES-1:0] prm_room_q;
+  input logic [PART_W-1:0] prm_part_q[PIPES];
+  input logic [PIPES-1:0] ent_new;
+  input logic [WBB_W-1:0] ans_idx[PIPES];
+  input logic [PIPES-1:0] room_new;
+  input logic [PART_W-1:0] room_part[PIPES];
+  input logic [PIPES-1:0] use_held;
+  input logic [PIPES-1:0] inc_q;
+  input logic [PIPES*PART_W-1:0] inc_part_q;
+  input logic [PIPES-1:0] room_kept;
+  input logic [WBBS-1:0] prm_vec;
+  input logic [WBBS-1:0] ent_staged;
+  input logic snd_load;
+  input logic [WBB_W-1:0] rd_idx_q;
+  input logic [WBBS-1:0] lk_hold;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -91,31 +133,93 @@ module fl_wbb_chk #(
     end
   end
 
+  // room taken beyond fl_qos never passes the room it reported when a unit was promised
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int part = 0; part < PARTS; part++) begin
+        automatic int taken = 0;
+        automatic bit promised = 1'b0;
+        for (int p = 0; p < PIPES; p++) begin
+          if (inc_q[p] && inc_part_q[p*PART_W+:PART_W] == part) taken++;
+          if (room_kept[p] && prm_part_q[p] == part) taken++;
+          if (room_new[p] && !(use_held[p] && prm_room_q[p]) && room_part[p] == part) begin
+            taken++;
+            promised = 1'b1;
+          end
+        end
+        a_room_kept :
+        assert (!promised || taken <= qos_wb_room[part*2+:2])
+        else
+          $error(
+              "partition %0d: %0d units of room taken on a room of %0d", part, taken, qos_wb_room[part*2+:2]
+          );
+      end
+    end
+  end
+
   for (genvar p = 0; p < PIPES; p++) begin : g_pipe
-    wire push = tag_bcmd_valid[p] && (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_PUSH_VICTIM ||
-        tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_PUSH_PARTIAL);
+    wire [BCMD_W-1:0] op = tag_bcmd_op[p*BCMD_W+:BCMD_W];
+    wire [WBB_W-1:0] idx = tag_bcmd_idx[p*WBB_W+:WBB_W];
+    wire [WBB_W-1:0] credit = wbb_credit_idx[p*WBB_W+:WBB_W];
+    wire push = tag_bcmd_valid[p] && (op == BCMD_PUSH_VICTIM || op == BCMD_PUSH_PARTIAL);
+    wire named = tag_bcmd_valid[p] && (op == BCMD_TAKE || op == BCMD_COPY || op == BCMD_DROP);
+    wire cancel = tag_bcmd_valid[p] && (op == BCMD_TAKE || op == BCMD_DROP);
+
+    a_fire_valid :
+    assert property (tag_bcmd_fire[p] |-> tag_bcmd_valid[p]);
     a_push_new_line :
     assert property (push && tag_bcmd_fire[p] |-> !line_live(
         ent_live_q, ent_addr_q, tag_bcmd_addr[p*LA_W+:LA_W]
     ));
-    a_fire_clean :
-    assert property (tag_bcmd_valid[p] && tag_bcmd_fire[p] |-> wbb_bcmd_nak[p*NAK_W+:NAK_W] == NAK_NONE);
-    a_fire_valid :
-    assert property (tag_bcmd_fire[p] |-> tag_bcmd_valid[p]);
 
-    // maintenance holds, and charges no partition
-    wire cancel = tag_bcmd_valid[p] && (tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_TAKE ||
-        tag_bcmd_op[p*BCMD_W+:BCMD_W] == BCMD_DROP);
+    // a push takes the credited entry, which is free and not live until then
+    a_credit_free :
+    assert property (wbb_credit_valid[p] |-> !ent_occ_q[credit] && !ent_live_q[credit]);
+    a_push_credit :
+    assert property (push && tag_bcmd_fire[p] |-> wbb_credit_valid[p] &&
+        wbb_push_nak[p*NAK_W+:NAK_W] == NAK_NONE && (prm_room_q[p] || tag_bcmd_mnt[p]));
+    a_push_slot :
+    assert property (push && tag_bcmd_fire[p] |=> ent_live_q[$past(
+        credit
+    )] && ent_addr_q[$past(
+        credit
+    )] == $past(
+        tag_bcmd_addr[p*LA_W+:LA_W]
+    ));
+
+    // a take, copy or drop uses its promise, and a promise for a take or drop needs an unheld entry
+    a_named_promised :
+    assert property (named && tag_bcmd_fire[p] |-> prm_ent_q[p] && prm_idx_q[p] == idx);
+    a_promise_unheld :
+    assert property (ent_new[p] && !(use_held[p] && prm_ent_q[p]) && !(use_held[p] && op == BCMD_COPY) |->
+        !mnt_hold && !ent_hold_q[ans_idx[p]] && !lk_hold[ans_idx[p]]);
     a_held_kept :
-    assert property (cancel && tag_bcmd_fire[p] |-> !mnt_hold && !ent_hold_q[tag_bcmd_idx[p*WBB_W+:WBB_W]] &&
-        ent_chg_q[tag_bcmd_idx[p*WBB_W+:WBB_W]]);
+    assert property (cancel && tag_bcmd_fire[p] |-> ent_chg_q[idx]);
+
+    // maintenance is charged to no partition
     a_mnt_no_quota :
-    assert property (push && tag_bcmd_mnt[p] |-> wbb_bcmd_nak[p*NAK_W+:NAK_W] != NAK_PART);
+    assert property (push && tag_bcmd_mnt[p] |-> wbb_push_nak[p*NAK_W+:NAK_W] != NAK_PART);
+    a_room_part :
+    assert property (room_new[p] && !(use_held[p] && prm_room_q[p]) |-> qos_wb_room[room_part[p]*2+:2] != 2'd0);
     a_mnt_no_charge :
     assert property (!tag_bcmd_mnt[p] && push && tag_bcmd_fire[p] |=> wbb_wb_inc[p]);
     a_charge_registered :
     assert property (wbb_wb_inc[p] |-> $past(!tag_bcmd_mnt[p] && push && tag_bcmd_fire[p]));
   end
+
+  a_two_credits :
+  assert property (&wbb_credit_valid |-> wbb_credit_idx[0+:WBB_W] != wbb_credit_idx[WBB_W+:WBB_W]);
+  a_two_promises :
+  assert property (&prm_ent_q |-> prm_idx_q[0] != prm_idx_q[1]);
+
+  // a promised entry stays live and is neither staged nor loaded into the offer
+  a_promise_live :
+  assert property ((prm_vec & ~ent_live_q) == '0);
+  a_promise_not_staged :
+  assert property ((prm_vec & ent_staged) == '0);
+  a_promise_not_loaded :
+  assert property (snd_load |-> !prm_vec[rd_idx_q]);
+
   a_held_urgent :
   assert property ((ent_live_q & ent_hold_q & ~ent_urg_q) == '0);
 
@@ -162,10 +266,14 @@ bind fl_wbb fl_wbb_chk #(
     .tag_bcmd_op(tag_bcmd_op),
     .tag_bcmd_idx(tag_bcmd_idx),
     .tag_bcmd_addr(tag_bcmd_addr),
+    .tag_bcmd_part(tag_bcmd_part),
     .tag_bcmd_mnt(tag_bcmd_mnt),
     .tag_bcmd_fire(tag_bcmd_fire),
-    .wbb_bcmd_nak(wbb_bcmd_nak),
+    .qos_wb_room(qos_wb_room),
+    .wbb_push_nak(wbb_push_nak),
     .wbb_wb_inc(wbb_wb_inc),
+    .wbb_credit_valid(wbb_credit_valid),
+    .wbb_credit_idx(wbb_credit_idx),
     .mnt_snap(mnt_snap),
     .mnt_hold(mnt_hold),
     .wbb_snap_busy(wbb_snap_busy),
@@ -185,5 +293,22 @@ bind fl_wbb fl_wbb_chk #(
     .ent_hold_q(ent_hold_q),
     .ent_chg_q(ent_chg_q),
     .ent_snap_q(ent_snap_q),
-    .ent_addr_q(ent_addr_q)
+    .ent_addr_q(ent_addr_q),
+    .prm_ent_q(prm_ent_q),
+    .prm_idx_q(prm_idx_q),
+    .prm_room_q(prm_room_q),
+    .prm_part_q(prm_part_q),
+    .ent_new(ent_new),
+    .ans_idx(ans_idx),
+    .room_new(room_new),
+    .room_part(room_part),
+    .use_held(use_held),
+    .inc_q(inc_q),
+    .inc_part_q(inc_part_q),
+    .room_kept(room_kept),
+    .prm_vec(prm_vec),
+    .ent_staged(ent_staged),
+    .snd_load(snd_load),
+    .rd_idx_q(rd_idx_q),
+    .lk_hold(lk_hold)
 );
