@@ -12,6 +12,7 @@ module fl_wbb (
     tag_cand_addr,
     tag_cand_part,
     tag_cand_miss,
+    tag_cand_push,
     tag_cand_bhit,
     tag_cand_bidx,
     tag_cand_bfull,
@@ -85,6 +86,7 @@ module fl_wbb (
   input wire [PIPES*LA_W-1:0] tag_cand_addr;
   input wire [PIPES*PART_W-1:0] tag_cand_part;
   input wire [PIPES-1:0] tag_cand_miss;
+  input wire [PIPES-1:0] tag_cand_push;
   input wire [PIPES-1:0] tag_cand_bhit;
   input wire [PIPES*WBB_W-1:0] tag_cand_bidx;
   input wire [PIPES-1:0] tag_cand_bfull;
@@ -188,6 +190,7 @@ module fl_wbb (
   reg rd_valid_q;
   reg [WBB_W-1:0] rd_idx_q;
   reg snd_valid_q;
+  (* dont_touch = "true" *) reg mwr_valid_q;
   reg [WBB_W-1:0] snd_idx_q;
   reg [ROW_W-1:0] snd_row_q;
   reg [LA_W-1:0] snd_addr_q;
@@ -339,9 +342,10 @@ module fl_wbb (
   wire [PIPES-1:0] hold_busy_next = (hold_valid_q & ~{hold_go1, hold_go0}) | (go_push & cmd_partial);
 
   // Answers for the request in stage 5 next cycle: the held one when stage 5 holds, the next
-  // candidate otherwise. The pipe named by prio_q is judged alone, the other one after its
-  // promise. The next candidate's command is not known yet, so it is refused a held entry and
-  // a partial one, which only a copy or a drop could use.
+  // candidate otherwise. A held request is judged first, and between two of a kind the pipe
+  // named by prio_q. The other one is judged after its promise. The next candidate's command is
+  // not known yet, so it is refused a held entry and a partial one, which only a copy or a drop
+  // could use.
   reg prio_q;
   reg [PIPES-1:0] use_held;
   reg [PIPES-1:0] line_hit;
@@ -351,7 +355,6 @@ module fl_wbb (
   reg [WBB_W-1:0] ans_idx[0:PIPES-1];
   reg [PIPES*NAK_W-1:0] ans_nak;
   reg [PIPES-1:0] room_chg;
-  reg [PIPES-1:0] room_hold_busy;
   reg [PART_W-1:0] room_part[0:PIPES-1];
   reg [PIPES-1:0] room_alone;
   reg [PIPES-1:0] room_new;
@@ -397,25 +400,21 @@ module fl_wbb (
         ent_new[p] = tag_cand_valid[p] & tag_cand_bhit[p] & line_ok[p];
       end
 
-      // write-back room: maintenance and fill-side updates are charged to no partition
+      // write-back room: maintenance is charged to no partition
       if (use_held[p]) begin
-        room_chg[p] = cmd_push[p] & ~tag_bcmd_mnt[p];
+        room_chg[p]  = cmd_push[p] & ~tag_bcmd_mnt[p];
         room_part[p] = tag_bcmd_part[p*PART_W+:PART_W];
-        room_hold_busy[p] = cmd_partial[p] & hold_busy_next[p];
       end else begin
-        room_chg[p] = (tag_cand_src[p*MSRC_W+:MSRC_W] != MSRC_MAINT) &
-            (tag_cand_src[p*MSRC_W+:MSRC_W] != MSRC_FILLUPD);
+        room_chg[p]  = tag_cand_push[p] & (tag_cand_src[p*MSRC_W+:MSRC_W] != MSRC_MAINT);
         room_part[p] = tag_cand_part[p*PART_W+:PART_W];
-        room_hold_busy[p] = (tag_cand_src[p*MSRC_W+:MSRC_W] == MSRC_WRITE) & tag_cand_miss[p] &
-            ~tag_cand_bhit[p] & hold_busy_next[p];
       end
       room = qos_wb_room[room_part[p]*2+:2];
       used = used_of(room_part[p], inc_q, inc_part_q, room_kept, prm_part_q[0], prm_part_q[1]);
-      room_alone[p] = ~room_hold_busy[p] & (room > {1'b0, used[0]}) & (used[USED_W-1:1] == 2'd0);
+      room_alone[p] = (room > {1'b0, used[0]}) & (used[USED_W-1:1] == 2'd0);
       if (use_held[p] & prm_room_q[p]) begin
         push_nak[p*NAK_W+:NAK_W] = NAK_NONE;
       end else if (!room_chg[p]) begin
-        push_nak[p*NAK_W+:NAK_W] = room_hold_busy[p] ? NAK_POOL : NAK_NONE;
+        push_nak[p*NAK_W+:NAK_W] = NAK_NONE;
       end else if (room == 2'd0) begin
         push_nak[p*NAK_W+:NAK_W] = NAK_PART;
       end else begin
@@ -426,7 +425,7 @@ module fl_wbb (
     // the pipe after the priority pipe also counts that pipe's new promise
     for (p = 0; p < PIPES; p = p + 1) begin
       q = PIPES - 1 - p;
-      if (prio_q != p[0]) begin
+      if ((use_held[q] & ~use_held[p]) | ((use_held[q] == use_held[p]) & (prio_q != p[0]))) begin
         if (ent_new[p] && ent_new[q] && !(use_held[p] && prm_ent_q[p]) && (ans_idx[p] == ans_idx[q])) begin
           ent_new[p] = 1'b0;
         end
@@ -458,34 +457,21 @@ module fl_wbb (
     end
   end
 
-  // a push refused on its room waits for a promise to come back
-  reg room_wait_q;
-  reg [PIPES-1:0] room_pool;
-  wire room_back = |room_freed;
-
-  always @(*) begin
-    for (p = 0; p < PIPES; p = p + 1) begin
-      room_pool[p] = (use_held[p] | tag_cand_valid[p]) & room_chg[p] & (push_nak[p*NAK_W+:NAK_W] == NAK_POOL);
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prm_ent_q   <= {PIPES{1'b0}};
-      prm_room_q  <= {PIPES{1'b0}};
-      ans_nak_q   <= {PIPES * NAK_W{1'b0}};
-      push_nak_q  <= {PIPES * NAK_W{1'b0}};
-      room_wait_q <= 1'b0;
+      prm_ent_q  <= {PIPES{1'b0}};
+      prm_room_q <= {PIPES{1'b0}};
+      ans_nak_q  <= {PIPES * NAK_W{1'b0}};
+      push_nak_q <= {PIPES * NAK_W{1'b0}};
       for (p = 0; p < PIPES; p = p + 1) begin
         prm_idx_q[p]  <= {WBB_W{1'b0}};
         prm_part_q[p] <= {PART_W{1'b0}};
       end
     end else begin
-      prm_ent_q   <= ent_new;
-      prm_room_q  <= room_new;
-      ans_nak_q   <= ans_nak;
-      push_nak_q  <= push_nak;
-      room_wait_q <= (room_wait_q & ~room_back) | (|room_pool);
+      prm_ent_q  <= ent_new;
+      prm_room_q <= room_new;
+      ans_nak_q  <= ans_nak;
+      push_nak_q <= push_nak;
       for (p = 0; p < PIPES; p = p + 1) begin
         if (ent_new[p]) prm_idx_q[p] <= ans_idx[p];
         if (!(use_held[p] && prm_room_q[p])) prm_part_q[p] <= room_part[p];
@@ -497,9 +483,13 @@ module fl_wbb (
   assign wbb_push_nak = push_nak_q;
 
   // Credits: one free entry is granted to each pipe from the flops, pipe 0 the lowest and pipe 1
-  // the highest. A push spends its pipe's credit, and a single free entry goes by priority.
+  // the highest. A push spends its pipe's credit, and a single free entry goes by priority. A
+  // pipe whose partial-push hold register is busy next cycle gets none, because its credit must
+  // serve either kind of push.
   reg [PIPES-1:0] cred_valid_q;
   reg [WBB_W-1:0] cred_idx_q[0:PIPES-1];
+  (* dont_touch = "true" *) reg [PIPES-1:0] cred_out_valid_q;
+  (* dont_touch = "true" *) reg [PIPES*WBB_W-1:0] cred_out_idx_q;
   reg [WBBS-1:0] cred_vec;
   reg [WBBS-1:0] free_vec;
   reg [WBB_W-1:0] free_lo;
@@ -522,25 +512,37 @@ module fl_wbb (
       if (free_vec[e]) free_hi = e[WBB_W-1:0];
     end
     cred_need  = ~cred_valid_q | go_push;
-    cred_grant = cred_need & {PIPES{|free_vec}};
-    if (&cred_need && (free_lo == free_hi)) cred_grant[~prio_q] = 1'b0;
+    cred_grant = cred_need & ~hold_busy_next & {PIPES{|free_vec}};
+    if (&cred_grant && (free_lo == free_hi)) cred_grant[~prio_q] = 1'b0;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cred_valid_q <= {PIPES{1'b0}};
+      cred_out_valid_q <= {PIPES{1'b0}};
+      cred_out_idx_q <= {PIPES * WBB_W{1'b0}};
       for (p = 0; p < PIPES; p = p + 1) cred_idx_q[p] <= {WBB_W{1'b0}};
     end else begin
       for (p = 0; p < PIPES; p = p + 1) begin
-        if (cred_need[p]) cred_valid_q[p] <= cred_grant[p];
+        if (cred_need[p]) begin
+          cred_valid_q[p] <= cred_grant[p];
+          cred_out_valid_q[p] <= cred_grant[p];
+        end
       end
-      if (cred_grant[0]) cred_idx_q[0] <= free_lo;
-      if (cred_grant[1]) cred_idx_q[1] <= free_hi;
+      if (cred_grant[0]) begin
+        cred_idx_q[0] <= free_lo;
+        cred_out_idx_q[0+:WBB_W] <= free_lo;
+      end
+      if (cred_grant[1]) begin
+        cred_idx_q[1] <= free_hi;
+        cred_out_idx_q[WBB_W+:WBB_W] <= free_hi;
+      end
     end
   end
 
-  assign wbb_credit_valid = cred_valid_q;
-  assign wbb_credit_idx   = {cred_idx_q[1], cred_idx_q[0]};
+  // the ports take copies of the credit and offer flops, which fan out inside the buffer
+  assign wbb_credit_valid = cred_out_valid_q;
+  assign wbb_credit_idx   = cred_out_idx_q;
 
   // a push refused on its partition's room makes that partition's entries urgent
   reg [WBBS-1:0] quota_mark;
@@ -575,9 +577,12 @@ module fl_wbb (
 
   // The row read last cycle moves into the offer register when that is free, unless its entry
   // is promised now. Otherwise it is dropped and read again, which keeps one write per cycle
-  // without a second row register.
+  // without a second row register. The row and its fields are loaded without the promises of
+  // this cycle, which only the valid flag waits for, to keep the answers off the read address
+  // and the row enables.
   wire snd_free = ~snd_valid_q | snd_take;
-  wire snd_load = rd_valid_q & snd_free & ~prm_vec[rd_idx_q] & ~ent_new_vec[rd_idx_q];
+  wire snd_move = rd_valid_q & snd_free & ~prm_vec[rd_idx_q];
+  wire snd_load = snd_move & ~ent_new_vec[rd_idx_q];
 
   // ram read port: forwards first, then the row for the memory write offer
   reg [WBBS-1:0] fwd_cand;
@@ -595,7 +600,7 @@ module fl_wbb (
     integer k;
     integer m;
     begin
-      use_set   = (|(cand & ent_urg)) ? (cand & ent_urg) : cand;
+      use_set   = (|(cand & urgent)) ? (cand & urgent) : cand;
       oldest_of = {WBB_W{1'b0}};
       for (k = 0; k < WBBS; k = k + 1) begin
         sel = use_set[k];
@@ -623,9 +628,9 @@ module fl_wbb (
 
   // the two picks differ only in the row read last cycle, which is left out when it moves on
   wire fwd_go = |fwd_cand;
-  wire snd_any = snd_load ? |(snd_cand & ~ent_read) : |snd_cand;
+  wire snd_any = snd_move ? |(snd_cand & ~ent_read) : |snd_cand;
   wire snd_read = snd_any & ~fwd_go;
-  wire [WBB_W-1:0] snd_pick = snd_load ? pick_moved : pick_kept;
+  wire [WBB_W-1:0] snd_pick = snd_move ? pick_moved : pick_kept;
   wire ram_ren = fwd_go | snd_read;
   wire [WBB_W-1:0] ram_raddr = fwd_go ? fwd_pick : snd_pick;
   wire [ROW_W-1:0] ram_rdata;
@@ -670,7 +675,7 @@ module fl_wbb (
 
   // memory write offer holds until taken; a live entry's snapshot flag follows mnt_snap, and a
   // push never lands on a live entry
-  wire [WBB_W-1:0] snd_idx_next = snd_load ? rd_idx_q : snd_idx_q;
+  wire [WBB_W-1:0] snd_idx_next = snd_move ? rd_idx_q : snd_idx_q;
   wire [ WBBS-1:0] snap_live = mnt_snap ? ent_live_q : ent_snap_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -678,23 +683,23 @@ module fl_wbb (
       rd_valid_q  <= 1'b0;
       rd_idx_q    <= {WBB_W{1'b0}};
       snd_valid_q <= 1'b0;
+      mwr_valid_q <= 1'b0;
       snd_idx_q   <= {WBB_W{1'b0}};
       snd_snap_q  <= 1'b0;
     end else begin
       rd_valid_q <= snd_read;
       if (snd_read) rd_idx_q <= snd_pick;
       snd_snap_q <= snap_live[snd_idx_next];
-      if (snd_load) begin
-        snd_valid_q <= 1'b1;
-        snd_idx_q   <= rd_idx_q;
-      end else if (snd_take) begin
-        snd_valid_q <= 1'b0;
-      end
+      if (snd_move) snd_idx_q <= rd_idx_q;
+      if (snd_load) snd_valid_q <= 1'b1;
+      else if (snd_take) snd_valid_q <= 1'b0;
+      if (snd_load) mwr_valid_q <= 1'b1;
+      else if (snd_take) mwr_valid_q <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (snd_load) begin
+    if (snd_move) begin
       snd_row_q  <= ram_rdata;
       snd_addr_q <= ent_addr_q[rd_idx_q];
       snd_part_q <= ent_part_q[rd_idx_q];
@@ -702,7 +707,7 @@ module fl_wbb (
     end
   end
 
-  assign wbb_mwr_valid = snd_valid_q;
+  assign wbb_mwr_valid = mwr_valid_q;
   assign wbb_mwr_addr  = snd_addr_q;
   assign wbb_mwr_data  = snd_row_q[DATA_W-1:0];
   assign wbb_mwr_strb  = snd_row_q[DATA_W+:STRB_W];
@@ -737,15 +742,15 @@ module fl_wbb (
   assign wbb_perr_valid = perr_valid_q;
   assign wbb_perr_addr  = perr_addr_q;
 
-  // A room promise given back while a push waits on the room also raises the free event, so a
-  // request refused on that room is woken.
+  // A room promise given back raises the free event as a freed entry does, so a request refused
+  // on that room is woken. Only committed takes and drops go to fl_qos.
   reg wbb_free_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wbb_free_q <= 1'b0;
     end else begin
-      wbb_free_q <= snd_take | (|go_take) | (|go_drop) | (room_back & room_wait_q);
+      wbb_free_q <= snd_take | (|go_take) | (|go_drop) | (|room_freed);
     end
   end
 
@@ -916,6 +921,6 @@ module fl_wbb (
     end
   end
 
-  wire unused_ok = &{1'b0, tag_cand_bfull};
+  wire unused_ok = &{1'b0, tag_cand_bfull, tag_cand_miss};
 
 endmodule
