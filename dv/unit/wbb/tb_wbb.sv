@@ -32,6 +32,7 @@ module tb_wbb;
   logic [PIPES*LA_W-1:0] tag_cand_addr;
   logic [PIPES*PART_W-1:0] tag_cand_part;
   logic [PIPES-1:0] tag_cand_miss;
+  logic [PIPES-1:0] tag_cand_push;
   logic [PIPES-1:0] tag_cand_bhit;
   logic [PIPES*WBB_W-1:0] tag_cand_bidx;
   logic [PIPES-1:0] tag_cand_bfull;
@@ -99,6 +100,7 @@ module tb_wbb;
       .tag_cand_addr(tag_cand_addr),
       .tag_cand_part(tag_cand_part),
       .tag_cand_miss(tag_cand_miss),
+      .tag_cand_push(tag_cand_push),
       .tag_cand_bhit(tag_cand_bhit),
       .tag_cand_bidx(tag_cand_bidx),
       .tag_cand_bfull(tag_cand_bfull),
@@ -206,6 +208,7 @@ module tb_wbb;
     logic [LA_W-1:0] line;
     int part;
     bit miss;
+    bit push;
     bit bhit;
     int bidx;
     bit bfull;
@@ -256,7 +259,6 @@ module tb_wbb;
   bit m_fwd_due;
   int m_fwd_idx;
   bit m_urgent;
-  bit m_room_wait;
   bit m_free_due;
   int m_hold[PIPES];
   bit m_inc[PIPES];
@@ -380,11 +382,11 @@ module tb_wbb;
       automatic bit held_mark[PIPES];
       automatic bit room_chg[PIPES];
       automatic int room_part[PIPES];
-      automatic bit room_busy[PIPES];
       automatic logic [NAK_W-1:0] push_nak[PIPES];
       automatic bit room_new[PIPES];
       automatic bit snd_take = m_snd_valid && mem_mwr_ready;
       automatic bit snd_load;
+      automatic bit snd_move;
       automatic bit [WBBS-1:0] cands;
       automatic bit [WBBS-1:0] reclaim;
       automatic bit fwd_go = 0;
@@ -396,6 +398,7 @@ module tb_wbb;
       automatic int free_hi = -1;
       automatic bit cred_need[PIPES];
       automatic bit cred_grant[PIPES];
+      automatic bit cred_clash;
       automatic bit urg_before[WBBS];
       automatic bit grace_busy[WBBS];
       automatic bit hold_new[WBBS];
@@ -553,27 +556,27 @@ module tb_wbb;
         if (use_held[p]) ent_new[p] = m_prm_ent[p] || (named[p] && ok);
         else ent_new[p] = tag_cand_valid[p] && tag_cand_bhit[p] && ok;
 
+        // room only for a candidate that may push, and none for maintenance
         if (use_held[p]) begin
           room_chg[p]  = push_cmd[p] && !tag_bcmd_mnt[p];
           room_part[p] = tag_bcmd_part[p*PART_W+:PART_W];
-          room_busy[p] = push_cmd[p] && op == BCMD_PUSH_PARTIAL && hold_busy[p];
         end else begin
-          room_chg[p]  = src != MSRC_MAINT && src != MSRC_FILLUPD;
+          room_chg[p]  = tag_cand_push[p] && src != MSRC_MAINT;
           room_part[p] = tag_cand_part[p*PART_W+:PART_W];
-          room_busy[p] = src == MSRC_WRITE && tag_cand_miss[p] && !tag_cand_bhit[p] && hold_busy[p];
         end
         begin
           automatic int room = qos_wb_room[room_part[p]*2+:2];
           automatic int used = used_of(room_part[p], room_kept);
           if (use_held[p] && m_prm_room[p]) push_nak[p] = NAK_NONE;
-          else if (!room_chg[p]) push_nak[p] = room_busy[p] ? NAK_POOL : NAK_NONE;
+          else if (!room_chg[p]) push_nak[p] = NAK_NONE;
           else if (room == 0) push_nak[p] = NAK_PART;
-          else push_nak[p] = (!room_busy[p] && room > used) ? NAK_NONE : NAK_POOL;
+          else push_nak[p] = (room > used) ? NAK_NONE : NAK_POOL;
         end
       end
       for (int p = 0; p < PIPES; p++) begin
         automatic int q = PIPES - 1 - p;
-        if (m_prio == p[0]) continue;
+        // a held request goes first, and between two of a kind the priority pipe
+        if (use_held[p] && !use_held[q] || use_held[p] == use_held[q] && m_prio == p[0]) continue;
         if (ent_new[p] && ent_new[q] && !(use_held[p] && m_prm_ent[p]) && ans_idx[p] == ans_idx[q])
           ent_new[p] = 0;
         if (room_chg[p] && !(use_held[p] && m_prm_room[p]) && push_nak[p] == NAK_NONE) begin
@@ -595,7 +598,8 @@ module tb_wbb;
       end
 
       // pick of the row to read for the offer
-      snd_load = m_rd_valid && (!m_snd_valid || snd_take) && !prm_vec[m_rd_idx] && !new_vec[m_rd_idx];
+      snd_move = m_rd_valid && (!m_snd_valid || snd_take) && !prm_vec[m_rd_idx];
+      snd_load = snd_move && !new_vec[m_rd_idx];
       if (m_rd_valid && !snd_load) begin
         if (prm_vec[m_rd_idx] || new_vec[m_rd_idx]) stat_read_cancel++;
         else stat_read_drop++;
@@ -608,34 +612,32 @@ module tb_wbb;
         end
         reclaim[e] = ents[e].occ && !ents[e].live && ents[e].dat && !ents[e].fwd;
       end
-      pick = snd_load ? oldest_of(cands & ~(WBBS'(1) << m_rd_idx)) : oldest_of(cands);
+      pick = snd_move ? oldest_of(cands & ~(WBBS'(1) << m_rd_idx)) : oldest_of(cands);
 
       // credits
       for (int e = WBBS - 1; e >= 0; e--) if (!ents[e].occ && !cred_vec[e]) free_lo = e;
       for (int e = 0; e < WBBS; e++) if (!ents[e].occ && !cred_vec[e]) free_hi = e;
       for (int p = 0; p < PIPES; p++) begin
         cred_need[p]  = !m_cred[p] || go_push[p];
-        cred_grant[p] = cred_need[p] && free_lo >= 0;
+        cred_grant[p] = cred_need[p] && !hold_busy[p] && free_lo >= 0;
       end
-      if (cred_need[0] && cred_need[1] && free_lo == free_hi) cred_grant[!m_prio] = 0;
+      cred_clash = cred_grant[0] && cred_grant[1] && free_lo == free_hi;
+      if (cred_clash) cred_grant[!m_prio] = 0;
+      // a credit is granted whenever a free entry is left for the pipe and its hold register is free
       for (int p = 0; p < PIPES; p++) begin
-        cred_due[p] = !m_cred[p] && free_lo >= 0 &&
-            !(cred_need[0] && cred_need[1] && free_lo == free_hi && p != m_prio);
+        cred_due[p] = !m_cred[p] && !hold_busy[p] && free_lo >= 0 && !(cred_clash && p != m_prio);
         if (!m_cred[p] && free_lo < 0) stat_cred_wait++;
       end
 
       // registered urgency, free event and events
       m_urgent = urgent_of(m_snd_idx);
       for (int e = 0; e < WBBS; e++) if (cands[e] && urgent_of(e)) m_urgent = 1;
-      m_free_due = snd_take || go_take[0] || go_take[1] || go_drop[0] || go_drop[1] ||
-          ((room_freed[0] || room_freed[1]) && m_room_wait);
-      if ((room_freed[0] || room_freed[1]) && m_room_wait) stat_release_evt++;
-      m_room_wait = (m_room_wait && !(room_freed[0] || room_freed[1])) ||
-          ((use_held[0] || tag_cand_valid[0]) && room_chg[0] && push_nak[0] == NAK_POOL) ||
-          ((use_held[1] || tag_cand_valid[1]) && room_chg[1] && push_nak[1] == NAK_POOL);
+      m_free_due = snd_take || go_take[0] || go_take[1] || go_drop[0] || go_drop[1] || room_freed[0] ||
+          room_freed[1];
+      if (room_freed[0] || room_freed[1]) stat_release_evt++;
       m_perr_due = snd_take && |ents[m_snd_idx].poison;
       if (snd_take) m_perr_line = ents[m_snd_idx].line;
-      idx_next   = snd_load ? m_rd_idx : m_snd_idx;
+      idx_next   = snd_move ? m_rd_idx : m_snd_idx;
       m_snd_snap = mnt_snap ? ents[idx_next].live : ents[idx_next].snap;
       for (int p = 0; p < PIPES; p++) begin
         m_inc[p] = go_charge[p];
@@ -787,11 +789,13 @@ module tb_wbb;
       end
       if (cred_grant[0]) m_cred_idx[0] = free_lo;
       if (cred_grant[1]) m_cred_idx[1] = free_hi;
-      if (snd_load) begin
-        m_snd_valid = 1;
-        m_snd_idx   = m_rd_idx;
-        m_snd_chg   = ents[m_rd_idx].chg;
-      end else if (snd_take) m_snd_valid = 0;
+      // the offer's fields follow the row read, and its valid flag waits for this cycle's promises
+      if (snd_move) begin
+        m_snd_idx = m_rd_idx;
+        m_snd_chg = ents[m_rd_idx].chg;
+      end
+      if (snd_load) m_snd_valid = 1;
+      else if (snd_take) m_snd_valid = 0;
       m_rd_valid = pick >= 0 && !fwd_go;
       if (m_rd_valid) m_rd_idx = pick;
       m_prio = !m_prio;
@@ -812,7 +816,16 @@ module tb_wbb;
     r.valid = 1;
     r.src = (r_src < 35) ? MSRC_READ : (r_src < 70) ? MSRC_WRITE : (r_src < 80) ? MSRC_PREFETCH :
         (r_src < 90) ? MSRC_MAINT : MSRC_FILLUPD;
-    do r.line = lines[p][$urandom_range(0, LINES_PER_PIPE-1)]; while (s5[p].valid && r.line == s5[p].line);
+    // half of the reads and writes look for a line that an unsent entry holds
+    do begin
+      r.line = lines[p][$urandom_range(0, LINES_PER_PIPE-1)];
+      if (r.src <= MSRC_WRITE && $urandom_range(0, 1) == 0) begin
+        for (int i = 0; i < LINES_PER_PIPE; i++) begin
+          automatic logic [LA_W-1:0] l = lines[p][(i+r_op)%LINES_PER_PIPE];
+          if (live_of(l) >= 0 && !(s5[p].valid && l == s5[p].line)) r.line = l;
+        end
+      end
+    end while (s5[p].valid && r.line == s5[p].line);
     r.part = $urandom_range(0, PARTS - 1);
     r.miss = $urandom_range(0, 9) != 0;
     e = live_of(r.line);
@@ -832,14 +845,17 @@ module tb_wbb;
     r.data = rand_line();
     r.strb = {$urandom, $urandom} & {$urandom, $urandom};
     r.waited = 0;
+    r.push = 0;
     if (r.src == MSRC_FILLUPD || !r.miss) return r;
+    // a miss may have a dirty candidate way that it does not end up using
+    r.push = (r.src == MSRC_WRITE || r.src == MSRC_MAINT || $urandom_range(0, 2) == 0);
     if (r.bhit) begin
       if (r.src == MSRC_READ) begin
-        r.cmd = r_op < 85;
-        r.op  = (r_op < 50) ? BCMD_TAKE : BCMD_COPY;
+        r.cmd = r_op < 95;
+        r.op  = (r_op < 45) ? BCMD_TAKE : BCMD_COPY;
       end else if (r.src == MSRC_WRITE) begin
-        r.cmd = r_op < 85;
-        r.op  = (r_op < 45) ? BCMD_TAKE : BCMD_DROP;
+        r.cmd = r_op < 95;
+        r.op  = (r_op < 40) ? BCMD_TAKE : BCMD_DROP;
       end
     end else if (e < 0) begin
       if (r.src == MSRC_WRITE) begin
@@ -850,9 +866,10 @@ module tb_wbb;
         r.mnt   = 1;
         r.cpart = $urandom_range(0, PARTS - 1);
       end else begin
-        r.cmd = r_op < 50;
+        r.cmd = r.push && r_op < 70;
       end
     end
+    if (r.cmd && is_push(r.op)) r.push = 1;
     return r;
   endfunction
 
@@ -894,6 +911,7 @@ module tb_wbb;
       tag_blk_valid <= '0;
       tag_blk_mnt <= '0;
       tag_cand_valid <= '0;
+      tag_cand_push <= '0;
       tag_s5_commit <= '0;
       tag_s5_leave <= '0;
       tag_s5_hold <= '0;
@@ -984,6 +1002,7 @@ module tb_wbb;
         tag_cand_addr[p*LA_W+:LA_W] <= cand[p].line;
         tag_cand_part[p*PART_W+:PART_W] <= PART_W'(cand[p].part);
         tag_cand_miss[p] <= cand[p].miss;
+        tag_cand_push[p] <= cand[p].push;
         tag_cand_bhit[p] <= cand[p].bhit;
         tag_cand_bidx[p*WBB_W+:WBB_W] <= WBB_W'(cand[p].bidx);
         tag_cand_bfull[p] <= cand[p].bfull;
@@ -1001,6 +1020,7 @@ module tb_wbb;
     r.line = line;
     r.part = part;
     r.miss = 1;
+    r.push = cmd && is_push(op);
     r.bhit = e >= 0;
     r.bidx = (e >= 0) ? e : 0;
     r.bfull = (e >= 0) ? ents[e].full : 0;
@@ -1391,7 +1411,6 @@ module tb_wbb;
     m_snd_snap = 0;
     m_fwd_due = 0;
     m_urgent = 0;
-    m_room_wait = 0;
     m_free_due = 0;
     m_perr_due = 0;
     for (int q = 0; q < PARTS; q++) begin
