@@ -8,6 +8,7 @@ module fl_wbb_prop #(
     tag_cand_addr,
     tag_cand_part,
     tag_cand_miss,
+    tag_cand_push,
     tag_cand_bhit,
     tag_cand_bidx,
     tag_s5_commit,
@@ -47,6 +48,7 @@ module fl_wbb_prop #(
   input logic [PIPES*LA_W-1:0] tag_cand_addr;
   input logic [PIPES*PART_W-1:0] tag_cand_part;
   input logic [PIPES-1:0] tag_cand_miss;
+  input logic [PIPES-1:0] tag_cand_push;
   input logic [PIPES-1:0] tag_cand_bhit;
   input logic [PIPES*WBB_W-1:0] tag_cand_bidx;
   input logic [PIPES-1:0] tag_s5_commit;
@@ -109,6 +111,7 @@ module fl_wbb_prop #(
     logic s5_valid_q;
     logic s5_bhit_q;
     logic s5_miss_q;
+    logic s5_push_q;
     logic [WBB_W-1:0] s5_bidx_q;
     logic [LA_W-1:0] s5_addr_q;
     logic [PART_W-1:0] s5_part_q;
@@ -121,6 +124,7 @@ module fl_wbb_prop #(
         s5_valid_q <= tag_cand_valid[p];
         s5_bhit_q  <= tag_cand_bhit[p];
         s5_miss_q  <= tag_cand_miss[p];
+        s5_push_q  <= tag_cand_push[p];
         s5_bidx_q  <= tag_cand_bidx[p*WBB_W+:WBB_W];
         s5_addr_q  <= tag_cand_addr[p*LA_W+:LA_W];
         s5_part_q  <= tag_cand_part[p*PART_W+:PART_W];
@@ -168,7 +172,7 @@ module fl_wbb_prop #(
         (s5_bhit_q && tag_bcmd_idx[p*WBB_W+:WBB_W] == s5_bidx_q &&
         tag_bcmd_addr[p*LA_W+:LA_W] == s5_addr_q));
     m_push_source :
-    assume property (@(posedge clk) !push[p] || (!s5_bhit_q && (tag_bcmd_mnt[p] ?
+    assume property (@(posedge clk) !push[p] || (s5_push_q && !s5_bhit_q && (tag_bcmd_mnt[p] ?
         s5_src_q == MSRC_MAINT : (s5_src_q != MSRC_MAINT && s5_src_q != MSRC_FILLUPD &&
         tag_bcmd_part[p*PART_W+:PART_W] == s5_part_q))));
     m_partial_source :
@@ -296,6 +300,7 @@ bind fl_wbb fl_wbb_prop #(
     .tag_cand_addr(tag_cand_addr),
     .tag_cand_part(tag_cand_part),
     .tag_cand_miss(tag_cand_miss),
+    .tag_cand_push(tag_cand_push),
     .tag_cand_bhit(tag_cand_bhit),
     .tag_cand_bidx(tag_cand_bidx),
     .tag_s5_commit(tag_s5_commit),
