@@ -797,52 +797,134 @@ asserts one live entry per line and ``fl_tag_chk`` the commit rule
 ================  ==============================================================
 Command           Effect
 ================  ==============================================================
-PUSH_VICTIM       New full entry, data and poison mask follow from the victim read
-PUSH_PARTIAL      New partial entry, data held per pipe until the RAM port is free
-TAKE              Entry leaves unsent, its data is forwarded to the named MSHR
-COPY              Data forwarded, entry stays live and is sent afterwards
+PUSH_VICTIM       New full entry in the pipe's credited entry, data and poison
+                  mask follow from the victim read
+PUSH_PARTIAL      New partial entry in the pipe's credited entry, data held per
+                  pipe until the RAM write port is free
+TAKE              Entry leaves unsent, its data is forwarded to the MSHR in
+                  ``msh_ans_idx``
+COPY              Data forwarded to the MSHR in ``msh_ans_idx``, entry stays live
+                  and is sent afterwards
 DROP              Entry leaves unsent (a full-line write replaced it)
 ================  ==============================================================
 
+Answers and promises
+--------------------
+
+The buffer answers each pipe in the cycle before the commit and registers the
+answers, as the commit protocol describes. It answers the held stage-5 request
+when ``tag_s5_hold`` is high, with the command that stands in ``tag_bcmd_*``,
+and otherwise the next candidate. The registered answers and the promises are
+per pipe:
+
+====================  =====================================================================
+Register              Content
+====================  =====================================================================
+``wbb_ans_nak``       ``NAK_NONE`` or ``NAK_LINE`` for a TAKE, COPY or DROP of the entry
+                      named by the lookup (``tag_cand_bidx`` with ``tag_cand_bhit``)
+``wbb_push_nak``      ``NAK_NONE``, ``NAK_POOL`` or ``NAK_PART`` for a push
+``prm_ent_q``         The named entry (``prm_idx_q``) is promised to stage 5
+``prm_room_q``        One unit of the write-back room of ``prm_part_q`` is promised
+====================  =====================================================================
+
+A named entry is accepted when it is live for the request's line, not in the
+offer register, not forwarding, not promised to a stage 5 that keeps its
+promise in the cycle, and not held. A TAKE or COPY also needs a full entry. The
+next candidate's command is not known yet, so it is refused a partial or held
+entry, and while ``mnt_hold`` is high every entry. A held stage 5 is answered
+on its own command, so a COPY of a held entry is accepted and a DROP of a
+partial entry is accepted there. A maintenance lookup of the same cycle counts
+as a hold. A promise made before a hold starts is kept. This is safe because
+every walk step of the maintenance operation enters the pipe after the
+promised request.
+
+A promised entry is not offered to memory, does not enter the offer register
+and is not reclaimed. The promise ends when its request commits or leaves. A
+commit with a TAKE, COPY or DROP uses the entry, and a commit without a buffer
+command gives it back. While stage 5 holds, its promise stays.
+
+Write-back room is promised to a candidate with ``tag_cand_push`` that is not a
+maintenance request, and to a held stage 5 with a charged push. The answer is
+``NAK_PART`` when ``qos_wb_room`` of the partition is zero and ``NAK_POOL``
+when the room does not cover the units taken outside ``fl_qos``, which are the
+charged pushes of the cycle before (``wbb_wb_inc``), the room promises that
+stay or are charged in this cycle, and the promise given to the other pipe in
+the same cycle. A maintenance push is charged to no partition and is never
+refused on room. A room promise counts against the room until its push reaches
+``fl_qos``, and a promise that ends without a charged push gives the unit back
+and raises ``wbb_free_evt``. ``fl_wbb_chk`` asserts that the units taken never
+exceed the reported room when a unit is promised (``a_room_kept``).
+
+The pipes are judged in order. A held stage 5 goes first, and between two held
+requests or two candidates the pipe named by a priority bit that alternates
+every cycle. The second pipe is answered after the first pipe's promise, so
+the two pipes are never promised the same entry or the same unit of room.
+
+Credits
+-------
+
+Each pipe holds one credited entry (``wbb_credit_valid``, ``wbb_credit_idx``),
+which is free and not live and serves no other purpose. A push uses it, and
+``fl_dat`` writes the victim data to it. Credits are granted from the flops of
+the cycle, pipe 0 the lowest free entry and pipe 1 the highest, in the cycle in
+which a pipe holds none or spends its credit, so the next credit is seen one
+cycle after the spend. A single free entry wanted by both pipes goes by the
+priority bit. A pipe whose partial-push hold register will be busy in the next
+cycle is given no credit, so that every credit can take either kind of push.
+
+Urgency and holds
+-----------------
+
 An entry becomes urgent when a lookup hits it while it is partial or staged
-for memory, when a maintenance request finds or pushes it, when a push of its
-partition is refused on the write-back room, when a TAKE or DROP is refused on
-it under ``mnt_hold``, and while ``mnt_drain`` is high. A full, unstaged entry
-found by any other lookup starts a grace count and turns urgent seven cycles
-later, which leaves the request that found it time to take, copy or drop it.
-A request refused because of the entry then waits only for its send.
+for memory, when a maintenance request finds or pushes it, when a stage-5 push
+of its partition holds a ``NAK_PART`` answer, when a TAKE or DROP is answered
+under ``mnt_hold`` for it, and while ``mnt_drain`` is high. A full, unstaged
+entry found by any other lookup starts a grace count and turns urgent seven
+cycles later, which leaves the request that found it time to take, copy or drop
+it. A request refused because of the entry then waits only for its send.
 
 An entry pushed or found by maintenance is held until it is sent, and every
 entry is held while ``mnt_hold`` is high. A held entry refuses TAKE and DROP, so
-no miss can take a line over while a clean runs, but a COPY may read it. A
-maintenance push is charged to no partition: it needs no write-back room,
-raises no ``wbb_wb_inc``, and its B raises no ``mem_wb_done``. ``mnt_snap``
-flags every live entry, ``wbb_snap_busy`` is high while a flagged entry is
-live, and the flag goes to ``fl_mem`` with the write (``wbb_mwr_snap``).
+no miss can take a line over while a clean runs. A maintenance push needs no
+write-back room, raises no ``wbb_wb_inc``, and its B raises no
+``mem_wb_done``. ``mnt_snap`` flags every live entry, ``wbb_snap_busy`` is high
+while a flagged entry is live, and the flag goes to ``fl_mem`` with the write
+(``wbb_mwr_snap``).
 
-The send picker takes, among live
-entries with data present, not forwarding and not staged, the oldest urgent
-entry, or else the oldest entry. The chosen entry is read into an offer
-register that holds until ``fl_mem`` takes it, and its address, partition,
-charge and snapshot flags are loaded beside it. The picker does not look at the
-commands of its cycle, because stage 5 fires them late in the cycle. When a
-fired TAKE, COPY or DROP hits the chosen entry, no offer is made in that cycle.
-Forwards have the RAM read port first. A slot is reclaimed once it is not live,
-its data has arrived and any forward has been made. A poisoned entry is
-reported on ``wbb_perr`` when it is sent. ``wbb_mwr_urgent`` is registered and
-shows whether the offered entry or any sendable entry was urgent in the cycle
-before.
+Sending
+-------
 
-``wbb_wb_inc`` and ``wbb_wb_dec`` (TAKE and DROP) keep the partition's
-write-back count in ``fl_qos``, which also counts down at each ``mem_wb_done``.
-Both are registered, so ``qos_wb_room`` leaves out the pushes of the cycle
-before. The buffer lowers the room of a partition by its own charged pushes of
-that cycle, and a push refused only because of them is answered ``NAK_POOL``
-and waits a cycle. A TAKE or DROP returns its room one cycle later than the
-count would.
+The send picker takes, among live entries with data present, not forwarding,
+not in the offer register and not promised, the oldest urgent entry, or else
+the oldest entry. Forwards have the RAM read port first. The picked row is read
+in every cycle in which the port is free, one cycle ahead of the offer. In the
+next cycle the row moves from the RAM output into the offer register, together
+with the entry's address, partition, charge and snapshot flags, when the
+offer register is empty or is taken in that cycle. A row that cannot move is
+dropped and the entry is picked again, so a write can be offered in every cycle
+without a second row register. The picker leaves out the entry being read only
+when that row moves on. A promise made for the entry in the cycle of the move
+keeps the offer register empty, and the row is read again later.
 
-``wbb_count``, ``wbb_bcmd_alloc_idx`` and ``wbb_snap_busy`` are registered from
-the entries' next state, so they change in the same cycle as the entries.
+The offer holds until ``fl_mem`` takes it, and every ``wbb_mwr_*`` output
+leaves a flop. A write reaches the offer register two cycles after its entry
+becomes sendable. A slot is reclaimed once it is not live, its data has arrived
+and any forward has been made. A poisoned entry is reported on ``wbb_perr`` when
+it is sent. ``wbb_mwr_urgent`` is registered and shows whether the offered entry
+or any sendable entry was urgent in the cycle before.
+
+Counts and events
+-----------------
+
+``wbb_wb_inc`` (charged pushes) and ``wbb_wb_dec`` (committed TAKE and DROP)
+keep the partition's write-back count in ``fl_qos``, which also counts down at
+each ``mem_wb_done``. Both are registered, and a released promise raises
+neither. A TAKE or DROP returns its room one cycle later than the count would.
+
+``wbb_count`` is the number of occupied entries, registered from the next
+occupancy. Credited entries are free and are not counted. ``wbb_free_evt`` is
+raised in the cycle after ``fl_mem`` takes an entry, a TAKE or DROP commits, or
+a room promise ends without a charged push.
 
 
 Memory port
