@@ -257,6 +257,7 @@ module fl_wbb (
   assign wbb_blk_hit  = lk_hit_q;
   assign wbb_blk_idx  = lk_idx_q;
   assign wbb_blk_full = lk_full_q;
+
   // stage-5 promises: an entry named by a take, copy or drop, and a unit of write-back room
   reg [PIPES-1:0] prm_ent_q;
   reg [WBB_W-1:0] prm_idx_q[0:PIPES-1];
