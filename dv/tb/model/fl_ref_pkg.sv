@@ -671,6 +671,17 @@ package fl_ref_pkg;
     longint cycle;
   } alloc_rec_t;
 
+  typedef struct {
+    longint cycle;
+    int slice;
+    int pipe;
+    la_t addr;
+    int out;
+    longint window;
+    bit drop_due;
+    bit can_alloc;
+  } token_probe_t;
+
   class fl_ref_model;
     fl_ref_cfg cfg;
     int n_errors;
@@ -748,6 +759,22 @@ package fl_ref_pkg;
     alloc_rec_t alloc_log[$];
     bit log_commits;
     fl_mon_ev commit_log[$];
+
+    // probes of the partition a test names, judged against its exact token count
+    int token_part = -1;
+    token_probe_t token_log[$];
+    longint token_allocs;
+    longint token_back;
+    longint token_dropped;
+    longint token_over;
+    longint token_back_with_token;
+    longint token_drop_with_token;
+    longint token_drop_dry;
+    longint token_windows;
+    longint token_windows_both;
+    longint token_contested;
+    longint token_first_offset = -1;
+    longint token_last_offset = -1;
 
     // memory contents for lines the model has not seen yet, after a reset
     line_t preset[la_t];
@@ -2299,6 +2326,7 @@ package fl_ref_pkg;
       end
       if (log_commits) commit_log.push_back(e);
       if (e.out == MOUT_REFUSE) begin
+        if (e.src == MSRC_PREFETCH) token_note(e, 0, 0);
         refusals++;
         tag_detect(e.slice, e.set, 1, e.cycle);
         return;
@@ -2728,10 +2756,12 @@ package fl_ref_pkg;
           (l.miss != null && !l.miss.complete && l.miss.status == 0 && !l.miss.r_seen && l.miss.way < 0 &&
            l.miss.slice == e.slice && !from_buffer(l.miss));
       if (must_drop) begin
+        token_note(e, 1, 0);
         if (e.out != MOUT_DROP) error($sformatf("%s: observed %s, expected DROP", where(e), outcome_name(e.out)));
         return;
       end
       predict_victims(st, e);
+      token_note(e, 0, can_alloc());
       if (e.out == MOUT_DROP) return;
       if (e.out != MOUT_ALLOC || !can_alloc()) begin
         error($sformatf(
@@ -2776,6 +2806,101 @@ package fl_ref_pkg;
               c.pf_p,
               c.pf_n
               ));
+    endfunction
+
+    function void token_note(fl_mon_ev e, bit drop_due, bit can);
+      token_probe_t t;
+      longint anchor;
+      if (e.part != token_part) return;
+      anchor = tok_anchor[e.slice][e.part];
+      t.cycle = e.cycle;
+      t.slice = e.slice;
+      t.pipe = e.pipe;
+      t.addr = e.addr & cfg.la_mask();
+      t.out = e.out;
+      t.window = (e.cycle < anchor) ? -1 : (e.cycle - anchor) / pcfg(e.part).pf_p;
+      t.drop_due = drop_due;
+      t.can_alloc = can;
+      token_log.push_back(t);
+    endfunction
+
+    // tokens of token_part spent in commit order, window by window, since the last PF_TOKENS write;
+    // either pipe may take the token in a cycle, so the probes of one cycle are judged together
+    function void token_judge();
+      int n = pcfg(token_part).pf_n;
+      for (int s = 0; s < cfg.slices; s++) begin
+        token_probe_t list[$];
+        int i = 0;
+        foreach (token_log[k]) if (token_log[k].slice == s && token_log[k].window >= 0) list.push_back(token_log[k]);
+        while (i < list.size()) begin
+          longint w = list[i].window;
+          int spent = 0;
+          int first = i;
+          int last = i;
+          bit [1:0] pipes = 0;
+          longint first_alloc = -1;
+          int alloc_pipe = -1;
+          while (last < list.size() && list[last].window == w) last++;
+          for (int j = first; j < last;) begin
+            int k = j;
+            int allocs = 0;
+            while (k < last && list[k].cycle == list[j].cycle) begin
+              if (list[k].out == MOUT_ALLOC) allocs++;
+              k++;
+            end
+            if (spent + allocs > n) begin
+              token_over += spent + allocs - n;
+              error($sformatf("slice %0d cycle %0d: %0d prefetch allocations of partition %0d in window %0d, PF_TOKENS N is %0d",
+                              s, list[j].cycle, spent + allocs, token_part, w, n));
+            end
+            for (int m = j; m < k; m++) begin
+              token_probe_t t = list[m];
+              int left = n - spent - (allocs - (t.out == MOUT_ALLOC));
+              pipes[t.pipe] = 1'b1;
+              case (t.out)
+                MOUT_ALLOC: begin
+                  longint offset = t.cycle - tok_anchor[s][token_part] - w * pcfg(token_part).pf_p;
+                  token_allocs++;
+                  if (token_first_offset < 0 || offset < token_first_offset) token_first_offset = offset;
+                  if (offset > token_last_offset) token_last_offset = offset;
+                  if (first_alloc < 0) begin
+                    first_alloc = t.cycle;
+                    alloc_pipe = t.pipe;
+                  end
+                end
+                MOUT_REFUSE: begin
+                  token_back++;
+                  if (left > 0) token_back_with_token++;
+                end
+                default: begin
+                  token_dropped++;
+                  if (!t.drop_due && t.can_alloc && left > 0) token_drop_with_token++;
+                  if (!t.drop_due && t.can_alloc && left <= 0) begin
+                    bit again = 0;
+                    token_drop_dry++;
+                    foreach (token_log[q]) if (token_log[q].slice == s && token_log[q].addr == t.addr && token_log[q].cycle > t.cycle) again = 1;
+                    if (!again)
+                      error($sformatf("slice %0d pipe %0d cycle %0d: probe of line 0x%0h of partition %0d without a token was dropped and never probed again",
+                                      s, t.pipe, t.cycle, t.addr << 6, token_part));
+                  end
+                end
+              endcase
+            end
+            spent += allocs;
+            j = k;
+          end
+          token_windows++;
+          if (pipes == 2'b11) token_windows_both++;
+          if (first_alloc >= 0)
+            for (int j = first; j < last; j++)
+            if (list[j].pipe != alloc_pipe && list[j].cycle >= first_alloc - 2 && list[j].cycle <= first_alloc + 2) begin
+              token_contested++;
+              break;
+            end
+          i = last;
+        end
+      end
+      token_log.delete();
     endfunction
 
     function void invalidate(int slice, fl_set st, int w);
