@@ -37,6 +37,7 @@ class fl_tests;
       "scrub_walk_progress": return 800000;
       "line_collisions", "line_collisions_deep": return 2000000;
       "pf_token_share", "probe_release_drop": return 400000;
+      "mshr_max_one_probe", "token_one_window", "fill_merge_sweep": return 400000;
       "quota_wait_isolation": return 600000;
       default: return 200000;
     endcase
@@ -128,6 +129,9 @@ class fl_tests;
       "pfe_dup_sent": t_pfe_dup_sent();
       "probe_release_drop": t_probe_release_drop();
       "read_grant_probe": t_read_grant_probe();
+      "mshr_max_one_probe": t_mshr_max_one_probe();
+      "token_one_window": t_token_one_window();
+      "fill_merge_sweep": t_fill_merge_sweep();
       default: env.error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -2920,4 +2924,5 @@ class fl_tests;
   `include "fl_tb_tests_pf_claim.svh"
   `include "fl_tb_tests_release.svh"
   `include "fl_tb_tests_grant.svh"
+  `include "fl_tb_tests_commit.svh"
 endclass
