@@ -26,7 +26,7 @@
   bit mshr_probe_stop;
   bit mshr_probe_quiet[int][longint];
 
-  // cycles in which no memory read of the slice is outstanding, so P's one miss has returned
+  // cycles with no memory read outstanding
   task mshr_probe_watch(int s);
     while (!mshr_probe_stop) begin
       @(posedge env.mem[s].vif.clk);
@@ -34,7 +34,7 @@
     end
   endtask
 
-  // not in the tags of the model and no miss of it in flight
+  // neither cached nor missing in the model
   function bit mshr_probe_free(addr_t a);
     fl_line l;
     if (env.model.get_set(cfg.slice_of(a), cfg.set_of(a)).find(a >> 6) >= 0) return 0;
@@ -85,7 +85,7 @@
     end
     env.wait_commits_quiet(64);
 
-    // a demand read of P refused within a few cycles of a dropped probe of P
+    // refusals beside dropped probes
     for (int k = first; k < env.model.commit_log.size(); k++) begin
       fl_mon_ev e = env.model.commit_log[k];
       if (e.slice != s || e.part != mshr_probe_part) continue;
@@ -284,7 +284,7 @@
     return w;
   endfunction
 
-  // versions of the line, oldest first, under the writes in AW order
+  // next version of the line
   function line_t merge_apply(line_t base, fl_burst w);
     line_t v = base;
     for (int b = 0; b < 64; b++) if (w.req_wstrb[0][b]) v[b*8+:8] = w.req_wdata[0][b*8+:8];
@@ -347,7 +347,7 @@
     env.wait_done(second, 5000);
     foreach (writes[i]) versions.push_back(merge_apply(versions[i], writes[i]));
 
-    // a later read holds every write
+    // later read of the line
     after = env.read(a, 0, 6, INCR, 12'h6C4, 1);
     after.expect_resp = OKAY;
     env.wait_done(after, 5000);
@@ -356,7 +356,7 @@
     if (!first_write) merge_check_read(first, versions, writes, "first read");
     if (!second_write) merge_check_read(second, versions, writes, "second read");
 
-    // the first commit record of the second request, against the fill's R handshake
+    // second request against the fill
     begin
       bit past_first = 0;
       for (int k = from; k < env.model.commit_log.size(); k++) begin
@@ -414,7 +414,7 @@
         if (!merge_seen[second_write].exists(off)) missing++;
     end
 
-    // outcome of each second request's first commit from MERGE_SPAN_LO on, and the last offset that merged
+    // outcomes and last merge per kind
     for (int kind = 0; kind < 4; kind++) begin
       string row = "";
       for (int off = MERGE_SPAN_LO; off <= MERGE_SPAN_HI; off++)
