@@ -273,8 +273,8 @@ module fl_slice (
   wire [PIPES*STRB_W-1:0] tag_mcmd_strb;
   wire [PIPES-1:0] tag_mcmd_from_wbb;
   wire [PIPES-1:0] tag_mcmd_fire;
-  wire [PIPES*NAK_W-1:0] msh_mcmd_nak;
-  wire [PIPES*MSHR_W-1:0] msh_mcmd_alloc_idx;
+  wire [PIPES*NAK_W-1:0] msh_ans_nak;
+  wire [PIPES*MSHR_W-1:0] msh_ans_idx;
   wire [PIPES-1:0] tag_blk_valid;
   wire [PIPES*LA_W-1:0] tag_blk_addr;
   wire [PIPES-1:0] wbb_blk_hit;
@@ -285,24 +285,24 @@ module fl_slice (
   wire [PIPES*WBB_W-1:0] tag_bcmd_idx;
   wire [PIPES*LA_W-1:0] tag_bcmd_addr;
   wire [PIPES*PART_W-1:0] tag_bcmd_part;
-  wire [PIPES*MSHR_W-1:0] tag_bcmd_mshr;
   wire [PIPES*DATA_W-1:0] tag_bcmd_data;
   wire [PIPES*STRB_W-1:0] tag_bcmd_strb;
   wire [PIPES-1:0] tag_bcmd_fire;
-  wire [PIPES*NAK_W-1:0] wbb_bcmd_nak;
-  wire [PIPES*WBB_W-1:0] wbb_bcmd_alloc_idx;
+  wire [PIPES*NAK_W-1:0] wbb_ans_nak;
+  wire [PIPES*NAK_W-1:0] wbb_push_nak;
+  wire [PIPES-1:0] wbb_credit_valid;
+  wire [PIPES*WBB_W-1:0] wbb_credit_idx;
   wire [PIPES-1:0] tag_drd_valid;
-  wire [PIPES-1:0] dat_drd_ready;
+  wire [PIPES*2-1:0] dat_drd_credit;
   wire [PIPES-1:0] tag_drd_bank;
   wire [PIPES*DROW_W-1:0] tag_drd_row;
   wire [PIPES*ROB_W-1:0] tag_drd_rob;
   wire [PIPES*LA_W-1:0] tag_drd_addr;
   wire [PIPES-1:0] tag_dop_valid;
-  wire [PIPES-1:0] dat_dop_ready;
+  wire [PIPES*2-1:0] dat_dop_credit;
   wire [PIPES-1:0] tag_dop_bank;
   wire [PIPES*DROW_W-1:0] tag_dop_row;
   wire [PIPES-1:0] tag_dop_rd;
-  wire [PIPES*WBB_W-1:0] tag_dop_wbb;
   wire [PIPES-1:0] tag_dop_wr;
   wire [PIPES*DATA_W-1:0] tag_dop_data;
   wire [PIPES*STRB_W-1:0] tag_dop_strb;
@@ -409,11 +409,19 @@ module fl_slice (
   wire [PIPES-1:0] tag_blk_mnt;
   wire [PIPES-1:0] tag_bcmd_mnt;
   wire [PIPES-1:0] tag_mcmd_promote;
-  wire [PIPES-1:0] tag_mcmd_fresh;
-  wire [PIPES*MSHR_W-1:0] tag_mchk_idx;
-  wire [PIPES*LA_W-1:0] tag_mchk_addr;
-  wire [PIPES-1:0] tag_mchk_write;
-  wire [PIPES*PART_W-1:0] tag_mchk_part;
+  wire [PIPES-1:0] tag_s5_commit;
+  wire [PIPES-1:0] tag_s5_leave;
+  wire [PIPES-1:0] tag_s5_hold;
+  wire [PIPES-1:0] tag_cand_valid;
+  wire [PIPES*MSRC_W-1:0] tag_cand_src;
+  wire [PIPES*LA_W-1:0] tag_cand_addr;
+  wire [PIPES*PART_W-1:0] tag_cand_part;
+  wire [PIPES-1:0] tag_cand_miss;
+  wire [PIPES-1:0] tag_cand_mhit;
+  wire [PIPES*MSHR_W-1:0] tag_cand_midx;
+  wire [PIPES-1:0] tag_cand_bhit;
+  wire [PIPES*WBB_W-1:0] tag_cand_bidx;
+  wire [PIPES-1:0] tag_cand_bfull;
   wire [PIPES-1:0] wbb_wb_inc;
   wire [PIPES*PART_W-1:0] wbb_wb_inc_part;
   wire [PIPES-1:0] wbb_wb_dec;
@@ -684,17 +692,24 @@ module fl_slice (
           .tag_mcmd_strb(tag_mcmd_strb[pipe*STRB_W+:STRB_W]),
           .tag_mcmd_from_wbb(tag_mcmd_from_wbb[pipe]),
           .tag_mcmd_fire(tag_mcmd_fire[pipe]),
-          .msh_mcmd_nak(msh_mcmd_nak[pipe*NAK_W+:NAK_W]),
-          .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx[pipe*MSHR_W+:MSHR_W]),
+          .msh_ans_nak(msh_ans_nak[pipe*NAK_W+:NAK_W]),
           .tag_blk_valid(tag_blk_valid[pipe]),
           .tag_blk_mnt(tag_blk_mnt[pipe]),
           .tag_bcmd_mnt(tag_bcmd_mnt[pipe]),
           .tag_mcmd_promote(tag_mcmd_promote[pipe]),
-          .tag_mcmd_fresh(tag_mcmd_fresh[pipe]),
-          .tag_mchk_idx(tag_mchk_idx[pipe*MSHR_W+:MSHR_W]),
-          .tag_mchk_addr(tag_mchk_addr[pipe*LA_W+:LA_W]),
-          .tag_mchk_write(tag_mchk_write[pipe]),
-          .tag_mchk_part(tag_mchk_part[pipe*PART_W+:PART_W]),
+          .tag_s5_commit(tag_s5_commit[pipe]),
+          .tag_s5_leave(tag_s5_leave[pipe]),
+          .tag_s5_hold(tag_s5_hold[pipe]),
+          .tag_cand_valid(tag_cand_valid[pipe]),
+          .tag_cand_src(tag_cand_src[pipe*MSRC_W+:MSRC_W]),
+          .tag_cand_addr(tag_cand_addr[pipe*LA_W+:LA_W]),
+          .tag_cand_part(tag_cand_part[pipe*PART_W+:PART_W]),
+          .tag_cand_miss(tag_cand_miss[pipe]),
+          .tag_cand_mhit(tag_cand_mhit[pipe]),
+          .tag_cand_midx(tag_cand_midx[pipe*MSHR_W+:MSHR_W]),
+          .tag_cand_bhit(tag_cand_bhit[pipe]),
+          .tag_cand_bidx(tag_cand_bidx[pipe*WBB_W+:WBB_W]),
+          .tag_cand_bfull(tag_cand_bfull[pipe]),
           .tag_blk_addr(tag_blk_addr[pipe*LA_W+:LA_W]),
           .wbb_blk_hit(wbb_blk_hit[pipe]),
           .wbb_blk_idx(wbb_blk_idx[pipe*WBB_W+:WBB_W]),
@@ -705,24 +720,23 @@ module fl_slice (
           .tag_bcmd_idx(tag_bcmd_idx[pipe*WBB_W+:WBB_W]),
           .tag_bcmd_addr(tag_bcmd_addr[pipe*LA_W+:LA_W]),
           .tag_bcmd_part(tag_bcmd_part[pipe*PART_W+:PART_W]),
-          .tag_bcmd_mshr(tag_bcmd_mshr[pipe*MSHR_W+:MSHR_W]),
           .tag_bcmd_data(tag_bcmd_data[pipe*DATA_W+:DATA_W]),
           .tag_bcmd_strb(tag_bcmd_strb[pipe*STRB_W+:STRB_W]),
           .tag_bcmd_fire(tag_bcmd_fire[pipe]),
-          .wbb_bcmd_nak(wbb_bcmd_nak[pipe*NAK_W+:NAK_W]),
-          .wbb_bcmd_alloc_idx(wbb_bcmd_alloc_idx[pipe*WBB_W+:WBB_W]),
+          .wbb_ans_nak(wbb_ans_nak[pipe*NAK_W+:NAK_W]),
+          .wbb_push_nak(wbb_push_nak[pipe*NAK_W+:NAK_W]),
+          .wbb_credit_valid(wbb_credit_valid[pipe]),
           .tag_drd_valid(tag_drd_valid[pipe]),
-          .dat_drd_ready(dat_drd_ready[pipe]),
+          .dat_drd_credit(dat_drd_credit[pipe*2+:2]),
           .tag_drd_bank(tag_drd_bank[pipe]),
           .tag_drd_row(tag_drd_row[pipe*DROW_W+:DROW_W]),
           .tag_drd_rob(tag_drd_rob[pipe*ROB_W+:ROB_W]),
           .tag_drd_addr(tag_drd_addr[pipe*LA_W+:LA_W]),
           .tag_dop_valid(tag_dop_valid[pipe]),
-          .dat_dop_ready(dat_dop_ready[pipe]),
+          .dat_dop_credit(dat_dop_credit[pipe*2+:2]),
           .tag_dop_bank(tag_dop_bank[pipe]),
           .tag_dop_row(tag_dop_row[pipe*DROW_W+:DROW_W]),
           .tag_dop_rd(tag_dop_rd[pipe]),
-          .tag_dop_wbb(tag_dop_wbb[pipe*WBB_W+:WBB_W]),
           .tag_dop_wr(tag_dop_wr[pipe]),
           .tag_dop_data(tag_dop_data[pipe*DATA_W+:DATA_W]),
           .tag_dop_strb(tag_dop_strb[pipe*STRB_W+:STRB_W]),
@@ -732,8 +746,6 @@ module fl_slice (
           .qos_ret_quota(qos_ret_quota),
           .qos_ret_mode(qos_ret_mode),
           .qos_pf_near(qos_pf_near),
-          .qos_mshr_room(qos_mshr_room),
-          .axs_quota_wait(axs_quota_wait),
           .qos_lfsr(qos_lfsr[pipe*16+:16]),
           .tag_lfsr_step(tag_lfsr_step[pipe]),
           .tag_ev_valid(tag_ev_valid[pipe]),
@@ -780,17 +792,17 @@ module fl_slice (
       .clk(clk),
       .rst_n(rst_n),
       .tag_drd_valid(tag_drd_valid),
-      .dat_drd_ready(dat_drd_ready),
+      .dat_drd_credit(dat_drd_credit),
       .tag_drd_bank(tag_drd_bank),
       .tag_drd_row(tag_drd_row),
       .tag_drd_rob(tag_drd_rob),
       .tag_drd_addr(tag_drd_addr),
       .tag_dop_valid(tag_dop_valid),
-      .dat_dop_ready(dat_dop_ready),
+      .dat_dop_credit(dat_dop_credit),
       .tag_dop_bank(tag_dop_bank),
       .tag_dop_row(tag_dop_row),
       .tag_dop_rd(tag_dop_rd),
-      .tag_dop_wbb(tag_dop_wbb),
+      .wbb_credit_idx(wbb_credit_idx),
       .tag_dop_wr(tag_dop_wr),
       .tag_dop_data(tag_dop_data),
       .tag_dop_strb(tag_dop_strb),
@@ -853,13 +865,21 @@ module fl_slice (
       .tag_mcmd_from_wbb(tag_mcmd_from_wbb),
       .tag_mcmd_fire(tag_mcmd_fire),
       .tag_mcmd_promote(tag_mcmd_promote),
-      .tag_mcmd_fresh(tag_mcmd_fresh),
-      .tag_mchk_idx(tag_mchk_idx),
-      .tag_mchk_addr(tag_mchk_addr),
-      .tag_mchk_write(tag_mchk_write),
-      .tag_mchk_part(tag_mchk_part),
-      .msh_mcmd_nak(msh_mcmd_nak),
-      .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
+      .tag_s5_commit(tag_s5_commit),
+      .tag_s5_leave(tag_s5_leave),
+      .tag_s5_hold(tag_s5_hold),
+      .tag_cand_valid(tag_cand_valid),
+      .tag_cand_src(tag_cand_src),
+      .tag_cand_addr(tag_cand_addr),
+      .tag_cand_part(tag_cand_part),
+      .tag_cand_miss(tag_cand_miss),
+      .tag_cand_mhit(tag_cand_mhit),
+      .tag_cand_midx(tag_cand_midx),
+      .tag_cand_bhit(tag_cand_bhit),
+      .tag_cand_bidx(tag_cand_bidx),
+      .tag_cand_bfull(tag_cand_bfull),
+      .msh_ans_nak(msh_ans_nak),
+      .msh_ans_idx(msh_ans_idx),
       .qos_mshr_room(qos_mshr_room),
       .qos_pf_room(qos_pf_room),
       .axs_quota_wait(axs_quota_wait),
@@ -926,13 +946,28 @@ module fl_slice (
       .tag_bcmd_idx(tag_bcmd_idx),
       .tag_bcmd_addr(tag_bcmd_addr),
       .tag_bcmd_part(tag_bcmd_part),
-      .tag_bcmd_mshr(tag_bcmd_mshr),
+      .msh_ans_idx(msh_ans_idx),
       .tag_bcmd_data(tag_bcmd_data),
       .tag_bcmd_strb(tag_bcmd_strb),
       .tag_bcmd_mnt(tag_bcmd_mnt),
       .tag_bcmd_fire(tag_bcmd_fire),
-      .wbb_bcmd_nak(wbb_bcmd_nak),
-      .wbb_bcmd_alloc_idx(wbb_bcmd_alloc_idx),
+      .tag_s5_commit(tag_s5_commit),
+      .tag_s5_leave(tag_s5_leave),
+      .tag_s5_hold(tag_s5_hold),
+      .tag_cand_valid(tag_cand_valid),
+      .tag_cand_src(tag_cand_src),
+      .tag_cand_addr(tag_cand_addr),
+      .tag_cand_part(tag_cand_part),
+      .tag_cand_miss(tag_cand_miss),
+      .tag_cand_mhit(tag_cand_mhit),
+      .tag_cand_midx(tag_cand_midx),
+      .tag_cand_bhit(tag_cand_bhit),
+      .tag_cand_bidx(tag_cand_bidx),
+      .tag_cand_bfull(tag_cand_bfull),
+      .wbb_ans_nak(wbb_ans_nak),
+      .wbb_push_nak(wbb_push_nak),
+      .wbb_credit_valid(wbb_credit_valid),
+      .wbb_credit_idx(wbb_credit_idx),
       .qos_wb_room(qos_wb_room),
       .dat_vic_valid(dat_vic_valid),
       .dat_vic_wbb(dat_vic_wbb),

@@ -91,13 +91,20 @@ module fl_tag (
     tag_mcmd_from_wbb,
     tag_mcmd_fire,
     tag_mcmd_promote,
-    tag_mcmd_fresh,
-    tag_mchk_idx,
-    tag_mchk_addr,
-    tag_mchk_write,
-    tag_mchk_part,
-    msh_mcmd_nak,
-    msh_mcmd_alloc_idx,
+    tag_s5_commit,
+    tag_s5_leave,
+    tag_s5_hold,
+    tag_cand_valid,
+    tag_cand_src,
+    tag_cand_addr,
+    tag_cand_part,
+    tag_cand_miss,
+    tag_cand_mhit,
+    tag_cand_midx,
+    tag_cand_bhit,
+    tag_cand_bidx,
+    tag_cand_bfull,
+    msh_ans_nak,
     tag_blk_valid,
     tag_blk_addr,
     tag_blk_mnt,
@@ -110,25 +117,24 @@ module fl_tag (
     tag_bcmd_idx,
     tag_bcmd_addr,
     tag_bcmd_part,
-    tag_bcmd_mshr,
     tag_bcmd_data,
     tag_bcmd_strb,
     tag_bcmd_mnt,
     tag_bcmd_fire,
-    wbb_bcmd_nak,
-    wbb_bcmd_alloc_idx,
+    wbb_ans_nak,
+    wbb_push_nak,
+    wbb_credit_valid,
     tag_drd_valid,
-    dat_drd_ready,
+    dat_drd_credit,
     tag_drd_bank,
     tag_drd_row,
     tag_drd_rob,
     tag_drd_addr,
     tag_dop_valid,
-    dat_dop_ready,
+    dat_dop_credit,
     tag_dop_bank,
     tag_dop_row,
     tag_dop_rd,
-    tag_dop_wbb,
     tag_dop_wr,
     tag_dop_data,
     tag_dop_strb,
@@ -138,8 +144,6 @@ module fl_tag (
     qos_ret_quota,
     qos_ret_mode,
     qos_pf_near,
-    qos_mshr_room,
-    axs_quota_wait,
     qos_lfsr,
     tag_lfsr_step,
     tag_ev_valid,
@@ -310,13 +314,24 @@ module fl_tag (
   output wire tag_mcmd_from_wbb;
   output wire tag_mcmd_fire;
   output wire tag_mcmd_promote;
-  output wire tag_mcmd_fresh;
-  output wire [MSHR_W-1:0] tag_mchk_idx;
-  output wire [LA_W-1:0] tag_mchk_addr;
-  output wire tag_mchk_write;
-  output wire [PART_W-1:0] tag_mchk_part;
-  input wire [NAK_W-1:0] msh_mcmd_nak;
-  input wire [MSHR_W-1:0] msh_mcmd_alloc_idx;
+
+  // stage-5 status and the next candidate
+  output wire tag_s5_commit;
+  output wire tag_s5_leave;
+  output wire tag_s5_hold;
+  output wire tag_cand_valid;
+  output wire [MSRC_W-1:0] tag_cand_src;
+  output wire [LA_W-1:0] tag_cand_addr;
+  output wire [PART_W-1:0] tag_cand_part;
+  output wire tag_cand_miss;
+  output wire tag_cand_mhit;
+  output wire [MSHR_W-1:0] tag_cand_midx;
+  output wire tag_cand_bhit;
+  output wire [WBB_W-1:0] tag_cand_bidx;
+  output wire tag_cand_bfull;
+
+  // registered mshr answer for the request in stage 5
+  input wire [NAK_W-1:0] msh_ans_nak;
 
   // write-back buffer lookup, answered one cycle later
   output wire tag_blk_valid;
@@ -333,17 +348,17 @@ module fl_tag (
   output wire [WBB_W-1:0] tag_bcmd_idx;
   output wire [LA_W-1:0] tag_bcmd_addr;
   output wire [PART_W-1:0] tag_bcmd_part;
-  output wire [MSHR_W-1:0] tag_bcmd_mshr;
   output wire [DATA_W-1:0] tag_bcmd_data;
   output wire [STRB_W-1:0] tag_bcmd_strb;
   output wire tag_bcmd_mnt;
   output wire tag_bcmd_fire;
-  input wire [NAK_W-1:0] wbb_bcmd_nak;
-  input wire [WBB_W-1:0] wbb_bcmd_alloc_idx;
+  input wire [NAK_W-1:0] wbb_ans_nak;
+  input wire [NAK_W-1:0] wbb_push_nak;
+  input wire wbb_credit_valid;
 
   // data bank read of a hit, from stage 4
   output wire tag_drd_valid;
-  input wire dat_drd_ready;
+  input wire [1:0] dat_drd_credit;
   output wire tag_drd_bank;
   output wire [DROW_W-1:0] tag_drd_row;
   output wire [ROB_W-1:0] tag_drd_rob;
@@ -351,11 +366,10 @@ module fl_tag (
 
   // data bank operation at commit
   output wire tag_dop_valid;
-  input wire dat_dop_ready;
+  input wire [1:0] dat_dop_credit;
   output wire tag_dop_bank;
   output wire [DROW_W-1:0] tag_dop_row;
   output wire tag_dop_rd;
-  output wire [WBB_W-1:0] tag_dop_wbb;
   output wire tag_dop_wr;
   output wire [DATA_W-1:0] tag_dop_data;
   output wire [STRB_W-1:0] tag_dop_strb;
@@ -367,8 +381,6 @@ module fl_tag (
   input wire [PARTS*2-1:0] qos_ret_quota;
   input wire [PARTS*2-1:0] qos_ret_mode;
   input wire [PARTS-1:0] qos_pf_near;
-  input wire [PARTS*2-1:0] qos_mshr_room;
-  input wire [PARTS-1:0] axs_quota_wait;
   input wire [15:0] qos_lfsr;
   output wire tag_lfsr_step;
 
@@ -449,6 +461,19 @@ module fl_tag (
   wire tag_twb_room;
   wire tag_twb_push;
   wire [TROW_BITS-1:0] tag_row_new_s5;
+
+  // partition controls, taken through a register so that no stage decides on a qos input
+  reg [PARTS*WAYS-1:0] tag_qos_mask_q;
+  reg [PARTS*2-1:0] tag_qos_quota_q;
+  reg [PARTS-1:0] tag_qos_near_q;
+  reg [PARTS*2-1:0] tag_qos_mode_q;
+
+  always @(posedge clk) begin
+    tag_qos_mask_q  <= qos_way_mask;
+    tag_qos_quota_q <= qos_ret_quota;
+    tag_qos_near_q  <= qos_pf_near;
+    tag_qos_mode_q  <= qos_ret_mode;
+  end
 
   // stage 1: set of every source, blocking, arbitration
 
@@ -769,6 +794,10 @@ module fl_tag (
   wire [WBB_W-1:0] tag_widx_s4;
   wire [DATA_W-1:0] tag_wdata_s4;
   wire [STRB_W-1:0] tag_wstrb_s4;
+  wire tag_miss_s4;
+  wire tag_mhit_s4;
+  wire tag_whit_s4;
+  wire tag_wfull_s4;
 
   fl_tag_s4 #(
       .BUILD(BUILD)
@@ -793,11 +822,11 @@ module fl_tag (
       .tag_wentry_full_s3(tag_wentry_full_s3),
       .tag_wdata_s3(tag_wdata_s3),
       .tag_wstrb_s3(tag_wstrb_s3),
-      .qos_way_mask(qos_way_mask),
-      .qos_ret_quota(qos_ret_quota),
-      .qos_pf_near(qos_pf_near),
+      .qos_way_mask(tag_qos_mask_q),
+      .qos_ret_quota(tag_qos_quota_q),
+      .qos_pf_near(tag_qos_near_q),
       .tag_drd_valid(tag_drd_valid),
-      .dat_drd_ready(dat_drd_ready),
+      .dat_drd_credit(dat_drd_credit),
       .tag_drd_bank(tag_drd_bank),
       .tag_drd_row(tag_drd_row),
       .tag_drd_rob(tag_drd_rob),
@@ -849,7 +878,11 @@ module fl_tag (
       .tag_busy_s4(tag_busy_s4),
       .tag_widx_s4(tag_widx_s4),
       .tag_wdata_s4(tag_wdata_s4),
-      .tag_wstrb_s4(tag_wstrb_s4)
+      .tag_wstrb_s4(tag_wstrb_s4),
+      .tag_miss_s4(tag_miss_s4),
+      .tag_mhit_s4(tag_mhit_s4),
+      .tag_whit_s4(tag_whit_s4),
+      .tag_wfull_s4(tag_wfull_s4)
   );
 
   // stage 5: commit, answers, events and the monitor
@@ -916,6 +949,10 @@ module fl_tag (
       .tag_widx_s4(tag_widx_s4),
       .tag_wdata_s4(tag_wdata_s4),
       .tag_wstrb_s4(tag_wstrb_s4),
+      .tag_miss_s4(tag_miss_s4),
+      .tag_mhit_s4(tag_mhit_s4),
+      .tag_whit_s4(tag_whit_s4),
+      .tag_wfull_s4(tag_wfull_s4),
       .msh_fupd_valid(msh_fupd_valid),
       .mnt_rng_active(mnt_rng_active),
       .mnt_rng_base(mnt_rng_base),
@@ -923,9 +960,10 @@ module fl_tag (
       .qos_way_mask(qos_way_mask),
       .qos_ret_quota(qos_ret_quota),
       .qos_pf_near(qos_pf_near),
-      .qos_ret_mode(qos_ret_mode),
-      .qos_mshr_room(qos_mshr_room),
-      .axs_quota_wait(axs_quota_wait),
+      .tag_qos_mask_q(tag_qos_mask_q),
+      .tag_qos_quota_q(tag_qos_quota_q),
+      .tag_qos_near_q(tag_qos_near_q),
+      .tag_qos_mode_q(tag_qos_mode_q),
       .qos_lfsr(qos_lfsr),
       .tag_lfsr_step(tag_lfsr_step),
       .tag_twb_room(tag_twb_room),
@@ -934,6 +972,19 @@ module fl_tag (
       .tag_rs_we_s5(tag_rs_we_s5),
       .tag_rs_wdata_s5(tag_rs_wdata_s5),
       .tag_leave_s5(tag_leave_s5),
+      .tag_s5_commit(tag_s5_commit),
+      .tag_s5_leave(tag_s5_leave),
+      .tag_s5_hold(tag_s5_hold),
+      .tag_cand_valid(tag_cand_valid),
+      .tag_cand_src(tag_cand_src),
+      .tag_cand_addr(tag_cand_addr),
+      .tag_cand_part(tag_cand_part),
+      .tag_cand_miss(tag_cand_miss),
+      .tag_cand_mhit(tag_cand_mhit),
+      .tag_cand_midx(tag_cand_midx),
+      .tag_cand_bhit(tag_cand_bhit),
+      .tag_cand_bidx(tag_cand_bidx),
+      .tag_cand_bfull(tag_cand_bfull),
       .tag_mcmd_valid(tag_mcmd_valid),
       .tag_mcmd_op(tag_mcmd_op),
       .tag_mcmd_idx(tag_mcmd_idx),
@@ -951,31 +1002,24 @@ module fl_tag (
       .tag_mcmd_from_wbb(tag_mcmd_from_wbb),
       .tag_mcmd_fire(tag_mcmd_fire),
       .tag_mcmd_promote(tag_mcmd_promote),
-      .tag_mcmd_fresh(tag_mcmd_fresh),
-      .tag_mchk_idx(tag_mchk_idx),
-      .tag_mchk_addr(tag_mchk_addr),
-      .tag_mchk_write(tag_mchk_write),
-      .tag_mchk_part(tag_mchk_part),
-      .msh_mcmd_nak(msh_mcmd_nak),
-      .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
+      .msh_ans_nak(msh_ans_nak),
       .tag_bcmd_valid(tag_bcmd_valid),
       .tag_bcmd_op(tag_bcmd_op),
       .tag_bcmd_idx(tag_bcmd_idx),
       .tag_bcmd_addr(tag_bcmd_addr),
       .tag_bcmd_part(tag_bcmd_part),
-      .tag_bcmd_mshr(tag_bcmd_mshr),
       .tag_bcmd_data(tag_bcmd_data),
       .tag_bcmd_strb(tag_bcmd_strb),
       .tag_bcmd_mnt(tag_bcmd_mnt),
       .tag_bcmd_fire(tag_bcmd_fire),
-      .wbb_bcmd_nak(wbb_bcmd_nak),
-      .wbb_bcmd_alloc_idx(wbb_bcmd_alloc_idx),
+      .wbb_ans_nak(wbb_ans_nak),
+      .wbb_push_nak(wbb_push_nak),
+      .wbb_credit_valid(wbb_credit_valid),
       .tag_dop_valid(tag_dop_valid),
-      .dat_dop_ready(dat_dop_ready),
+      .dat_dop_credit(dat_dop_credit),
       .tag_dop_bank(tag_dop_bank),
       .tag_dop_row(tag_dop_row),
       .tag_dop_rd(tag_dop_rd),
-      .tag_dop_wbb(tag_dop_wbb),
       .tag_dop_wr(tag_dop_wr),
       .tag_dop_data(tag_dop_data),
       .tag_dop_strb(tag_dop_strb),

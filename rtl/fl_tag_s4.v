@@ -23,7 +23,7 @@ module fl_tag_s4 (
     qos_ret_quota,
     qos_pf_near,
     tag_drd_valid,
-    dat_drd_ready,
+    dat_drd_credit,
     tag_drd_bank,
     tag_drd_row,
     tag_drd_rob,
@@ -75,7 +75,11 @@ module fl_tag_s4 (
     tag_busy_s4,
     tag_widx_s4,
     tag_wdata_s4,
-    tag_wstrb_s4
+    tag_wstrb_s4,
+    tag_miss_s4,
+    tag_mhit_s4,
+    tag_whit_s4,
+    tag_wfull_s4
 );
   parameter integer BUILD = 0;
 
@@ -116,7 +120,7 @@ module fl_tag_s4 (
 
   // data bank read of a hit
   output wire tag_drd_valid;
-  input wire dat_drd_ready;
+  input wire [1:0] dat_drd_credit;
   output wire tag_drd_bank;
   output wire [DROW_W-1:0] tag_drd_row;
   output wire [ROB_W-1:0] tag_drd_rob;
@@ -174,6 +178,12 @@ module fl_tag_s4 (
   output reg [DATA_W-1:0] tag_wdata_s4;
   output reg [STRB_W-1:0] tag_wstrb_s4;
 
+  // candidate fields of stage 4
+  output wire tag_miss_s4;
+  output reg tag_mhit_s4;
+  output reg tag_whit_s4;
+  output wire tag_wfull_s4;
+
   // stage 4 registers
 
   reg [WAYS-1:0] tag_ce_s4;
@@ -181,9 +191,7 @@ module fl_tag_s4 (
   reg [WAYS-1:0] tag_hit_s4;
   reg [RS_BITS-1:0] tag_rs_s4;
   reg tag_perr_s4;
-  reg tag_mhit_s4;
   reg tag_mblock_s4;
-  reg tag_whit_s4;
   reg tag_wentry_full_s4;
   reg tag_drd_done_s4;
 
@@ -192,7 +200,7 @@ module fl_tag_s4 (
       tag_drd_done_s4 <= 1'b0;
     end else if (tag_adv) begin
       tag_drd_done_s4 <= 1'b0;
-    end else if (tag_drd_valid && dat_drd_ready) begin
+    end else if (tag_drd_valid) begin
       tag_drd_done_s4 <= 1'b1;
     end
   end
@@ -303,18 +311,55 @@ module fl_tag_s4 (
   assign tag_refused_s4 = tag_refuse_s4 | tag_merge_block_s4;
   assign tag_keep_s4 = ~tag_refused_s4 & ~tag_mans_retry_s4;
 
+  assign tag_miss_s4 = ~|tag_hit_s4;
+  assign tag_wfull_s4 = tag_wentry_full_s4;
+
+  // Bank read slots per bank select, spent by a read and returned by a credit pulse. A read hit
+  // without a slot holds stages 2 to 4, decided from these flops.
+  reg [SLOT_CNT_W-1:0] tag_drd_slots_q[0:1];
+  wire tag_drd_bank_s4 = tag_req_s4[R_SET+1];
+  wire [1:0] tag_drd_spend = {tag_drd_valid & tag_drd_bank_s4, tag_drd_valid & ~tag_drd_bank_s4};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_drd_slots_q[0] <= DRD_SLOTS[SLOT_CNT_W-1:0];
+      tag_drd_slots_q[1] <= DRD_SLOTS[SLOT_CNT_W-1:0];
+    end else begin
+      tag_drd_slots_q[0] <= tag_drd_slots_q[0] - {{(SLOT_CNT_W - 1) {1'b0}}, tag_drd_spend[0]} +
+          {{(SLOT_CNT_W - 1) {1'b0}}, dat_drd_credit[0]};
+      tag_drd_slots_q[1] <= tag_drd_slots_q[1] - {{(SLOT_CNT_W - 1) {1'b0}}, tag_drd_spend[1]} +
+          {{(SLOT_CNT_W - 1) {1'b0}}, dat_drd_credit[1]};
+    end
+  end
+
+  wire tag_drd_slot = tag_drd_bank_s4 ? (tag_drd_slots_q[1] != {SLOT_CNT_W{1'b0}}) :
+      (tag_drd_slots_q[0] != {SLOT_CNT_W{1'b0}});
+
+  // hit way of the read, found from the stage-4 hit vector rather than the decision
+  reg [WAY_W-1:0] tag_hway_s4;
+  integer way;
+  always @(*) begin
+    tag_hway_s4 = {WAY_W{1'b0}};
+    for (way = WAYS - 1; way >= 0; way = way - 1) begin
+      if (tag_hit_s4[way]) begin
+        tag_hway_s4 = way[WAY_W-1:0];
+      end
+    end
+  end
+
   // read hit goes to the data bank from here
-  assign tag_drd_valid = tag_valid_s4 & tag_drd_s4 & ~tag_drd_done_s4;
-  assign tag_drd_stall_s4 = tag_drd_valid & ~dat_drd_ready;
-  assign tag_drd_bank = tag_req_s4[R_SET+1];
+  wire tag_drd_need = tag_valid_s4 & tag_drd_s4 & ~tag_drd_done_s4;
+  assign tag_drd_valid = tag_drd_need & tag_drd_slot;
+  assign tag_drd_stall_s4 = tag_drd_need & ~tag_drd_slot;
+  assign tag_drd_bank = tag_drd_bank_s4;
   assign tag_drd_rob = tag_req_s4[R_ROB+:ROB_W];
   assign tag_drd_addr = tag_req_s4[R_ADDR+:LA_W];
 
   generate
     if (SET_W > 2) begin : g_drd_row
-      assign tag_drd_row = {tag_req_s4[R_SET+2+:SET_W-2], tag_way_s4};
+      assign tag_drd_row = {tag_req_s4[R_SET+2+:SET_W-2], tag_hway_s4};
     end else begin : g_drd_way
-      assign tag_drd_row = tag_way_s4;
+      assign tag_drd_row = tag_hway_s4;
     end
   endgenerate
 

@@ -58,6 +58,10 @@ module fl_tag_s5 (
     tag_widx_s4,
     tag_wdata_s4,
     tag_wstrb_s4,
+    tag_miss_s4,
+    tag_mhit_s4,
+    tag_whit_s4,
+    tag_wfull_s4,
     msh_fupd_valid,
     mnt_rng_active,
     mnt_rng_base,
@@ -65,9 +69,10 @@ module fl_tag_s5 (
     qos_way_mask,
     qos_ret_quota,
     qos_pf_near,
-    qos_ret_mode,
-    qos_mshr_room,
-    axs_quota_wait,
+    tag_qos_mask_q,
+    tag_qos_quota_q,
+    tag_qos_near_q,
+    tag_qos_mode_q,
     qos_lfsr,
     tag_lfsr_step,
     tag_twb_room,
@@ -76,6 +81,19 @@ module fl_tag_s5 (
     tag_rs_we_s5,
     tag_rs_wdata_s5,
     tag_leave_s5,
+    tag_s5_commit,
+    tag_s5_leave,
+    tag_s5_hold,
+    tag_cand_valid,
+    tag_cand_src,
+    tag_cand_addr,
+    tag_cand_part,
+    tag_cand_miss,
+    tag_cand_mhit,
+    tag_cand_midx,
+    tag_cand_bhit,
+    tag_cand_bidx,
+    tag_cand_bfull,
     tag_mcmd_valid,
     tag_mcmd_op,
     tag_mcmd_idx,
@@ -93,31 +111,24 @@ module fl_tag_s5 (
     tag_mcmd_from_wbb,
     tag_mcmd_fire,
     tag_mcmd_promote,
-    tag_mcmd_fresh,
-    tag_mchk_idx,
-    tag_mchk_addr,
-    tag_mchk_write,
-    tag_mchk_part,
-    msh_mcmd_nak,
-    msh_mcmd_alloc_idx,
+    msh_ans_nak,
     tag_bcmd_valid,
     tag_bcmd_op,
     tag_bcmd_idx,
     tag_bcmd_addr,
     tag_bcmd_part,
-    tag_bcmd_mshr,
     tag_bcmd_data,
     tag_bcmd_strb,
     tag_bcmd_mnt,
     tag_bcmd_fire,
-    wbb_bcmd_nak,
-    wbb_bcmd_alloc_idx,
+    wbb_ans_nak,
+    wbb_push_nak,
+    wbb_credit_valid,
     tag_dop_valid,
-    dat_dop_ready,
+    dat_dop_credit,
     tag_dop_bank,
     tag_dop_row,
     tag_dop_rd,
-    tag_dop_wbb,
     tag_dop_wr,
     tag_dop_data,
     tag_dop_strb,
@@ -260,6 +271,10 @@ module fl_tag_s5 (
   input wire [WBB_W-1:0] tag_widx_s4;
   input wire [DATA_W-1:0] tag_wdata_s4;
   input wire [STRB_W-1:0] tag_wstrb_s4;
+  input wire tag_miss_s4;
+  input wire tag_mhit_s4;
+  input wire tag_whit_s4;
+  input wire tag_wfull_s4;
 
   // fill-side update waiting, running maintenance range, partition controls
   input wire msh_fupd_valid;
@@ -269,9 +284,10 @@ module fl_tag_s5 (
   input wire [PARTS*WAYS-1:0] qos_way_mask;
   input wire [PARTS*2-1:0] qos_ret_quota;
   input wire [PARTS-1:0] qos_pf_near;
-  input wire [PARTS*2-1:0] qos_ret_mode;
-  input wire [PARTS*2-1:0] qos_mshr_room;
-  input wire [PARTS-1:0] axs_quota_wait;
+  input wire [PARTS*WAYS-1:0] tag_qos_mask_q;
+  input wire [PARTS*2-1:0] tag_qos_quota_q;
+  input wire [PARTS-1:0] tag_qos_near_q;
+  input wire [PARTS*2-1:0] tag_qos_mode_q;
   // adoption reads the feedback taps and bit 0 only
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [15:0] qos_lfsr;
@@ -285,6 +301,21 @@ module fl_tag_s5 (
   output wire tag_rs_we_s5;
   output wire [RROW_W-1:0] tag_rs_wdata_s5;
   output wire tag_leave_s5;
+
+  // stage-5 status and the next candidate
+  output wire tag_s5_commit;
+  output wire tag_s5_leave;
+  output wire tag_s5_hold;
+  output wire tag_cand_valid;
+  output wire [MSRC_W-1:0] tag_cand_src;
+  output wire [LA_W-1:0] tag_cand_addr;
+  output wire [PART_W-1:0] tag_cand_part;
+  output wire tag_cand_miss;
+  output wire tag_cand_mhit;
+  output wire [MSHR_W-1:0] tag_cand_midx;
+  output wire tag_cand_bhit;
+  output wire [WBB_W-1:0] tag_cand_bidx;
+  output wire tag_cand_bfull;
 
   // mshr command
   output wire tag_mcmd_valid;
@@ -304,13 +335,7 @@ module fl_tag_s5 (
   output wire tag_mcmd_from_wbb;
   output wire tag_mcmd_fire;
   output wire tag_mcmd_promote;
-  output wire tag_mcmd_fresh;
-  output wire [MSHR_W-1:0] tag_mchk_idx;
-  output wire [LA_W-1:0] tag_mchk_addr;
-  output wire tag_mchk_write;
-  output wire [PART_W-1:0] tag_mchk_part;
-  input wire [NAK_W-1:0] msh_mcmd_nak;
-  input wire [MSHR_W-1:0] msh_mcmd_alloc_idx;
+  input wire [NAK_W-1:0] msh_ans_nak;
 
   // write-back buffer command
   output wire tag_bcmd_valid;
@@ -318,21 +343,20 @@ module fl_tag_s5 (
   output wire [WBB_W-1:0] tag_bcmd_idx;
   output wire [LA_W-1:0] tag_bcmd_addr;
   output wire [PART_W-1:0] tag_bcmd_part;
-  output wire [MSHR_W-1:0] tag_bcmd_mshr;
   output wire [DATA_W-1:0] tag_bcmd_data;
   output wire [STRB_W-1:0] tag_bcmd_strb;
   output wire tag_bcmd_mnt;
   output wire tag_bcmd_fire;
-  input wire [NAK_W-1:0] wbb_bcmd_nak;
-  input wire [WBB_W-1:0] wbb_bcmd_alloc_idx;
+  input wire [NAK_W-1:0] wbb_ans_nak;
+  input wire [NAK_W-1:0] wbb_push_nak;
+  input wire wbb_credit_valid;
 
   // data bank operation
   output wire tag_dop_valid;
-  input wire dat_dop_ready;
+  input wire [1:0] dat_dop_credit;
   output wire tag_dop_bank;
   output wire [DROW_W-1:0] tag_dop_row;
   output wire tag_dop_rd;
-  output wire [WBB_W-1:0] tag_dop_wbb;
   output wire tag_dop_wr;
   output wire [DATA_W-1:0] tag_dop_data;
   output wire [STRB_W-1:0] tag_dop_strb;
@@ -502,6 +526,10 @@ module fl_tag_s5 (
   reg [WAYS-1:0] tag_mask_park;
   reg [1:0] tag_quota_park;
   reg tag_near_park;
+  reg tag_miss_park;
+  reg tag_mhit_park;
+  reg tag_whit_park;
+  reg tag_wfull_park;
 
   wire tag_load_s5 = ~tag_hold_s5;
   wire tag_enter_s5 = tag_valid_s4 & tag_adv;
@@ -588,9 +616,13 @@ module fl_tag_s5 (
       tag_wdata_park <= tag_wdata_s4;
       tag_wstrb_park <= tag_wstrb_s4;
       tag_mcmd_part_park <= tag_req_s4[R_PART+:PART_W];
-      tag_mask_park <= qos_way_mask[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS];
-      tag_quota_park <= qos_ret_quota[tag_req_s4[R_PART+:PART_W]*2+:2];
-      tag_near_park <= qos_pf_near[tag_req_s4[R_PART+:PART_W]];
+      tag_mask_park <= tag_qos_mask_q[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS];
+      tag_quota_park <= tag_qos_quota_q[tag_req_s4[R_PART+:PART_W]*2+:2];
+      tag_near_park <= tag_qos_near_q[tag_req_s4[R_PART+:PART_W]];
+      tag_miss_park <= tag_miss_s4;
+      tag_mhit_park <= tag_mhit_s4;
+      tag_whit_park <= tag_whit_s4;
+      tag_wfull_park <= tag_wfull_s4;
     end
   end
 
@@ -687,9 +719,9 @@ module fl_tag_s5 (
         tag_wdata_s5 <= tag_wdata_s4;
         tag_wstrb_s5 <= tag_wstrb_s4;
         tag_mcmd_part_s5 <= tag_req_s4[R_PART+:PART_W];
-        tag_mask_s5 <= qos_way_mask[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS];
-        tag_quota_s5 <= qos_ret_quota[tag_req_s4[R_PART+:PART_W]*2+:2];
-        tag_near_s5 <= qos_pf_near[tag_req_s4[R_PART+:PART_W]];
+        tag_mask_s5 <= tag_qos_mask_q[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS];
+        tag_quota_s5 <= tag_qos_quota_q[tag_req_s4[R_PART+:PART_W]*2+:2];
+        tag_near_s5 <= tag_qos_near_q[tag_req_s4[R_PART+:PART_W]];
       end
     end
   end
@@ -707,40 +739,73 @@ module fl_tag_s5 (
   wire tag_mv_s5 = tag_mv_q;
   wire tag_bv_s5 = tag_bv_q;
   wire tag_dv_s5 = tag_dv_q;
-  wire tag_m_ok = ~tag_mv_s5 | (msh_mcmd_nak == NAK_NONE);
-  wire tag_b_ok = ~tag_bv_s5 | (wbb_bcmd_nak == NAK_NONE);
-  wire tag_d_ok = ~tag_dv_s5 | dat_dop_ready;
+
+  // data-bank slots per bank select, spent by a fire and returned by a credit pulse
+  reg [SLOT_CNT_W-1:0] tag_dop_slots_q[0:1];
+  wire tag_dop_bank_s5 = tag_set_s5[1];
+  wire [1:0] tag_dop_spend = {tag_dop_fire & tag_dop_bank_s5, tag_dop_fire & ~tag_dop_bank_s5};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_dop_slots_q[0] <= DOP_SLOTS[SLOT_CNT_W-1:0];
+      tag_dop_slots_q[1] <= DOP_SLOTS[SLOT_CNT_W-1:0];
+    end else begin
+      tag_dop_slots_q[0] <= tag_dop_slots_q[0] - {{(SLOT_CNT_W - 1) {1'b0}}, tag_dop_spend[0]} +
+          {{(SLOT_CNT_W - 1) {1'b0}}, dat_dop_credit[0]};
+      tag_dop_slots_q[1] <= tag_dop_slots_q[1] - {{(SLOT_CNT_W - 1) {1'b0}}, tag_dop_spend[1]} +
+          {{(SLOT_CNT_W - 1) {1'b0}}, dat_dop_credit[1]};
+    end
+  end
+
+  wire tag_dop_slot = tag_dop_bank_s5 ? (tag_dop_slots_q[1] != {SLOT_CNT_W{1'b0}}) :
+      (tag_dop_slots_q[0] != {SLOT_CNT_W{1'b0}});
+
+  // owners' registered answers for the request in stage 5
+  wire tag_bpush_s5 = (tag_bcmd_op_s5 == BCMD_PUSH_VICTIM) | (tag_bcmd_op_s5 == BCMD_PUSH_PARTIAL);
+  wire [NAK_W-1:0] tag_bnak_s5 = tag_bpush_s5 ? wbb_push_nak : wbb_ans_nak;
+  wire tag_credit_ok = ~tag_bpush_s5 | wbb_credit_valid;
+  wire tag_m_ok = ~tag_mv_s5 | (msh_ans_nak == NAK_NONE);
+  wire tag_b_ok = ~tag_bv_s5 | ((tag_bnak_s5 == NAK_NONE) & tag_credit_ok);
+  wire tag_d_ok = ~tag_dv_s5 | tag_dop_slot;
   wire tag_t_ok = ~tag_tag_we_s5 | tag_twb_room;
-  wire tag_m_soft = tag_mv_s5 & ((msh_mcmd_nak == NAK_PART) | (msh_mcmd_nak == NAK_LINE));
-  wire tag_b_soft = tag_bv_s5 & ((wbb_bcmd_nak == NAK_PART) | (wbb_bcmd_nak == NAK_LINE));
-  wire tag_m_pool = tag_mv_s5 & (msh_mcmd_nak == NAK_POOL);
-  wire tag_b_pool = tag_bv_s5 & (wbb_bcmd_nak == NAK_POOL);
+  wire tag_m_token = tag_mv_s5 & (msh_ans_nak == NAK_TOKEN);
+  wire tag_m_soft = tag_mv_s5 & ((msh_ans_nak == NAK_PART) | (msh_ans_nak == NAK_LINE) | tag_m_token);
+  wire tag_b_soft = tag_bv_s5 & ((tag_bnak_s5 == NAK_PART) | (tag_bnak_s5 == NAK_LINE));
+  wire tag_m_pool = tag_mv_s5 & (msh_ans_nak == NAK_POOL);
+  wire tag_b_pool = tag_bv_s5 & ((tag_bnak_s5 == NAK_POOL) | ((tag_bnak_s5 == NAK_NONE) & ~tag_credit_ok));
 
-  // a miss decided under a way mask, retain quota or near bit that has changed since stage 4
-  // is sent round again, so a request waiting here cannot commit with old partition controls
-  wire tag_mask_out_s5 = (tag_out_s5 == MOUT_ALLOC) | (tag_out_s5 == MOUT_FULLWRITE) |
-      (tag_demand_s5 & (tag_out_s5 == MOUT_NOALLOC)) | (tag_is_prb_s5 & (tag_out_s5 == MOUT_DROP));
-  wire tag_stale_s5 = tag_valid_s5 & (tag_demand_s5 | tag_is_prb_s5) & ~tag_refuse_s5 & tag_mask_out_s5 &
-      ({tag_mask_s5, tag_quota_s5, tag_near_s5} !=
-       {qos_way_mask[tag_part_s5*WAYS+:WAYS], qos_ret_quota[tag_part_s5*2+:2], qos_pf_near[tag_part_s5]});
-
-  // A probe in the range of a running maintenance operation is dropped. The stage-4, parked and
-  // held requests are compared apart into flops, and the registered load picks one after them,
-  // so that the late hold does not sit in front of a shared comparator.
+  // Partition-control checks are judged a cycle ahead into flops, for the request that loads
+  // stage 5 next (stage 4 or parked) and for the held one, so that no qos input stands in front
+  // of the commit. The pipe takes the controls through a register, so a commit is checked against
+  // the controls that stood at fl_qos in the cycle before it.
   wire tag_prb_s4 = (tag_req_s4[R_SRC+:MSRC_W] == MSRC_PREFETCH);
   wire tag_prb_park = (tag_park_req_q[R_SRC+:MSRC_W] == MSRC_PREFETCH);
   wire [LA_W-1:0] tag_addr_s4 = tag_req_s4[R_ADDR+:LA_W];
   wire [LA_W-1:0] tag_addr_park = tag_park_req_q[R_ADDR+:LA_W];
   wire [LA_W-1:0] tag_addr_s5 = tag_req_s5[R_ADDR+:LA_W];
+  wire [PART_W-1:0] tag_part_s4 = tag_req_s4[R_PART+:PART_W];
   wire tag_rng_enter = tag_valid_s4 & tag_prb_s4 & mnt_rng_active & (tag_addr_s4 >= mnt_rng_base) &
       (tag_addr_s4 <= mnt_rng_limit);
   wire tag_rng_parked = tag_prb_park & mnt_rng_active & (tag_addr_park >= mnt_rng_base) &
       (tag_addr_park <= mnt_rng_limit);
   wire tag_rng_held = tag_valid_s5 & tag_is_prb_s5 & mnt_rng_active & (tag_addr_s5 >= mnt_rng_base) &
       (tag_addr_s5 <= mnt_rng_limit);
+  wire tag_stale_enter = {
+    tag_qos_mask_q[tag_part_s4*WAYS+:WAYS], tag_qos_quota_q[tag_part_s4*2+:2], tag_qos_near_q[tag_part_s4]
+  } != {qos_way_mask[tag_part_s4*WAYS+:WAYS], qos_ret_quota[tag_part_s4*2+:2], qos_pf_near[tag_part_s4]};
+  wire tag_stale_parked = {tag_mask_park, tag_quota_park, tag_near_park} != {
+    qos_way_mask[tag_mcmd_part_park*WAYS+:WAYS],
+    qos_ret_quota[tag_mcmd_part_park*2+:2],
+    qos_pf_near[tag_mcmd_part_park]
+  };
+  wire tag_stale_held = {tag_mask_s5, tag_quota_s5, tag_near_s5} !=
+      {qos_way_mask[tag_part_s5*WAYS+:WAYS], qos_ret_quota[tag_part_s5*2+:2], qos_pf_near[tag_part_s5]};
   reg tag_rng_enter_q;
   reg tag_rng_park_q;
   reg tag_rng_held_q;
+  reg tag_stale_enter_q;
+  reg tag_stale_park_q;
+  reg tag_stale_held_q;
   reg tag_from_park_q;
   reg tag_loaded_q;
 
@@ -749,30 +814,44 @@ module fl_tag_s5 (
       tag_rng_enter_q <= 1'b0;
       tag_rng_park_q <= 1'b0;
       tag_rng_held_q <= 1'b0;
+      tag_stale_enter_q <= 1'b0;
+      tag_stale_park_q <= 1'b0;
+      tag_stale_held_q <= 1'b0;
       tag_from_park_q <= 1'b0;
       tag_loaded_q <= 1'b0;
     end else begin
       tag_rng_enter_q <= tag_rng_enter;
       tag_rng_park_q <= tag_rng_parked;
       tag_rng_held_q <= tag_rng_held;
+      tag_stale_enter_q <= tag_stale_enter;
+      tag_stale_park_q <= tag_stale_parked;
+      tag_stale_held_q <= tag_stale_held;
       tag_from_park_q <= tag_park_valid_q;
       tag_loaded_q <= tag_load_s5;
     end
   end
 
   wire tag_rng_s5 = tag_loaded_q ? (tag_from_park_q ? tag_rng_park_q : tag_rng_enter_q) : tag_rng_held_q;
+  wire tag_changed_s5 = tag_loaded_q ? (tag_from_park_q ? tag_stale_park_q : tag_stale_enter_q) :
+      tag_stale_held_q;
+
+  // a miss decided under a way mask, retain quota or near bit that has changed since stage 4
+  // is sent round again, so a request waiting here cannot commit with old partition controls
+  wire tag_mask_out_s5 = (tag_out_s5 == MOUT_ALLOC) | (tag_out_s5 == MOUT_FULLWRITE) |
+      (tag_demand_s5 & (tag_out_s5 == MOUT_NOALLOC)) | (tag_is_prb_s5 & (tag_out_s5 == MOUT_DROP));
+  wire tag_stale_s5 = tag_valid_s5 & (tag_demand_s5 | tag_is_prb_s5) & ~tag_refuse_s5 & tag_mask_out_s5 &
+      tag_changed_s5;
 
   wire tag_all_ok = tag_m_ok & tag_b_ok & tag_d_ok & tag_t_ok & ~tag_stale_s5 & ~tag_rng_s5;
   wire tag_fail = tag_m_soft | tag_b_soft | tag_m_pool | tag_b_pool | tag_stale_s5 | tag_rng_s5;
 
-  // a probe refused for a token or for the reservation goes back to the prefetcher; one
-  // refused for the partition's MSHR_MAX, or while a line of the partition waits on it, is dropped
-  wire tag_m_part = tag_m_soft & (msh_mcmd_nak == NAK_PART);
-  wire tag_m_token = tag_m_part & (qos_mshr_room[tag_part_s5*2+:2] != 2'd0) & ~axs_quota_wait[tag_part_s5];
+  // The cause comes from the owner. A probe refused for a token or for the pool goes back to the
+  // prefetcher, and one refused for any other cause is dropped.
+  wire tag_m_part = tag_m_soft & (msh_ans_nak == NAK_PART);
   wire tag_prb_back = tag_is_prb_s5 & ~tag_all_ok & ~tag_rng_s5 & (tag_m_pool | tag_m_token | tag_stale_s5);
 
   // a demand or maintenance request waiting for a pool gives way to a fill-side update, and
-  // retries at once; a probe never waits
+  // retries at once; a probe never waits for a pool
   wire tag_soft = tag_m_soft | tag_b_soft | tag_stale_s5;
   wire tag_pool_refuse = (tag_m_pool | tag_b_pool) & msh_fupd_valid;
   wire tag_refuse_now = tag_demand_s5 & ~tag_all_ok & (tag_soft | tag_pool_refuse);
@@ -785,22 +864,54 @@ module fl_tag_s5 (
 
   // a demand line refused on its partition's MSHR_MAX or WB_MAX is marked in the slave, which
   // tells the two by the wake class
-  wire tag_b_part = tag_b_soft & (wbb_bcmd_nak == NAK_PART);
+  wire tag_b_part = tag_b_soft & tag_bpush_s5 & (wbb_push_nak == NAK_PART);
   wire tag_quota_out = tag_refuse_now & ~tag_refuse_s5 & (tag_m_part | tag_b_part);
 
   assign tag_leave_s5 = tag_all_ok | tag_refuse_now | tag_drop_now;
 
-  // adoption with the lfsr as it stands at commit
+  // A request refused or retried in stage 4 leaves without a commit. Its commands were cleared
+  // in stage 4, so no promise stands for it.
+  assign tag_s5_commit = tag_effect_s5;
+  assign tag_s5_leave = tag_valid_s5 & tag_leave_s5 & ~tag_effect_s5;
+  assign tag_s5_hold = tag_valid_s5 & ~tag_leave_s5;
+
+  // next candidate, from the parking and stage-4 registers
+  assign tag_cand_valid = tag_park_valid_q | tag_enter_s5;
+  assign tag_cand_src = tag_park_valid_q ? tag_park_req_q[R_SRC+:MSRC_W] : tag_req_s4[R_SRC+:MSRC_W];
+  assign tag_cand_addr = tag_park_valid_q ? tag_addr_park : tag_addr_s4;
+  assign tag_cand_part = tag_park_valid_q ? tag_mcmd_part_park : tag_part_s4;
+  assign tag_cand_miss = tag_park_valid_q ? tag_miss_park : tag_miss_s4;
+  assign tag_cand_mhit = tag_park_valid_q ? tag_mhit_park : tag_mhit_s4;
+  assign tag_cand_midx = tag_park_valid_q ? tag_midx_park : tag_midx_s4;
+  assign tag_cand_bhit = tag_park_valid_q ? tag_whit_park : tag_whit_s4;
+  assign tag_cand_bidx = tag_park_valid_q ? tag_widx_park : tag_widx_s4;
+  assign tag_cand_bfull = tag_park_valid_q ? tag_wfull_park : tag_wfull_s4;
+
+  // Adoption uses the lfsr as it stands at commit. The step leaves a flop, so fl_qos moves one
+  // cycle late, and a step still on its way is applied here.
+  reg tag_lfsr_step_q;
+  wire [15:0] tag_lfsr_now = tag_lfsr_step_q ?
+      {qos_lfsr[14:0], qos_lfsr[LFSR_T0] ^ qos_lfsr[LFSR_T1] ^ qos_lfsr[LFSR_T2] ^ qos_lfsr[LFSR_T3]} :
+      qos_lfsr;
   wire [1:0] tag_lfsr_next = {
-    qos_lfsr[0], qos_lfsr[LFSR_T0] ^ qos_lfsr[LFSR_T1] ^ qos_lfsr[LFSR_T2] ^ qos_lfsr[LFSR_T3]
+    tag_lfsr_now[0],
+    tag_lfsr_now[LFSR_T0] ^ tag_lfsr_now[LFSR_T1] ^ tag_lfsr_now[LFSR_T2] ^ tag_lfsr_now[LFSR_T3]
   };
-  wire [1:0] tag_mode_s5 = qos_ret_mode[tag_part_s5*2+:2];
+  wire [1:0] tag_mode_s5 = tag_qos_mode_q[tag_part_s5*2+:2];
   wire tag_adopt_pass = (tag_mode_s5 == 2'd0) | ((tag_mode_s5 == 2'd1) & tag_lfsr_next[0]) |
       (tag_mode_s5[1] & (tag_lfsr_next[1:0] == 2'b11));
   wire tag_adopt_step = tag_effect_s5 & tag_adopt_cand_s5;
   wire tag_adopt = tag_adopt_step & tag_adopt_pass;
 
-  assign tag_lfsr_step = tag_adopt_step;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_lfsr_step_q <= 1'b0;
+    end else begin
+      tag_lfsr_step_q <= tag_adopt_step;
+    end
+  end
+
+  assign tag_lfsr_step = tag_lfsr_step_q;
 
   // The row is edited here rather than in stage 4, which keeps the wide merge off the decision
   // path.
@@ -855,37 +966,26 @@ module fl_tag_s5 (
   assign tag_mcmd_data = tag_wdata_s5;
   assign tag_mcmd_strb = tag_wstrb_s5;
   assign tag_mcmd_from_wbb = tag_from_wbb_s5;
-  assign tag_mcmd_fire = tag_mv_s5 & tag_commit_s5;
-
-  // the mshr owner re-checks a merge a cycle ahead, for the request that loads stage 5 next and
-  // for the waiting stage-5 one, and takes the first when stage 5 was loaded at the last edge
-  assign tag_mcmd_fresh = tag_loaded_q;
-  assign tag_mchk_idx = tag_park_valid_q ? tag_midx_park : tag_midx_s4;
-  assign tag_mchk_addr = tag_park_valid_q ? tag_addr_park : tag_addr_s4;
-  assign tag_mchk_write = (tag_park_valid_q ? tag_park_req_q[R_SRC+:MSRC_W] : tag_req_s4[R_SRC+:MSRC_W]) ==
-      MSRC_WRITE;
-  assign tag_mchk_part = tag_park_valid_q ? tag_mcmd_part_park : tag_req_s4[R_PART+:PART_W];
+  assign tag_mcmd_fire = tag_mv_s5 & tag_effect_s5;
 
   assign tag_bcmd_valid = tag_bv_s5;
   assign tag_bcmd_op = tag_bcmd_op_s5;
   assign tag_bcmd_idx = tag_widx_s5;
   assign tag_bcmd_addr = tag_bcmd_addr_s5;
   assign tag_bcmd_part = tag_bcmd_part_s5;
-  assign tag_bcmd_mshr = msh_mcmd_alloc_idx;
   assign tag_bcmd_data = tag_wdata_s5;
   assign tag_bcmd_strb = tag_wstrb_s5;
   assign tag_bcmd_mnt = tag_is_mnt_s5;
-  assign tag_bcmd_fire = tag_bv_s5 & tag_commit_s5;
+  assign tag_bcmd_fire = tag_bv_s5 & tag_effect_s5;
 
   assign tag_dop_valid = tag_dv_s5;
-  assign tag_dop_bank = tag_set_s5[1];
+  assign tag_dop_bank = tag_dop_bank_s5;
   assign tag_dop_rd = tag_dop_rd_s5;
-  assign tag_dop_wbb = wbb_bcmd_alloc_idx;
   assign tag_dop_wr = tag_dop_wr_s5;
   assign tag_dop_data = tag_wdata_s5;
   assign tag_dop_strb = tag_scrub_s5 ? {STRB_W{1'b0}} : tag_wstrb_s5;
   assign tag_dop_addr = (tag_dop_rd_s5 | tag_scrub_s5) ? tag_bcmd_addr_s5 : tag_req_s5[R_ADDR+:LA_W];
-  assign tag_dop_fire = tag_dv_s5 & tag_commit_s5;
+  assign tag_dop_fire = tag_dv_s5 & tag_effect_s5;
 
   generate
     if (SET_W > 2) begin : g_dop_row
@@ -902,8 +1002,18 @@ module fl_tag_s5 (
   wire tag_dropped = tag_is_prb_s5 & (tag_drop_now | (tag_out_s5 == MOUT_DROP));
   wire tag_retry = tag_is_mnt_s5 & (tag_drop_now | tag_mans_retry_s5);
 
-  // a refused maintenance step promotes the prefetch read of its way
-  assign tag_mcmd_promote = tag_done_s5 & tag_is_mnt_s5 & tag_promote_s5;
+  // a refused maintenance step promotes the prefetch read of its way, one cycle after it leaves
+  reg tag_promote_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_promote_q <= 1'b0;
+    end else begin
+      tag_promote_q <= tag_done_s5 & tag_is_mnt_s5 & tag_promote_s5;
+    end
+  end
+
+  assign tag_mcmd_promote = tag_promote_q;
 
   reg tag_rans_valid_q;
   reg [1:0] tag_rans_kind_q;
