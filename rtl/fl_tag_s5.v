@@ -1002,18 +1002,10 @@ module fl_tag_s5 (
   wire tag_dropped = tag_is_prb_s5 & (tag_drop_now | (tag_out_s5 == MOUT_DROP));
   wire tag_retry = tag_is_mnt_s5 & (tag_drop_now | tag_mans_retry_s5);
 
-  // a refused maintenance step promotes the prefetch read of its way, one cycle after it leaves
-  reg tag_promote_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_promote_q <= 1'b0;
-    end else begin
-      tag_promote_q <= tag_done_s5 & tag_is_mnt_s5 & tag_promote_s5;
-    end
-  end
-
-  assign tag_mcmd_promote = tag_promote_q;
+  // A refused maintenance step promotes the prefetch read of its way. It has no command and no
+  // check of stage 5 to wait for, so it leaves in its first cycle there, and the promotion is
+  // taken from the stage-5 registers beside the set and way.
+  assign tag_mcmd_promote = tag_valid_s5 & tag_is_mnt_s5 & tag_promote_s5;
 
   reg tag_rans_valid_q;
   reg [1:0] tag_rans_kind_q;

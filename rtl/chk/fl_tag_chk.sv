@@ -1,6 +1,7 @@
 // the checker samples rst_n in its disable condition beside the design's asynchronous use
 /* verilator lint_off SYNCASYNCNET */
 module fl_tag_chk #(
+    parameter integer BUILD = 0,
     parameter integer PIPE = 0
 ) (
     input logic clk,
@@ -24,23 +25,36 @@ module fl_tag_chk #(
     input logic [15:0] tag_wans_wdb,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic tag_drd_valid,
-    input logic dat_drd_ready,
-    input logic [63:0] tag_drd_row,
-    input logic [15:0] tag_drd_rob,
+    input logic tag_drd_bank,
+    input logic [1:0] dat_drd_credit,
+    input logic [3:0] drd_slots0,
+    input logic [3:0] drd_slots1,
+    input logic s5_valid,
+    input logic tag_s5_commit,
+    input logic tag_s5_leave,
+    input logic tag_s5_hold,
+    input logic tag_cand_valid,
+    input logic [63:0] tag_cand_addr,
+    input logic [15:0] tag_cand_part,
+    input logic [15:0] tag_cand_midx,
+    input logic [63:0] s5_addr,
+    input logic [15:0] s5_part,
+    input logic [15:0] s5_midx,
     input logic tag_mcmd_valid,
     input logic tag_mcmd_fire,
-    input logic tag_mcmd_fresh,
-    input logic [15:0] tag_mcmd_idx,
-    input logic [63:0] tag_mcmd_addr,
-    input logic tag_mcmd_write,
-    input logic [15:0] tag_mchk_idx,
-    input logic [63:0] tag_mchk_addr,
-    input logic tag_mchk_write,
+    input logic [2:0] msh_ans_nak,
     input logic tag_bcmd_valid,
     input logic tag_bcmd_fire,
+    input logic tag_bcmd_push,
+    input logic [2:0] wbb_ans_nak,
+    input logic [2:0] wbb_push_nak,
+    input logic wbb_credit_valid,
     input logic tag_dop_valid,
     input logic tag_dop_fire,
-    input logic dat_dop_ready,
+    input logic tag_dop_bank,
+    input logic [1:0] dat_dop_credit,
+    input logic [3:0] dop_slots0,
+    input logic [3:0] dop_slots1,
     input logic [5:0] stage_valid,
     input logic [6*16-1:0] stage_set,
     input logic park_valid,
@@ -75,9 +89,11 @@ module fl_tag_chk #(
     input logic [1:0] wans_kind,
     input logic wans_quota,
     input logic prb_back_s5,
-    input logic prb_waiting_s5,
-    input logic prb_pool_s5
+    input logic prb_cause_s5,
+    input logic prb_part_s5,
+    input logic tag_mcmd_promote
 );
+  `include "fl_params.vh"
   `include "fl_defs.vh"
 
   localparam int GRANT_BOUND = 48;
@@ -86,34 +102,52 @@ module fl_tag_chk #(
   endclocking
   default disable iff (!rst_n);
 
-  // data-bank read handshake
-  a_drd_stable :
-  assert property (tag_drd_valid && !dat_drd_ready |=> tag_drd_valid && $stable(
-      tag_drd_row
-  ) && $stable(
-      tag_drd_rob
-  ));
+  // exactly one of commit, leave and hold while stage 5 is valid, none while it is empty
+  a_s5_one :
+  assert property (s5_valid |-> $onehot({tag_s5_commit, tag_s5_leave, tag_s5_hold}));
+  a_s5_empty :
+  assert property (!s5_valid |-> !tag_s5_commit && !tag_s5_leave && !tag_s5_hold);
 
-  // commit commands fire together, only when presented
-  a_mcmd_fire :
-  assert property (tag_mcmd_fire |-> tag_mcmd_valid);
-  a_bcmd_fire :
-  assert property (tag_bcmd_fire |-> tag_bcmd_valid);
-  a_dop_fire :
-  assert property (tag_dop_fire |-> tag_dop_valid && dat_dop_ready);
-  a_fire_together :
-  assert property ((tag_mcmd_fire || tag_bcmd_fire || tag_dop_fire) |->
-      (tag_mcmd_fire == tag_mcmd_valid) && (tag_bcmd_fire == tag_bcmd_valid) &&
-      (tag_dop_fire == tag_dop_valid));
+  // no fire without a commit, and a commit fires every command it presents
+  a_fire_commit :
+  assert property ((tag_mcmd_fire || tag_bcmd_fire || tag_dop_fire) |-> tag_s5_commit);
+  a_commit_fires :
+  assert property (tag_s5_commit |-> (tag_mcmd_fire == tag_mcmd_valid) &&
+      (tag_bcmd_fire == tag_bcmd_valid) && (tag_dop_fire == tag_dop_valid));
 
-  // the mshr owner checked the merge a cycle ahead on what the command now is
-  a_check_ahead :
-  assert property (tag_mcmd_valid && tag_mcmd_fresh |-> tag_mcmd_idx == $past(tag_mchk_idx) &&
-      tag_mcmd_addr == $past(tag_mchk_addr) && tag_mcmd_write == $past(tag_mchk_write));
-  a_check_held :
-  assert property (tag_mcmd_valid && !tag_mcmd_fresh |-> $past(tag_mcmd_valid) &&
-      !$past(tag_mcmd_fire) && $stable(tag_mcmd_idx) && $stable(tag_mcmd_addr) &&
-      $stable(tag_mcmd_write));
+  // fires only on the owners' registered promises and credits
+  a_mcmd_promised :
+  assert property (tag_mcmd_fire |-> msh_ans_nak == NAK_NONE);
+  a_push_credit :
+  assert property (tag_bcmd_fire && tag_bcmd_push |-> wbb_credit_valid && wbb_push_nak == NAK_NONE);
+  a_bcmd_promised :
+  assert property (tag_bcmd_fire && !tag_bcmd_push |-> wbb_ans_nak == NAK_NONE);
+
+  // the next candidate is what loads stage 5, and a held request stays as it is
+  a_cand_loads :
+  assert property (tag_cand_valid && !tag_s5_hold |=> s5_valid && s5_addr == $past(tag_cand_addr) &&
+      s5_part == $past(tag_cand_part) && s5_midx == $past(tag_cand_midx));
+  a_empty_loads :
+  assert property (!tag_cand_valid && !tag_s5_hold |=> !s5_valid);
+  a_held_stays :
+  assert property (tag_s5_hold |=> s5_valid && $stable(s5_addr) && $stable(s5_part) &&
+      $stable(tag_mcmd_valid) && $stable(tag_bcmd_valid) && $stable(tag_dop_valid));
+
+  // data-bank slots per bank select stay within their count, and none is spent at zero
+  a_dop_slots :
+  assert property (dop_slots0 <= DOP_SLOTS && dop_slots1 <= DOP_SLOTS);
+  a_drd_slots :
+  assert property (drd_slots0 <= DRD_SLOTS && drd_slots1 <= DRD_SLOTS);
+  a_dop_spend :
+  assert property (tag_dop_fire |-> (tag_dop_bank ? dop_slots1 : dop_slots0) != 0);
+  a_drd_spend :
+  assert property (tag_drd_valid |-> (tag_drd_bank ? drd_slots1 : drd_slots0) != 0);
+  a_dop_return :
+  assert property (!(dat_dop_credit[0] && dop_slots0 == DOP_SLOTS && !(tag_dop_fire && !tag_dop_bank)) &&
+      !(dat_dop_credit[1] && dop_slots1 == DOP_SLOTS && !(tag_dop_fire && tag_dop_bank)));
+  a_drd_return :
+  assert property (!(dat_drd_credit[0] && drd_slots0 == DRD_SLOTS && !(tag_drd_valid && !tag_drd_bank)) &&
+      !(dat_drd_credit[1] && drd_slots1 == DRD_SLOTS && !(tag_drd_valid && tag_drd_bank)));
 
   // one request per set between the skid register and stage 5, and none of them in the write buffer
   for (genvar i = 0; i < 6; i++) begin : g_one_set
@@ -207,18 +241,25 @@ module fl_tag_chk #(
       rng_limit, 2
   )));
 
-  // the quota cause comes only with a refusal, and a probe of a partition whose demand lines
-  // wait on its MSHR_MAX goes back to the prefetcher only for the pool or changed controls
+  // the quota cause comes only with a refusal, a probe goes back to the prefetcher only for the
+  // pool, a token or changed controls, and one refused for its partition is dropped
   a_rans_quota_refuse :
   assert property (tag_rans_valid && rans_quota |-> rans_kind == RANS_REFUSE);
   a_wans_quota_refuse :
   assert property (tag_wans_valid && wans_quota |-> wans_kind == WANS_REFUSE);
-  a_prb_waiting_dropped :
-  assert property (prb_back_s5 && prb_waiting_s5 |-> prb_pool_s5);
+  a_prb_back_cause :
+  assert property (prb_back_s5 |-> prb_cause_s5);
+  a_prb_part_dropped :
+  assert property (prb_part_s5 |-> !prb_back_s5);
+
+  // a promoting maintenance step leaves in the cycle of its promotion
+  a_promote_leaves :
+  assert property (tag_mcmd_promote |-> tag_s5_leave);
 endmodule
 
 bind fl_tag fl_tag_chk #(
-    .PIPE(PIPE)
+    .BUILD(BUILD),
+    .PIPE (PIPE)
 ) u_fl_tag_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -233,23 +274,36 @@ bind fl_tag fl_tag_chk #(
     .tag_wans_valid(tag_wans_valid),
     .tag_wans_wdb(16'(tag_wans_wdb)),
     .tag_drd_valid(tag_drd_valid),
-    .dat_drd_ready(dat_drd_ready),
-    .tag_drd_row(64'(tag_drd_row)),
-    .tag_drd_rob(16'(tag_drd_rob)),
+    .tag_drd_bank(tag_drd_bank),
+    .dat_drd_credit(dat_drd_credit),
+    .drd_slots0(4'(u_s4.tag_drd_slots_q[0])),
+    .drd_slots1(4'(u_s4.tag_drd_slots_q[1])),
+    .s5_valid(tag_valid_s5),
+    .tag_s5_commit(tag_s5_commit),
+    .tag_s5_leave(tag_s5_leave),
+    .tag_s5_hold(tag_s5_hold),
+    .tag_cand_valid(tag_cand_valid),
+    .tag_cand_addr(64'(tag_cand_addr)),
+    .tag_cand_part(16'(tag_cand_part)),
+    .tag_cand_midx(16'(tag_cand_midx)),
+    .s5_addr(64'(tag_req_s5[R_ADDR+:LA_W])),
+    .s5_part(16'(tag_req_s5[R_PART+:PART_W])),
+    .s5_midx(16'(tag_mcmd_idx)),
     .tag_mcmd_valid(tag_mcmd_valid),
     .tag_mcmd_fire(tag_mcmd_fire),
-    .tag_mcmd_fresh(tag_mcmd_fresh),
-    .tag_mcmd_idx(16'(tag_mcmd_idx)),
-    .tag_mcmd_addr(64'(tag_mcmd_addr)),
-    .tag_mcmd_write(tag_mcmd_tgt == TGT_WRITE),
-    .tag_mchk_idx(16'(tag_mchk_idx)),
-    .tag_mchk_addr(64'(tag_mchk_addr)),
-    .tag_mchk_write(tag_mchk_write),
+    .msh_ans_nak(msh_ans_nak),
     .tag_bcmd_valid(tag_bcmd_valid),
     .tag_bcmd_fire(tag_bcmd_fire),
+    .tag_bcmd_push(tag_bcmd_op == BCMD_PUSH_VICTIM || tag_bcmd_op == BCMD_PUSH_PARTIAL),
+    .wbb_ans_nak(wbb_ans_nak),
+    .wbb_push_nak(wbb_push_nak),
+    .wbb_credit_valid(wbb_credit_valid),
     .tag_dop_valid(tag_dop_valid),
     .tag_dop_fire(tag_dop_fire),
-    .dat_dop_ready(dat_dop_ready),
+    .tag_dop_bank(tag_dop_bank),
+    .dat_dop_credit(dat_dop_credit),
+    .dop_slots0(4'(u_s5.tag_dop_slots_q[0])),
+    .dop_slots1(4'(u_s5.tag_dop_slots_q[1])),
     .stage_valid({tag_skid_valid_q, tag_valid_s2, tag_valid_s3, tag_valid_s4, tag_park_valid_q, tag_valid_s5}),
     .stage_set({
       16'(tag_skid_req_q[R_SET+:SET_W]),
@@ -267,7 +321,7 @@ bind fl_tag fl_tag_chk #(
     .twb_age1(u_twb.twb_age_q[1]),
     .alloc_s4(tag_valid_s4 && tag_ev_s4[4] && !tag_refused_s4),
     .victim_s4(32'd1 << tag_way_s4),
-    .mask_s4(32'(qos_way_mask[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS])),
+    .mask_s4(32'(tag_qos_mask_q[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS])),
     .retained_s4(32'(u_s4.u_dec.dec_retained)),
     .lost_s4(32'(u_s4.tag_ue_s4)),
     .hit_s3(32'(tag_hit_s3)),
@@ -291,6 +345,7 @@ bind fl_tag fl_tag_chk #(
     .wans_kind(tag_wans_kind),
     .wans_quota(tag_wans_quota),
     .prb_back_s5(tag_valid_s5 && u_s5.tag_leave_s5 && u_s5.tag_prb_back),
-    .prb_waiting_s5(axs_quota_wait[tag_req_s5[R_PART+:PART_W]]),
-    .prb_pool_s5(u_s5.tag_m_pool || u_s5.tag_stale_s5)
+    .prb_cause_s5(u_s5.tag_m_pool || u_s5.tag_m_token || u_s5.tag_stale_s5),
+    .prb_part_s5(tag_valid_s5 && u_s5.tag_is_prb_s5 && tag_mcmd_valid && msh_ans_nak == NAK_PART),
+    .tag_mcmd_promote(tag_mcmd_promote)
 );

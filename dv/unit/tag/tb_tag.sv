@@ -50,11 +50,19 @@ module tb_tag;
   logic tag_wans_now;
   logic tag_wans_quota;
   logic msh_fupd_valid;
-  logic tag_mcmd_fresh;
-  logic [MSHR_W-1:0] tag_mchk_idx;
-  logic [LA_W-1:0] tag_mchk_addr;
-  logic tag_mchk_write;
-  logic [PART_W-1:0] tag_mchk_part;
+  logic tag_s5_commit;
+  logic tag_s5_leave;
+  logic tag_s5_hold;
+  logic tag_cand_valid;
+  logic [MSRC_W-1:0] tag_cand_src;
+  logic [LA_W-1:0] tag_cand_addr;
+  logic [PART_W-1:0] tag_cand_part;
+  logic tag_cand_miss;
+  logic tag_cand_mhit;
+  logic [MSHR_W-1:0] tag_cand_midx;
+  logic tag_cand_bhit;
+  logic [WBB_W-1:0] tag_cand_bidx;
+  logic tag_cand_bfull;
   logic tag_fupd_ready;
   logic [SET_W-1:0] msh_fupd_set;
   logic [WAY_W-1:0] msh_fupd_way;
@@ -113,8 +121,8 @@ module tb_tag;
   logic tag_mcmd_from_wbb;
   logic tag_mcmd_fire;
   logic tag_mcmd_promote;
-  logic [NAK_W-1:0] msh_mcmd_nak;
-  logic [MSHR_W-1:0] msh_mcmd_alloc_idx;
+  logic [NAK_W-1:0] msh_ans_nak;
+  logic [MSHR_W-1:0] msh_ans_idx;
   logic tag_blk_valid;
   logic [LA_W-1:0] tag_blk_addr;
   logic tag_blk_mnt;
@@ -127,25 +135,25 @@ module tb_tag;
   logic [WBB_W-1:0] tag_bcmd_idx;
   logic [LA_W-1:0] tag_bcmd_addr;
   logic [PART_W-1:0] tag_bcmd_part;
-  logic [MSHR_W-1:0] tag_bcmd_mshr;
   logic [DATA_W-1:0] tag_bcmd_data;
   logic [STRB_W-1:0] tag_bcmd_strb;
   logic tag_bcmd_fire;
   logic tag_bcmd_mnt;
-  logic [NAK_W-1:0] wbb_bcmd_nak;
-  logic [WBB_W-1:0] wbb_bcmd_alloc_idx;
+  logic [NAK_W-1:0] wbb_ans_nak;
+  logic [NAK_W-1:0] wbb_push_nak;
+  logic wbb_credit_valid;
+  logic [WBB_W-1:0] wbb_credit_idx;
   logic tag_drd_valid;
-  logic dat_drd_ready;
+  logic [1:0] dat_drd_credit;
   logic tag_drd_bank;
   logic [DROW_W-1:0] tag_drd_row;
   logic [ROB_W-1:0] tag_drd_rob;
   logic [LA_W-1:0] tag_drd_addr;
   logic tag_dop_valid;
-  logic dat_dop_ready;
+  logic [1:0] dat_dop_credit;
   logic tag_dop_bank;
   logic [DROW_W-1:0] tag_dop_row;
   logic tag_dop_rd;
-  logic [WBB_W-1:0] tag_dop_wbb;
   logic tag_dop_wr;
   logic [DATA_W-1:0] tag_dop_data;
   logic [STRB_W-1:0] tag_dop_strb;
@@ -155,8 +163,6 @@ module tb_tag;
   logic [PARTS*2-1:0] qos_ret_quota;
   logic [PARTS*2-1:0] qos_ret_mode;
   logic [PARTS-1:0] qos_pf_near;
-  logic [PARTS*2-1:0] qos_mshr_room;
-  logic [PARTS-1:0] axs_quota_wait;
   logic [15:0] qos_lfsr;
   logic tag_lfsr_step;
   logic tag_ev_valid;
@@ -260,8 +266,6 @@ module tb_tag;
   int cfg_quota[PARTS];
   int cfg_mode[PARTS];
   bit cfg_near[PARTS];
-  int cfg_mroom[PARTS];
-  bit cfg_qwait[PARTS];
 
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
@@ -269,8 +273,6 @@ module tb_tag;
       qos_ret_quota[p*2+:2] = 2'(cfg_quota[p]);
       qos_ret_mode[p*2+:2] = 2'(cfg_mode[p]);
       qos_pf_near[p] = cfg_near[p];
-      qos_mshr_room[p*2+:2] = 2'(cfg_mroom[p]);
-      axs_quota_wait[p] = cfg_qwait[p];
     end
   end
 
@@ -297,6 +299,8 @@ module tb_tag;
     int timer;
   } mshr_t;
   mshr_t mshr[MSHRS];
+  bit mshr_promised[MSHRS];
+  bit mshr_frozen[MSHRS];
   int fill_lat_min = 4;
   int fill_lat_max = 20;
   int force_mnak;
@@ -304,8 +308,14 @@ module tb_tag;
   int force_bnak;
   int force_bnak_cycles;
   bit saw_nak;
-  int dop_ready_pct = 90;
-  int drd_ready_pct = 90;
+
+  // owner knobs: chance in percent per cycle of a bank slot or a write-back credit coming back,
+  // and of a transient pool refusal by the mshr owner or of the push room
+  int dop_credit_pct = 90;
+  int drd_credit_pct = 90;
+  int wbb_credit_pct = 90;
+  int mnak_pool_pct = 0;
+  int pnak_pool_pct = 0;
 
   function automatic int mshr_find(logic [LA_W-1:0] la);
     for (int i = 0; i < MSHRS; i++) if (mshr[i].valid && mshr[i].line == la) return i;
@@ -313,7 +323,7 @@ module tb_tag;
   endfunction
 
   function automatic int mshr_free();
-    for (int i = 0; i < MSHRS; i++) if (!mshr[i].valid) return i;
+    for (int i = 0; i < MSHRS; i++) if (!mshr[i].valid && !mshr_promised[i]) return i;
     return -1;
   endfunction
 
@@ -334,6 +344,7 @@ module tb_tag;
   wbe_t wbe[WBBS];
   int wb_lat = 30;
   bit wbe_held[WBBS];
+  bit wbe_frozen[WBBS];
 
   function automatic int wbe_find(logic [LA_W-1:0] la);
     for (int i = 0; i < WBBS; i++) if (wbe[i].valid && wbe[i].line == la) return i;
@@ -341,7 +352,7 @@ module tb_tag;
   endfunction
 
   function automatic int wbe_free();
-    for (int i = 0; i < WBBS; i++) if (!wbe[i].valid) return i;
+    for (int i = 0; i < WBBS; i++) if (!wbe[i].valid && !(wbb_credit_valid && wbb_credit_idx == WBB_W'(i))) return i;
     return -1;
   endfunction
 
@@ -382,49 +393,118 @@ module tb_tag;
     end
   end
 
-  // commit answers of the owners
   always_comb begin
-    int m;
-    m = mshr_free();
-    msh_mcmd_alloc_idx = (m >= 0) ? MSHR_W'(m) : '0;
     msh_free_cnt = '0;
     for (int i = 0; i < MSHRS; i++) if (!mshr[i].valid) msh_free_cnt = msh_free_cnt + 1'b1;
-    msh_mcmd_nak = NAK_NONE;
-    if (force_mnak_cycles > 0) msh_mcmd_nak = NAK_W'(force_mnak);
-    else if (tag_mcmd_op == MCMD_ALLOC && m < 0) msh_mcmd_nak = NAK_POOL;
-    else if (tag_mcmd_op == MCMD_MERGE && (!mshr[tag_mcmd_idx].valid || mshr[tag_mcmd_idx].line != tag_mcmd_addr))
-      msh_mcmd_nak = NAK_LINE;
-    m = wbe_free();
-    wbb_bcmd_alloc_idx = (m >= 0) ? WBB_W'(m) : '0;
-    wbb_bcmd_nak = NAK_NONE;
-    if (force_bnak_cycles > 0) wbb_bcmd_nak = NAK_W'(force_bnak);
-    else if ((tag_bcmd_op == BCMD_PUSH_VICTIM || tag_bcmd_op == BCMD_PUSH_PARTIAL) && m < 0)
-      wbb_bcmd_nak = NAK_POOL;
-    else if ((tag_bcmd_op == BCMD_TAKE || tag_bcmd_op == BCMD_DROP || tag_bcmd_op == BCMD_COPY) &&
-             (!wbe[tag_bcmd_idx].valid || wbe[tag_bcmd_idx].line != tag_bcmd_addr))
-      wbb_bcmd_nak = NAK_LINE;
-    else if ((tag_bcmd_op == BCMD_TAKE || tag_bcmd_op == BCMD_DROP) && wbe_held[tag_bcmd_idx])
-      wbb_bcmd_nak = NAK_LINE;
   end
 
-  // owners' state changes, fills, drains
+  // What the owners answered for the request now in stage 5: the kind of request, the entry
+  // promised and the line it was answered for. The held request is answered again from these.
+  typedef enum int {
+    ANS_NONE,
+    ANS_ALLOC,
+    ANS_MERGE
+  } ans_kind_t;
+  ans_kind_t mans_kind;
+  logic [LA_W-1:0] mans_addr;
+  int mans_midx;
+  bit bans_hit;
+  int bans_bidx;
+  logic [LA_W-1:0] bans_addr;
+  int bans_src;
+
+  // mshr answer: a merge into the looked-up entry, or an allocation of a free entry
+  function automatic void msh_answer(ans_kind_t kind, int midx, logic [LA_W-1:0] addr, bit keep);
+    int m;
+    if (kind == ANS_NONE) begin
+      msh_ans_nak <= NAK_NONE;
+      return;
+    end
+    if (keep) return;
+    if (force_mnak_cycles > 0) begin
+      msh_ans_nak <= NAK_W'(force_mnak);
+    end else if ($urandom_range(99) < mnak_pool_pct) begin
+      msh_ans_nak <= NAK_POOL;
+    end else if (kind == ANS_MERGE) begin
+      if (mshr[midx].valid && mshr[midx].line == addr) begin
+        msh_ans_nak <= NAK_NONE;
+        msh_ans_idx <= MSHR_W'(midx);
+        mshr_frozen[midx] = 1'b1;
+      end else begin
+        msh_ans_nak <= NAK_LINE;
+      end
+    end else begin
+      m = mshr_free();
+      if (m >= 0) begin
+        msh_ans_nak <= NAK_NONE;
+        msh_ans_idx <= MSHR_W'(m);
+        mshr_promised[m] = 1'b1;
+      end else begin
+        msh_ans_nak <= NAK_POOL;
+      end
+    end
+  endfunction
+
+  // buffer answer for a TAKE, COPY or DROP of the looked-up entry: the op is not known before
+  // stage 5, so an entry held for maintenance is refused for all three
+  function automatic void wbb_answer(bit hit, int bidx, logic [LA_W-1:0] addr, bit keep);
+    if (keep) return;
+    if (!hit) begin
+      wbb_ans_nak <= NAK_NONE;
+    end else if (force_bnak_cycles > 0) begin
+      wbb_ans_nak <= NAK_W'(force_bnak);
+    end else if (wbe[bidx].valid && wbe[bidx].line == addr && !wbe_held[bidx]) begin
+      wbb_ans_nak <= NAK_NONE;
+      wbe_frozen[bidx] = 1'b1;
+    end else begin
+      wbb_ans_nak <= NAK_LINE;
+    end
+  endfunction
+
+  function automatic void push_answer();
+    if (force_bnak_cycles > 0) wbb_push_nak <= NAK_W'(force_bnak);
+    else if ($urandom_range(99) < pnak_pool_pct) wbb_push_nak <= NAK_POOL;
+    else wbb_push_nak <= NAK_NONE;
+  endfunction
+
+  // data-bank queues per bank select: occupancy in the model, credit pulse when a slot issues
+  int dop_occ[2];
+  int drd_occ[2];
+  int n_dop_over;
+  int n_drd_over;
+  int n_dop_credit;
+  int n_drd_credit;
+  int n_wbb_credit_wait;
+
+  // owners' state changes, answers, credits, fills, drains
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       foreach (mshr[i]) mshr[i].valid <= 1'b0;
       foreach (wbe[i]) wbe[i].valid <= 1'b0;
-      msh_free_evt  <= 1'b0;
-      wbb_free_evt  <= 1'b0;
-      dat_drd_ready <= 1'b1;
-      dat_dop_ready <= 1'b1;
+      foreach (mshr_promised[i]) mshr_promised[i] = 1'b0;
+      foreach (mshr_frozen[i]) mshr_frozen[i] = 1'b0;
+      foreach (wbe_frozen[i]) wbe_frozen[i] = 1'b0;
+      msh_free_evt <= 1'b0;
+      wbb_free_evt <= 1'b0;
+      msh_ans_nak <= NAK_NONE;
+      msh_ans_idx <= '0;
+      wbb_ans_nak <= NAK_NONE;
+      wbb_push_nak <= NAK_NONE;
+      wbb_credit_valid <= 1'b0;
+      wbb_credit_idx <= '0;
+      dat_dop_credit <= '0;
+      dat_drd_credit <= '0;
+      dop_occ = '{0, 0};
+      drd_occ = '{0, 0};
+      mans_kind = ANS_NONE;
+      bans_hit = 1'b0;
     end else begin
-      msh_free_evt  <= 1'b0;
-      wbb_free_evt  <= 1'b0;
-      dat_drd_ready <= ($urandom_range(99) < drd_ready_pct);
-      dat_dop_ready <= ($urandom_range(99) < dop_ready_pct);
+      msh_free_evt <= 1'b0;
+      wbb_free_evt <= 1'b0;
       if (force_mnak_cycles > 0) force_mnak_cycles <= force_mnak_cycles - 1;
       if (force_bnak_cycles > 0) force_bnak_cycles <= force_bnak_cycles - 1;
       foreach (mshr[i]) begin
-        if (mshr[i].valid) begin
+        if (mshr[i].valid && !mshr_frozen[i]) begin
           if (mshr[i].timer <= 1) begin
             mshr[i].valid <= 1'b0;
             msh_free_evt  <= 1'b1;
@@ -434,7 +514,7 @@ module tb_tag;
         end
       end
       foreach (wbe[i]) begin
-        if (wbe[i].valid) begin
+        if (wbe[i].valid && !wbe_frozen[i]) begin
           if (wbe[i].timer <= 1) begin
             wbe[i].valid <= 1'b0;
             wbb_free_evt <= 1'b1;
@@ -443,31 +523,110 @@ module tb_tag;
           end
         end
       end
+
+      // the stage-5 outcome against the registered answers
       if (tag_mcmd_fire) begin
+        if (msh_ans_nak != NAK_NONE) fail("mshr command fired on a refused answer");
         if (tag_mcmd_op == MCMD_ALLOC) begin
-          mshr[msh_mcmd_alloc_idx].valid <= 1'b1;
-          mshr[msh_mcmd_alloc_idx].line <= tag_mcmd_addr;
-          mshr[msh_mcmd_alloc_idx].set <= tag_mcmd_set;
-          mshr[msh_mcmd_alloc_idx].way <= int'(tag_mcmd_way);
-          mshr[msh_mcmd_alloc_idx].noalloc <= tag_mcmd_noalloc;
-          mshr[msh_mcmd_alloc_idx].prefetch <= tag_mcmd_prefetch;
-          mshr[msh_mcmd_alloc_idx].has_read <= (tag_mcmd_tgt == TGT_READ);
-          mshr[msh_mcmd_alloc_idx].timer <= $urandom_range(fill_lat_max, fill_lat_min);
-        end else if (tag_mcmd_tgt == TGT_READ) begin
-          mshr[tag_mcmd_idx].has_read <= 1'b1;
+          if (mans_kind != ANS_ALLOC || !mshr_promised[msh_ans_idx])
+            fail("allocation fired without an allocation promise");
+          mshr[msh_ans_idx].valid <= 1'b1;
+          mshr[msh_ans_idx].line <= tag_mcmd_addr;
+          mshr[msh_ans_idx].set <= tag_mcmd_set;
+          mshr[msh_ans_idx].way <= int'(tag_mcmd_way);
+          mshr[msh_ans_idx].noalloc <= tag_mcmd_noalloc;
+          mshr[msh_ans_idx].prefetch <= tag_mcmd_prefetch;
+          mshr[msh_ans_idx].has_read <= (tag_mcmd_tgt == TGT_READ);
+          mshr[msh_ans_idx].timer <= $urandom_range(fill_lat_max, fill_lat_min);
+        end else begin
+          if (mans_kind != ANS_MERGE || msh_ans_idx != tag_mcmd_idx)
+            fail("merge fired without a merge promise on its entry");
+          if (tag_mcmd_tgt == TGT_READ) mshr[tag_mcmd_idx].has_read <= 1'b1;
         end
       end
       if (tag_bcmd_fire) begin
         if (tag_bcmd_op == BCMD_PUSH_VICTIM || tag_bcmd_op == BCMD_PUSH_PARTIAL) begin
-          wbe[wbb_bcmd_alloc_idx].valid <= 1'b1;
-          wbe[wbb_bcmd_alloc_idx].line  <= tag_bcmd_addr;
-          wbe[wbb_bcmd_alloc_idx].full  <= (tag_bcmd_op == BCMD_PUSH_VICTIM) || (&tag_bcmd_strb);
-          wbe[wbb_bcmd_alloc_idx].timer <= wb_lat;
-          wbe_held[wbb_bcmd_alloc_idx]  <= tag_bcmd_mnt;
-        end else if (tag_bcmd_op == BCMD_TAKE || tag_bcmd_op == BCMD_DROP) begin
-          wbe[tag_bcmd_idx].valid <= 1'b0;
-          wbb_free_evt <= 1'b1;
+          if (!wbb_credit_valid || wbb_push_nak != NAK_NONE) fail("push fired without credit and room");
+          wbe[wbb_credit_idx].valid <= 1'b1;
+          wbe[wbb_credit_idx].line  <= tag_bcmd_addr;
+          wbe[wbb_credit_idx].full  <= (tag_bcmd_op == BCMD_PUSH_VICTIM) || (&tag_bcmd_strb);
+          wbe[wbb_credit_idx].timer <= wb_lat;
+          wbe_held[wbb_credit_idx]  <= tag_bcmd_mnt;
+          wbb_credit_valid <= 1'b0;
+        end else begin
+          if (wbb_ans_nak != NAK_NONE || !bans_hit || WBB_W'(bans_bidx) != tag_bcmd_idx)
+            fail("buffer command fired without a promise on its entry");
+          if (tag_bcmd_op == BCMD_TAKE || tag_bcmd_op == BCMD_DROP) begin
+            wbe[tag_bcmd_idx].valid <= 1'b0;
+            wbb_free_evt <= 1'b1;
+          end
         end
+      end
+      if (!tag_s5_hold) begin
+        // release what the request leaving stage 5 was promised and did not use
+        if (mans_kind == ANS_ALLOC && msh_ans_nak == NAK_NONE) begin
+          mshr_promised[msh_ans_idx] = 1'b0;
+          if (!tag_mcmd_fire) msh_free_evt <= 1'b1;
+        end
+        if (mans_kind == ANS_MERGE && msh_ans_nak == NAK_NONE) mshr_frozen[msh_ans_idx] = 1'b0;
+        if (bans_hit && wbb_ans_nak == NAK_NONE) wbe_frozen[bans_bidx] = 1'b0;
+      end
+
+      // answers for the request in stage 5 next cycle, with promises kept on hold
+      if (tag_s5_hold) begin
+        msh_answer(mans_kind, mans_midx, mans_addr, msh_ans_nak == NAK_NONE);
+        wbb_answer(bans_hit, bans_bidx, bans_addr, wbb_ans_nak == NAK_NONE);
+        push_answer();
+      end else if (tag_cand_valid) begin
+        mans_kind = tag_cand_mhit ? ANS_MERGE : tag_cand_miss ? ANS_ALLOC : ANS_NONE;
+        mans_addr = tag_cand_addr;
+        mans_midx = int'(tag_cand_midx);
+        bans_hit  = tag_cand_bhit;
+        bans_bidx = int'(tag_cand_bidx);
+        bans_addr = tag_cand_addr;
+        bans_src  = int'(tag_cand_src);
+        msh_answer(mans_kind, mans_midx, mans_addr, 1'b0);
+        wbb_answer(bans_hit, bans_bidx, bans_addr, 1'b0);
+        push_answer();
+      end else begin
+        mans_kind = ANS_NONE;
+        bans_hit  = 1'b0;
+        msh_ans_nak <= NAK_NONE;
+        wbb_ans_nak <= NAK_NONE;
+        wbb_push_nak <= NAK_NONE;
+      end
+
+      // write-back credit: a free entry granted at the earliest the cycle after a spend
+      if (!wbb_credit_valid && !(tag_bcmd_fire && tag_bcmd_op inside {BCMD_PUSH_VICTIM, BCMD_PUSH_PARTIAL})) begin
+        automatic int f = wbe_free();
+        if (f >= 0 && $urandom_range(99) < wbb_credit_pct) begin
+          wbb_credit_valid <= 1'b1;
+          wbb_credit_idx <= WBB_W'(f);
+        end else begin
+          n_wbb_credit_wait++;
+        end
+      end
+
+      // bank queues: a fire takes a slot, an issue frees one and returns its credit
+      for (int b = 0; b < 2; b++) begin
+        automatic bit dop_take = tag_dop_fire && tag_dop_bank == b;
+        automatic bit drd_take = tag_drd_valid && tag_drd_bank == b;
+        automatic bit dop_give = dop_occ[b] > 0 && $urandom_range(99) < dop_credit_pct;
+        automatic bit drd_give = drd_occ[b] > 0 && $urandom_range(99) < drd_credit_pct;
+        dop_occ[b] = dop_occ[b] + int'(dop_take) - int'(dop_give);
+        drd_occ[b] = drd_occ[b] + int'(drd_take) - int'(drd_give);
+        if (dop_occ[b] > DOP_SLOTS) begin
+          n_dop_over++;
+          fail($sformatf("data operation slot of bank select %0d over-spent", b));
+        end
+        if (drd_occ[b] > DRD_SLOTS) begin
+          n_drd_over++;
+          fail($sformatf("data read slot of bank select %0d over-spent", b));
+        end
+        dat_dop_credit[b] <= dop_give;
+        dat_drd_credit[b] <= drd_give;
+        n_dop_credit += int'(dop_give);
+        n_drd_credit += int'(drd_give);
       end
     end
   end
@@ -475,7 +634,95 @@ module tb_tag;
   // commit-cycle nak record for the refusal check
   always_ff @(posedge clk) begin
     saw_nak <= dut.tag_valid_s5 && (
-        (tag_mcmd_valid && msh_mcmd_nak != NAK_NONE) || (tag_bcmd_valid && wbb_bcmd_nak != NAK_NONE));
+        (tag_mcmd_valid && msh_ans_nak != NAK_NONE) ||
+        (tag_bcmd_valid && (tag_bcmd_op inside {BCMD_PUSH_VICTIM, BCMD_PUSH_PARTIAL}) &&
+         (wbb_push_nak != NAK_NONE || !wbb_credit_valid)) ||
+        (tag_bcmd_valid && !(tag_bcmd_op inside {BCMD_PUSH_VICTIM, BCMD_PUSH_PARTIAL}) && wbb_ans_nak != NAK_NONE));
+  end
+
+  // Stage-5 status against the owners' answers. Every request that leaves stage 5 is counted by
+  // how it left (commit or leave), whether it was held first, and which answer held or refused
+  // it: mshr answer, missing write-back credit, push room, buffer entry answer, data-bank slot
+  // and tag write buffer room.
+  localparam int CAUSES = 6;
+  localparam int C_MSH = 0;
+  localparam int C_CREDIT = 1;
+  localparam int C_PUSH = 2;
+  localparam int C_ENTRY = 3;
+  localparam int C_SLOT = 4;
+  localparam int C_TWB = 5;
+  int cov_now_commit[CAUSES];
+  int cov_now_leave[CAUSES];
+  int cov_hold_commit[CAUSES];
+  int cov_hold_leave[CAUSES];
+  logic [CAUSES-1:0] held_by;
+  bit was_held;
+  logic [MSRC_W-1:0] cand_src_q;
+  logic [LA_W-1:0] cand_addr_q;
+  logic [PART_W-1:0] cand_part_q;
+  bit cand_load_q;
+
+  function automatic logic [CAUSES-1:0] s5_causes();
+    logic [CAUSES-1:0] c;
+    automatic bit push = tag_bcmd_op inside {BCMD_PUSH_VICTIM, BCMD_PUSH_PARTIAL};
+    c[C_MSH] = tag_mcmd_valid && msh_ans_nak != NAK_NONE;
+    c[C_CREDIT] = tag_bcmd_valid && push && !wbb_credit_valid;
+    c[C_PUSH] = tag_bcmd_valid && push && wbb_push_nak != NAK_NONE;
+    c[C_ENTRY] = tag_bcmd_valid && !push && wbb_ans_nak != NAK_NONE;
+    c[C_SLOT] = tag_dop_valid && !dut.u_s5.tag_dop_slot;
+    c[C_TWB] = dut.u_s5.tag_tag_we_s5 && !dut.tag_twb_room;
+    return c;
+  endfunction
+
+  function automatic logic [CAUSES-1:0] s5_users();
+    logic [CAUSES-1:0] c;
+    automatic bit push = tag_bcmd_op inside {BCMD_PUSH_VICTIM, BCMD_PUSH_PARTIAL};
+    c = '0;
+    c[C_MSH] = tag_mcmd_valid;
+    c[C_CREDIT] = tag_bcmd_valid && push;
+    c[C_PUSH] = tag_bcmd_valid && push;
+    c[C_ENTRY] = tag_bcmd_valid && !push;
+    c[C_SLOT] = tag_dop_valid;
+    c[C_TWB] = dut.u_s5.tag_tag_we_s5;
+    return c;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_by = '0;
+      was_held = 1'b0;
+      cand_load_q <= 1'b0;
+    end else begin
+      automatic logic [CAUSES-1:0] now = s5_causes();
+      if (dut.tag_valid_s5 != (tag_s5_commit || tag_s5_leave || tag_s5_hold) ||
+          (int'(tag_s5_commit) + int'(tag_s5_leave) + int'(tag_s5_hold) > 1))
+        fail("stage-5 status is not exactly one of commit, leave and hold");
+      if ((tag_mcmd_fire || tag_bcmd_fire || tag_dop_fire) && !tag_s5_commit) fail("fire without a commit");
+      if (tag_s5_commit && (tag_mcmd_fire != tag_mcmd_valid || tag_bcmd_fire != tag_bcmd_valid ||
+                            tag_dop_fire != tag_dop_valid))
+        fail("commit without firing every command it presents");
+      // the candidate of the last cycle is what stage 5 holds now
+      if (cand_load_q && !(dut.tag_valid_s5 && dut.tag_req_s5[0+:MSRC_W] == cand_src_q &&
+                           tag_mcmd_addr == cand_addr_q && tag_mcmd_part == cand_part_q))
+        fail($sformatf("candidate %h did not load stage 5", cand_addr_q));
+      cand_load_q <= tag_cand_valid && !tag_s5_hold;
+      cand_src_q <= tag_cand_src;
+      cand_addr_q <= tag_cand_addr;
+      cand_part_q <= tag_cand_part;
+      if (tag_s5_hold) begin
+        held_by = held_by | now;
+        was_held = 1'b1;
+      end else if (dut.tag_valid_s5) begin
+        for (int c = 0; c < CAUSES; c++) begin
+          if (!was_held && tag_s5_commit && s5_users()[c]) cov_now_commit[c]++;
+          if (!was_held && tag_s5_leave && now[c]) cov_now_leave[c]++;
+          if (was_held && tag_s5_commit && held_by[c]) cov_hold_commit[c]++;
+          if (was_held && tag_s5_leave && (held_by[c] || now[c])) cov_hold_leave[c]++;
+        end
+        held_by = '0;
+        was_held = 1'b0;
+      end
+    end
   end
 
   // write data buffer, registered read
@@ -989,7 +1236,7 @@ module tb_tag;
 
   always @(posedge clk) begin
     if (rst_n && axs_rd_valid && tag_rd_ready) drd_seen[axs_rd_rob] <= 1'b0;
-    if (rst_n && tag_drd_valid && dat_drd_ready) begin
+    if (rst_n && tag_drd_valid) begin
       automatic logic [SET_W-1:0] s = set_of(tag_drd_addr);
       automatic int h = hit_way(s, tag_drd_addr[LA_W-1:SET_W]);
       n_drd++;
@@ -1086,8 +1333,6 @@ module tb_tag;
       cfg_quota[p] = 0;
       cfg_mode[p]  = 0;
       cfg_near[p]  = 0;
-      cfg_mroom[p] = 2;
-      cfg_qwait[p] = 0;
     end
     for (int s = 0; s < SETS; s++)
     for (int w = 0; w < WAYS; w++) ref_way[s][w] = '{default: 0, tag: '0, rrpv: 3};
@@ -1465,7 +1710,7 @@ module tb_tag;
       if (hit_way(test_set(1), TAG_W'(6300)) < 0)
         fail("probe sent back for the pool never allocated");
       back0 = n_prb_back;
-      force_mnak = NAK_PART;
+      force_mnak = NAK_TOKEN;
       force_mnak_cycles = 60;
       prb(addr_in(test_set(1), 6301), 1);
       quiesce();
@@ -1473,31 +1718,18 @@ module tb_tag;
       if (n_prb_back == back0) fail("probe refused for a token was not sent back");
       if (hit_way(test_set(1), TAG_W'(6301)) < 0)
         fail("probe sent back for a token never allocated");
+      // the cause is the owner's: a partition refusal drops the probe, whatever room the
+      // partition is known to have elsewhere
       back0 = n_prb_back;
-      cfg_mroom[1] = 0;
+      drop0 = n_prb_drop;
       force_mnak = NAK_PART;
       force_mnak_cycles = 60;
       prb(addr_in(test_set(1), 6302), 1);
       quiesce();
       force_mnak_cycles = 0;
-      cfg_mroom[1] = 2;
-      if (n_prb_back != back0) fail("probe over the partition's MSHR_MAX was sent back");
-      if (n_prb_drop == drop0) fail("probe over the partition's MSHR_MAX was not dropped");
-      if (hit_way(test_set(1), TAG_W'(6302)) >= 0)
-        fail("probe over the partition's MSHR_MAX allocated");
-      // with room left, a token nak of a partition whose demand lines wait drops the probe too
-      back0 = n_prb_back;
-      drop0 = n_prb_drop;
-      cfg_qwait[1] = 1;
-      force_mnak = NAK_PART;
-      force_mnak_cycles = 60;
-      prb(addr_in(test_set(1), 6303), 1);
-      quiesce();
-      force_mnak_cycles = 0;
-      cfg_qwait[1] = 0;
-      if (n_prb_back != back0) fail("probe of a waiting partition was sent back");
-      if (n_prb_drop == drop0) fail("probe of a waiting partition was not dropped");
-      if (hit_way(test_set(1), TAG_W'(6303)) >= 0) fail("probe of a waiting partition allocated");
+      if (n_prb_back != back0) fail("probe refused for its partition was sent back");
+      if (n_prb_drop == drop0) fail("probe refused for its partition was not dropped");
+      if (hit_way(test_set(1), TAG_W'(6302)) >= 0) fail("probe refused for its partition allocated");
     end
 
     // a miss held in stage 5 across a WAYS change commits with the new mask
@@ -1552,7 +1784,12 @@ module tb_tag;
       drop0 = n_rng_drop;
       mnt_rng_base = addr_in(sr, 6700);
       mnt_rng_limit = addr_in(sr, 6700);
-      dop_ready_pct = 0;
+      // two write hits of the set take both data slots of its bank select, which come back only
+      // once the range has started
+      dop_credit_pct = 0;
+      wr(addr_in(sr, 6600), 1, 1);
+      wr(addr_in(sr, 6601), 1, 1);
+      quiesce();
       prb(addr_in(sr, 6700), 1);
       while (!(dut.tag_valid_s5 && dut.u_s5.tag_is_prb_s5) && cycle < WATCHDOG) @(posedge clk);
       while (dut.tag_valid_s5 && dut.u_s5.tag_is_prb_s5 && held < 4) begin
@@ -1561,7 +1798,7 @@ module tb_tag;
       end
       mnt_rng_active = 1'b1;
       repeat (4) @(posedge clk);
-      dop_ready_pct = 90;
+      dop_credit_pct = 90;
       quiesce();
       wait_fills();
       mnt_rng_active = 1'b0;
@@ -1571,9 +1808,70 @@ module tb_tag;
       if (hit_way(sr, TAG_W'(6700)) >= 0) fail("probe held in stage 5 as a range started allocated");
     end
 
+    // a push held in stage 5 for its write-back credit, and one held for the push room, gives
+    // way to a fill-side update
+    for (int k = 0; k < 2; k++) begin
+      automatic logic [SET_W-1:0] sp = test_set(2);
+      automatic int ref0 = n_refused;
+      automatic bit held = 0;
+      for (int w = 0; w < WAYS; w++) wr(addr_in(sp, 5000 + 40 * k + w), 0, 1);
+      quiesce();
+      wait_fills();
+      // partial write misses of the dirty set push victims until one waits; without credit
+      // refill the first push spends the credit and the next one finds none
+      if (k == 0) wbb_credit_pct = 0;
+      else begin
+        force_bnak = NAK_POOL;
+        force_bnak_cycles = 100000;
+      end
+      for (int i = 0; i < 2 * WAYS && !held; i++) begin
+        wr(addr_in(sp, 5020 + 40 * k + i), 0, 0);
+        for (int n = 0; n < 60 && !held; n++) begin
+          @(posedge clk);
+          held = dut.tag_valid_s5 && tag_bcmd_valid && tag_s5_hold &&
+              (tag_bcmd_op inside {BCMD_PUSH_VICTIM, BCMD_PUSH_PARTIAL});
+        end
+      end
+      if (!held) fail($sformatf("push without %s did not hold stage 5", k == 0 ? "credit" : "room"));
+      ref0 = n_refused;
+      repeat (5) @(posedge clk);
+      fupd(test_set(0), 0, addr_in(test_set(0), 9998));
+      for (int n = 0; n < 200 && n_refused == ref0; n++) @(posedge clk);
+      wbb_credit_pct = 90;
+      force_bnak_cycles = 0;
+      if (n_refused == ref0) fail("push wait not refused for a fill-side update");
+      else if (last_refuse_wake != (1 << WAKE_WBB) || last_refuse_now != 1)
+        fail("push refused for a fill-side update without the buffer wake and now");
+      quiesce();
+      wait_fills();
+    end
+
+    // credit spend and refill under random backpressure of every credit, with transient pool
+    // refusals of the mshr owner and of the push room
+    wbb_credit_pct = 25;
+    dop_credit_pct = 30;
+    drd_credit_pct = 30;
+    mnak_pool_pct = 15;
+    pnak_pool_pct = 15;
+    for (int i = 0; i < 400; i++) begin
+      automatic int k = $urandom_range(9);
+      automatic logic [SET_W-1:0] s = test_set($urandom_range(SETS_USED - 1));
+      automatic logic [LA_W-1:0] a = addr_in(s, 8500 + $urandom_range(2 * WAYS));
+      if (k < 4) rd(a, $urandom_range(PARTS - 1));
+      else if (k < 7) wr(a, $urandom_range(PARTS - 1), $urandom_range(1));
+      else if (k < 9) prb(a, $urandom_range(PARTS - 1));
+      else mnt($urandom_range(2), a, '0, 0, 0, 0);
+      if (i % 32 == 31) quiesce();
+    end
+    quiesce();
+    wait_fills();
+    wbb_credit_pct = 90;
+    mnak_pool_pct = 0;
+    pnak_pool_pct = 0;
+
     // random traffic on the test sets
-    drd_ready_pct = 60;
-    dop_ready_pct = 60;
+    drd_credit_pct = 60;
+    dop_credit_pct = 60;
     for (int i = 0; i < 400; i++) begin
       automatic int k = $urandom_range(9);
       automatic logic [SET_W-1:0] s = test_set($urandom_range(SETS_USED - 1));
@@ -1596,6 +1894,23 @@ module tb_tag;
     $display("data reads %0d, prefetch triggers %0d", n_drd, n_trig);
     if (n_drd == 0) fail("no data reads");
     if (n_trig == 0) fail("no prefetch triggers");
+    // every owner's answer seen to commit and to leave stage 5, at once and after a hold
+    $display("stage 5 by cause (mshr, credit, push room, entry, slot, tag write):");
+    $display("  commit at once %p", cov_now_commit);
+    $display("  leave at once  %p", cov_now_leave);
+    $display("  commit on hold %p", cov_hold_commit);
+    $display("  leave on hold  %p", cov_hold_leave);
+    $display("credits: %0d operation slots, %0d read slots returned, %0d cycles without a write-back credit",
+             n_dop_credit, n_drd_credit, n_wbb_credit_wait);
+    foreach (cov_now_commit[c]) if (cov_now_commit[c] == 0) fail($sformatf("no commit at once using cause %0d", c));
+    foreach (cov_hold_commit[c])
+      if (c != C_ENTRY && c != C_TWB && cov_hold_commit[c] == 0)
+        fail($sformatf("no commit after a hold on cause %0d", c));
+    if (cov_now_leave[C_MSH] == 0 || cov_now_leave[C_ENTRY] == 0) fail("no leave at once on an owner's refusal");
+    if (cov_hold_leave[C_MSH] == 0 || cov_hold_leave[C_CREDIT] == 0 || cov_hold_leave[C_PUSH] == 0 ||
+        cov_hold_leave[C_SLOT] == 0)
+      fail("no leave after a hold on every owner");
+    if (n_dop_over != 0 || n_drd_over != 0) fail("a data-bank slot was over-spent");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
