@@ -746,6 +746,7 @@ module fl_slice (
           .qos_ret_quota(qos_ret_quota),
           .qos_ret_mode(qos_ret_mode),
           .qos_pf_near(qos_pf_near),
+          .axs_quota_wait(axs_quota_wait),
           .qos_lfsr(qos_lfsr[pipe*16+:16]),
           .tag_lfsr_step(tag_lfsr_step[pipe]),
           .tag_ev_valid(tag_ev_valid[pipe]),

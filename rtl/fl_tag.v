@@ -144,6 +144,7 @@ module fl_tag (
     qos_ret_quota,
     qos_ret_mode,
     qos_pf_near,
+    axs_quota_wait,
     qos_lfsr,
     tag_lfsr_step,
     tag_ev_valid,
@@ -381,6 +382,7 @@ module fl_tag (
   input wire [PARTS*2-1:0] qos_ret_quota;
   input wire [PARTS*2-1:0] qos_ret_mode;
   input wire [PARTS-1:0] qos_pf_near;
+  input wire [PARTS-1:0] axs_quota_wait;
   input wire [15:0] qos_lfsr;
   output wire tag_lfsr_step;
 
@@ -798,6 +800,8 @@ module fl_tag (
   wire tag_mhit_s4;
   wire tag_whit_s4;
   wire tag_wfull_s4;
+  wire [2*DRD_SLOTS-1:0] tag_drd_pend_valid;
+  wire [2*DRD_SLOTS*SET_W-1:0] tag_drd_pend_set;
 
   fl_tag_s4 #(
       .BUILD(BUILD)
@@ -882,7 +886,9 @@ module fl_tag (
       .tag_miss_s4(tag_miss_s4),
       .tag_mhit_s4(tag_mhit_s4),
       .tag_whit_s4(tag_whit_s4),
-      .tag_wfull_s4(tag_wfull_s4)
+      .tag_wfull_s4(tag_wfull_s4),
+      .tag_drd_pend_valid(tag_drd_pend_valid),
+      .tag_drd_pend_set(tag_drd_pend_set)
   );
 
   // stage 5: commit, answers, events and the monitor
@@ -953,6 +959,8 @@ module fl_tag (
       .tag_mhit_s4(tag_mhit_s4),
       .tag_whit_s4(tag_whit_s4),
       .tag_wfull_s4(tag_wfull_s4),
+      .tag_drd_pend_valid(tag_drd_pend_valid),
+      .tag_drd_pend_set(tag_drd_pend_set),
       .msh_fupd_valid(msh_fupd_valid),
       .mnt_rng_active(mnt_rng_active),
       .mnt_rng_base(mnt_rng_base),
@@ -964,6 +972,7 @@ module fl_tag (
       .tag_qos_quota_q(tag_qos_quota_q),
       .tag_qos_near_q(tag_qos_near_q),
       .tag_qos_mode_q(tag_qos_mode_q),
+      .axs_quota_wait(axs_quota_wait),
       .qos_lfsr(qos_lfsr),
       .tag_lfsr_step(tag_lfsr_step),
       .tag_twb_room(tag_twb_room),

@@ -79,7 +79,9 @@ module fl_tag_s4 (
     tag_miss_s4,
     tag_mhit_s4,
     tag_whit_s4,
-    tag_wfull_s4
+    tag_wfull_s4,
+    tag_drd_pend_valid,
+    tag_drd_pend_set
 );
   parameter integer BUILD = 0;
 
@@ -183,6 +185,10 @@ module fl_tag_s4 (
   output reg tag_mhit_s4;
   output reg tag_whit_s4;
   output wire tag_wfull_s4;
+
+  // sets of the reads still queued in the data banks, per bank select, oldest first
+  output reg [2*DRD_SLOTS-1:0] tag_drd_pend_valid;
+  output reg [2*DRD_SLOTS*SET_W-1:0] tag_drd_pend_set;
 
   // stage 4 registers
 
@@ -320,6 +326,14 @@ module fl_tag_s4 (
   wire tag_drd_bank_s4 = tag_req_s4[R_SET+1];
   wire [1:0] tag_drd_spend = {tag_drd_valid & tag_drd_bank_s4, tag_drd_valid & ~tag_drd_bank_s4};
 
+  // where a new read joins its queue record: behind the reads still queued, one place further
+  // down when the oldest issues in the same cycle
+  reg [SLOT_CNT_W-1:0] tag_drd_fill[0:1];
+  always @(*) begin
+    tag_drd_fill[0] = DRD_SLOTS[SLOT_CNT_W-1:0] - tag_drd_slots_q[0] - {{(SLOT_CNT_W - 1) {1'b0}}, dat_drd_credit[0]};
+    tag_drd_fill[1] = DRD_SLOTS[SLOT_CNT_W-1:0] - tag_drd_slots_q[1] - {{(SLOT_CNT_W - 1) {1'b0}}, dat_drd_credit[1]};
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_drd_slots_q[0] <= DRD_SLOTS[SLOT_CNT_W-1:0];
@@ -329,6 +343,36 @@ module fl_tag_s4 (
           {{(SLOT_CNT_W - 1) {1'b0}}, dat_drd_credit[0]};
       tag_drd_slots_q[1] <= tag_drd_slots_q[1] - {{(SLOT_CNT_W - 1) {1'b0}}, tag_drd_spend[1]} +
           {{(SLOT_CNT_W - 1) {1'b0}}, dat_drd_credit[1]};
+    end
+  end
+
+  // A queued read returns its slot in the order it was sent, so the queue's sets are kept here
+  // in that order. Stage 5 holds a request of the same set while one waits, because a bank
+  // write of that set could otherwise overtake the read.
+  integer slot;
+  integer bank;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_drd_pend_valid <= {(2 * DRD_SLOTS) {1'b0}};
+      tag_drd_pend_set <= {(2 * DRD_SLOTS * SET_W) {1'b0}};
+    end else begin
+      for (bank = 0; bank < 2; bank = bank + 1) begin
+        for (slot = 0; slot < DRD_SLOTS; slot = slot + 1) begin
+          if (dat_drd_credit[bank]) begin
+            if (slot + 1 < DRD_SLOTS) begin
+              tag_drd_pend_valid[bank*DRD_SLOTS+slot] <= tag_drd_pend_valid[bank*DRD_SLOTS+slot+1];
+              tag_drd_pend_set[(bank*DRD_SLOTS+slot)*SET_W+:SET_W] <=
+                  tag_drd_pend_set[(bank*DRD_SLOTS+slot+1)*SET_W+:SET_W];
+            end else begin
+              tag_drd_pend_valid[bank*DRD_SLOTS+slot] <= 1'b0;
+            end
+          end
+        end
+        if (tag_drd_spend[bank]) begin
+          tag_drd_pend_valid[bank*DRD_SLOTS+{{(32 - SLOT_CNT_W) {1'b0}}, tag_drd_fill[bank]}] <= 1'b1;
+          tag_drd_pend_set[(bank*DRD_SLOTS+{{(32 - SLOT_CNT_W) {1'b0}}, tag_drd_fill[bank]})*SET_W+:SET_W] <= tag_req_s4[R_SET+:SET_W];
+        end
+      end
     end
   end
 

@@ -62,6 +62,8 @@ module fl_tag_s5 (
     tag_mhit_s4,
     tag_whit_s4,
     tag_wfull_s4,
+    tag_drd_pend_valid,
+    tag_drd_pend_set,
     msh_fupd_valid,
     mnt_rng_active,
     mnt_rng_base,
@@ -73,6 +75,7 @@ module fl_tag_s5 (
     tag_qos_quota_q,
     tag_qos_near_q,
     tag_qos_mode_q,
+    axs_quota_wait,
     qos_lfsr,
     tag_lfsr_step,
     tag_twb_room,
@@ -275,6 +278,8 @@ module fl_tag_s5 (
   input wire tag_mhit_s4;
   input wire tag_whit_s4;
   input wire tag_wfull_s4;
+  input wire [2*DRD_SLOTS-1:0] tag_drd_pend_valid;
+  input wire [2*DRD_SLOTS*SET_W-1:0] tag_drd_pend_set;
 
   // fill-side update waiting, running maintenance range, partition controls
   input wire msh_fupd_valid;
@@ -288,6 +293,7 @@ module fl_tag_s5 (
   input wire [PARTS*2-1:0] tag_qos_quota_q;
   input wire [PARTS-1:0] tag_qos_near_q;
   input wire [PARTS*2-1:0] tag_qos_mode_q;
+  input wire [PARTS-1:0] axs_quota_wait;
   // adoption reads the feedback taps and bit 0 only
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [15:0] qos_lfsr;
@@ -768,11 +774,26 @@ module fl_tag_s5 (
   wire tag_b_ok = ~tag_bv_s5 | ((tag_bnak_s5 == NAK_NONE) & tag_credit_ok);
   wire tag_d_ok = ~tag_dv_s5 | tag_dop_slot;
   wire tag_t_ok = ~tag_tag_we_s5 | tag_twb_room;
+
+  // a bank operation or allocation of a set waits while a stage-4 read of that set is queued
+  reg tag_rd_queued_s5;
+  integer slot;
+  always @(*) begin
+    tag_rd_queued_s5 = 1'b0;
+    for (slot = 0; slot < 2 * DRD_SLOTS; slot = slot + 1) begin
+      if (tag_drd_pend_valid[slot] && (tag_drd_pend_set[slot*SET_W+:SET_W] == tag_set_s5)) begin
+        tag_rd_queued_s5 = 1'b1;
+      end
+    end
+  end
+
+  wire tag_r_ok = ~((tag_dv_s5 | tag_mv_s5) & tag_rd_queued_s5);
   wire tag_m_token = tag_mv_s5 & (msh_ans_nak == NAK_TOKEN);
   wire tag_m_soft = tag_mv_s5 & ((msh_ans_nak == NAK_PART) | (msh_ans_nak == NAK_LINE) | tag_m_token);
   wire tag_b_soft = tag_bv_s5 & ((tag_bnak_s5 == NAK_PART) | (tag_bnak_s5 == NAK_LINE));
   wire tag_m_pool = tag_mv_s5 & (msh_ans_nak == NAK_POOL);
-  wire tag_b_pool = tag_bv_s5 & ((tag_bnak_s5 == NAK_POOL) | ((tag_bnak_s5 == NAK_NONE) & ~tag_credit_ok));
+  wire tag_b_pool = tag_bv_s5 & (tag_bnak_s5 == NAK_POOL);
+  wire tag_b_credit = tag_bv_s5 & (tag_bnak_s5 == NAK_NONE) & ~tag_credit_ok;
 
   // Partition-control checks are judged a cycle ahead into flops, for the request that loads
   // stage 5 next (stage 4 or parked) and for the held one, so that no qos input stands in front
@@ -842,24 +863,31 @@ module fl_tag_s5 (
   wire tag_stale_s5 = tag_valid_s5 & (tag_demand_s5 | tag_is_prb_s5) & ~tag_refuse_s5 & tag_mask_out_s5 &
       tag_changed_s5;
 
-  wire tag_all_ok = tag_m_ok & tag_b_ok & tag_d_ok & tag_t_ok & ~tag_stale_s5 & ~tag_rng_s5;
-  wire tag_fail = tag_m_soft | tag_b_soft | tag_m_pool | tag_b_pool | tag_stale_s5 | tag_rng_s5;
+  // A probe of a partition whose demand lines wait on the quota is dropped in the commit cycle
+  // too, because the owner answered it before the wait could reach fl_msh.
+  wire [PARTS-1:0] tag_part_hot_s5 = {{(PARTS - 1) {1'b0}}, 1'b1} << tag_part_s5;
+  wire tag_qwait_s5 = tag_is_prb_s5 & tag_mv_s5 & (|(axs_quota_wait & tag_part_hot_s5));
+
+  wire tag_all_ok = tag_m_ok & tag_b_ok & tag_d_ok & tag_t_ok & tag_r_ok & ~tag_stale_s5 & ~tag_rng_s5 &
+      ~tag_qwait_s5;
+  wire tag_fail = tag_m_soft | tag_b_soft | tag_m_pool | tag_b_pool | tag_stale_s5 | tag_rng_s5 | tag_qwait_s5;
 
   // The cause comes from the owner. A probe refused for a token or for the pool goes back to the
   // prefetcher, and one refused for any other cause is dropped.
   wire tag_m_part = tag_m_soft & (msh_ans_nak == NAK_PART);
-  wire tag_prb_back = tag_is_prb_s5 & ~tag_all_ok & ~tag_rng_s5 & (tag_m_pool | tag_m_token | tag_stale_s5);
+  wire tag_prb_back = tag_is_prb_s5 & ~tag_all_ok & ~tag_rng_s5 & ~tag_qwait_s5 &
+      (tag_m_pool | tag_m_token | tag_stale_s5);
 
-  // a demand or maintenance request waiting for a pool gives way to a fill-side update, and
-  // retries at once; a probe never waits for a pool
+  // a demand or maintenance request waiting for a pool or credit gives way to a fill-side
+  // update, and retries at once; a probe never waits for a pool, only for a credit
   wire tag_soft = tag_m_soft | tag_b_soft | tag_stale_s5;
-  wire tag_pool_refuse = (tag_m_pool | tag_b_pool) & msh_fupd_valid;
+  wire tag_pool_refuse = (tag_m_pool | tag_b_pool | tag_b_credit) & msh_fupd_valid;
   wire tag_refuse_now = tag_demand_s5 & ~tag_all_ok & (tag_soft | tag_pool_refuse);
   wire tag_drop_now = ~tag_all_ok & ((tag_is_prb_s5 & tag_fail) | (tag_is_mnt_s5 & (tag_soft | tag_pool_refuse)));
   wire tag_commit_s5 = tag_valid_s5 & tag_all_ok;
   wire tag_effect_s5 = tag_commit_s5 & ~tag_refuse_s5 & ~tag_mans_retry_s5;
   wire [WAKE_W-1:0] tag_wake_now = tag_refuse_s5 ? tag_wake_s5 :
-      {tag_b_soft | (tag_pool_refuse & tag_b_pool), tag_m_soft | (tag_pool_refuse & tag_m_pool)};
+      {tag_b_soft | (tag_pool_refuse & (tag_b_pool | tag_b_credit)), tag_m_soft | (tag_pool_refuse & tag_m_pool)};
   wire tag_refused_out = tag_refuse_s5 | tag_refuse_now;
 
   // a demand line refused on its partition's MSHR_MAX or WB_MAX is marked in the slave, which

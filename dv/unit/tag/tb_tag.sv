@@ -163,6 +163,7 @@ module tb_tag;
   logic [PARTS*2-1:0] qos_ret_quota;
   logic [PARTS*2-1:0] qos_ret_mode;
   logic [PARTS-1:0] qos_pf_near;
+  logic [PARTS-1:0] axs_quota_wait;
   logic [15:0] qos_lfsr;
   logic tag_lfsr_step;
   logic tag_ev_valid;
@@ -266,6 +267,7 @@ module tb_tag;
   int cfg_quota[PARTS];
   int cfg_mode[PARTS];
   bit cfg_near[PARTS];
+  bit cfg_qwait[PARTS];
 
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
@@ -273,6 +275,7 @@ module tb_tag;
       qos_ret_quota[p*2+:2] = 2'(cfg_quota[p]);
       qos_ret_mode[p*2+:2] = 2'(cfg_mode[p]);
       qos_pf_near[p] = cfg_near[p];
+      axs_quota_wait[p] = cfg_qwait[p];
     end
   end
 
@@ -475,6 +478,8 @@ module tb_tag;
   int n_dop_credit;
   int n_drd_credit;
   int n_wbb_credit_wait;
+  logic [SET_W-1:0] drd_queue[2][$];
+  int n_read_wait;
 
   // owners' state changes, answers, credits, fills, drains
   always @(posedge clk or negedge rst_n) begin
@@ -496,6 +501,8 @@ module tb_tag;
       dat_drd_credit <= '0;
       dop_occ = '{0, 0};
       drd_occ = '{0, 0};
+      drd_queue[0].delete();
+      drd_queue[1].delete();
       mans_kind = ANS_NONE;
       bans_hit = 1'b0;
     end else begin
@@ -613,6 +620,11 @@ module tb_tag;
         automatic bit drd_take = tag_drd_valid && tag_drd_bank == b;
         automatic bit dop_give = dop_occ[b] > 0 && $urandom_range(99) < dop_credit_pct;
         automatic bit drd_give = drd_occ[b] > 0 && $urandom_range(99) < drd_credit_pct;
+        // a bank operation or allocation of a set never passes a queued read of that set
+        if ((tag_dop_fire || tag_mcmd_fire) && tag_mcmd_set[1] == b && (tag_mcmd_set inside {drd_queue[b]}))
+          fail($sformatf("commit to set %h passed a queued read of the set", tag_mcmd_set));
+        if (drd_give) void'(drd_queue[b].pop_front());
+        if (drd_take) drd_queue[b].push_back(set_of(tag_drd_addr));
         dop_occ[b] = dop_occ[b] + int'(dop_take) - int'(dop_give);
         drd_occ[b] = drd_occ[b] + int'(drd_take) - int'(drd_give);
         if (dop_occ[b] > DOP_SLOTS) begin
@@ -637,7 +649,8 @@ module tb_tag;
         (tag_mcmd_valid && msh_ans_nak != NAK_NONE) ||
         (tag_bcmd_valid && (tag_bcmd_op inside {BCMD_PUSH_VICTIM, BCMD_PUSH_PARTIAL}) &&
          (wbb_push_nak != NAK_NONE || !wbb_credit_valid)) ||
-        (tag_bcmd_valid && !(tag_bcmd_op inside {BCMD_PUSH_VICTIM, BCMD_PUSH_PARTIAL}) && wbb_ans_nak != NAK_NONE));
+        (tag_bcmd_valid && !(tag_bcmd_op inside {BCMD_PUSH_VICTIM, BCMD_PUSH_PARTIAL}) && wbb_ans_nak != NAK_NONE) ||
+        (tag_mcmd_valid && tag_mcmd_prefetch && axs_quota_wait[tag_mcmd_part]));
   end
 
   // Stage-5 status against the owners' answers. Every request that leaves stage 5 is counted by
@@ -709,6 +722,7 @@ module tb_tag;
       cand_src_q <= tag_cand_src;
       cand_addr_q <= tag_cand_addr;
       cand_part_q <= tag_cand_part;
+      if (tag_s5_hold && !dut.u_s5.tag_r_ok) n_read_wait++;
       if (tag_s5_hold) begin
         held_by = held_by | now;
         was_held = 1'b1;
@@ -1333,6 +1347,7 @@ module tb_tag;
       cfg_quota[p] = 0;
       cfg_mode[p]  = 0;
       cfg_near[p]  = 0;
+      cfg_qwait[p] = 0;
     end
     for (int s = 0; s < SETS; s++)
     for (int w = 0; w < WAYS; w++) ref_way[s][w] = '{default: 0, tag: '0, rrpv: 3};
@@ -1730,6 +1745,17 @@ module tb_tag;
       if (n_prb_back != back0) fail("probe refused for its partition was sent back");
       if (n_prb_drop == drop0) fail("probe refused for its partition was not dropped");
       if (hit_way(test_set(1), TAG_W'(6302)) >= 0) fail("probe refused for its partition allocated");
+      // a probe promised its mshr is still dropped when its partition starts to wait on the
+      // quota before it commits
+      back0 = n_prb_back;
+      drop0 = n_prb_drop;
+      cfg_qwait[1] = 1;
+      prb(addr_in(test_set(1), 6303), 1);
+      quiesce();
+      cfg_qwait[1] = 0;
+      if (n_prb_back != back0) fail("probe of a waiting partition was sent back");
+      if (n_prb_drop == drop0) fail("probe of a waiting partition was not dropped");
+      if (hit_way(test_set(1), TAG_W'(6303)) >= 0) fail("probe of a waiting partition allocated");
     end
 
     // a miss held in stage 5 across a WAYS change commits with the new mask
@@ -1846,6 +1872,25 @@ module tb_tag;
       wait_fills();
     end
 
+    // a write hit of a set waits in stage 5 while a read hit of that set is queued in the bank
+    begin
+      automatic logic [SET_W-1:0] sq = test_set(1);
+      automatic logic [LA_W-1:0] la = addr_in(sq, 5100);
+      automatic int w0 = n_read_wait;
+      wr(la, 0, 1);
+      quiesce();
+      wait_fills();
+      // the bank issues no read, so the read hit stays queued
+      drd_credit_pct = 0;
+      rd(la, 0);
+      wr(la, 0, 1);
+      repeat (60) @(posedge clk);
+      if (n_read_wait == w0) fail("write did not wait behind the queued read of its set");
+      drd_credit_pct = 90;
+      quiesce();
+      wait_fills();
+    end
+
     // credit spend and refill under random backpressure of every credit, with transient pool
     // refusals of the mshr owner and of the push room
     wbb_credit_pct = 25;
@@ -1911,6 +1956,8 @@ module tb_tag;
         cov_hold_leave[C_SLOT] == 0)
       fail("no leave after a hold on every owner");
     if (n_dop_over != 0 || n_drd_over != 0) fail("a data-bank slot was over-spent");
+    $display("%0d cycles held behind a queued read of the set", n_read_wait);
+    if (n_read_wait == 0) fail("no commit waited behind a queued read of its set");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
