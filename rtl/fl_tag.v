@@ -464,17 +464,11 @@ module fl_tag (
   wire tag_twb_push;
   wire [TROW_BITS-1:0] tag_row_new_s5;
 
-  // partition controls, taken through a register so that no stage decides on a qos input
-  reg [PARTS*WAYS-1:0] tag_qos_mask_q;
-  reg [PARTS*2-1:0] tag_qos_quota_q;
-  reg [PARTS-1:0] tag_qos_near_q;
+  // retention mode, taken through a register as the other partition controls are in stage 4
   reg [PARTS*2-1:0] tag_qos_mode_q;
 
   always @(posedge clk) begin
-    tag_qos_mask_q  <= qos_way_mask;
-    tag_qos_quota_q <= qos_ret_quota;
-    tag_qos_near_q  <= qos_pf_near;
-    tag_qos_mode_q  <= qos_ret_mode;
+    tag_qos_mode_q <= qos_ret_mode;
   end
 
   // stage 1: set of every source, blocking, arbitration
@@ -802,6 +796,18 @@ module fl_tag (
   wire tag_wfull_s4;
   wire [2*DRD_SLOTS-1:0] tag_drd_pend_valid;
   wire [2*DRD_SLOTS*SET_W-1:0] tag_drd_pend_set;
+  wire [WAYS-1:0] tag_mask_s4;
+  wire [1:0] tag_quota_s4;
+  wire tag_near_s4;
+  wire tag_next_valid_s4;
+  wire [REQ_W-1:0] tag_next_req_s4;
+  wire tag_next_miss_s4;
+  wire tag_next_mhit_s4;
+  wire [MSHR_W-1:0] tag_next_midx_s4;
+  wire tag_next_whit_s4;
+  wire [WBB_W-1:0] tag_next_widx_s4;
+  wire tag_next_wfull_s4;
+  wire tag_next_stall_s4;
 
   fl_tag_s4 #(
       .BUILD(BUILD)
@@ -809,6 +815,8 @@ module fl_tag (
       .clk(clk),
       .rst_n(rst_n),
       .tag_adv(tag_adv),
+      .tag_valid_s3(tag_valid_s3),
+      .tag_req_s3(tag_req_s3),
       .tag_valid_s4(tag_valid_s4),
       .tag_req_s4(tag_req_s4),
       .tag_payload_s3(tag_payload_s3),
@@ -826,9 +834,9 @@ module fl_tag (
       .tag_wentry_full_s3(tag_wentry_full_s3),
       .tag_wdata_s3(tag_wdata_s3),
       .tag_wstrb_s3(tag_wstrb_s3),
-      .qos_way_mask(tag_qos_mask_q),
-      .qos_ret_quota(tag_qos_quota_q),
-      .qos_pf_near(tag_qos_near_q),
+      .qos_way_mask(qos_way_mask),
+      .qos_ret_quota(qos_ret_quota),
+      .qos_pf_near(qos_pf_near),
       .tag_drd_valid(tag_drd_valid),
       .dat_drd_credit(dat_drd_credit),
       .tag_drd_bank(tag_drd_bank),
@@ -888,7 +896,19 @@ module fl_tag (
       .tag_whit_s4(tag_whit_s4),
       .tag_wfull_s4(tag_wfull_s4),
       .tag_drd_pend_valid(tag_drd_pend_valid),
-      .tag_drd_pend_set(tag_drd_pend_set)
+      .tag_drd_pend_set(tag_drd_pend_set),
+      .tag_mask_s4(tag_mask_s4),
+      .tag_quota_s4(tag_quota_s4),
+      .tag_near_s4(tag_near_s4),
+      .tag_next_valid_s4(tag_next_valid_s4),
+      .tag_next_req_s4(tag_next_req_s4),
+      .tag_next_miss_s4(tag_next_miss_s4),
+      .tag_next_mhit_s4(tag_next_mhit_s4),
+      .tag_next_midx_s4(tag_next_midx_s4),
+      .tag_next_whit_s4(tag_next_whit_s4),
+      .tag_next_widx_s4(tag_next_widx_s4),
+      .tag_next_wfull_s4(tag_next_wfull_s4),
+      .tag_next_stall_s4(tag_next_stall_s4)
   );
 
   // stage 5: commit, answers, events and the monitor
@@ -961,6 +981,18 @@ module fl_tag (
       .tag_wfull_s4(tag_wfull_s4),
       .tag_drd_pend_valid(tag_drd_pend_valid),
       .tag_drd_pend_set(tag_drd_pend_set),
+      .tag_mask_s4(tag_mask_s4),
+      .tag_quota_s4(tag_quota_s4),
+      .tag_near_s4(tag_near_s4),
+      .tag_next_valid_s4(tag_next_valid_s4),
+      .tag_next_req_s4(tag_next_req_s4),
+      .tag_next_miss_s4(tag_next_miss_s4),
+      .tag_next_mhit_s4(tag_next_mhit_s4),
+      .tag_next_midx_s4(tag_next_midx_s4),
+      .tag_next_whit_s4(tag_next_whit_s4),
+      .tag_next_widx_s4(tag_next_widx_s4),
+      .tag_next_wfull_s4(tag_next_wfull_s4),
+      .tag_next_stall_s4(tag_next_stall_s4),
       .msh_fupd_valid(msh_fupd_valid),
       .mnt_rng_active(mnt_rng_active),
       .mnt_rng_base(mnt_rng_base),
@@ -968,9 +1000,6 @@ module fl_tag (
       .qos_way_mask(qos_way_mask),
       .qos_ret_quota(qos_ret_quota),
       .qos_pf_near(qos_pf_near),
-      .tag_qos_mask_q(tag_qos_mask_q),
-      .tag_qos_quota_q(tag_qos_quota_q),
-      .tag_qos_near_q(tag_qos_near_q),
       .tag_qos_mode_q(tag_qos_mode_q),
       .axs_quota_wait(axs_quota_wait),
       .qos_lfsr(qos_lfsr),

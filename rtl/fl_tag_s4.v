@@ -2,6 +2,8 @@ module fl_tag_s4 (
     clk,
     rst_n,
     tag_adv,
+    tag_valid_s3,
+    tag_req_s3,
     tag_valid_s4,
     tag_req_s4,
     tag_payload_s3,
@@ -81,7 +83,19 @@ module fl_tag_s4 (
     tag_whit_s4,
     tag_wfull_s4,
     tag_drd_pend_valid,
-    tag_drd_pend_set
+    tag_drd_pend_set,
+    tag_mask_s4,
+    tag_quota_s4,
+    tag_near_s4,
+    tag_next_valid_s4,
+    tag_next_req_s4,
+    tag_next_miss_s4,
+    tag_next_mhit_s4,
+    tag_next_midx_s4,
+    tag_next_whit_s4,
+    tag_next_widx_s4,
+    tag_next_wfull_s4,
+    tag_next_stall_s4
 );
   parameter integer BUILD = 0;
 
@@ -92,6 +106,8 @@ module fl_tag_s4 (
   input wire clk;
   input wire rst_n;
   input wire tag_adv;
+  input wire tag_valid_s3;
+  input wire [REQ_W-1:0] tag_req_s3;
   input wire tag_valid_s4;
   // the decision reads every field but the buffer slot numbers
   /* verilator lint_off UNUSEDSIGNAL */
@@ -190,6 +206,22 @@ module fl_tag_s4 (
   output reg [2*DRD_SLOTS-1:0] tag_drd_pend_valid;
   output reg [2*DRD_SLOTS*SET_W-1:0] tag_drd_pend_set;
 
+  // partition controls of the request, registered for the decision
+  output reg [WAYS-1:0] tag_mask_s4;
+  output reg [1:0] tag_quota_s4;
+  output reg tag_near_s4;
+
+  // what stage 4 holds next cycle, for the candidate register of stage 5
+  output wire tag_next_valid_s4;
+  output wire [REQ_W-1:0] tag_next_req_s4;
+  output wire tag_next_miss_s4;
+  output wire tag_next_mhit_s4;
+  output wire [MSHR_W-1:0] tag_next_midx_s4;
+  output wire tag_next_whit_s4;
+  output wire [WBB_W-1:0] tag_next_widx_s4;
+  output wire tag_next_wfull_s4;
+  output wire tag_next_stall_s4;
+
   // stage 4 registers
 
   reg [WAYS-1:0] tag_ce_s4;
@@ -199,17 +231,6 @@ module fl_tag_s4 (
   reg tag_perr_s4;
   reg tag_mblock_s4;
   reg tag_wentry_full_s4;
-  reg tag_drd_done_s4;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_drd_done_s4 <= 1'b0;
-    end else if (tag_adv) begin
-      tag_drd_done_s4 <= 1'b0;
-    end else if (tag_drd_valid) begin
-      tag_drd_done_s4 <= 1'b1;
-    end
-  end
 
   always @(posedge clk) begin
     if (tag_adv) begin
@@ -231,10 +252,26 @@ module fl_tag_s4 (
     end
   end
 
+  // The controls of the request's partition are registered every cycle, from the request that
+  // stands in stage 4 next cycle, so the decision sees them one cycle after fl_qos and the
+  // partition select stays off the decision path.
+  wire [PART_W-1:0] tag_part_s3 = tag_req_s3[R_PART+:PART_W];
+  wire [PART_W-1:0] tag_part_s4 = tag_req_s4[R_PART+:PART_W];
+  wire [PART_W-1:0] tag_part_next = tag_adv ? tag_part_s3 : tag_part_s4;
+
+  always @(posedge clk) begin
+    tag_mask_s4  <= qos_way_mask[tag_part_next*WAYS+:WAYS];
+    tag_quota_s4 <= qos_ret_quota[tag_part_next*2+:2];
+    tag_near_s4  <= qos_pf_near[tag_part_next];
+  end
+
   // decision and victim
 
   wire tag_refuse_s4;
+  // the read hit is found a cycle ahead into tag_drd_want_q, and the checker compares the two
+  /* verilator lint_off UNUSEDSIGNAL */
   wire tag_drd_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   fl_tag_dec #(
       .BUILD(BUILD)
@@ -258,9 +295,9 @@ module fl_tag_s4 (
       .dec_busy(tag_busy_s4),
       .dec_whit(tag_whit_s4),
       .dec_wfull_entry(tag_wentry_full_s4),
-      .qos_way_mask(qos_way_mask),
-      .qos_ret_quota(qos_ret_quota),
-      .qos_pf_near(qos_pf_near),
+      .qos_way_mask({PARTS{tag_mask_s4}}),
+      .qos_ret_quota({PARTS{tag_quota_s4}}),
+      .qos_pf_near({PARTS{tag_near_s4}}),
       .dec_out(tag_out_s4),
       .dec_refuse(tag_refuse_s4),
       .dec_wake(tag_wake_s4),
@@ -321,10 +358,81 @@ module fl_tag_s4 (
   assign tag_wfull_s4 = tag_wentry_full_s4;
 
   // Bank read slots per bank select, spent by a read and returned by a credit pulse. A read hit
-  // without a slot holds stages 2 to 4, decided from these flops.
+  // without a slot holds stages 2 to 4. The read and its stall leave flops: whether stage 4 holds
+  // a read hit still to send, its bank and row, and whether each bank select has a slot.
   reg [SLOT_CNT_W-1:0] tag_drd_slots_q[0:1];
-  wire tag_drd_bank_s4 = tag_req_s4[R_SET+1];
-  wire [1:0] tag_drd_spend = {tag_drd_valid & tag_drd_bank_s4, tag_drd_valid & ~tag_drd_bank_s4};
+  reg [1:0] tag_drd_slot_q;
+  reg tag_drd_want_q;
+  reg tag_drd_bank_q;
+  reg [DROW_W-1:0] tag_drd_row_q;
+  reg [ROB_W-1:0] tag_drd_rob_q;
+  reg [LA_W-1:0] tag_drd_addr_q;
+  wire tag_drd_slot = tag_drd_bank_q ? tag_drd_slot_q[1] : tag_drd_slot_q[0];
+  wire [1:0] tag_drd_spend = {tag_drd_valid & tag_drd_bank_q, tag_drd_valid & ~tag_drd_bank_q};
+  wire [SLOT_CNT_W-1:0] tag_drd_slots_next[0:1];
+
+  assign tag_drd_slots_next[0] = tag_drd_slots_q[0] - {{(SLOT_CNT_W - 1) {1'b0}}, tag_drd_spend[0]} +
+      {{(SLOT_CNT_W - 1) {1'b0}}, dat_drd_credit[0]};
+  assign tag_drd_slots_next[1] = tag_drd_slots_q[1] - {{(SLOT_CNT_W - 1) {1'b0}}, tag_drd_spend[1]} +
+      {{(SLOT_CNT_W - 1) {1'b0}}, dat_drd_credit[1]};
+
+  // hit way of a read entering stage 4, found from the stage-3 hit vector
+  reg [WAY_W-1:0] tag_hway_s3;
+  integer way;
+  always @(*) begin
+    tag_hway_s3 = {WAY_W{1'b0}};
+    for (way = WAYS - 1; way >= 0; way = way - 1) begin
+      if (tag_hit_s3[way]) begin
+        tag_hway_s3 = way[WAY_W-1:0];
+      end
+    end
+  end
+
+  wire tag_rdhit_s3 = tag_valid_s3 & (tag_req_s3[R_SRC+:MSRC_W] == MSRC_READ) & (|tag_hit_s3) & ~tag_mhit_s3;
+  wire tag_drd_want_next = tag_adv ? tag_rdhit_s3 : (tag_drd_want_q & ~tag_drd_valid);
+  wire tag_drd_bank_next = tag_adv ? tag_req_s3[R_SET+1] : tag_drd_bank_q;
+  wire [1:0] tag_drd_slot_next = {
+    tag_drd_slots_next[1] != {SLOT_CNT_W{1'b0}}, tag_drd_slots_next[0] != {SLOT_CNT_W{1'b0}}
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_drd_slots_q[0] <= DRD_SLOTS[SLOT_CNT_W-1:0];
+      tag_drd_slots_q[1] <= DRD_SLOTS[SLOT_CNT_W-1:0];
+      tag_drd_slot_q <= 2'b11;
+      tag_drd_want_q <= 1'b0;
+      tag_drd_bank_q <= 1'b0;
+    end else begin
+      tag_drd_slots_q[0] <= tag_drd_slots_next[0];
+      tag_drd_slots_q[1] <= tag_drd_slots_next[1];
+      tag_drd_slot_q <= tag_drd_slot_next;
+      tag_drd_want_q <= tag_drd_want_next;
+      tag_drd_bank_q <= tag_drd_bank_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tag_adv) begin
+      tag_drd_rob_q  <= tag_req_s3[R_ROB+:ROB_W];
+      tag_drd_addr_q <= tag_req_s3[R_ADDR+:LA_W];
+    end
+  end
+
+  generate
+    if (SET_W > 2) begin : g_drd_row
+      always @(posedge clk) begin
+        if (tag_adv) begin
+          tag_drd_row_q <= {tag_req_s3[R_SET+2+:SET_W-2], tag_hway_s3};
+        end
+      end
+    end else begin : g_drd_way
+      always @(posedge clk) begin
+        if (tag_adv) begin
+          tag_drd_row_q <= tag_hway_s3;
+        end
+      end
+    end
+  endgenerate
 
   // where a new read joins its queue record: behind the reads still queued, one place further
   // down when the oldest issues in the same cycle
@@ -332,18 +440,6 @@ module fl_tag_s4 (
   always @(*) begin
     tag_drd_fill[0] = DRD_SLOTS[SLOT_CNT_W-1:0] - tag_drd_slots_q[0] - {{(SLOT_CNT_W - 1) {1'b0}}, dat_drd_credit[0]};
     tag_drd_fill[1] = DRD_SLOTS[SLOT_CNT_W-1:0] - tag_drd_slots_q[1] - {{(SLOT_CNT_W - 1) {1'b0}}, dat_drd_credit[1]};
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_drd_slots_q[0] <= DRD_SLOTS[SLOT_CNT_W-1:0];
-      tag_drd_slots_q[1] <= DRD_SLOTS[SLOT_CNT_W-1:0];
-    end else begin
-      tag_drd_slots_q[0] <= tag_drd_slots_q[0] - {{(SLOT_CNT_W - 1) {1'b0}}, tag_drd_spend[0]} +
-          {{(SLOT_CNT_W - 1) {1'b0}}, dat_drd_credit[0]};
-      tag_drd_slots_q[1] <= tag_drd_slots_q[1] - {{(SLOT_CNT_W - 1) {1'b0}}, tag_drd_spend[1]} +
-          {{(SLOT_CNT_W - 1) {1'b0}}, dat_drd_credit[1]};
-    end
   end
 
   // A queued read returns its slot in the order it was sent, so the queue's sets are kept here
@@ -376,35 +472,23 @@ module fl_tag_s4 (
     end
   end
 
-  wire tag_drd_slot = tag_drd_bank_s4 ? (tag_drd_slots_q[1] != {SLOT_CNT_W{1'b0}}) :
-      (tag_drd_slots_q[0] != {SLOT_CNT_W{1'b0}});
-
-  // hit way of the read, found from the stage-4 hit vector rather than the decision
-  reg [WAY_W-1:0] tag_hway_s4;
-  integer way;
-  always @(*) begin
-    tag_hway_s4 = {WAY_W{1'b0}};
-    for (way = WAYS - 1; way >= 0; way = way - 1) begin
-      if (tag_hit_s4[way]) begin
-        tag_hway_s4 = way[WAY_W-1:0];
-      end
-    end
-  end
-
   // read hit goes to the data bank from here
-  wire tag_drd_need = tag_valid_s4 & tag_drd_s4 & ~tag_drd_done_s4;
-  assign tag_drd_valid = tag_drd_need & tag_drd_slot;
-  assign tag_drd_stall_s4 = tag_drd_need & ~tag_drd_slot;
-  assign tag_drd_bank = tag_drd_bank_s4;
-  assign tag_drd_rob = tag_req_s4[R_ROB+:ROB_W];
-  assign tag_drd_addr = tag_req_s4[R_ADDR+:LA_W];
+  assign tag_drd_valid = tag_drd_want_q & tag_drd_slot;
+  assign tag_drd_stall_s4 = tag_drd_want_q & ~tag_drd_slot;
+  assign tag_drd_bank = tag_drd_bank_q;
+  assign tag_drd_row = tag_drd_row_q;
+  assign tag_drd_rob = tag_drd_rob_q;
+  assign tag_drd_addr = tag_drd_addr_q;
 
-  generate
-    if (SET_W > 2) begin : g_drd_row
-      assign tag_drd_row = {tag_req_s4[R_SET+2+:SET_W-2], tag_hway_s4};
-    end else begin : g_drd_way
-      assign tag_drd_row = tag_hway_s4;
-    end
-  endgenerate
+  // stage 4 of the next cycle
+  assign tag_next_valid_s4 = tag_adv ? tag_valid_s3 : tag_valid_s4;
+  assign tag_next_req_s4 = tag_adv ? tag_req_s3 : tag_req_s4;
+  assign tag_next_miss_s4 = tag_adv ? ~|tag_hit_s3 : tag_miss_s4;
+  assign tag_next_mhit_s4 = tag_adv ? tag_mhit_s3 : tag_mhit_s4;
+  assign tag_next_midx_s4 = tag_adv ? tag_midx_s3 : tag_midx_s4;
+  assign tag_next_whit_s4 = tag_adv ? tag_whit_s3 : tag_whit_s4;
+  assign tag_next_widx_s4 = tag_adv ? tag_widx_s3 : tag_widx_s4;
+  assign tag_next_wfull_s4 = tag_adv ? tag_wentry_full_s3 : tag_wentry_full_s4;
+  assign tag_next_stall_s4 = tag_drd_want_next & ~(tag_drd_bank_next ? tag_drd_slot_next[1] : tag_drd_slot_next[0]);
 
 endmodule

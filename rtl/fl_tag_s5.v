@@ -64,6 +64,18 @@ module fl_tag_s5 (
     tag_wfull_s4,
     tag_drd_pend_valid,
     tag_drd_pend_set,
+    tag_mask_s4,
+    tag_quota_s4,
+    tag_near_s4,
+    tag_next_valid_s4,
+    tag_next_req_s4,
+    tag_next_miss_s4,
+    tag_next_mhit_s4,
+    tag_next_midx_s4,
+    tag_next_whit_s4,
+    tag_next_widx_s4,
+    tag_next_wfull_s4,
+    tag_next_stall_s4,
     msh_fupd_valid,
     mnt_rng_active,
     mnt_rng_base,
@@ -71,9 +83,6 @@ module fl_tag_s5 (
     qos_way_mask,
     qos_ret_quota,
     qos_pf_near,
-    tag_qos_mask_q,
-    tag_qos_quota_q,
-    tag_qos_near_q,
     tag_qos_mode_q,
     axs_quota_wait,
     qos_lfsr,
@@ -280,6 +289,21 @@ module fl_tag_s5 (
   input wire tag_wfull_s4;
   input wire [2*DRD_SLOTS-1:0] tag_drd_pend_valid;
   input wire [2*DRD_SLOTS*SET_W-1:0] tag_drd_pend_set;
+  input wire [WAYS-1:0] tag_mask_s4;
+  input wire [1:0] tag_quota_s4;
+  input wire tag_near_s4;
+  input wire tag_next_valid_s4;
+  // the candidate register takes the source, line and partition of the record
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [REQ_W-1:0] tag_next_req_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire tag_next_miss_s4;
+  input wire tag_next_mhit_s4;
+  input wire [MSHR_W-1:0] tag_next_midx_s4;
+  input wire tag_next_whit_s4;
+  input wire [WBB_W-1:0] tag_next_widx_s4;
+  input wire tag_next_wfull_s4;
+  input wire tag_next_stall_s4;
 
   // fill-side update waiting, running maintenance range, partition controls
   input wire msh_fupd_valid;
@@ -289,9 +313,6 @@ module fl_tag_s5 (
   input wire [PARTS*WAYS-1:0] qos_way_mask;
   input wire [PARTS*2-1:0] qos_ret_quota;
   input wire [PARTS-1:0] qos_pf_near;
-  input wire [PARTS*WAYS-1:0] tag_qos_mask_q;
-  input wire [PARTS*2-1:0] tag_qos_quota_q;
-  input wire [PARTS-1:0] tag_qos_near_q;
   input wire [PARTS*2-1:0] tag_qos_mode_q;
   input wire [PARTS-1:0] axs_quota_wait;
   // adoption reads the feedback taps and bit 0 only
@@ -622,9 +643,9 @@ module fl_tag_s5 (
       tag_wdata_park <= tag_wdata_s4;
       tag_wstrb_park <= tag_wstrb_s4;
       tag_mcmd_part_park <= tag_req_s4[R_PART+:PART_W];
-      tag_mask_park <= tag_qos_mask_q[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS];
-      tag_quota_park <= tag_qos_quota_q[tag_req_s4[R_PART+:PART_W]*2+:2];
-      tag_near_park <= tag_qos_near_q[tag_req_s4[R_PART+:PART_W]];
+      tag_mask_park <= tag_mask_s4;
+      tag_quota_park <= tag_quota_s4;
+      tag_near_park <= tag_near_s4;
       tag_miss_park <= tag_miss_s4;
       tag_mhit_park <= tag_mhit_s4;
       tag_whit_park <= tag_whit_s4;
@@ -725,9 +746,9 @@ module fl_tag_s5 (
         tag_wdata_s5 <= tag_wdata_s4;
         tag_wstrb_s5 <= tag_wstrb_s4;
         tag_mcmd_part_s5 <= tag_req_s4[R_PART+:PART_W];
-        tag_mask_s5 <= tag_qos_mask_q[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS];
-        tag_quota_s5 <= tag_qos_quota_q[tag_req_s4[R_PART+:PART_W]*2+:2];
-        tag_near_s5 <= tag_qos_near_q[tag_req_s4[R_PART+:PART_W]];
+        tag_mask_s5 <= tag_mask_s4;
+        tag_quota_s5 <= tag_quota_s4;
+        tag_near_s5 <= tag_near_s4;
       end
     end
   end
@@ -811,9 +832,8 @@ module fl_tag_s5 (
       (tag_addr_park <= mnt_rng_limit);
   wire tag_rng_held = tag_valid_s5 & tag_is_prb_s5 & mnt_rng_active & (tag_addr_s5 >= mnt_rng_base) &
       (tag_addr_s5 <= mnt_rng_limit);
-  wire tag_stale_enter = {
-    tag_qos_mask_q[tag_part_s4*WAYS+:WAYS], tag_qos_quota_q[tag_part_s4*2+:2], tag_qos_near_q[tag_part_s4]
-  } != {qos_way_mask[tag_part_s4*WAYS+:WAYS], qos_ret_quota[tag_part_s4*2+:2], qos_pf_near[tag_part_s4]};
+  wire tag_stale_enter = {tag_mask_s4, tag_quota_s4, tag_near_s4} !=
+      {qos_way_mask[tag_part_s4*WAYS+:WAYS], qos_ret_quota[tag_part_s4*2+:2], qos_pf_near[tag_part_s4]};
   wire tag_stale_parked = {tag_mask_park, tag_quota_park, tag_near_park} != {
     qos_way_mask[tag_mcmd_part_park*WAYS+:WAYS],
     qos_ret_quota[tag_mcmd_part_park*2+:2],
@@ -903,17 +923,75 @@ module fl_tag_s5 (
   assign tag_s5_leave = tag_valid_s5 & tag_leave_s5 & ~tag_effect_s5;
   assign tag_s5_hold = tag_valid_s5 & ~tag_leave_s5;
 
-  // next candidate, from the parking and stage-4 registers
-  assign tag_cand_valid = tag_park_valid_q | tag_enter_s5;
-  assign tag_cand_src = tag_park_valid_q ? tag_park_req_q[R_SRC+:MSRC_W] : tag_req_s4[R_SRC+:MSRC_W];
-  assign tag_cand_addr = tag_park_valid_q ? tag_addr_park : tag_addr_s4;
-  assign tag_cand_part = tag_park_valid_q ? tag_mcmd_part_park : tag_part_s4;
-  assign tag_cand_miss = tag_park_valid_q ? tag_miss_park : tag_miss_s4;
-  assign tag_cand_mhit = tag_park_valid_q ? tag_mhit_park : tag_mhit_s4;
-  assign tag_cand_midx = tag_park_valid_q ? tag_midx_park : tag_midx_s4;
-  assign tag_cand_bhit = tag_park_valid_q ? tag_whit_park : tag_whit_s4;
-  assign tag_cand_bidx = tag_park_valid_q ? tag_widx_park : tag_widx_s4;
-  assign tag_cand_bfull = tag_park_valid_q ? tag_wfull_park : tag_wfull_s4;
+  // The next candidate leaves a register of its own, loaded with what the parking slot or
+  // stage 4 will hold next cycle, because the slot's valid bit also steers every wide stage-5
+  // register and is too slow a select for the outputs.
+  wire tag_park_next = tag_park_valid_q ? tag_hold_s5 : (tag_enter_s5 & tag_hold_s5);
+  wire tag_cand_park_d = tag_park_next;
+  wire tag_cand_valid_d = tag_park_next | (tag_next_valid_s4 & ~tag_next_stall_s4);
+  reg tag_cand_valid_q;
+  reg [MSRC_W-1:0] tag_cand_src_q;
+  reg [LA_W-1:0] tag_cand_addr_q;
+  reg [PART_W-1:0] tag_cand_part_q;
+  reg tag_cand_miss_q;
+  reg tag_cand_mhit_q;
+  reg [MSHR_W-1:0] tag_cand_midx_q;
+  reg tag_cand_bhit_q;
+  reg [WBB_W-1:0] tag_cand_bidx_q;
+  reg tag_cand_bfull_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_cand_valid_q <= 1'b0;
+    end else begin
+      tag_cand_valid_q <= tag_cand_valid_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tag_cand_park_d && tag_park_valid_q) begin
+      tag_cand_src_q <= tag_park_req_q[R_SRC+:MSRC_W];
+      tag_cand_addr_q <= tag_addr_park;
+      tag_cand_part_q <= tag_mcmd_part_park;
+      tag_cand_miss_q <= tag_miss_park;
+      tag_cand_mhit_q <= tag_mhit_park;
+      tag_cand_midx_q <= tag_midx_park;
+      tag_cand_bhit_q <= tag_whit_park;
+      tag_cand_bidx_q <= tag_widx_park;
+      tag_cand_bfull_q <= tag_wfull_park;
+    end else if (tag_cand_park_d) begin
+      tag_cand_src_q <= tag_req_s4[R_SRC+:MSRC_W];
+      tag_cand_addr_q <= tag_addr_s4;
+      tag_cand_part_q <= tag_part_s4;
+      tag_cand_miss_q <= tag_miss_s4;
+      tag_cand_mhit_q <= tag_mhit_s4;
+      tag_cand_midx_q <= tag_midx_s4;
+      tag_cand_bhit_q <= tag_whit_s4;
+      tag_cand_bidx_q <= tag_widx_s4;
+      tag_cand_bfull_q <= tag_wfull_s4;
+    end else begin
+      tag_cand_src_q <= tag_next_req_s4[R_SRC+:MSRC_W];
+      tag_cand_addr_q <= tag_next_req_s4[R_ADDR+:LA_W];
+      tag_cand_part_q <= tag_next_req_s4[R_PART+:PART_W];
+      tag_cand_miss_q <= tag_next_miss_s4;
+      tag_cand_mhit_q <= tag_next_mhit_s4;
+      tag_cand_midx_q <= tag_next_midx_s4;
+      tag_cand_bhit_q <= tag_next_whit_s4;
+      tag_cand_bidx_q <= tag_next_widx_s4;
+      tag_cand_bfull_q <= tag_next_wfull_s4;
+    end
+  end
+
+  assign tag_cand_valid = tag_cand_valid_q;
+  assign tag_cand_src = tag_cand_src_q;
+  assign tag_cand_addr = tag_cand_addr_q;
+  assign tag_cand_part = tag_cand_part_q;
+  assign tag_cand_miss = tag_cand_miss_q;
+  assign tag_cand_mhit = tag_cand_mhit_q;
+  assign tag_cand_midx = tag_cand_midx_q;
+  assign tag_cand_bhit = tag_cand_bhit_q;
+  assign tag_cand_bidx = tag_cand_bidx_q;
+  assign tag_cand_bfull = tag_cand_bfull_q;
 
   // Adoption uses the lfsr as it stands at commit. The step leaves a flop, so fl_qos moves one
   // cycle late, and a step still on its way is applied here.

@@ -37,6 +37,21 @@ module fl_slice_prop_chk #(
     mnt_busy,
     scrub_cfg,
     pool_wait,
+    s5_valid,
+    tag_s5_commit,
+    tag_s5_leave,
+    tag_s5_hold,
+    tag_mcmd_valid,
+    tag_mcmd_op,
+    tag_mcmd_idx,
+    tag_mcmd_fire,
+    msh_ans_nak,
+    msh_ans_idx,
+    tag_bcmd_op,
+    tag_bcmd_fire,
+    wbb_push_nak,
+    wbb_credit_valid,
+    wbb_credit_idx,
     qos_way_mask,
     tag_mon_valid,
     tag_mon_src,
@@ -124,6 +139,21 @@ module fl_slice_prop_chk #(
   input logic mnt_busy;
   input logic [REG_W-1:0] scrub_cfg;
   input logic [PIPES-1:0] pool_wait;
+  input logic [PIPES-1:0] s5_valid;
+  input logic [PIPES-1:0] tag_s5_commit;
+  input logic [PIPES-1:0] tag_s5_leave;
+  input logic [PIPES-1:0] tag_s5_hold;
+  input logic [PIPES-1:0] tag_mcmd_valid;
+  input logic [PIPES*MCMD_W-1:0] tag_mcmd_op;
+  input logic [PIPES*MSHR_W-1:0] tag_mcmd_idx;
+  input logic [PIPES-1:0] tag_mcmd_fire;
+  input logic [PIPES*NAK_W-1:0] msh_ans_nak;
+  input logic [PIPES*MSHR_W-1:0] msh_ans_idx;
+  input logic [PIPES*BCMD_W-1:0] tag_bcmd_op;
+  input logic [PIPES-1:0] tag_bcmd_fire;
+  input logic [PIPES*NAK_W-1:0] wbb_push_nak;
+  input logic [PIPES-1:0] wbb_credit_valid;
+  input logic [PIPES*WBB_W-1:0] wbb_credit_idx;
   input logic [PARTS*WAYS-1:0] qos_way_mask;
   input logic [PIPES-1:0] tag_mon_valid;
   input logic [PIPES*MSRC_W-1:0] tag_mon_src;
@@ -420,9 +450,14 @@ module fl_slice_prop_chk #(
   assert property (!two_tracked)
   else fail($sformatf("slice %0d: two memory writes of a line in flight", SLICE));
 
-  // 4. victims against the mask of the commit cycle and the row before the commit
+  // 4. victims against the mask that the commit saw, which the pipe takes through a register,
+  // and the row before the commit
+  logic [PARTS*WAYS-1:0] mask_commit;
   logic [PARTS*WAYS-1:0] mask_before;
-  always_ff @(posedge clk) mask_before <= qos_way_mask;
+  always_ff @(posedge clk) begin
+    mask_commit <= qos_way_mask;
+    mask_before <= mask_commit;
+  end
 
   // The rows are read raw, and an injected flip can set a stored retained bit that the pipe corrects
   // away, so the victim's entry is corrected first. An uncorrectable entry is a lost way, whose bits
@@ -494,6 +529,33 @@ module fl_slice_prop_chk #(
     assert property (allocated |-> !retained_entry(row_before[int'(way)*TCODE_W+:TCODE_W]))
     else fail($sformatf("slice %0d pipe %0d: retained way %0d taken as victim", SLICE, p, way));
 
+    // 5. stage 5 commits on the owners' registered answers
+    wire [MCMD_W-1:0] mop = tag_mcmd_op[p*MCMD_W+:MCMD_W];
+    wire [MSHR_W-1:0] ans_idx = msh_ans_idx[p*MSHR_W+:MSHR_W];
+    wire [BCMD_W-1:0] bop = tag_bcmd_op[p*BCMD_W+:BCMD_W];
+    wire push = (bop == BCMD_PUSH_VICTIM) || (bop == BCMD_PUSH_PARTIAL);
+
+    a_s5_one_status :
+    assert property (s5_valid[p] |-> $onehot({tag_s5_commit[p], tag_s5_leave[p], tag_s5_hold[p]}))
+    else fail($sformatf("slice %0d pipe %0d: stage 5 not exactly one of commit, leave, hold", SLICE, p));
+
+    a_s5_mcmd_promised :
+    assert property (tag_mcmd_fire[p] |-> msh_ans_nak[p*NAK_W+:NAK_W] == NAK_NONE)
+    else fail($sformatf("slice %0d pipe %0d: mshr command fired on a refused answer", SLICE, p));
+
+    // the promised entry is the one the allocation takes, and a merge goes into its promised entry
+    a_s5_alloc_promised :
+    assert property (tag_mcmd_fire[p] && mop == MCMD_ALLOC |-> !msh_live[ans_idx] ##1 msh_live[$past(ans_idx)])
+    else fail($sformatf("slice %0d pipe %0d: allocation did not take its promised mshr", SLICE, p));
+
+    a_s5_merge_promised :
+    assert property (tag_mcmd_fire[p] && mop == MCMD_MERGE |-> ans_idx == tag_mcmd_idx[p*MSHR_W+:MSHR_W])
+    else fail($sformatf("slice %0d pipe %0d: merge into an mshr it was not promised", SLICE, p));
+
+    a_s5_push_credit :
+    assert property (tag_bcmd_fire[p] && push |-> wbb_credit_valid[p] && wbb_push_nak[p*NAK_W+:NAK_W] == NAK_NONE)
+    else fail($sformatf("slice %0d pipe %0d: push fired without a credit and room", SLICE, p));
+
     // 6. a waiting demand read is granted
     a_grant_bound :
     assert property (axs_rd_valid[p] && !tag_rd_ready[p] |-> grant_wait[p*16+:16] < GRANT_LIMIT)
@@ -531,6 +593,19 @@ module fl_slice_prop_chk #(
   a_read_grant :
   assert property (alone_wait |-> alone_age < GRANT_BOUND)
   else fail($sformatf("slice %0d: read alone in the slice not taken by its pipe within %0d cycles", SLICE, GRANT_BOUND));
+
+  // one mshr and one write-back entry are never promised or credited to both pipes
+  wire both_alloc = s5_valid[0] && s5_valid[1] && tag_mcmd_valid[0] && tag_mcmd_valid[1] &&
+      tag_mcmd_op[0+:MCMD_W] == MCMD_ALLOC && tag_mcmd_op[MCMD_W+:MCMD_W] == MCMD_ALLOC &&
+      msh_ans_nak[0+:NAK_W] == NAK_NONE && msh_ans_nak[NAK_W+:NAK_W] == NAK_NONE;
+
+  a_promise_once :
+  assert property (both_alloc |-> msh_ans_idx[0+:MSHR_W] != msh_ans_idx[MSHR_W+:MSHR_W])
+  else fail($sformatf("slice %0d: one mshr promised to both pipes", SLICE));
+
+  a_credit_once :
+  assert property (&wbb_credit_valid |-> wbb_credit_idx[0+:WBB_W] != wbb_credit_idx[WBB_W+:WBB_W])
+  else fail($sformatf("slice %0d: one write-back entry credited to both pipes", SLICE));
 
   a_answer_bound :
   assert property (oldest_age < ANSWER_LIMIT)
@@ -613,10 +688,25 @@ bind fl_slice fl_slice_prop_chk #(
     .scrub_cfg(csr_scrub_cfg),
     .pool_wait({
       g_pipe[1].u_tag.u_s5.tag_valid_s5 & ~g_pipe[1].u_tag.u_s5.tag_leave_s5 &
-          (g_pipe[1].u_tag.u_s5.tag_m_pool | g_pipe[1].u_tag.u_s5.tag_b_pool),
+          (g_pipe[1].u_tag.u_s5.tag_m_pool | g_pipe[1].u_tag.u_s5.tag_b_pool | g_pipe[1].u_tag.u_s5.tag_b_credit),
       g_pipe[0].u_tag.u_s5.tag_valid_s5 & ~g_pipe[0].u_tag.u_s5.tag_leave_s5 &
-          (g_pipe[0].u_tag.u_s5.tag_m_pool | g_pipe[0].u_tag.u_s5.tag_b_pool)
+          (g_pipe[0].u_tag.u_s5.tag_m_pool | g_pipe[0].u_tag.u_s5.tag_b_pool | g_pipe[0].u_tag.u_s5.tag_b_credit)
     }),
+    .s5_valid({g_pipe[1].u_tag.tag_valid_s5, g_pipe[0].u_tag.tag_valid_s5}),
+    .tag_s5_commit(tag_s5_commit),
+    .tag_s5_leave(tag_s5_leave),
+    .tag_s5_hold(tag_s5_hold),
+    .tag_mcmd_valid(tag_mcmd_valid),
+    .tag_mcmd_op(tag_mcmd_op),
+    .tag_mcmd_idx(tag_mcmd_idx),
+    .tag_mcmd_fire(tag_mcmd_fire),
+    .msh_ans_nak(msh_ans_nak),
+    .msh_ans_idx(msh_ans_idx),
+    .tag_bcmd_op(tag_bcmd_op),
+    .tag_bcmd_fire(tag_bcmd_fire),
+    .wbb_push_nak(wbb_push_nak),
+    .wbb_credit_valid(wbb_credit_valid),
+    .wbb_credit_idx(wbb_credit_idx),
     .qos_way_mask(qos_way_mask),
     .tag_mon_valid(tag_mon_valid),
     .tag_mon_src(tag_mon_src),

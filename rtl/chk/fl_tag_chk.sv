@@ -91,7 +91,10 @@ module fl_tag_chk #(
     input logic prb_back_s5,
     input logic prb_cause_s5,
     input logic prb_part_s5,
-    input logic tag_mcmd_promote
+    input logic tag_mcmd_promote,
+    input logic drd_want,
+    input logic drd_decided,
+    input logic adv
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -252,6 +255,12 @@ module fl_tag_chk #(
   a_prb_part_dropped :
   assert property (prb_part_s5 |-> !prb_back_s5);
 
+  // the read hit found a cycle ahead is the one the stage-4 decision makes
+  a_drd_want :
+  assert property (drd_want |-> drd_decided);
+  a_drd_found :
+  assert property (adv ##1 drd_decided |-> drd_want);
+
   // a promoting maintenance step leaves in the cycle of its promotion
   a_promote_leaves :
   assert property (tag_mcmd_promote |-> tag_s5_leave);
@@ -321,7 +330,7 @@ bind fl_tag fl_tag_chk #(
     .twb_age1(u_twb.twb_age_q[1]),
     .alloc_s4(tag_valid_s4 && tag_ev_s4[4] && !tag_refused_s4),
     .victim_s4(32'd1 << tag_way_s4),
-    .mask_s4(32'(tag_qos_mask_q[tag_req_s4[R_PART+:PART_W]*WAYS+:WAYS])),
+    .mask_s4(32'(u_s4.tag_mask_s4)),
     .retained_s4(32'(u_s4.u_dec.dec_retained)),
     .lost_s4(32'(u_s4.tag_ue_s4)),
     .hit_s3(32'(tag_hit_s3)),
@@ -347,5 +356,8 @@ bind fl_tag fl_tag_chk #(
     .prb_back_s5(tag_valid_s5 && u_s5.tag_leave_s5 && u_s5.tag_prb_back),
     .prb_cause_s5(u_s5.tag_m_pool || u_s5.tag_m_token || u_s5.tag_stale_s5),
     .prb_part_s5(tag_valid_s5 && u_s5.tag_is_prb_s5 && tag_mcmd_valid && msh_ans_nak == NAK_PART),
-    .tag_mcmd_promote(tag_mcmd_promote)
+    .tag_mcmd_promote(tag_mcmd_promote),
+    .drd_want(u_s4.tag_drd_want_q),
+    .drd_decided(tag_valid_s4 && u_s4.tag_drd_s4),
+    .adv(tag_adv)
 );
