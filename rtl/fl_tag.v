@@ -807,7 +807,6 @@ module fl_tag (
   wire tag_next_whit_s4;
   wire [WBB_W-1:0] tag_next_widx_s4;
   wire tag_next_wfull_s4;
-  wire tag_next_stall_s4;
 
   fl_tag_s4 #(
       .BUILD(BUILD)
@@ -907,8 +906,7 @@ module fl_tag (
       .tag_next_midx_s4(tag_next_midx_s4),
       .tag_next_whit_s4(tag_next_whit_s4),
       .tag_next_widx_s4(tag_next_widx_s4),
-      .tag_next_wfull_s4(tag_next_wfull_s4),
-      .tag_next_stall_s4(tag_next_stall_s4)
+      .tag_next_wfull_s4(tag_next_wfull_s4)
   );
 
   // stage 5: commit, answers, events and the monitor
@@ -992,7 +990,7 @@ module fl_tag (
       .tag_next_whit_s4(tag_next_whit_s4),
       .tag_next_widx_s4(tag_next_widx_s4),
       .tag_next_wfull_s4(tag_next_wfull_s4),
-      .tag_next_stall_s4(tag_next_stall_s4),
+      .tag_drd_stall_s4(tag_drd_stall_s4),
       .msh_fupd_valid(msh_fupd_valid),
       .mnt_rng_active(mnt_rng_active),
       .mnt_rng_base(mnt_rng_base),

@@ -94,8 +94,7 @@ module fl_tag_s4 (
     tag_next_midx_s4,
     tag_next_whit_s4,
     tag_next_widx_s4,
-    tag_next_wfull_s4,
-    tag_next_stall_s4
+    tag_next_wfull_s4
 );
   parameter integer BUILD = 0;
 
@@ -220,7 +219,6 @@ module fl_tag_s4 (
   output wire tag_next_whit_s4;
   output wire [WBB_W-1:0] tag_next_widx_s4;
   output wire tag_next_wfull_s4;
-  output wire tag_next_stall_s4;
 
   // stage 4 registers
 
@@ -489,6 +487,5 @@ module fl_tag_s4 (
   assign tag_next_whit_s4 = tag_adv ? tag_whit_s3 : tag_whit_s4;
   assign tag_next_widx_s4 = tag_adv ? tag_widx_s3 : tag_widx_s4;
   assign tag_next_wfull_s4 = tag_adv ? tag_wentry_full_s3 : tag_wentry_full_s4;
-  assign tag_next_stall_s4 = tag_drd_want_next & ~(tag_drd_bank_next ? tag_drd_slot_next[1] : tag_drd_slot_next[0]);
 
 endmodule

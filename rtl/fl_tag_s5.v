@@ -75,7 +75,7 @@ module fl_tag_s5 (
     tag_next_whit_s4,
     tag_next_widx_s4,
     tag_next_wfull_s4,
-    tag_next_stall_s4,
+    tag_drd_stall_s4,
     msh_fupd_valid,
     mnt_rng_active,
     mnt_rng_base,
@@ -303,7 +303,7 @@ module fl_tag_s5 (
   input wire tag_next_whit_s4;
   input wire [WBB_W-1:0] tag_next_widx_s4;
   input wire tag_next_wfull_s4;
-  input wire tag_next_stall_s4;
+  input wire tag_drd_stall_s4;
 
   // fill-side update waiting, running maintenance range, partition controls
   input wire msh_fupd_valid;
@@ -495,7 +495,6 @@ module fl_tag_s5 (
   reg [WAY_W-1:0] tag_err_way_s5;
   reg [WAY_W:0] tag_err_ce_cnt_s5;
   reg [WAY_W:0] tag_err_ue_cnt_s5;
-  reg tag_promote_s5;
   reg tag_trig_s5;
   reg tag_prb_alloc_s5;
   reg tag_mans_retry_s5;
@@ -692,7 +691,6 @@ module fl_tag_s5 (
         tag_err_way_s5 <= tag_err_way_park;
         tag_err_ce_cnt_s5 <= tag_err_ce_cnt_park;
         tag_err_ue_cnt_s5 <= tag_err_ue_cnt_park;
-        tag_promote_s5 <= tag_promote_park;
         tag_trig_s5 <= tag_trig_park;
         tag_prb_alloc_s5 <= tag_prb_alloc_park;
         tag_mans_retry_s5 <= tag_mans_retry_park;
@@ -739,7 +737,6 @@ module fl_tag_s5 (
         tag_err_way_s5 <= tag_err_way_s4;
         tag_err_ce_cnt_s5 <= tag_err_ce_cnt_s4;
         tag_err_ue_cnt_s5 <= tag_err_ue_cnt_s4;
-        tag_promote_s5 <= tag_promote_s4;
         tag_trig_s5 <= tag_trig_s4;
         tag_prb_alloc_s5 <= tag_prb_alloc_s4;
         tag_mans_retry_s5 <= tag_mans_retry_s4;
@@ -753,13 +750,51 @@ module fl_tag_s5 (
     end
   end
 
+  // Outputs of stage 5 that are decoded from the request record leave registers of their own,
+  // loaded with stage 5, because the record's bits also feed the commit and the checks.
+  // only the source, line and operation of the record are decoded here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REQ_W-1:0] tag_ld_req = tag_park_valid_q ? tag_park_req_q : tag_req_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MSRC_W-1:0] tag_ld_src = tag_ld_req[R_SRC+:MSRC_W];
+  wire tag_ld_mnt = (tag_ld_src == MSRC_MAINT);
+  wire tag_ld_scrub = tag_ld_mnt & (tag_ld_req[R_MOP+:MOP_W] == MOP_SCRUB_SET);
+  wire tag_ld_dop_rd = tag_park_valid_q ? tag_dop_rd_park : tag_dop_rd_s4;
+  wire [LA_W-1:0] tag_ld_baddr = tag_park_valid_q ? tag_bcmd_addr_park : tag_bcmd_addr_s4;
+  wire [STRB_W-1:0] tag_ld_wstrb = tag_park_valid_q ? tag_wstrb_park : tag_wstrb_s4;
+  wire tag_ld_promote = tag_park_valid_q ? tag_promote_park : tag_promote_s4;
+  reg [LA_W-1:0] tag_out_addr_s5;
+  reg [TGT_KIND_W-1:0] tag_out_tgt_s5;
+  reg tag_out_mnt_s5;
+  reg [STRB_W-1:0] tag_out_dstrb_s5;
+  reg [LA_W-1:0] tag_out_daddr_s5;
+  reg tag_out_promote_s5;
+
+  always @(posedge clk) begin
+    if (tag_load_s5) begin
+      tag_out_addr_s5 <= tag_ld_req[R_ADDR+:LA_W];
+      tag_out_tgt_s5 <= (tag_ld_src == MSRC_PREFETCH) ? TGT_NONE : (tag_ld_src == MSRC_WRITE) ? TGT_WRITE :
+          TGT_READ;
+      tag_out_mnt_s5 <= tag_ld_mnt;
+      tag_out_dstrb_s5 <= tag_ld_scrub ? {STRB_W{1'b0}} : tag_ld_wstrb;
+      tag_out_daddr_s5 <= (tag_ld_dop_rd | tag_ld_scrub) ? tag_ld_baddr : tag_ld_req[R_ADDR+:LA_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_out_promote_s5 <= 1'b0;
+    end else if (tag_load_s5) begin
+      tag_out_promote_s5 <= (tag_park_valid_q | tag_enter_s5) & tag_ld_mnt & tag_ld_promote;
+    end
+  end
+
   // stage 5: commit
 
   wire [MSRC_W-1:0] tag_src_s5 = tag_req_s5[R_SRC+:MSRC_W];
   wire tag_demand_s5 = (tag_src_s5 == MSRC_READ) | (tag_src_s5 == MSRC_WRITE);
   wire tag_is_prb_s5 = (tag_src_s5 == MSRC_PREFETCH);
   wire tag_is_mnt_s5 = (tag_src_s5 == MSRC_MAINT);
-  wire tag_scrub_s5 = tag_is_mnt_s5 & (tag_req_s5[R_MOP+:MOP_W] == MOP_SCRUB_SET);
   wire [PART_W-1:0] tag_part_s5 = tag_req_s5[R_PART+:PART_W];
   wire [SET_W-1:0] tag_set_s5 = tag_req_s5[R_SET+:SET_W];
 
@@ -928,8 +963,8 @@ module fl_tag_s5 (
   // register and is too slow a select for the outputs.
   wire tag_park_next = tag_park_valid_q ? tag_hold_s5 : (tag_enter_s5 & tag_hold_s5);
   wire tag_cand_park_d = tag_park_next;
-  wire tag_cand_valid_d = tag_park_next | (tag_next_valid_s4 & ~tag_next_stall_s4);
-  reg tag_cand_valid_q;
+  reg tag_cand_park_q;
+  reg tag_cand_s4_q;
   reg [MSRC_W-1:0] tag_cand_src_q;
   reg [LA_W-1:0] tag_cand_addr_q;
   reg [PART_W-1:0] tag_cand_part_q;
@@ -942,9 +977,11 @@ module fl_tag_s5 (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_cand_valid_q <= 1'b0;
+      tag_cand_park_q <= 1'b0;
+      tag_cand_s4_q <= 1'b0;
     end else begin
-      tag_cand_valid_q <= tag_cand_valid_d;
+      tag_cand_park_q <= tag_park_next;
+      tag_cand_s4_q <= tag_next_valid_s4;
     end
   end
 
@@ -982,7 +1019,8 @@ module fl_tag_s5 (
     end
   end
 
-  assign tag_cand_valid = tag_cand_valid_q;
+  // a read hit of stage 4 without a bank slot does not move, found from the read's own flops
+  assign tag_cand_valid = tag_cand_park_q | (tag_cand_s4_q & ~tag_drd_stall_s4);
   assign tag_cand_src = tag_cand_src_q;
   assign tag_cand_addr = tag_cand_addr_q;
   assign tag_cand_part = tag_cand_part_q;
@@ -1058,7 +1096,7 @@ module fl_tag_s5 (
   assign tag_mcmd_valid = tag_mv_s5;
   assign tag_mcmd_op = tag_mcmd_op_s5;
   assign tag_mcmd_idx = tag_midx_s5;
-  assign tag_mcmd_addr = tag_req_s5[R_ADDR+:LA_W];
+  assign tag_mcmd_addr = tag_out_addr_s5;
   assign tag_mcmd_set = tag_set_s5;
   assign tag_mcmd_way = tag_way_s5;
   assign tag_mcmd_noalloc = tag_noalloc_s5;
@@ -1066,7 +1104,7 @@ module fl_tag_s5 (
   // the partition leaves a copy of its own, because the stage-5 field also steers the quota
   // and adoption muxes
   assign tag_mcmd_part = tag_mcmd_part_s5;
-  assign tag_mcmd_tgt = tag_is_prb_s5 ? TGT_NONE : (tag_src_s5 == MSRC_WRITE) ? TGT_WRITE : TGT_READ;
+  assign tag_mcmd_tgt = tag_out_tgt_s5;
   assign tag_mcmd_rob = tag_req_s5[R_ROB+:ROB_W];
   assign tag_mcmd_wdb = tag_req_s5[R_WDB+:WDB_W];
   assign tag_mcmd_data = tag_wdata_s5;
@@ -1081,7 +1119,7 @@ module fl_tag_s5 (
   assign tag_bcmd_part = tag_bcmd_part_s5;
   assign tag_bcmd_data = tag_wdata_s5;
   assign tag_bcmd_strb = tag_wstrb_s5;
-  assign tag_bcmd_mnt = tag_is_mnt_s5;
+  assign tag_bcmd_mnt = tag_out_mnt_s5;
   assign tag_bcmd_fire = tag_bv_s5 & tag_effect_s5;
 
   assign tag_dop_valid = tag_dv_s5;
@@ -1089,8 +1127,8 @@ module fl_tag_s5 (
   assign tag_dop_rd = tag_dop_rd_s5;
   assign tag_dop_wr = tag_dop_wr_s5;
   assign tag_dop_data = tag_wdata_s5;
-  assign tag_dop_strb = tag_scrub_s5 ? {STRB_W{1'b0}} : tag_wstrb_s5;
-  assign tag_dop_addr = (tag_dop_rd_s5 | tag_scrub_s5) ? tag_bcmd_addr_s5 : tag_req_s5[R_ADDR+:LA_W];
+  assign tag_dop_strb = tag_out_dstrb_s5;
+  assign tag_dop_addr = tag_out_daddr_s5;
   assign tag_dop_fire = tag_dv_s5 & tag_effect_s5;
 
   generate
@@ -1111,7 +1149,7 @@ module fl_tag_s5 (
   // A refused maintenance step promotes the prefetch read of its way. It has no command and no
   // check of stage 5 to wait for, so it leaves in its first cycle there, and the promotion is
   // taken from the stage-5 registers beside the set and way.
-  assign tag_mcmd_promote = tag_valid_s5 & tag_is_mnt_s5 & tag_promote_s5;
+  assign tag_mcmd_promote = tag_out_promote_s5;
 
   reg tag_rans_valid_q;
   reg [1:0] tag_rans_kind_q;
