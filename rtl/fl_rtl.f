@@ -23,6 +23,10 @@ fl_tag_s1.v
 fl_tag_ctl.v
 fl_tag_s3.v
 fl_tag_s4.v
+fl_tag_s5_reg.v
+fl_tag_s5_commit.v
+fl_tag_s5_row.v
+fl_tag_s5_ans.v
 fl_tag_s5.v
 fl_tag.v
 fl_dat_fifo.v

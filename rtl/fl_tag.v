@@ -473,7 +473,7 @@ module fl_tag (
 
   // stage 1: set of every source, blocking, arbitration
 
-  wire [SRCS-1:0] tag_grant_s1;
+  wire [ SRCS-1:0] tag_grant_s1;
   wire [REQ_W-1:0] tag_req_s1;
 
   fl_tag_s1 #(

@@ -448,7 +448,7 @@ module fl_tag_s4 (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_drd_pend_valid <= {(2 * DRD_SLOTS) {1'b0}};
-      tag_drd_pend_set <= {(2 * DRD_SLOTS * SET_W) {1'b0}};
+      tag_drd_pend_set   <= {(2 * DRD_SLOTS * SET_W) {1'b0}};
     end else begin
       for (bank = 0; bank < 2; bank = bank + 1) begin
         for (slot = 0; slot < DRD_SLOTS; slot = slot + 1) begin
@@ -463,7 +463,7 @@ module fl_tag_s4 (
           end
         end
         if (tag_drd_spend[bank]) begin
-          tag_drd_pend_valid[bank*DRD_SLOTS+{{(32 - SLOT_CNT_W) {1'b0}}, tag_drd_fill[bank]}] <= 1'b1;
+          tag_drd_pend_valid[bank*DRD_SLOTS+{{(32-SLOT_CNT_W) {1'b0}}, tag_drd_fill[bank]}] <= 1'b1;
           tag_drd_pend_set[(bank*DRD_SLOTS+{{(32 - SLOT_CNT_W) {1'b0}}, tag_drd_fill[bank]})*SET_W+:SET_W] <= tag_req_s4[R_SET+:SET_W];
         end
       end

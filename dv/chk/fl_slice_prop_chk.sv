@@ -688,9 +688,9 @@ bind fl_slice fl_slice_prop_chk #(
     .scrub_cfg(csr_scrub_cfg),
     .pool_wait({
       g_pipe[1].u_tag.u_s5.tag_valid_s5 & ~g_pipe[1].u_tag.u_s5.tag_leave_s5 &
-          (g_pipe[1].u_tag.u_s5.tag_m_pool | g_pipe[1].u_tag.u_s5.tag_b_pool | g_pipe[1].u_tag.u_s5.tag_b_credit),
+          (g_pipe[1].u_tag.u_s5.u_commit.tag_m_pool | g_pipe[1].u_tag.u_s5.u_commit.tag_b_pool | g_pipe[1].u_tag.u_s5.u_commit.tag_b_credit),
       g_pipe[0].u_tag.u_s5.tag_valid_s5 & ~g_pipe[0].u_tag.u_s5.tag_leave_s5 &
-          (g_pipe[0].u_tag.u_s5.tag_m_pool | g_pipe[0].u_tag.u_s5.tag_b_pool | g_pipe[0].u_tag.u_s5.tag_b_credit)
+          (g_pipe[0].u_tag.u_s5.u_commit.tag_m_pool | g_pipe[0].u_tag.u_s5.u_commit.tag_b_pool | g_pipe[0].u_tag.u_s5.u_commit.tag_b_credit)
     }),
     .s5_valid({g_pipe[1].u_tag.tag_valid_s5, g_pipe[0].u_tag.tag_valid_s5}),
     .tag_s5_commit(tag_s5_commit),

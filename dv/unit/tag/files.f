@@ -12,6 +12,10 @@
 ../../../rtl/fl_tag_ctl.v
 ../../../rtl/fl_tag_s3.v
 ../../../rtl/fl_tag_s4.v
+../../../rtl/fl_tag_s5_reg.v
+../../../rtl/fl_tag_s5_commit.v
+../../../rtl/fl_tag_s5_row.v
+../../../rtl/fl_tag_s5_ans.v
 ../../../rtl/fl_tag_s5.v
 ../../../rtl/fl_tag.v
 ../../../rtl/chk/fl_tag_chk.sv

@@ -682,8 +682,8 @@ module tb_tag;
     c[C_CREDIT] = tag_bcmd_valid && push && !wbb_credit_valid;
     c[C_PUSH] = tag_bcmd_valid && push && wbb_push_nak != NAK_NONE;
     c[C_ENTRY] = tag_bcmd_valid && !push && wbb_ans_nak != NAK_NONE;
-    c[C_SLOT] = tag_dop_valid && !dut.u_s5.tag_dop_slot;
-    c[C_TWB] = dut.u_s5.tag_tag_we_s5 && !dut.tag_twb_room;
+    c[C_SLOT] = tag_dop_valid && !dut.u_s5.u_commit.tag_dop_slot;
+    c[C_TWB] = dut.u_s5.u_commit.tag_tag_we_s5 && !dut.tag_twb_room;
     return c;
   endfunction
 
@@ -696,7 +696,7 @@ module tb_tag;
     c[C_PUSH] = tag_bcmd_valid && push;
     c[C_ENTRY] = tag_bcmd_valid && !push;
     c[C_SLOT] = tag_dop_valid;
-    c[C_TWB] = dut.u_s5.tag_tag_we_s5;
+    c[C_TWB] = dut.u_s5.u_commit.tag_tag_we_s5;
     return c;
   endfunction
 
@@ -722,7 +722,7 @@ module tb_tag;
       cand_src_q <= tag_cand_src;
       cand_addr_q <= tag_cand_addr;
       cand_part_q <= tag_cand_part;
-      if (tag_s5_hold && !dut.u_s5.tag_r_ok) n_read_wait++;
+      if (tag_s5_hold && !dut.u_s5.u_commit.tag_r_ok) n_read_wait++;
       if (tag_s5_hold) begin
         held_by = held_by | now;
         was_held = 1'b1;
@@ -1817,8 +1817,8 @@ module tb_tag;
       wr(addr_in(sr, 6601), 1, 1);
       quiesce();
       prb(addr_in(sr, 6700), 1);
-      while (!(dut.tag_valid_s5 && dut.u_s5.tag_is_prb_s5) && cycle < WATCHDOG) @(posedge clk);
-      while (dut.tag_valid_s5 && dut.u_s5.tag_is_prb_s5 && held < 4) begin
+      while (!(dut.tag_valid_s5 && dut.u_s5.u_commit.tag_is_prb_s5) && cycle < WATCHDOG) @(posedge clk);
+      while (dut.tag_valid_s5 && dut.u_s5.u_commit.tag_is_prb_s5 && held < 4) begin
         @(posedge clk);
         held++;
       end

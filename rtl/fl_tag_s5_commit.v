@@ -1,0 +1,289 @@
+module fl_tag_s5_commit (
+    clk,
+    rst_n,
+    tag_hold_s5,
+    tag_park_valid_q,
+    tag_park_req_q,
+    tag_valid_s4,
+    tag_req_s4,
+    tag_valid_s5,
+    tag_req_s5,
+    tag_pay_s5,
+    tag_pay_park,
+    tag_mv_s5,
+    tag_bv_s5,
+    tag_dv_s5,
+    tag_mask_s4,
+    tag_quota_s4,
+    tag_near_s4,
+    tag_drd_pend_valid,
+    tag_drd_pend_set,
+    qos_way_mask,
+    qos_ret_quota,
+    qos_pf_near,
+    axs_quota_wait,
+    mnt_rng_active,
+    mnt_rng_base,
+    mnt_rng_limit,
+    msh_fupd_valid,
+    tag_twb_room,
+    msh_ans_nak,
+    wbb_ans_nak,
+    wbb_push_nak,
+    wbb_credit_valid,
+    dat_dop_credit,
+    tag_leave_s5,
+    tag_s5_commit,
+    tag_s5_leave,
+    tag_s5_hold,
+    tag_commit_s5,
+    tag_effect_s5,
+    tag_refused_out,
+    tag_wake_now,
+    tag_pool_now,
+    tag_stale_s5,
+    tag_quota_out,
+    tag_prb_back,
+    tag_drop_now,
+    tag_mcmd_fire,
+    tag_bcmd_fire,
+    tag_dop_fire
+);
+  parameter integer BUILD = 0;
+
+  `include "fl_params.vh"
+  `include "fl_defs.vh"
+  `include "fl_tag_req.vh"
+  `include "fl_tag_s5.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire tag_hold_s5;
+  input wire tag_park_valid_q;
+  // the checks read the source, line and partition of each record
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [REQ_W-1:0] tag_park_req_q;
+  input wire tag_valid_s4;
+  input wire [REQ_W-1:0] tag_req_s4;
+  input wire tag_valid_s5;
+  input wire [REQ_W-1:0] tag_req_s5;
+  input wire [PAY_W-1:0] tag_pay_s5;
+  input wire [PAY_W-1:0] tag_pay_park;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire tag_mv_s5;
+  input wire tag_bv_s5;
+  input wire tag_dv_s5;
+  input wire [WAYS-1:0] tag_mask_s4;
+  input wire [1:0] tag_quota_s4;
+  input wire tag_near_s4;
+  input wire [2*DRD_SLOTS-1:0] tag_drd_pend_valid;
+  input wire [2*DRD_SLOTS*SET_W-1:0] tag_drd_pend_set;
+
+  // partition controls, maintenance range, fill-side update, tag write buffer
+  input wire [PARTS*WAYS-1:0] qos_way_mask;
+  input wire [PARTS*2-1:0] qos_ret_quota;
+  input wire [PARTS-1:0] qos_pf_near;
+  input wire [PARTS-1:0] axs_quota_wait;
+  input wire mnt_rng_active;
+  input wire [LA_W-1:0] mnt_rng_base;
+  input wire [LA_W-1:0] mnt_rng_limit;
+  input wire msh_fupd_valid;
+  input wire tag_twb_room;
+
+  // owners' registered answers and credits
+  input wire [NAK_W-1:0] msh_ans_nak;
+  input wire [NAK_W-1:0] wbb_ans_nak;
+  input wire [NAK_W-1:0] wbb_push_nak;
+  input wire wbb_credit_valid;
+  input wire [1:0] dat_dop_credit;
+
+  // outcome
+  output wire tag_leave_s5;
+  output wire tag_s5_commit;
+  output wire tag_s5_leave;
+  output wire tag_s5_hold;
+  output wire tag_commit_s5;
+  output wire tag_effect_s5;
+  output wire tag_refused_out;
+  output wire [WAKE_W-1:0] tag_wake_now;
+  output wire tag_pool_now;
+  output wire tag_stale_s5;
+  output wire tag_quota_out;
+  output wire tag_prb_back;
+  output wire tag_drop_now;
+  output wire tag_mcmd_fire;
+  output wire tag_bcmd_fire;
+  output wire tag_dop_fire;
+
+  wire tag_load_s5 = ~tag_hold_s5;
+  wire [MSRC_W-1:0] tag_src_s5 = tag_req_s5[R_SRC+:MSRC_W];
+  wire tag_demand_s5 = (tag_src_s5 == MSRC_READ) | (tag_src_s5 == MSRC_WRITE);
+  wire tag_is_prb_s5 = (tag_src_s5 == MSRC_PREFETCH);
+  wire tag_is_mnt_s5 = (tag_src_s5 == MSRC_MAINT);
+  wire [PART_W-1:0] tag_part_s5 = tag_req_s5[R_PART+:PART_W];
+  wire [SET_W-1:0] tag_set_s5 = tag_req_s5[R_SET+:SET_W];
+  wire [MOUT_W-1:0] tag_out_s5 = tag_pay_s5[P_OUT+:MOUT_W];
+  wire tag_refuse_s5 = tag_pay_s5[P_REFUSE];
+  wire tag_tag_we_s5 = tag_pay_s5[P_TWE];
+  wire [BCMD_W-1:0] tag_bcmd_op_s5 = tag_pay_s5[P_BOP+:BCMD_W];
+
+  // data-bank slots per bank select, spent by a fire and returned by a credit pulse
+  reg [SLOT_CNT_W-1:0] tag_dop_slots_q[0:1];
+  wire tag_dop_bank_s5 = tag_set_s5[1];
+  wire [1:0] tag_dop_spend = {tag_dop_fire & tag_dop_bank_s5, tag_dop_fire & ~tag_dop_bank_s5};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_dop_slots_q[0] <= DOP_SLOTS[SLOT_CNT_W-1:0];
+      tag_dop_slots_q[1] <= DOP_SLOTS[SLOT_CNT_W-1:0];
+    end else begin
+      tag_dop_slots_q[0] <= tag_dop_slots_q[0] - {{(SLOT_CNT_W - 1) {1'b0}}, tag_dop_spend[0]} +
+          {{(SLOT_CNT_W - 1) {1'b0}}, dat_dop_credit[0]};
+      tag_dop_slots_q[1] <= tag_dop_slots_q[1] - {{(SLOT_CNT_W - 1) {1'b0}}, tag_dop_spend[1]} +
+          {{(SLOT_CNT_W - 1) {1'b0}}, dat_dop_credit[1]};
+    end
+  end
+
+  wire tag_dop_slot = tag_dop_bank_s5 ? (tag_dop_slots_q[1] != {SLOT_CNT_W{1'b0}}) :
+      (tag_dop_slots_q[0] != {SLOT_CNT_W{1'b0}});
+
+  // owners' registered answers for the request in stage 5
+  wire tag_bpush_s5 = (tag_bcmd_op_s5 == BCMD_PUSH_VICTIM) | (tag_bcmd_op_s5 == BCMD_PUSH_PARTIAL);
+  wire [NAK_W-1:0] tag_bnak_s5 = tag_bpush_s5 ? wbb_push_nak : wbb_ans_nak;
+  wire tag_credit_ok = ~tag_bpush_s5 | wbb_credit_valid;
+  wire tag_m_ok = ~tag_mv_s5 | (msh_ans_nak == NAK_NONE);
+  wire tag_b_ok = ~tag_bv_s5 | ((tag_bnak_s5 == NAK_NONE) & tag_credit_ok);
+  wire tag_d_ok = ~tag_dv_s5 | tag_dop_slot;
+  wire tag_t_ok = ~tag_tag_we_s5 | tag_twb_room;
+
+  // a bank operation or allocation of a set waits while a stage-4 read of that set is queued
+  reg tag_rd_queued_s5;
+  integer slot;
+  always @(*) begin
+    tag_rd_queued_s5 = 1'b0;
+    for (slot = 0; slot < 2 * DRD_SLOTS; slot = slot + 1) begin
+      if (tag_drd_pend_valid[slot] && (tag_drd_pend_set[slot*SET_W+:SET_W] == tag_set_s5)) begin
+        tag_rd_queued_s5 = 1'b1;
+      end
+    end
+  end
+
+  wire tag_r_ok = ~((tag_dv_s5 | tag_mv_s5) & tag_rd_queued_s5);
+  wire tag_m_token = tag_mv_s5 & (msh_ans_nak == NAK_TOKEN);
+  wire tag_m_soft = tag_mv_s5 & ((msh_ans_nak == NAK_PART) | (msh_ans_nak == NAK_LINE) | tag_m_token);
+  wire tag_b_soft = tag_bv_s5 & ((tag_bnak_s5 == NAK_PART) | (tag_bnak_s5 == NAK_LINE));
+  wire tag_m_pool = tag_mv_s5 & (msh_ans_nak == NAK_POOL);
+  wire tag_b_pool = tag_bv_s5 & (tag_bnak_s5 == NAK_POOL);
+  wire tag_b_credit = tag_bv_s5 & (tag_bnak_s5 == NAK_NONE) & ~tag_credit_ok;
+
+  // Partition-control checks are judged a cycle ahead into flops, for the request that loads
+  // stage 5 next (stage 4 or parked) and for the held one, so that no qos input stands in front
+  // of the commit. Stage 4 takes the controls through a register, so a commit is checked against
+  // the controls that stood at fl_qos in the cycle before it.
+  wire tag_prb_s4 = (tag_req_s4[R_SRC+:MSRC_W] == MSRC_PREFETCH);
+  wire tag_prb_park = (tag_park_req_q[R_SRC+:MSRC_W] == MSRC_PREFETCH);
+  wire [LA_W-1:0] tag_addr_s4 = tag_req_s4[R_ADDR+:LA_W];
+  wire [LA_W-1:0] tag_addr_park = tag_park_req_q[R_ADDR+:LA_W];
+  wire [LA_W-1:0] tag_addr_s5 = tag_req_s5[R_ADDR+:LA_W];
+  wire [PART_W-1:0] tag_part_s4 = tag_req_s4[R_PART+:PART_W];
+  wire [PART_W-1:0] tag_part_park = tag_pay_park[P_PART+:PART_W];
+  wire tag_rng_enter = tag_valid_s4 & tag_prb_s4 & mnt_rng_active & (tag_addr_s4 >= mnt_rng_base) &
+      (tag_addr_s4 <= mnt_rng_limit);
+  wire tag_rng_parked = tag_prb_park & mnt_rng_active & (tag_addr_park >= mnt_rng_base) &
+      (tag_addr_park <= mnt_rng_limit);
+  wire tag_rng_held = tag_valid_s5 & tag_is_prb_s5 & mnt_rng_active & (tag_addr_s5 >= mnt_rng_base) &
+      (tag_addr_s5 <= mnt_rng_limit);
+  wire tag_stale_enter = {tag_mask_s4, tag_quota_s4, tag_near_s4} !=
+      {qos_way_mask[tag_part_s4*WAYS+:WAYS], qos_ret_quota[tag_part_s4*2+:2], qos_pf_near[tag_part_s4]};
+  wire tag_stale_parked = {tag_pay_park[P_MASK+:WAYS], tag_pay_park[P_QUOTA+:2], tag_pay_park[P_NEAR]} !=
+      {qos_way_mask[tag_part_park*WAYS+:WAYS], qos_ret_quota[tag_part_park*2+:2], qos_pf_near[tag_part_park]};
+  wire tag_stale_held = {tag_pay_s5[P_MASK+:WAYS], tag_pay_s5[P_QUOTA+:2], tag_pay_s5[P_NEAR]} !=
+      {qos_way_mask[tag_part_s5*WAYS+:WAYS], qos_ret_quota[tag_part_s5*2+:2], qos_pf_near[tag_part_s5]};
+  reg tag_rng_enter_q;
+  reg tag_rng_park_q;
+  reg tag_rng_held_q;
+  reg tag_stale_enter_q;
+  reg tag_stale_park_q;
+  reg tag_stale_held_q;
+  reg tag_from_park_q;
+  reg tag_loaded_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_rng_enter_q <= 1'b0;
+      tag_rng_park_q <= 1'b0;
+      tag_rng_held_q <= 1'b0;
+      tag_stale_enter_q <= 1'b0;
+      tag_stale_park_q <= 1'b0;
+      tag_stale_held_q <= 1'b0;
+      tag_from_park_q <= 1'b0;
+      tag_loaded_q <= 1'b0;
+    end else begin
+      tag_rng_enter_q <= tag_rng_enter;
+      tag_rng_park_q <= tag_rng_parked;
+      tag_rng_held_q <= tag_rng_held;
+      tag_stale_enter_q <= tag_stale_enter;
+      tag_stale_park_q <= tag_stale_parked;
+      tag_stale_held_q <= tag_stale_held;
+      tag_from_park_q <= tag_park_valid_q;
+      tag_loaded_q <= tag_load_s5;
+    end
+  end
+
+  wire tag_rng_s5 = tag_loaded_q ? (tag_from_park_q ? tag_rng_park_q : tag_rng_enter_q) : tag_rng_held_q;
+  wire tag_changed_s5 = tag_loaded_q ? (tag_from_park_q ? tag_stale_park_q : tag_stale_enter_q) :
+      tag_stale_held_q;
+
+  // a miss decided under a way mask, retain quota or near bit that has changed since stage 4
+  // is sent round again, so a request waiting here cannot commit with old partition controls
+  wire tag_mask_out_s5 = (tag_out_s5 == MOUT_ALLOC) | (tag_out_s5 == MOUT_FULLWRITE) |
+      (tag_demand_s5 & (tag_out_s5 == MOUT_NOALLOC)) | (tag_is_prb_s5 & (tag_out_s5 == MOUT_DROP));
+  assign tag_stale_s5 = tag_valid_s5 & (tag_demand_s5 | tag_is_prb_s5) & ~tag_refuse_s5 & tag_mask_out_s5 &
+      tag_changed_s5;
+
+  // A probe of a partition whose demand lines wait on the quota is dropped in the commit cycle
+  // too, because the owner answered it before the wait could reach fl_msh.
+  wire [PARTS-1:0] tag_part_hot_s5 = {{(PARTS - 1) {1'b0}}, 1'b1} << tag_part_s5;
+  wire tag_qwait_s5 = tag_is_prb_s5 & tag_mv_s5 & (|(axs_quota_wait & tag_part_hot_s5));
+
+  wire tag_all_ok = tag_m_ok & tag_b_ok & tag_d_ok & tag_t_ok & tag_r_ok & ~tag_stale_s5 & ~tag_rng_s5 &
+      ~tag_qwait_s5;
+  wire tag_fail = tag_m_soft | tag_b_soft | tag_m_pool | tag_b_pool | tag_stale_s5 | tag_rng_s5 | tag_qwait_s5;
+
+  // The cause comes from the owner. A probe refused for a token or for the pool goes back to the
+  // prefetcher, and one refused for any other cause is dropped.
+  wire tag_m_part = tag_m_soft & (msh_ans_nak == NAK_PART);
+  assign tag_prb_back = tag_is_prb_s5 & ~tag_all_ok & ~tag_rng_s5 & ~tag_qwait_s5 &
+      (tag_m_pool | tag_m_token | tag_stale_s5);
+
+  // a demand or maintenance request waiting for a pool or credit gives way to a fill-side
+  // update, and retries at once; a probe never waits for a pool, only for a credit
+  wire tag_soft = tag_m_soft | tag_b_soft | tag_stale_s5;
+  wire tag_pool_refuse = (tag_m_pool | tag_b_pool | tag_b_credit) & msh_fupd_valid;
+  wire tag_refuse_now = tag_demand_s5 & ~tag_all_ok & (tag_soft | tag_pool_refuse);
+  assign tag_drop_now = ~tag_all_ok & ((tag_is_prb_s5 & tag_fail) | (tag_is_mnt_s5 & (tag_soft | tag_pool_refuse)));
+  assign tag_commit_s5 = tag_valid_s5 & tag_all_ok;
+  assign tag_effect_s5 = tag_commit_s5 & ~tag_refuse_s5 & ~tag_pay_s5[P_RETRY];
+  assign tag_wake_now = tag_refuse_s5 ? tag_pay_s5[P_WAKE+:WAKE_W] :
+      {tag_b_soft | (tag_pool_refuse & (tag_b_pool | tag_b_credit)), tag_m_soft | (tag_pool_refuse & tag_m_pool)};
+  assign tag_refused_out = tag_refuse_s5 | tag_refuse_now;
+  assign tag_pool_now = tag_pool_refuse & ~tag_soft;
+
+  // a demand line refused on its partition's MSHR_MAX or WB_MAX is marked in the slave, which
+  // tells the two by the wake class
+  wire tag_b_part = tag_b_soft & tag_bpush_s5 & (wbb_push_nak == NAK_PART);
+  assign tag_quota_out = tag_refuse_now & ~tag_refuse_s5 & (tag_m_part | tag_b_part);
+
+  assign tag_leave_s5  = tag_all_ok | tag_refuse_now | tag_drop_now;
+
+  // A request refused or retried in stage 4 leaves without a commit. Its commands were cleared
+  // in stage 4, so no promise stands for it.
+  assign tag_s5_commit = tag_effect_s5;
+  assign tag_s5_leave  = tag_valid_s5 & tag_leave_s5 & ~tag_effect_s5;
+  assign tag_s5_hold   = tag_valid_s5 & ~tag_leave_s5;
+
+  assign tag_mcmd_fire = tag_mv_s5 & tag_effect_s5;
+  assign tag_bcmd_fire = tag_bv_s5 & tag_effect_s5;
+  assign tag_dop_fire  = tag_dv_s5 & tag_effect_s5;
+
+endmodule
