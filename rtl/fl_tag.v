@@ -445,6 +445,12 @@ module fl_tag (
   wire tag_valid_s2;
   wire tag_fresh_s2;
   wire [REQ_W-1:0] tag_req_s2;
+  wire tag_mlk_valid_q;
+  wire tag_blk_mnt_q;
+  wire tag_wdb_rd_q;
+  wire [LA_W-1:0] tag_look_addr_q;
+  wire [SET_W-1:0] tag_look_set_q;
+  wire [WDB_W-1:0] tag_look_wdb_q;
   wire tag_held_s3;
   wire tag_valid_s3;
   wire [REQ_W-1:0] tag_req_s3;
@@ -556,6 +562,12 @@ module fl_tag (
       .tag_valid_s2(tag_valid_s2),
       .tag_fresh_s2(tag_fresh_s2),
       .tag_req_s2(tag_req_s2),
+      .tag_mlk_valid_q(tag_mlk_valid_q),
+      .tag_blk_mnt_q(tag_blk_mnt_q),
+      .tag_wdb_rd_q(tag_wdb_rd_q),
+      .tag_look_addr_q(tag_look_addr_q),
+      .tag_look_set_q(tag_look_set_q),
+      .tag_look_wdb_q(tag_look_wdb_q),
       .tag_held_s3(tag_held_s3),
       .tag_valid_s3(tag_valid_s3),
       .tag_req_s3(tag_req_s3),
@@ -572,12 +584,10 @@ module fl_tag (
 
   // stage 2: array reads and lookups
 
-  wire [MSRC_W-1:0] tag_src_s2 = tag_req_s2[R_SRC+:MSRC_W];
-  wire [SET_W-1:0] tag_set_s2 = tag_req_s2[R_SET+:SET_W];
+  wire [SET_W-1:1] tag_set_s2 = tag_req_s2[R_SET+1+:SET_W-1];
   wire tag_bank_s2 = tag_set_s2[1];
   wire [TADDR_W-1:0] tag_trow_s2;
   wire [RSROW_W-1:0] tag_rsrow_s2 = tag_set_s2[SET_W-1:1];
-  wire tag_lookup_s2 = (tag_src_s2 != MSRC_FILLUPD);
 
   generate
     if (SET_W > 2) begin : g_trow
@@ -587,15 +597,14 @@ module fl_tag (
     end
   endgenerate
 
-  assign tag_mlk_valid = tag_valid_s2 & tag_lookup_s2;
-  assign tag_mlk_addr = tag_req_s2[R_ADDR+:LA_W];
-  assign tag_mlk_set = tag_set_s2;
-  assign tag_blk_valid = tag_valid_s2 & tag_lookup_s2;
-  assign tag_blk_addr = tag_req_s2[R_ADDR+:LA_W];
-  assign tag_blk_mnt = (tag_src_s2 == MSRC_MAINT) & ((tag_req_s2[R_MOP+:MOP_W] == MOP_CLEAN_ADDR) |
-      (tag_req_s2[R_MOP+:MOP_W] == MOP_INV_ADDR) | (tag_req_s2[R_MOP+:MOP_W] == MOP_CINV_ADDR));
-  assign tag_wdb_rd_en = tag_valid_s2 & (tag_src_s2 == MSRC_WRITE);
-  assign tag_wdb_rd_idx = tag_req_s2[R_WDB+:WDB_W];
+  assign tag_mlk_valid = tag_mlk_valid_q;
+  assign tag_mlk_addr = tag_look_addr_q;
+  assign tag_mlk_set = tag_look_set_q;
+  assign tag_blk_valid = tag_mlk_valid_q;
+  assign tag_blk_addr = tag_look_addr_q;
+  assign tag_blk_mnt = tag_blk_mnt_q;
+  assign tag_wdb_rd_en = tag_wdb_rd_q;
+  assign tag_wdb_rd_idx = tag_look_wdb_q;
 
   // tag banks
   wire [1:0] tag_twb_wr_en;

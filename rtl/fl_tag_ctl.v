@@ -19,6 +19,12 @@ module fl_tag_ctl (
     tag_valid_s2,
     tag_fresh_s2,
     tag_req_s2,
+    tag_mlk_valid_q,
+    tag_blk_mnt_q,
+    tag_wdb_rd_q,
+    tag_look_addr_q,
+    tag_look_set_q,
+    tag_look_wdb_q,
     tag_held_s3,
     tag_valid_s3,
     tag_req_s3,
@@ -57,6 +63,12 @@ module fl_tag_ctl (
   output reg tag_valid_s2;
   output reg tag_fresh_s2;
   output reg [REQ_W-1:0] tag_req_s2;
+  output reg tag_mlk_valid_q;
+  output reg tag_blk_mnt_q;
+  output reg tag_wdb_rd_q;
+  output wire [LA_W-1:0] tag_look_addr_q;
+  output wire [SET_W-1:0] tag_look_set_q;
+  output wire [WDB_W-1:0] tag_look_wdb_q;
   output reg tag_held_s3;
   output reg tag_valid_s3;
   output reg [REQ_W-1:0] tag_req_s3;
@@ -67,6 +79,42 @@ module fl_tag_ctl (
   output reg tag_valid_s5;
   output reg [REQ_W-1:0] tag_req_s5;
   output reg [WAKE_W-1:0] tag_saw_s5;
+
+  // The stage-2 lookups leave registers of their own, loaded with stage 2 and kept apart from
+  // it, because the stage-2 record also drives the array reads and the blocking test.
+  wire tag_valid_s2_d = tag_skid_valid_q | (|tag_grant_s1);
+  // the lookups take the source, line, set, operation and write-data slot of the record
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REQ_W-1:0] tag_req_s2_d = tag_skid_valid_q ? tag_skid_req_q : tag_req_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MSRC_W-1:0] tag_src_s2_d = tag_req_s2_d[R_SRC+:MSRC_W];
+  wire [MOP_W-1:0] tag_mop_s2_d = tag_req_s2_d[R_MOP+:MOP_W];
+  (* keep *) reg [LA_W-1:0] tag_look_addr_r;
+  (* keep *) reg [SET_W-1:0] tag_look_set_r;
+  (* keep *) reg [WDB_W-1:0] tag_look_wdb_r;
+
+  assign tag_look_addr_q = tag_look_addr_r;
+  assign tag_look_set_q  = tag_look_set_r;
+  assign tag_look_wdb_q  = tag_look_wdb_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_mlk_valid_q <= 1'b0;
+      tag_blk_mnt_q <= 1'b0;
+      tag_wdb_rd_q <= 1'b0;
+      tag_look_addr_r <= {LA_W{1'b0}};
+      tag_look_set_r <= {SET_W{1'b0}};
+      tag_look_wdb_r <= {WDB_W{1'b0}};
+    end else if (tag_adv) begin
+      tag_mlk_valid_q <= tag_valid_s2_d & (tag_src_s2_d != MSRC_FILLUPD);
+      tag_blk_mnt_q <= (tag_src_s2_d == MSRC_MAINT) & ((tag_mop_s2_d == MOP_CLEAN_ADDR) |
+          (tag_mop_s2_d == MOP_INV_ADDR) | (tag_mop_s2_d == MOP_CINV_ADDR));
+      tag_wdb_rd_q <= tag_valid_s2_d & (tag_src_s2_d == MSRC_WRITE);
+      tag_look_addr_r <= tag_req_s2_d[R_ADDR+:LA_W];
+      tag_look_set_r <= tag_req_s2_d[R_SET+:SET_W];
+      tag_look_wdb_r <= tag_req_s2_d[R_WDB+:WDB_W];
+    end
+  end
 
   // initialization
 
@@ -160,15 +208,15 @@ module fl_tag_ctl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_park_valid_q <= 1'b0;
-      tag_park_req_q <= {REQ_W{1'b0}};
-      tag_park_saw_q <= {WAKE_W{1'b0}};
+      tag_park_req_q   <= {REQ_W{1'b0}};
+      tag_park_saw_q   <= {WAKE_W{1'b0}};
     end else if (!tag_park_valid_q) begin
       tag_park_valid_q <= tag_enter_s5 & tag_hold_s5;
-      tag_park_req_q <= tag_req_s4;
-      tag_park_saw_q <= tag_saw_s4 | tag_evt;
+      tag_park_req_q   <= tag_req_s4;
+      tag_park_saw_q   <= tag_saw_s4 | tag_evt;
     end else begin
       tag_park_valid_q <= tag_hold_s5;
-      tag_park_saw_q <= tag_park_saw_q | tag_evt;
+      tag_park_saw_q   <= tag_park_saw_q | tag_evt;
     end
   end
 
