@@ -444,6 +444,10 @@ module fl_tag_s5 (
   wire tag_bv_s5;
   wire tag_dv_s5;
   wire tag_promote_s5;
+  wire [SET_W-1:0] tag_out_set_s5;
+  wire [WAY_W-1:0] tag_out_way_s5;
+  wire [ROB_W-1:0] tag_out_rob_s5;
+  wire [WDB_W-1:0] tag_out_wdb_s5;
   wire tag_commit_s5;
   wire tag_effect_s5;
   wire tag_refused_out;
@@ -537,6 +541,10 @@ module fl_tag_s5 (
       .tag_bv_s5(tag_bv_s5),
       .tag_dv_s5(tag_dv_s5),
       .tag_promote_s5(tag_promote_s5),
+      .tag_out_set_s5(tag_out_set_s5),
+      .tag_out_way_s5(tag_out_way_s5),
+      .tag_out_rob_s5(tag_out_rob_s5),
+      .tag_out_wdb_s5(tag_out_wdb_s5),
       .tag_cand_valid(tag_cand_valid),
       .tag_cand_src(tag_cand_src),
       .tag_cand_addr(tag_cand_addr),
@@ -708,8 +716,8 @@ module fl_tag_s5 (
   );
 
   // commands to the owners
-  wire [SET_W-1:0] tag_set_s5 = tag_req_s5[R_SET+:SET_W];
-  wire [WAY_W-1:0] tag_way_s5 = tag_pay_s5[P_WAY+:WAY_W];
+  wire [SET_W-1:0] tag_set_s5 = tag_out_set_s5;
+  wire [WAY_W-1:0] tag_way_s5 = tag_out_way_s5;
 
   assign tag_mcmd_valid = tag_mv_s5;
   assign tag_mcmd_op = tag_pay_s5[P_MOP+:MCMD_W];
@@ -721,8 +729,8 @@ module fl_tag_s5 (
   assign tag_mcmd_prefetch = tag_pay_s5[P_PREFETCH];
   assign tag_mcmd_part = tag_pay_s5[P_PART+:PART_W];
   assign tag_mcmd_tgt = tag_pay_s5[P_TGT+:TGT_KIND_W];
-  assign tag_mcmd_rob = tag_req_s5[R_ROB+:ROB_W];
-  assign tag_mcmd_wdb = tag_req_s5[R_WDB+:WDB_W];
+  assign tag_mcmd_rob = tag_out_rob_s5;
+  assign tag_mcmd_wdb = tag_out_wdb_s5;
   assign tag_mcmd_data = tag_pay_s5[P_WDATA+:DATA_W];
   assign tag_mcmd_strb = tag_pay_s5[P_WSTRB+:STRB_W];
   assign tag_mcmd_from_wbb = tag_pay_s5[P_FROM_WBB];
