@@ -270,7 +270,10 @@ Stage  Work
        replacement-state row and the owner commands, and ``fl_tag_victim``
        picks the victim and the aged RRPVs. The edit names one way (the
        decision's way) with a mask of the entry bits it keeps and the bits it
-       sets. A read hit issues its data-bank read from here. A merge already
+       sets. A read hit sends its data-bank read from here when its bank
+       select has a read slot (see Credits). The decision uses the way mask,
+       retention quota and near bit of the request's partition from
+       registers loaded one cycle earlier. A merge already
        ruled out by the stage-3 MSHR answer (filling, targets full, or a write
        behind a waiting read) becomes a refusal here, as does a write hit
        whose line has a live write-back buffer entry.
@@ -286,17 +289,27 @@ Stage  Work
 ``fl_tag`` holds the tag banks, the replacement-state array, the stage-2
 lookups and the tag write buffer, and places one module per stage around them.
 
-================  ============================================================
-Module            Contents
-================  ============================================================
-``fl_tag_s1``     Set hashes, blocking test, ``fl_tag_arb``, request record
-``fl_tag_ctl``    Initialization, skid register, valid bits, request records
-                  and event history of stages 2 to 5, advance and hold
-``fl_tag_s3``     Stall capture, SECDED decode, compare, parity check
-``fl_tag_s4``     Stage-4 registers, ``fl_tag_dec``, data-bank read
-``fl_tag_s5``     Stage-5 registers, commit, row edit and encode, owner
-                  commands, answers, events and the commit monitor
-================  ============================================================
+====================  ========================================================
+Module                Contents
+====================  ========================================================
+``fl_tag_s1``         Set hashes, blocking test, ``fl_tag_arb``, request record
+``fl_tag_ctl``        Initialization, skid register, valid bits, request
+                      records and event history of stages 2 to 5, advance and
+                      hold
+``fl_tag_s3``         Stall capture, SECDED decode, compare, parity check
+``fl_tag_s4``         Stage-4 registers, ``fl_tag_dec``, data-bank read, its
+                      slot counters and the record of queued reads
+``fl_tag_s5``         The four stage-5 modules below and the owner commands
+``fl_tag_s5_reg``     Stage-5 payload, parking slot, candidate register
+``fl_tag_s5_commit``  Data-bank slot counters, checks made a cycle ahead,
+                      commit, hold and leave
+``fl_tag_s5_row``     Row edit and encode, replacement-state write, adoption
+``fl_tag_s5_ans``     Answers, events, errors and the commit monitor
+====================  ========================================================
+
+The stage-5 payload is one vector whose fields are named in
+``rtl/include/fl_tag_s5.vh`` (``P_*``). Stage 4 builds it once, and the parking
+slot and stage 5 hold copies of the same vector.
 
 Arbitration order is demand first, then fill-side updates, maintenance and
 prefetch probes. Reads and writes alternate when both are ready. A source that
@@ -307,19 +320,19 @@ full, or in a bubble cycle of the tag write buffer.
 
 The pipe stalls in two places. A stage 5 that waits holds only itself in the
 cycle of the wait. The request that enters from stage 4 in that cycle goes to
-the parking slot, a copy of every stage-5 register with a valid bit
+the parking slot, a copy of the stage-5 payload with a valid bit
 (``tag_park_valid_q``), and stages 2 to 4 and the skid register hold from the
 next cycle while the slot is full. Stage 5 loads from the slot when it is full
 and from stage 4 otherwise. The owners' answers therefore reach only the
 stage-5 registers, the slot's valid bit and the commit outputs, and the
-enables of stages 2 to 4 come from the slot's valid bit and the data-bank
-read below. The number of advances is the same as with a hold in the cycle of
-the wait, so no commit moves. The slot loads its copy in every cycle in which
+enables of stages 2 to 4 come from the slot's valid bit and the read slot
+counters below. The number of advances is the same as with a hold in the cycle
+of the wait, so no commit moves. The slot loads its copy in every cycle in which
 it is empty and carries the events seen since stage 2, as every held stage
-does. A stage-4 read that the data bank does not accept holds stages 2 to 4,
-while stage 5 may still drain. Ready toward a source never depends on owner
-answers, so at most one grant is taken during a stall and parked in the skid
-register.
+does. A stage-4 read hit whose bank select has no read slot holds stages 2 to
+4, decided from the slot counters, while stage 5 may still drain. Ready toward
+a source never depends on owner answers, so at most one grant is taken during a
+stall and parked in the skid register.
 
 =================================  =======================  ==============================
 Cycle                              Stage 5                  Parking slot and stages 2 to 4
@@ -395,7 +408,9 @@ The *next* candidate (``tag_cand_*``) is the request that loads stage 5 at the
 end of the cycle when stage 5 does not hold: the parked request when the
 parking slot is full, the stage-4 request otherwise. Its fields come from the
 stage-4 and parking registers, which hold the results of stages 2 and 3, and
-never from the stage-4 decision:
+never from the stage-4 decision. They leave a candidate register loaded with
+what the slot or stage 4 holds in the next cycle, and ``tag_cand_valid`` is low
+in a cycle in which a stage-4 read hit waits for a read slot:
 
 =====================  ===============================================================
 Field                  Meaning
@@ -451,7 +466,9 @@ Cause              Meaning
                    waiting read, staged for memory, forwarding, or held
 =================  ============================================================
 
-``fl_msh`` answers every candidate that missed in the tags. With
+``fl_msh`` answers every candidate that missed in the tags or hit an MSHR in
+the stage-2 lookup. A tag hit on a line whose fill is in flight is a merge with
+``tag_cand_miss`` low. With
 ``tag_cand_mhit`` the answer is for a merge into ``tag_cand_midx``, otherwise
 for an allocation, which also covers a probe's prefetch token and the demand
 reservation. ``fl_wbb`` answers with ``tag_cand_bhit`` for a TAKE, COPY or DROP
@@ -517,20 +534,62 @@ and the partition-control checks it owns (the stale way mask, retention quota
 and prefetch insertion, the maintenance range of a probe). The outcome of a
 request that cannot commit depends on its source and on the cause:
 
-============================================  ===============  ========  ===============
-Cause                                         Demand           Probe     Maintenance
-============================================  ===============  ========  ===============
-``NAK_POOL``, no credit, no tag write room    Wait in stage 5  See below Wait in stage 5
-``NAK_POOL``, fill-side update waiting        Refused          Dropped   Retry
-``NAK_PART`` or ``NAK_LINE``                  Refused          Dropped   Retry
-``NAK_TOKEN``                                 (none)           Back      (none)
-Refusal decided in stage 4                    Refused          Dropped   Retry
-============================================  ===============  ========  ===============
+==============================================  ===============  ==========  ===============
+Cause                                           Demand           Probe       Maintenance
+==============================================  ===============  ==========  ===============
+``NAK_POOL`` from ``fl_msh``                    Wait in stage 5  Back        Wait in stage 5
+``NAK_POOL`` from ``fl_wbb``                    Wait in stage 5  Dropped     Wait in stage 5
+No write-back credit                            Wait in stage 5  Wait        Wait in stage 5
+No data-bank slot or tag write room             Wait in stage 5  Wait        Wait in stage 5
+Stage-4 read of the set queued                  Wait in stage 5  Wait        Wait in stage 5
+Pool or credit wait, fill-side update waiting   Refused          (as above)  Retry
+``NAK_PART`` or ``NAK_LINE``                    Refused          Dropped     Retry
+``NAK_TOKEN``                                   (none)           Back        (none)
+Partition controls changed since stage 4        Refused          Back        (none)
+Maintenance range, quota wait at commit         (none)           Dropped     (none)
+Refusal decided in stage 4                      Refused          Dropped     Retry
+==============================================  ===============  ==========  ===============
 
 A probe answered ``NAK_POOL`` by ``fl_msh`` or ``NAK_TOKEN`` goes back to the
-prefetcher. A probe short of any other resource is dropped. ``NAK_PART`` for a
-probe means its partition is at MSHR_MAX, or that its partition's lines wait on
-the quota, and the probe is dropped.
+prefetcher. A probe that lacks a write-back credit, a data-bank slot or tag write
+room waits in stage 5, as a demand request does. A probe short of any other
+resource is dropped. ``NAK_PART`` for a probe means its partition is at
+MSHR_MAX, or that its partition's lines wait on the quota, and the probe is
+dropped. Stage 5 also drops a probe that allocates while ``axs_quota_wait`` of
+its partition is set in the commit cycle, because the wait reaches ``fl_msh``
+one cycle after the answer that promised the MSHR.
+
+A demand or maintenance request without its write-back credit waits as for a
+pool and, like one, is refused (or retried) with ``WAKE_WBB`` and ``now`` when
+a fill-side update waits. A ``NAK_PART`` or ``NAK_LINE`` from either owner
+refuses at once, also when the other owner answered ``NAK_POOL``. A request
+refused or retried in stage 4 raises ``tag_s5_leave`` in its first cycle in
+stage 5. It presents no command, so no promise stands for it.
+
+A bank operation or an MSHR command of a set waits in stage 5 while a stage-4
+read hit of that set is still queued in ``fl_dat``, because a write of the row
+or a fill into the way could otherwise overtake the read. ``fl_tag`` keeps the
+sets of the queued reads per bank select in the order they were sent, and
+removes the oldest on each ``dat_drd_credit`` pulse.
+
+Every check of stage 5 that ``fl_tag`` owns is a flop when the cycle starts.
+The way mask, retention quota and near bit of the request's partition are
+registered for stage 4, and a commit in cycle c is checked against the controls
+that ``fl_qos`` drove in cycle c-1. In c-1 the stage-4, parked and held
+requests each compare their decision's controls with the live ``qos_*`` inputs
+and with the maintenance range into flops (``tag_stale_*_q``,
+``tag_rng_*_q``), and the load of stage 5 picks one of them. A change of a
+control in cycle c is seen by the commits from c+1 on. The retention mode is
+registered in the same way, and the adoption test applies the LFSR step of a
+commit in the cycle before, which ``fl_qos`` takes one cycle late from the
+registered ``tag_lfsr_step``. The data-bank slot counters, the record of queued
+reads and the tag write buffer room are flops as well. Only the owners'
+registered answers (``msh_ans_nak``, ``wbb_ans_nak``,
+``wbb_push_nak``, ``wbb_credit_valid``), ``msh_fupd_valid`` and
+``axs_quota_wait`` reach ``tag_s5_commit``, ``tag_s5_leave``, ``tag_s5_hold``
+and the fires in the cycle, through a few gates. ``tag_mcmd_promote`` leaves a
+stage-5 register, because a promoting maintenance step has no command and
+leaves in its first cycle there.
 
 Timing of a commit
 ------------------
