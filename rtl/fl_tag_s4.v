@@ -255,12 +255,17 @@ module fl_tag_s4 (
   // partition select stays off the decision path.
   wire [PART_W-1:0] tag_part_s3 = tag_req_s3[R_PART+:PART_W];
   wire [PART_W-1:0] tag_part_s4 = tag_req_s4[R_PART+:PART_W];
-  wire [PART_W-1:0] tag_part_next = tag_adv ? tag_part_s3 : tag_part_s4;
 
   always @(posedge clk) begin
-    tag_mask_s4  <= qos_way_mask[tag_part_next*WAYS+:WAYS];
-    tag_quota_s4 <= qos_ret_quota[tag_part_next*2+:2];
-    tag_near_s4  <= qos_pf_near[tag_part_next];
+    if (tag_adv) begin
+      tag_mask_s4  <= qos_way_mask[tag_part_s3*WAYS+:WAYS];
+      tag_quota_s4 <= qos_ret_quota[tag_part_s3*2+:2];
+      tag_near_s4  <= qos_pf_near[tag_part_s3];
+    end else begin
+      tag_mask_s4  <= qos_way_mask[tag_part_s4*WAYS+:WAYS];
+      tag_quota_s4 <= qos_ret_quota[tag_part_s4*2+:2];
+      tag_near_s4  <= qos_pf_near[tag_part_s4];
+    end
   end
 
   // decision and victim

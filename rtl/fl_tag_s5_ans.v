@@ -224,6 +224,7 @@ module fl_tag_s5_ans (
   reg [9:0] tag_ev_q;
   reg [PART_W-1:0] tag_ev_vpart_q;
   reg tag_ev_retain_q;
+  reg tag_ev_gated_retain_q;
   reg tag_err_valid_q;
   reg [ERR_W-1:0] tag_err_code_q;
   reg [LA_W-1:0] tag_err_info_q;
@@ -258,6 +259,13 @@ module fl_tag_s5_ans (
       tag_ev_valid_q <= 1'b0;
       tag_err_valid_q <= 1'b0;
       tag_mon_valid_q <= 1'b0;
+      tag_mans_retry_q <= 1'b0;
+      tag_prb_alloc_q <= 1'b0;
+      tag_prb_back_q <= 1'b0;
+      tag_ev_q <= 10'd0;
+      tag_ev_gated_retain_q <= 1'b0;
+      tag_err_ce_cnt_q <= {(WAY_W + 1) {1'b0}};
+      tag_err_ue_cnt_q <= {(WAY_W + 1) {1'b0}};
     end else begin
       tag_rans_valid_q <= tag_done_s5 & (tag_src_s5 == MSRC_READ);
       tag_wans_valid_q <= tag_done_s5 & (tag_src_s5 == MSRC_WRITE);
@@ -267,6 +275,13 @@ module fl_tag_s5_ans (
       tag_ev_valid_q <= tag_mon_effect;
       tag_err_valid_q <= tag_commit_s5 & tag_err_valid_s5;
       tag_mon_valid_q <= tag_done_s5;
+      tag_mans_retry_q <= tag_done_s5 & tag_is_mnt_s5 & tag_retry;
+      tag_prb_alloc_q <= tag_done_s5 & tag_is_prb_s5 & tag_prb_alloc_s5 & ~tag_dropped;
+      tag_prb_back_q <= tag_done_s5 & tag_is_prb_s5 & tag_prb_back;
+      tag_ev_q <= {10{tag_mon_effect}} & tag_ev_s5;
+      tag_ev_gated_retain_q <= tag_mon_effect & tag_adopt;
+      tag_err_ce_cnt_q <= (tag_commit_s5 & tag_err_valid_s5) ? tag_err_ce_cnt_s5 : {(WAY_W + 1) {1'b0}};
+      tag_err_ue_cnt_q <= (tag_commit_s5 & tag_err_valid_s5) ? tag_err_ue_cnt_s5 : {(WAY_W + 1) {1'b0}};
     end
   end
 
@@ -282,18 +297,12 @@ module fl_tag_s5_ans (
       tag_quota_q <= tag_quota_out;
       tag_rob_q <= tag_req_s5[R_ROB+:ROB_W];
       tag_wdb_q <= tag_req_s5[R_WDB+:WDB_W];
-      tag_mans_retry_q <= tag_retry;
-      tag_prb_alloc_q <= tag_prb_alloc_s5 & ~tag_dropped;
-      tag_prb_back_q <= tag_prb_back;
       tag_addr_q <= tag_req_s5[R_ADDR+:LA_W];
       tag_part_q <= tag_part_s5;
-      tag_ev_q <= tag_ev_s5;
       tag_ev_vpart_q <= tag_ev_vpart_s5;
       tag_ev_retain_q <= tag_adopt;
       tag_err_code_q <= tag_err_code_s5;
       tag_err_info_q <= {{(LA_W - SET_W - WAY_W) {1'b0}}, tag_set_s5, tag_err_way_s5};
-      tag_err_ce_cnt_q <= tag_err_ce_cnt_s5;
-      tag_err_ue_cnt_q <= tag_err_ue_cnt_s5;
       tag_mon_src_q <= tag_src_s5;
       tag_mon_out_q <= (tag_refused_out | tag_prb_back) ? MOUT_REFUSE : tag_dropped ? MOUT_DROP :
           tag_retry ? MOUT_REFUSE : tag_out_s5;
@@ -323,10 +332,11 @@ module fl_tag_s5_ans (
   assign tag_wans_now = tag_now_q;
   assign tag_wans_quota = tag_quota_q;
   assign tag_mans_valid = tag_mans_valid_q;
-  assign tag_mans_retry = tag_mans_valid_q & tag_mans_retry_q;
+  // the qualified outputs leave flops of their own, cleared when their valid is low
+  assign tag_mans_retry = tag_mans_retry_q;
   assign tag_prb_done = tag_prb_done_q;
-  assign tag_prb_alloc = tag_prb_done_q & tag_prb_alloc_q;
-  assign tag_prb_retry = tag_prb_done_q & tag_prb_back_q;
+  assign tag_prb_alloc = tag_prb_alloc_q;
+  assign tag_prb_retry = tag_prb_back_q;
   assign tag_prb_addr = tag_addr_q;
   assign tag_trig_valid = tag_trig_q;
   assign tag_trig_addr = tag_addr_q;
@@ -334,24 +344,24 @@ module fl_tag_s5_ans (
 
   assign tag_ev_valid = tag_ev_valid_q;
   assign tag_ev_part = tag_part_q;
-  assign tag_ev_hit = tag_ev_valid_q & tag_ev_q[0];
-  assign tag_ev_miss = tag_ev_valid_q & tag_ev_q[1];
-  assign tag_ev_pf_issue = tag_ev_valid_q & tag_ev_q[2];
-  assign tag_ev_pf_used = tag_ev_valid_q & tag_ev_q[3];
-  assign tag_ev_alloc = tag_ev_valid_q & tag_ev_q[4];
-  assign tag_ev_evict = tag_ev_valid_q & tag_ev_q[5];
+  assign tag_ev_hit = tag_ev_q[0];
+  assign tag_ev_miss = tag_ev_q[1];
+  assign tag_ev_pf_issue = tag_ev_q[2];
+  assign tag_ev_pf_used = tag_ev_q[3];
+  assign tag_ev_alloc = tag_ev_q[4];
+  assign tag_ev_evict = tag_ev_q[5];
   assign tag_ev_vpart = tag_ev_vpart_q;
-  assign tag_ev_vtouched = tag_ev_valid_q & tag_ev_q[6];
-  assign tag_ev_vunused = tag_ev_valid_q & tag_ev_q[7];
-  assign tag_ev_inval = tag_ev_valid_q & tag_ev_q[8];
-  assign tag_ev_release = tag_ev_valid_q & tag_ev_q[9];
-  assign tag_ev_retain = tag_ev_valid_q & tag_ev_retain_q;
+  assign tag_ev_vtouched = tag_ev_q[6];
+  assign tag_ev_vunused = tag_ev_q[7];
+  assign tag_ev_inval = tag_ev_q[8];
+  assign tag_ev_release = tag_ev_q[9];
+  assign tag_ev_retain = tag_ev_gated_retain_q;
 
   assign tag_err_valid = tag_err_valid_q;
   assign tag_err_code = tag_err_code_q;
   assign tag_err_info = tag_err_info_q;
-  assign tag_err_ce_cnt = tag_err_valid_q ? tag_err_ce_cnt_q : {(WAY_W + 1) {1'b0}};
-  assign tag_err_ue_cnt = tag_err_valid_q ? tag_err_ue_cnt_q : {(WAY_W + 1) {1'b0}};
+  assign tag_err_ce_cnt = tag_err_ce_cnt_q;
+  assign tag_err_ue_cnt = tag_err_ue_cnt_q;
 
   assign tag_mon_valid = tag_mon_valid_q;
   assign tag_mon_src = tag_mon_src_q;
