@@ -362,15 +362,14 @@ module fl_tag_s4 (
 
   // Bank read slots per bank select, spent by a read and returned by a credit pulse. A read hit
   // without a slot holds stages 2 to 4. The read and its stall leave flops: whether stage 4 holds
-  // a read hit still to send, its bank and row, and whether each bank select has a slot.
+  // a read hit still to send, its bank and row, and whether that bank select has a slot.
   reg [SLOT_CNT_W-1:0] tag_drd_slots_q[0:1];
-  reg [1:0] tag_drd_slot_q;
+  reg tag_drd_slot;
   reg tag_drd_want_q;
   reg tag_drd_bank_q;
   reg [DROW_W-1:0] tag_drd_row_q;
   reg [ROB_W-1:0] tag_drd_rob_q;
   reg [LA_W-1:0] tag_drd_addr_q;
-  wire tag_drd_slot = tag_drd_bank_q ? tag_drd_slot_q[1] : tag_drd_slot_q[0];
   wire [1:0] tag_drd_spend = {tag_drd_valid & tag_drd_bank_q, tag_drd_valid & ~tag_drd_bank_q};
   wire [SLOT_CNT_W-1:0] tag_drd_slots_next[0:1];
 
@@ -402,13 +401,13 @@ module fl_tag_s4 (
     if (!rst_n) begin
       tag_drd_slots_q[0] <= DRD_SLOTS[SLOT_CNT_W-1:0];
       tag_drd_slots_q[1] <= DRD_SLOTS[SLOT_CNT_W-1:0];
-      tag_drd_slot_q <= 2'b11;
+      tag_drd_slot <= 1'b1;
       tag_drd_want_q <= 1'b0;
       tag_drd_bank_q <= 1'b0;
     end else begin
       tag_drd_slots_q[0] <= tag_drd_slots_next[0];
       tag_drd_slots_q[1] <= tag_drd_slots_next[1];
-      tag_drd_slot_q <= tag_drd_slot_next;
+      tag_drd_slot <= tag_drd_bank_next ? tag_drd_slot_next[1] : tag_drd_slot_next[0];
       tag_drd_want_q <= tag_drd_want_next;
       tag_drd_bank_q <= tag_drd_bank_next;
     end
