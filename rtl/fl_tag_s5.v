@@ -755,7 +755,7 @@ module fl_tag_s5 (
   assign tag_dop_wr = tag_pay_s5[P_DWR];
   assign tag_dop_data = tag_pay_s5[P_WDATA+:DATA_W];
   assign tag_dop_strb = tag_pay_s5[P_DSTRB+:STRB_W];
-  assign tag_dop_addr = tag_pay_s5[P_DADDR+:LA_W];
+  assign tag_dop_addr = tag_pay_s5[P_DSEL] ? tag_pay_s5[P_BADDR+:LA_W] : tag_pay_s5[P_ADDR+:LA_W];
 
   generate
     if (SET_W > 2) begin : g_dop_row

@@ -271,8 +271,7 @@ module fl_tag_s5_reg (
       (tag_src_s4 == MSRC_WRITE) ? TGT_WRITE : TGT_READ;
   assign tag_pay_s4[P_MNT] = tag_mnt_s4;
   assign tag_pay_s4[P_DSTRB+:STRB_W] = tag_scrub_s4 ? {STRB_W{1'b0}} : tag_wstrb_s4;
-  assign tag_pay_s4[P_DADDR+:LA_W] = (tag_dop_rd_s4 | tag_scrub_s4) ? tag_bcmd_addr_s4 :
-      tag_req_s4[R_ADDR+:LA_W];
+  assign tag_pay_s4[P_DSEL] = tag_dop_rd_s4 | tag_scrub_s4;
 
   // Each command's valid and the promotion keep a reset flop beside the payload, with the
   // stage-5 valid bit folded in.

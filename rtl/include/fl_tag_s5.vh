@@ -57,7 +57,7 @@ localparam integer P_ADDR = P_WFULL + 1;
 localparam integer P_TGT = P_ADDR + LA_W;
 localparam integer P_MNT = P_TGT + TGT_KIND_W;
 localparam integer P_DSTRB = P_MNT + 1;
-localparam integer P_DADDR = P_DSTRB + STRB_W;
-localparam integer PAY_W = P_DADDR + LA_W;
+localparam integer P_DSEL = P_DSTRB + STRB_W;
+localparam integer PAY_W = P_DSEL + 1;
 
 /* verilator lint_on UNUSEDPARAM */
