@@ -147,12 +147,16 @@ module fl_tag_s5_commit (
   wire tag_dop_slot = tag_dop_bank_s5 ? (tag_dop_slots_q[1] != {SLOT_CNT_W{1'b0}}) :
       (tag_dop_slots_q[0] != {SLOT_CNT_W{1'b0}});
 
-  // owners' registered answers for the request in stage 5
+  // Owners' registered answers for the request in stage 5. They arrive late in the cycle, so
+  // each is decoded on its own and meets the stage-5 flops only in the last gates.
   wire tag_bpush_s5 = (tag_bcmd_op_s5 == BCMD_PUSH_VICTIM) | (tag_bcmd_op_s5 == BCMD_PUSH_PARTIAL);
-  wire [NAK_W-1:0] tag_bnak_s5 = tag_bpush_s5 ? wbb_push_nak : wbb_ans_nak;
-  wire tag_credit_ok = ~tag_bpush_s5 | wbb_credit_valid;
-  wire tag_m_ok = ~tag_mv_s5 | (msh_ans_nak == NAK_NONE);
-  wire tag_b_ok = ~tag_bv_s5 | ((tag_bnak_s5 == NAK_NONE) & tag_credit_ok);
+  wire tag_need_push = tag_bv_s5 & tag_bpush_s5;
+  wire tag_need_entry = tag_bv_s5 & ~tag_bpush_s5;
+  wire tag_m_none = (msh_ans_nak == NAK_NONE);
+  wire tag_p_none = (wbb_push_nak == NAK_NONE);
+  wire tag_a_none = (wbb_ans_nak == NAK_NONE);
+  wire tag_m_ok = ~tag_mv_s5 | tag_m_none;
+  wire tag_b_ok = (~tag_need_push | (tag_p_none & wbb_credit_valid)) & (~tag_need_entry | tag_a_none);
   wire tag_d_ok = ~tag_dv_s5 | tag_dop_slot;
   wire tag_t_ok = ~tag_tag_we_s5 | tag_twb_room;
 
@@ -171,10 +175,12 @@ module fl_tag_s5_commit (
   wire tag_r_ok = ~((tag_dv_s5 | tag_mv_s5) & tag_rd_queued_s5);
   wire tag_m_token = tag_mv_s5 & (msh_ans_nak == NAK_TOKEN);
   wire tag_m_soft = tag_mv_s5 & ((msh_ans_nak == NAK_PART) | (msh_ans_nak == NAK_LINE) | tag_m_token);
-  wire tag_b_soft = tag_bv_s5 & ((tag_bnak_s5 == NAK_PART) | (tag_bnak_s5 == NAK_LINE));
+  wire tag_b_soft = (tag_need_push & ((wbb_push_nak == NAK_PART) | (wbb_push_nak == NAK_LINE))) |
+      (tag_need_entry & ((wbb_ans_nak == NAK_PART) | (wbb_ans_nak == NAK_LINE)));
   wire tag_m_pool = tag_mv_s5 & (msh_ans_nak == NAK_POOL);
-  wire tag_b_pool = tag_bv_s5 & (tag_bnak_s5 == NAK_POOL);
-  wire tag_b_credit = tag_bv_s5 & (tag_bnak_s5 == NAK_NONE) & ~tag_credit_ok;
+  wire tag_b_pool = (tag_need_push & (wbb_push_nak == NAK_POOL)) |
+      (tag_need_entry & (wbb_ans_nak == NAK_POOL));
+  wire tag_b_credit = tag_need_push & tag_p_none & ~wbb_credit_valid;
 
   // Partition-control checks are judged a cycle ahead into flops, for the request that loads
   // stage 5 next (stage 4 or parked) and for the held one, so that no qos input stands in front
@@ -244,10 +250,11 @@ module fl_tag_s5_commit (
   // A probe of a partition whose demand lines wait on the quota is dropped in the commit cycle
   // too, because the owner answered it before the wait could reach fl_msh.
   wire [PARTS-1:0] tag_part_hot_s5 = {{(PARTS - 1) {1'b0}}, 1'b1} << tag_part_s5;
-  wire tag_qwait_s5 = tag_is_prb_s5 & tag_mv_s5 & (|(axs_quota_wait & tag_part_hot_s5));
+  wire [PARTS-1:0] tag_qwait_sel = {PARTS{tag_is_prb_s5 & tag_mv_s5}} & tag_part_hot_s5;
+  wire tag_qwait_s5 = |(axs_quota_wait & tag_qwait_sel);
 
-  wire tag_all_ok = tag_m_ok & tag_b_ok & tag_d_ok & tag_t_ok & tag_r_ok & ~tag_stale_s5 & ~tag_rng_s5 &
-      ~tag_qwait_s5;
+  wire tag_base_ok = tag_d_ok & tag_t_ok & tag_r_ok & ~tag_stale_s5 & ~tag_rng_s5;
+  wire tag_all_ok = tag_base_ok & tag_m_ok & tag_b_ok & ~tag_qwait_s5;
   wire tag_fail = tag_m_soft | tag_b_soft | tag_m_pool | tag_b_pool | tag_stale_s5 | tag_rng_s5 | tag_qwait_s5;
 
   // The cause comes from the owner. A probe refused for a token or for the pool goes back to the
@@ -271,7 +278,7 @@ module fl_tag_s5_commit (
 
   // a demand line refused on its partition's MSHR_MAX or WB_MAX is marked in the slave, which
   // tells the two by the wake class
-  wire tag_b_part = tag_b_soft & tag_bpush_s5 & (wbb_push_nak == NAK_PART);
+  wire tag_b_part = tag_need_push & (wbb_push_nak == NAK_PART);
   assign tag_quota_out = tag_refuse_now & ~tag_refuse_s5 & (tag_m_part | tag_b_part);
 
   assign tag_leave_s5  = tag_all_ok | tag_refuse_now | tag_drop_now;

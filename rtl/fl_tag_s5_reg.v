@@ -80,6 +80,7 @@ module fl_tag_s5_reg (
     tag_out_way_s5,
     tag_out_rob_s5,
     tag_out_wdb_s5,
+    tag_out_dsel_s5,
     tag_cand_valid,
     tag_cand_src,
     tag_cand_addr,
@@ -191,6 +192,7 @@ module fl_tag_s5_reg (
   output wire [WAY_W-1:0] tag_out_way_s5;
   output wire [ROB_W-1:0] tag_out_rob_s5;
   output wire [WDB_W-1:0] tag_out_wdb_s5;
+  output wire [3:0] tag_out_dsel_s5;
 
   // next candidate
   output wire tag_cand_valid;
@@ -326,11 +328,13 @@ module fl_tag_s5_reg (
   end
 
   // The set, way and buffer slots of the commands are kept apart from the record and the
-  // payload, which also feed the commit, the row encode and the checks.
-  (* keep *)reg  [SET_W-1:0] tag_out_set_r;
-  (* keep *)reg  [WAY_W-1:0] tag_out_way_r;
-  (* keep *)reg  [ROB_W-1:0] tag_out_rob_r;
-  (* keep *)reg  [WDB_W-1:0] tag_out_wdb_r;
+  // payload, which also feed the commit, the row encode and the checks. The line select of the
+  // bank operation is kept four times, one copy for each quarter of the line address.
+  (* keep *) reg [SET_W-1:0] tag_out_set_r;
+  (* keep *) reg [WAY_W-1:0] tag_out_way_r;
+  (* keep *) reg [ROB_W-1:0] tag_out_rob_r;
+  (* keep *) reg [WDB_W-1:0] tag_out_wdb_r;
+  (* keep *) reg [3:0] tag_out_dsel_r;
   // only the set and the buffer slots of the record are kept here
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REQ_W-1:0] tag_ld_req = tag_park_valid_q ? tag_park_req_q : tag_req_s4;
@@ -338,17 +342,19 @@ module fl_tag_s5_reg (
 
   always @(posedge clk) begin
     if (tag_load_s5) begin
-      tag_out_set_r <= tag_ld_req[R_SET+:SET_W];
-      tag_out_way_r <= tag_park_valid_q ? tag_pay_park[P_WAY+:WAY_W] : tag_way_s4;
-      tag_out_rob_r <= tag_ld_req[R_ROB+:ROB_W];
-      tag_out_wdb_r <= tag_ld_req[R_WDB+:WDB_W];
+      tag_out_set_r  <= tag_ld_req[R_SET+:SET_W];
+      tag_out_way_r  <= tag_park_valid_q ? tag_pay_park[P_WAY+:WAY_W] : tag_way_s4;
+      tag_out_rob_r  <= tag_ld_req[R_ROB+:ROB_W];
+      tag_out_wdb_r  <= tag_ld_req[R_WDB+:WDB_W];
+      tag_out_dsel_r <= {4{tag_park_valid_q ? tag_pay_park[P_DSEL] : tag_pay_s4[P_DSEL]}};
     end
   end
 
-  assign tag_out_set_s5 = tag_out_set_r;
-  assign tag_out_way_s5 = tag_out_way_r;
-  assign tag_out_rob_s5 = tag_out_rob_r;
-  assign tag_out_wdb_s5 = tag_out_wdb_r;
+  assign tag_out_set_s5  = tag_out_set_r;
+  assign tag_out_way_s5  = tag_out_way_r;
+  assign tag_out_rob_s5  = tag_out_rob_r;
+  assign tag_out_wdb_s5  = tag_out_wdb_r;
+  assign tag_out_dsel_s5 = tag_out_dsel_r;
 
   // The next candidate leaves a register of its own, loaded with what the parking slot or
   // stage 4 will hold next cycle, because the slot's valid bit also steers every wide stage-5
