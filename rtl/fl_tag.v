@@ -91,13 +91,20 @@ module fl_tag (
     tag_mcmd_from_wbb,
     tag_mcmd_fire,
     tag_mcmd_promote,
-    tag_mcmd_fresh,
-    tag_mchk_idx,
-    tag_mchk_addr,
-    tag_mchk_write,
-    tag_mchk_part,
-    msh_mcmd_nak,
-    msh_mcmd_alloc_idx,
+    tag_s5_commit,
+    tag_s5_leave,
+    tag_s5_hold,
+    tag_cand_valid,
+    tag_cand_src,
+    tag_cand_addr,
+    tag_cand_part,
+    tag_cand_miss,
+    tag_cand_mhit,
+    tag_cand_midx,
+    tag_cand_bhit,
+    tag_cand_bidx,
+    tag_cand_bfull,
+    msh_ans_nak,
     tag_blk_valid,
     tag_blk_addr,
     tag_blk_mnt,
@@ -110,25 +117,24 @@ module fl_tag (
     tag_bcmd_idx,
     tag_bcmd_addr,
     tag_bcmd_part,
-    tag_bcmd_mshr,
     tag_bcmd_data,
     tag_bcmd_strb,
     tag_bcmd_mnt,
     tag_bcmd_fire,
-    wbb_bcmd_nak,
-    wbb_bcmd_alloc_idx,
+    wbb_ans_nak,
+    wbb_push_nak,
+    wbb_credit_valid,
     tag_drd_valid,
-    dat_drd_ready,
+    dat_drd_credit,
     tag_drd_bank,
     tag_drd_row,
     tag_drd_rob,
     tag_drd_addr,
     tag_dop_valid,
-    dat_dop_ready,
+    dat_dop_credit,
     tag_dop_bank,
     tag_dop_row,
     tag_dop_rd,
-    tag_dop_wbb,
     tag_dop_wr,
     tag_dop_data,
     tag_dop_strb,
@@ -138,7 +144,6 @@ module fl_tag (
     qos_ret_quota,
     qos_ret_mode,
     qos_pf_near,
-    qos_mshr_room,
     axs_quota_wait,
     qos_lfsr,
     tag_lfsr_step,
@@ -310,13 +315,24 @@ module fl_tag (
   output wire tag_mcmd_from_wbb;
   output wire tag_mcmd_fire;
   output wire tag_mcmd_promote;
-  output wire tag_mcmd_fresh;
-  output wire [MSHR_W-1:0] tag_mchk_idx;
-  output wire [LA_W-1:0] tag_mchk_addr;
-  output wire tag_mchk_write;
-  output wire [PART_W-1:0] tag_mchk_part;
-  input wire [NAK_W-1:0] msh_mcmd_nak;
-  input wire [MSHR_W-1:0] msh_mcmd_alloc_idx;
+
+  // stage-5 status and the next candidate
+  output wire tag_s5_commit;
+  output wire tag_s5_leave;
+  output wire tag_s5_hold;
+  output wire tag_cand_valid;
+  output wire [MSRC_W-1:0] tag_cand_src;
+  output wire [LA_W-1:0] tag_cand_addr;
+  output wire [PART_W-1:0] tag_cand_part;
+  output wire tag_cand_miss;
+  output wire tag_cand_mhit;
+  output wire [MSHR_W-1:0] tag_cand_midx;
+  output wire tag_cand_bhit;
+  output wire [WBB_W-1:0] tag_cand_bidx;
+  output wire tag_cand_bfull;
+
+  // registered mshr answer for the request in stage 5
+  input wire [NAK_W-1:0] msh_ans_nak;
 
   // write-back buffer lookup, answered one cycle later
   output wire tag_blk_valid;
@@ -333,17 +349,17 @@ module fl_tag (
   output wire [WBB_W-1:0] tag_bcmd_idx;
   output wire [LA_W-1:0] tag_bcmd_addr;
   output wire [PART_W-1:0] tag_bcmd_part;
-  output wire [MSHR_W-1:0] tag_bcmd_mshr;
   output wire [DATA_W-1:0] tag_bcmd_data;
   output wire [STRB_W-1:0] tag_bcmd_strb;
   output wire tag_bcmd_mnt;
   output wire tag_bcmd_fire;
-  input wire [NAK_W-1:0] wbb_bcmd_nak;
-  input wire [WBB_W-1:0] wbb_bcmd_alloc_idx;
+  input wire [NAK_W-1:0] wbb_ans_nak;
+  input wire [NAK_W-1:0] wbb_push_nak;
+  input wire wbb_credit_valid;
 
   // data bank read of a hit, from stage 4
   output wire tag_drd_valid;
-  input wire dat_drd_ready;
+  input wire [1:0] dat_drd_credit;
   output wire tag_drd_bank;
   output wire [DROW_W-1:0] tag_drd_row;
   output wire [ROB_W-1:0] tag_drd_rob;
@@ -351,11 +367,10 @@ module fl_tag (
 
   // data bank operation at commit
   output wire tag_dop_valid;
-  input wire dat_dop_ready;
+  input wire [1:0] dat_dop_credit;
   output wire tag_dop_bank;
   output wire [DROW_W-1:0] tag_dop_row;
   output wire tag_dop_rd;
-  output wire [WBB_W-1:0] tag_dop_wbb;
   output wire tag_dop_wr;
   output wire [DATA_W-1:0] tag_dop_data;
   output wire [STRB_W-1:0] tag_dop_strb;
@@ -367,7 +382,6 @@ module fl_tag (
   input wire [PARTS*2-1:0] qos_ret_quota;
   input wire [PARTS*2-1:0] qos_ret_mode;
   input wire [PARTS-1:0] qos_pf_near;
-  input wire [PARTS*2-1:0] qos_mshr_room;
   input wire [PARTS-1:0] axs_quota_wait;
   input wire [15:0] qos_lfsr;
   output wire tag_lfsr_step;
@@ -431,6 +445,12 @@ module fl_tag (
   wire tag_valid_s2;
   wire tag_fresh_s2;
   wire [REQ_W-1:0] tag_req_s2;
+  wire tag_mlk_valid_q;
+  wire tag_blk_mnt_q;
+  wire tag_wdb_rd_q;
+  wire [LA_W-1:0] tag_look_addr_q;
+  wire [SET_W-1:0] tag_look_set_q;
+  wire [WDB_W-1:0] tag_look_wdb_q;
   wire tag_held_s3;
   wire tag_valid_s3;
   wire [REQ_W-1:0] tag_req_s3;
@@ -450,9 +470,16 @@ module fl_tag (
   wire tag_twb_push;
   wire [TROW_BITS-1:0] tag_row_new_s5;
 
+  // retention mode, taken through a register as the other partition controls are in stage 4
+  reg [PARTS*2-1:0] tag_qos_mode_q;
+
+  always @(posedge clk) begin
+    tag_qos_mode_q <= qos_ret_mode;
+  end
+
   // stage 1: set of every source, blocking, arbitration
 
-  wire [SRCS-1:0] tag_grant_s1;
+  wire [ SRCS-1:0] tag_grant_s1;
   wire [REQ_W-1:0] tag_req_s1;
 
   fl_tag_s1 #(
@@ -535,6 +562,12 @@ module fl_tag (
       .tag_valid_s2(tag_valid_s2),
       .tag_fresh_s2(tag_fresh_s2),
       .tag_req_s2(tag_req_s2),
+      .tag_mlk_valid_q(tag_mlk_valid_q),
+      .tag_blk_mnt_q(tag_blk_mnt_q),
+      .tag_wdb_rd_q(tag_wdb_rd_q),
+      .tag_look_addr_q(tag_look_addr_q),
+      .tag_look_set_q(tag_look_set_q),
+      .tag_look_wdb_q(tag_look_wdb_q),
       .tag_held_s3(tag_held_s3),
       .tag_valid_s3(tag_valid_s3),
       .tag_req_s3(tag_req_s3),
@@ -551,12 +584,10 @@ module fl_tag (
 
   // stage 2: array reads and lookups
 
-  wire [MSRC_W-1:0] tag_src_s2 = tag_req_s2[R_SRC+:MSRC_W];
-  wire [SET_W-1:0] tag_set_s2 = tag_req_s2[R_SET+:SET_W];
+  wire [SET_W-1:1] tag_set_s2 = tag_req_s2[R_SET+1+:SET_W-1];
   wire tag_bank_s2 = tag_set_s2[1];
   wire [TADDR_W-1:0] tag_trow_s2;
   wire [RSROW_W-1:0] tag_rsrow_s2 = tag_set_s2[SET_W-1:1];
-  wire tag_lookup_s2 = (tag_src_s2 != MSRC_FILLUPD);
 
   generate
     if (SET_W > 2) begin : g_trow
@@ -566,15 +597,14 @@ module fl_tag (
     end
   endgenerate
 
-  assign tag_mlk_valid = tag_valid_s2 & tag_lookup_s2;
-  assign tag_mlk_addr = tag_req_s2[R_ADDR+:LA_W];
-  assign tag_mlk_set = tag_set_s2;
-  assign tag_blk_valid = tag_valid_s2 & tag_lookup_s2;
-  assign tag_blk_addr = tag_req_s2[R_ADDR+:LA_W];
-  assign tag_blk_mnt = (tag_src_s2 == MSRC_MAINT) & ((tag_req_s2[R_MOP+:MOP_W] == MOP_CLEAN_ADDR) |
-      (tag_req_s2[R_MOP+:MOP_W] == MOP_INV_ADDR) | (tag_req_s2[R_MOP+:MOP_W] == MOP_CINV_ADDR));
-  assign tag_wdb_rd_en = tag_valid_s2 & (tag_src_s2 == MSRC_WRITE);
-  assign tag_wdb_rd_idx = tag_req_s2[R_WDB+:WDB_W];
+  assign tag_mlk_valid = tag_mlk_valid_q;
+  assign tag_mlk_addr = tag_look_addr_q;
+  assign tag_mlk_set = tag_look_set_q;
+  assign tag_blk_valid = tag_mlk_valid_q;
+  assign tag_blk_addr = tag_look_addr_q;
+  assign tag_blk_mnt = tag_blk_mnt_q;
+  assign tag_wdb_rd_en = tag_wdb_rd_q;
+  assign tag_wdb_rd_idx = tag_look_wdb_q;
 
   // tag banks
   wire [1:0] tag_twb_wr_en;
@@ -769,6 +799,23 @@ module fl_tag (
   wire [WBB_W-1:0] tag_widx_s4;
   wire [DATA_W-1:0] tag_wdata_s4;
   wire [STRB_W-1:0] tag_wstrb_s4;
+  wire tag_miss_s4;
+  wire tag_mhit_s4;
+  wire tag_whit_s4;
+  wire tag_wfull_s4;
+  wire [2*DRD_SLOTS-1:0] tag_drd_pend_valid;
+  wire [2*DRD_SLOTS*SET_W-1:0] tag_drd_pend_set;
+  wire [WAYS-1:0] tag_mask_s4;
+  wire [1:0] tag_quota_s4;
+  wire tag_near_s4;
+  wire tag_next_valid_s4;
+  wire [REQ_W-1:0] tag_next_req_s4;
+  wire tag_next_miss_s4;
+  wire tag_next_mhit_s4;
+  wire [MSHR_W-1:0] tag_next_midx_s4;
+  wire tag_next_whit_s4;
+  wire [WBB_W-1:0] tag_next_widx_s4;
+  wire tag_next_wfull_s4;
 
   fl_tag_s4 #(
       .BUILD(BUILD)
@@ -776,6 +823,8 @@ module fl_tag (
       .clk(clk),
       .rst_n(rst_n),
       .tag_adv(tag_adv),
+      .tag_valid_s3(tag_valid_s3),
+      .tag_req_s3(tag_req_s3),
       .tag_valid_s4(tag_valid_s4),
       .tag_req_s4(tag_req_s4),
       .tag_payload_s3(tag_payload_s3),
@@ -797,7 +846,7 @@ module fl_tag (
       .qos_ret_quota(qos_ret_quota),
       .qos_pf_near(qos_pf_near),
       .tag_drd_valid(tag_drd_valid),
-      .dat_drd_ready(dat_drd_ready),
+      .dat_drd_credit(dat_drd_credit),
       .tag_drd_bank(tag_drd_bank),
       .tag_drd_row(tag_drd_row),
       .tag_drd_rob(tag_drd_rob),
@@ -849,7 +898,24 @@ module fl_tag (
       .tag_busy_s4(tag_busy_s4),
       .tag_widx_s4(tag_widx_s4),
       .tag_wdata_s4(tag_wdata_s4),
-      .tag_wstrb_s4(tag_wstrb_s4)
+      .tag_wstrb_s4(tag_wstrb_s4),
+      .tag_miss_s4(tag_miss_s4),
+      .tag_mhit_s4(tag_mhit_s4),
+      .tag_whit_s4(tag_whit_s4),
+      .tag_wfull_s4(tag_wfull_s4),
+      .tag_drd_pend_valid(tag_drd_pend_valid),
+      .tag_drd_pend_set(tag_drd_pend_set),
+      .tag_mask_s4(tag_mask_s4),
+      .tag_quota_s4(tag_quota_s4),
+      .tag_near_s4(tag_near_s4),
+      .tag_next_valid_s4(tag_next_valid_s4),
+      .tag_next_req_s4(tag_next_req_s4),
+      .tag_next_miss_s4(tag_next_miss_s4),
+      .tag_next_mhit_s4(tag_next_mhit_s4),
+      .tag_next_midx_s4(tag_next_midx_s4),
+      .tag_next_whit_s4(tag_next_whit_s4),
+      .tag_next_widx_s4(tag_next_widx_s4),
+      .tag_next_wfull_s4(tag_next_wfull_s4)
   );
 
   // stage 5: commit, answers, events and the monitor
@@ -916,6 +982,24 @@ module fl_tag (
       .tag_widx_s4(tag_widx_s4),
       .tag_wdata_s4(tag_wdata_s4),
       .tag_wstrb_s4(tag_wstrb_s4),
+      .tag_miss_s4(tag_miss_s4),
+      .tag_mhit_s4(tag_mhit_s4),
+      .tag_whit_s4(tag_whit_s4),
+      .tag_wfull_s4(tag_wfull_s4),
+      .tag_drd_pend_valid(tag_drd_pend_valid),
+      .tag_drd_pend_set(tag_drd_pend_set),
+      .tag_mask_s4(tag_mask_s4),
+      .tag_quota_s4(tag_quota_s4),
+      .tag_near_s4(tag_near_s4),
+      .tag_next_valid_s4(tag_next_valid_s4),
+      .tag_next_req_s4(tag_next_req_s4),
+      .tag_next_miss_s4(tag_next_miss_s4),
+      .tag_next_mhit_s4(tag_next_mhit_s4),
+      .tag_next_midx_s4(tag_next_midx_s4),
+      .tag_next_whit_s4(tag_next_whit_s4),
+      .tag_next_widx_s4(tag_next_widx_s4),
+      .tag_next_wfull_s4(tag_next_wfull_s4),
+      .tag_drd_stall_s4(tag_drd_stall_s4),
       .msh_fupd_valid(msh_fupd_valid),
       .mnt_rng_active(mnt_rng_active),
       .mnt_rng_base(mnt_rng_base),
@@ -923,8 +1007,7 @@ module fl_tag (
       .qos_way_mask(qos_way_mask),
       .qos_ret_quota(qos_ret_quota),
       .qos_pf_near(qos_pf_near),
-      .qos_ret_mode(qos_ret_mode),
-      .qos_mshr_room(qos_mshr_room),
+      .tag_qos_mode_q(tag_qos_mode_q),
       .axs_quota_wait(axs_quota_wait),
       .qos_lfsr(qos_lfsr),
       .tag_lfsr_step(tag_lfsr_step),
@@ -934,6 +1017,19 @@ module fl_tag (
       .tag_rs_we_s5(tag_rs_we_s5),
       .tag_rs_wdata_s5(tag_rs_wdata_s5),
       .tag_leave_s5(tag_leave_s5),
+      .tag_s5_commit(tag_s5_commit),
+      .tag_s5_leave(tag_s5_leave),
+      .tag_s5_hold(tag_s5_hold),
+      .tag_cand_valid(tag_cand_valid),
+      .tag_cand_src(tag_cand_src),
+      .tag_cand_addr(tag_cand_addr),
+      .tag_cand_part(tag_cand_part),
+      .tag_cand_miss(tag_cand_miss),
+      .tag_cand_mhit(tag_cand_mhit),
+      .tag_cand_midx(tag_cand_midx),
+      .tag_cand_bhit(tag_cand_bhit),
+      .tag_cand_bidx(tag_cand_bidx),
+      .tag_cand_bfull(tag_cand_bfull),
       .tag_mcmd_valid(tag_mcmd_valid),
       .tag_mcmd_op(tag_mcmd_op),
       .tag_mcmd_idx(tag_mcmd_idx),
@@ -951,31 +1047,24 @@ module fl_tag (
       .tag_mcmd_from_wbb(tag_mcmd_from_wbb),
       .tag_mcmd_fire(tag_mcmd_fire),
       .tag_mcmd_promote(tag_mcmd_promote),
-      .tag_mcmd_fresh(tag_mcmd_fresh),
-      .tag_mchk_idx(tag_mchk_idx),
-      .tag_mchk_addr(tag_mchk_addr),
-      .tag_mchk_write(tag_mchk_write),
-      .tag_mchk_part(tag_mchk_part),
-      .msh_mcmd_nak(msh_mcmd_nak),
-      .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
+      .msh_ans_nak(msh_ans_nak),
       .tag_bcmd_valid(tag_bcmd_valid),
       .tag_bcmd_op(tag_bcmd_op),
       .tag_bcmd_idx(tag_bcmd_idx),
       .tag_bcmd_addr(tag_bcmd_addr),
       .tag_bcmd_part(tag_bcmd_part),
-      .tag_bcmd_mshr(tag_bcmd_mshr),
       .tag_bcmd_data(tag_bcmd_data),
       .tag_bcmd_strb(tag_bcmd_strb),
       .tag_bcmd_mnt(tag_bcmd_mnt),
       .tag_bcmd_fire(tag_bcmd_fire),
-      .wbb_bcmd_nak(wbb_bcmd_nak),
-      .wbb_bcmd_alloc_idx(wbb_bcmd_alloc_idx),
+      .wbb_ans_nak(wbb_ans_nak),
+      .wbb_push_nak(wbb_push_nak),
+      .wbb_credit_valid(wbb_credit_valid),
       .tag_dop_valid(tag_dop_valid),
-      .dat_dop_ready(dat_dop_ready),
+      .dat_dop_credit(dat_dop_credit),
       .tag_dop_bank(tag_dop_bank),
       .tag_dop_row(tag_dop_row),
       .tag_dop_rd(tag_dop_rd),
-      .tag_dop_wbb(tag_dop_wbb),
       .tag_dop_wr(tag_dop_wr),
       .tag_dop_data(tag_dop_data),
       .tag_dop_strb(tag_dop_strb),
