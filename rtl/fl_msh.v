@@ -29,19 +29,26 @@ module fl_msh (
     tag_mcmd_from_wbb,
     tag_mcmd_fire,
     tag_mcmd_promote,
-    tag_mcmd_fresh,
-    tag_mchk_idx,
-    tag_mchk_addr,
-    tag_mchk_write,
-    tag_mchk_part,
-    msh_mcmd_nak,
-    msh_mcmd_alloc_idx,
+    tag_s5_commit,
+    tag_s5_leave,
+    tag_s5_hold,
+    tag_cand_valid,
+    tag_cand_src,
+    tag_cand_addr,
+    tag_cand_part,
+    tag_cand_miss,
+    tag_cand_mhit,
+    tag_cand_midx,
+    msh_ans_nak,
+    msh_ans_idx,
     qos_mshr_room,
     qos_pf_room,
+    qos_free_part,
     axs_quota_wait,
     axs_mshr_wait,
     msh_free_cnt,
     msh_free_evt,
+    msh_free_part,
     msh_alloc_evt,
     msh_alloc_part,
     msh_alloc_pf,
@@ -124,25 +131,32 @@ module fl_msh (
   input wire [PIPES-1:0] tag_mcmd_from_wbb;
   input wire [PIPES-1:0] tag_mcmd_fire;
   input wire [PIPES-1:0] tag_mcmd_promote;
-  input wire [PIPES-1:0] tag_mcmd_fresh;
-  output wire [PIPES*NAK_W-1:0] msh_mcmd_nak;
-  output wire [PIPES*MSHR_W-1:0] msh_mcmd_alloc_idx;
 
-  // stage-4 requests, for the merge re-check a cycle ahead of the commit
-  input wire [PIPES*MSHR_W-1:0] tag_mchk_idx;
-  input wire [PIPES*LA_W-1:0] tag_mchk_addr;
-  input wire [PIPES-1:0] tag_mchk_write;
-  input wire [PIPES*PART_W-1:0] tag_mchk_part;
+  // stage-5 status and the next request, answered a cycle ahead from registers
+  input wire [PIPES-1:0] tag_s5_commit;
+  input wire [PIPES-1:0] tag_s5_leave;
+  input wire [PIPES-1:0] tag_s5_hold;
+  input wire [PIPES-1:0] tag_cand_valid;
+  input wire [PIPES*MSRC_W-1:0] tag_cand_src;
+  input wire [PIPES*LA_W-1:0] tag_cand_addr;
+  input wire [PIPES*PART_W-1:0] tag_cand_part;
+  input wire [PIPES-1:0] tag_cand_miss;
+  input wire [PIPES-1:0] tag_cand_mhit;
+  input wire [PIPES*MSHR_W-1:0] tag_cand_midx;
+  output wire [PIPES*NAK_W-1:0] msh_ans_nak;
+  output wire [PIPES*MSHR_W-1:0] msh_ans_idx;
 
   // partition quotas
   input wire [PARTS*2-1:0] qos_mshr_room;
   input wire [PARTS*2-1:0] qos_pf_room;
+  input wire [PARTS-1:0] qos_free_part;
   input wire [PARTS-1:0] axs_quota_wait;
   input wire [PARTS-1:0] axs_mshr_wait;
 
   // pool state and events
   output wire [MSHR_CNT_W-1:0] msh_free_cnt;
   output wire msh_free_evt;
+  output wire [PARTS-1:0] msh_free_part;
   output wire [PIPES-1:0] msh_alloc_evt;
   output wire [PIPES*PART_W-1:0] msh_alloc_part;
   output wire [PIPES-1:0] msh_alloc_pf;
@@ -209,7 +223,10 @@ module fl_msh (
   localparam integer PUSH_FWD = 3;
   localparam integer MQ_ROOM = MQ_DEPTH - 1;
   localparam [MQ_CNT_W+1:0] MQ_LIMIT = MQ_ROOM[MQ_CNT_W+1:0];
+  localparam [MQ_CNT_W+1:0] MQ_ALL = MQ_DEPTH[MQ_CNT_W+1:0];
   localparam integer SLOTS = 1 << MSHR_W;
+  localparam integer MRSP_W = MSHR_W + 2 + DATA_W;
+  localparam integer FWD_W = MSHR_W + ECC_WORDS + DATA_W;
 
   wire [PIPES-1:0] go_alloc;
   wire [PIPES-1:0] go_merge;
@@ -247,13 +264,61 @@ module fl_msh (
   wire [MQ_CNT_W-1:0] mq_count;
   wire [PARTS-1:0] ans_rel_hot;
 
-  // merge queue room: a forwarded fill always has a slot, then memory fills, then pipe writes
-  wire [MQ_CNT_W+1:0] mq_used = {2'b00, mq_count} + {{(MQ_CNT_W + 1) {1'b0}}, wbb_fwd_valid};
-  wire mrsp_ok = mq_used < MQ_LIMIT;
-  wire mrsp_go = mem_mrsp_valid & mrsp_ok;
-  wire [MQ_CNT_W+1:0] mq_used_pipe = mq_used + {{(MQ_CNT_W + 1) {1'b0}}, mrsp_go};
+  wire [MQ_CNT_W-1:0] mq_next;
+  wire [SLOTS-1:0] prom_frozen;
+  wire [1:0] prom_writes;
+  wire [PART_W-1:0] ans_part;
+  wire [SLOTS*TARGETS-1:0] view_kind;
 
-  assign msh_mrsp_ready = mrsp_ok;
+  // Fills wait in receive buffers. A fill for an entry with a merge promise stays there until the
+  // promise ends, so the promised target is written before the fill can make the entry ready to
+  // answer. A forward needs no ready, because every forward is for its own entry and at most two
+  // entries are frozen at a time.
+  wire mrsp_valid;
+  wire [MRSP_W-1:0] mrsp_data;
+  wire [MSHR_W-1:0] mrsp_idx = mrsp_data[DATA_W+2+:MSHR_W];
+  wire [1:0] mrsp_resp = mrsp_data[DATA_W+:2];
+  wire fwd_valid;
+  wire fwd_ready_in;
+  wire [FWD_W-1:0] fwd_data;
+  wire [MSHR_W-1:0] fwd_idx = fwd_data[DATA_W+ECC_WORDS+:MSHR_W];
+  wire [ECC_WORDS-1:0] fwd_poison = fwd_data[DATA_W+:ECC_WORDS];
+
+  // merge queue room: the writes promised keep their slots, a forward takes one before a memory
+  // fill, and a memory fill needs one more left over
+  wire [MQ_CNT_W+1:0] mq_held = {2'b00, mq_count} + {{MQ_CNT_W{1'b0}}, prom_writes};
+  wire fwd_go = fwd_valid & ~prom_frozen[fwd_idx] & (mq_held < MQ_ALL);
+  wire [MQ_CNT_W+1:0] mq_used = mq_held + {{(MQ_CNT_W + 1) {1'b0}}, fwd_go};
+  wire mrsp_go = mrsp_valid & ~prom_frozen[mrsp_idx] & (mq_used < MQ_LIMIT);
+
+  fl_rx_buf #(
+      .WIDTH(MRSP_W)
+  ) u_mrsp_rx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(mem_mrsp_valid),
+      .in_ready(msh_mrsp_ready),
+      .in_data({mem_mrsp_idx, mem_mrsp_resp, mem_mrsp_data}),
+      .out_valid(mrsp_valid),
+      .out_ready(mrsp_go),
+      .out_data(mrsp_data)
+  );
+
+  fl_rx_buf #(
+      .WIDTH(FWD_W)
+  ) u_fwd_rx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(wbb_fwd_valid),
+      .in_ready(fwd_ready_in),
+      .in_data({wbb_fwd_mshr, wbb_fwd_poison, wbb_fwd_data}),
+      .out_valid(fwd_valid),
+      .out_ready(fwd_go),
+      .out_data(fwd_data)
+  );
+
+  // the buffer never fills, the checker asserts it
+  wire unused_fwd = &{1'b0, fwd_ready_in};
 
   // entries, lookup and commit answers
   fl_msh_ent #(
@@ -287,20 +352,34 @@ module fl_msh (
       .tag_mcmd_from_wbb(tag_mcmd_from_wbb),
       .tag_mcmd_fire(tag_mcmd_fire),
       .tag_mcmd_promote(tag_mcmd_promote),
-      .tag_mcmd_fresh(tag_mcmd_fresh),
-      .tag_mchk_idx(tag_mchk_idx),
-      .tag_mchk_addr(tag_mchk_addr),
-      .tag_mchk_write(tag_mchk_write),
-      .tag_mchk_part(tag_mchk_part),
-      .msh_mcmd_nak(msh_mcmd_nak),
-      .msh_mcmd_alloc_idx(msh_mcmd_alloc_idx),
+      .tag_s5_commit(tag_s5_commit),
+      .tag_s5_leave(tag_s5_leave),
+      .tag_s5_hold(tag_s5_hold),
+      .tag_cand_valid(tag_cand_valid),
+      .tag_cand_src(tag_cand_src),
+      .tag_cand_addr(tag_cand_addr),
+      .tag_cand_part(tag_cand_part),
+      .tag_cand_miss(tag_cand_miss),
+      .tag_cand_mhit(tag_cand_mhit),
+      .tag_cand_midx(tag_cand_midx),
+      .msh_ans_nak(msh_ans_nak),
+      .msh_ans_idx(msh_ans_idx),
       .qos_mshr_room(qos_mshr_room),
       .qos_pf_room(qos_pf_room),
+      .qos_free_part(qos_free_part),
       .axs_quota_wait(axs_quota_wait),
       .ans_rel_hot(ans_rel_hot),
       .axs_mshr_wait(axs_mshr_wait),
       .msh_free_cnt(msh_free_cnt),
-      .mq_used_pipe(mq_used_pipe),
+      .msh_free_evt(msh_free_evt),
+      .msh_free_part(msh_free_part),
+      .msh_alloc_evt(msh_alloc_evt),
+      .msh_alloc_part(msh_alloc_part),
+      .msh_alloc_pf(msh_alloc_pf),
+      .msh_rel_part(msh_rel_part),
+      .mq_next(mq_next),
+      .prom_frozen(prom_frozen),
+      .prom_writes(prom_writes),
       .go_alloc(go_alloc),
       .go_merge(go_merge),
       .cmd_write(cmd_write),
@@ -311,11 +390,11 @@ module fl_msh (
       .mrd_go(mrd_go),
       .mrd_idx(msh_mrd_idx),
       .mrsp_go(mrsp_go),
-      .mem_mrsp_idx(mem_mrsp_idx),
-      .mem_mrsp_resp(mem_mrsp_resp),
-      .wbb_fwd_valid(wbb_fwd_valid),
-      .wbb_fwd_mshr(wbb_fwd_mshr),
-      .wbb_fwd_poison(wbb_fwd_poison),
+      .mrsp_idx(mrsp_idx),
+      .mrsp_resp(mrsp_resp),
+      .fwd_go(fwd_go),
+      .fwd_idx(fwd_idx),
+      .fwd_poison(fwd_poison),
       .buf_done_valid(buf_done_valid),
       .buf_done_idx(buf_done_idx),
       .ans_start(ans_start),
@@ -323,6 +402,7 @@ module fl_msh (
       .ans_written(ans_written),
       .ans_finish(ans_finish),
       .ans_idx(ans_idx),
+      .ans_part(ans_part),
       .ent_rd_pend_q(ent_rd_pend_q),
       .ent_ans_rdy_q(ent_ans_rdy_q),
       .ent_demand(ent_demand),
@@ -334,6 +414,7 @@ module fl_msh (
       .view_way(view_way),
       .view_part(view_part),
       .view_cnt(view_cnt),
+      .view_kind(view_kind),
       .view_resp(view_resp),
       .view_poison(view_poison)
   );
@@ -376,13 +457,13 @@ module fl_msh (
 
   assign buf_push_valid[PUSH_MEM] = mrsp_go;
   assign buf_push_fill[PUSH_MEM] = 1'b1;
-  assign buf_push_idx[PUSH_MEM*MSHR_W+:MSHR_W] = mem_mrsp_idx;
-  assign buf_push_data[PUSH_MEM*DATA_W+:DATA_W] = mem_mrsp_data;
+  assign buf_push_idx[PUSH_MEM*MSHR_W+:MSHR_W] = mrsp_idx;
+  assign buf_push_data[PUSH_MEM*DATA_W+:DATA_W] = mrsp_data[DATA_W-1:0];
   assign buf_push_strb[PUSH_MEM*STRB_W+:STRB_W] = {STRB_W{1'b0}};
-  assign buf_push_valid[PUSH_FWD] = wbb_fwd_valid;
+  assign buf_push_valid[PUSH_FWD] = fwd_go;
   assign buf_push_fill[PUSH_FWD] = 1'b1;
-  assign buf_push_idx[PUSH_FWD*MSHR_W+:MSHR_W] = wbb_fwd_mshr;
-  assign buf_push_data[PUSH_FWD*DATA_W+:DATA_W] = wbb_fwd_data;
+  assign buf_push_idx[PUSH_FWD*MSHR_W+:MSHR_W] = fwd_idx;
+  assign buf_push_data[PUSH_FWD*DATA_W+:DATA_W] = fwd_data[DATA_W-1:0];
   assign buf_push_strb[PUSH_FWD*STRB_W+:STRB_W] = {STRB_W{1'b0}};
 
   fl_msh_buf #(
@@ -396,8 +477,9 @@ module fl_msh (
       .buf_push_data(buf_push_data),
       .buf_push_strb(buf_push_strb),
       .buf_count(mq_count),
+      .buf_count_next(mq_next),
       .buf_alloc_valid(go_alloc),
-      .buf_alloc_idx(msh_mcmd_alloc_idx),
+      .buf_alloc_idx(write_idx),
       .buf_done_valid(buf_done_valid),
       .buf_done_idx(buf_done_idx),
       .buf_rd_busy(buf_rd_busy),
@@ -434,6 +516,7 @@ module fl_msh (
       .view_way(view_way),
       .view_part(view_part),
       .view_cnt(view_cnt),
+      .view_kind(view_kind),
       .view_resp(view_resp),
       .view_poison(view_poison),
       .buf_done_valid(buf_done_valid),
@@ -471,15 +554,9 @@ module fl_msh (
       .msh_err_code(msh_err_code),
       .msh_err_info(msh_err_info),
       .msh_rel_evt(msh_rel_evt),
-      .msh_rel_part(msh_rel_part),
       .msh_rel_pf(msh_rel_pf),
+      .ans_part(ans_part),
       .ans_rel_hot(ans_rel_hot)
   );
-
-  // events
-  assign msh_free_evt = msh_rel_evt;
-  assign msh_alloc_evt = go_alloc;
-  assign msh_alloc_part = tag_mcmd_part;
-  assign msh_alloc_pf = tag_mcmd_prefetch & go_alloc;
 
 endmodule

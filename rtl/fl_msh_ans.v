@@ -9,6 +9,7 @@ module fl_msh_ans (
     view_way,
     view_part,
     view_cnt,
+    view_kind,
     view_resp,
     view_poison,
     buf_done_valid,
@@ -46,8 +47,8 @@ module fl_msh_ans (
     msh_err_code,
     msh_err_info,
     msh_rel_evt,
-    msh_rel_part,
     msh_rel_pf,
+    ans_part,
     ans_rel_hot
 );
   parameter integer BUILD = 0;
@@ -60,6 +61,7 @@ module fl_msh_ans (
   localparam integer TLIST_W = TARGETS * TGT_ENT_W;
   localparam integer TCNT_W = TGT_W + 1;
   localparam integer SLOTS = 1 << MSHR_W;
+  localparam integer WORDS = DATA_W / 64;
 
   input wire clk;
   input wire rst_n;
@@ -73,6 +75,7 @@ module fl_msh_ans (
   input wire [SLOTS*WAY_W-1:0] view_way;
   input wire [SLOTS*PART_W-1:0] view_part;
   input wire [SLOTS*TCNT_W-1:0] view_cnt;
+  input wire [SLOTS*TARGETS-1:0] view_kind;
   input wire [SLOTS*2-1:0] view_resp;
   input wire [SLOTS*ECC_WORDS-1:0] view_poison;
 
@@ -122,8 +125,8 @@ module fl_msh_ans (
   output wire [ERR_W-1:0] msh_err_code;
   output wire [LA_W-1:0] msh_err_info;
   output reg msh_rel_evt;
-  output reg [PART_W-1:0] msh_rel_part;
   output reg msh_rel_pf;
+  output wire [PART_W-1:0] ans_part;
   output reg [PARTS-1:0] ans_rel_hot;
 
   integer e;
@@ -135,6 +138,12 @@ module fl_msh_ans (
   // a copy of ans_fresh_q for the target select only, so the control path does not share the
   // load of the 512-bit line muxes
   reg ans_row_fresh_q;
+  // the read answer's line select has its own copy per word, for the same reason
+  reg [WORDS-1:0] ans_word_fresh_q;
+  reg [TARGETS-1:0] ans_kind_q;
+  reg [TGT_ENT_W-1:0] ans_cur_q;
+  reg ans_rret_q;
+  reg ans_wdone_q;
   reg [MSHR_W-1:0] ans_idx_q;
   reg [DATA_W-1:0] ans_line_q;
   reg [TCNT_W-1:0] ans_k_q;
@@ -158,6 +167,7 @@ module fl_msh_ans (
   reg ans_next_valid_q;
   reg [MSHR_W-1:0] ans_next_idx_q;
   reg [TCNT_W-1:0] ans_next_cnt_q;
+  reg [TARGETS-1:0] ans_next_kind_q;
   reg ans_next_noalloc_q;
   reg [1:0] ans_next_resp_q;
   reg [ECC_WORDS-1:0] ans_next_poison_q;
@@ -216,16 +226,18 @@ module fl_msh_ans (
 
   assign ans_pick = ans_next_idx_q;
 
-  // the list row comes with the line, from the ram of the entry's pipe
+  // The list row comes with the line, from the ram of the entry's pipe, and the first target is
+  // its slot 0. Later targets are taken from the kept row into a register one answer ahead. The
+  // kinds come from the entry table, so the answer valids leave flops.
   wire [TLIST_W-1:0] ans_tgt_row = tgt_rdata[ans_pipe_q*TLIST_W+:TLIST_W];
   wire [TLIST_W-1:0] ans_tgt = ans_row_fresh_q ? ans_tgt_row : ans_tgt_q;
-  wire [TGT_ENT_W-1:0] ans_cur = ans_tgt[ans_k_q[TGT_W-1:0]*TGT_ENT_W+:TGT_ENT_W];
-  wire ans_cur_write = ans_cur[TIDX_W];
+  wire [TGT_ENT_W-1:0] ans_cur = ans_row_fresh_q ? ans_tgt_row[TGT_ENT_W-1:0] : ans_cur_q;
+  wire [TCNT_W-1:0] ans_k_up = ans_k_q + 1'b1;
   wire ans_tgt_left = ans_k_q != ans_cnt_q;
-  wire ans_rret = ans_act_q & ans_tgt_left & ~ans_cur_write;
-  wire ans_wdone = ans_act_q & ans_tgt_left & ans_cur_write;
+  wire ans_rret = ans_rret_q;
+  wire ans_wdone = ans_wdone_q;
   wire ans_adv = ans_wdone | (ans_rret & axs_mret_ready);
-  wire ans_tgts_done = ~ans_tgt_left | (ans_adv & ((ans_k_q + 1'b1) == ans_cnt_q));
+  wire ans_tgts_done = ~ans_tgt_left | (ans_adv & (ans_k_up == ans_cnt_q));
   wire ans_fupd_ready = tag_fupd_ready[ans_pipe_q];
   wire ans_bw_done = ~ans_bw_q | dat_fill_ready;
 
@@ -235,6 +247,22 @@ module fl_msh_ans (
   assign ans_start = ans_next_valid_q & ~buf_rd_busy & (~ans_act_q | ans_finish);
   assign ans_written = ans_act_q & ((ans_bw_q & dat_fill_ready) | ans_fu_taken_q);
   wire [DATA_W-1:0] ans_line = ans_fresh_q ? buf_ans_rdata : ans_line_q;
+  reg [DATA_W-1:0] ans_rret_line;
+  integer w;
+
+  always @(*) begin
+    for (w = 0; w < WORDS; w = w + 1) begin
+      ans_rret_line[w*64+:64] = ans_word_fresh_q[w] ? buf_ans_rdata[w*64+:64] : ans_line_q[w*64+:64];
+    end
+  end
+
+  // next answer valids, from the target kinds at the next position
+  wire ans_act_next = ans_start | (ans_act_q & ~ans_finish);
+  wire [TCNT_W-1:0] ans_k_next = ans_start ? {TCNT_W{1'b0}} : ans_adv ? ans_k_up : ans_k_q;
+  wire [TCNT_W-1:0] ans_cnt_next = ans_start ? ans_next_cnt_q : ans_cnt_q;
+  wire [TARGETS-1:0] ans_kind_next = ans_start ? ans_next_kind_q : ans_kind_q;
+  wire ans_left_next = ans_act_next & (ans_k_next != ans_cnt_next);
+  wire ans_write_next = ans_kind_next[ans_k_next[TGT_W-1:0]];
 
   assign buf_ans_ren   = ans_start;
   assign buf_ans_raddr = ans_next_idx_q;
@@ -252,6 +280,7 @@ module fl_msh_ans (
   always @(posedge clk) begin
     if (ans_take_load) begin
       ans_next_cnt_q <= view_cnt[ans_take_idx*TCNT_W+:TCNT_W];
+      ans_next_kind_q <= view_kind[ans_take_idx*TARGETS+:TARGETS];
       ans_next_noalloc_q <= view_noalloc[ans_take_idx];
       ans_next_resp_q <= view_resp[ans_take_idx*2+:2];
       ans_next_poison_q <= view_poison[ans_take_idx*ECC_WORDS+:ECC_WORDS];
@@ -268,6 +297,9 @@ module fl_msh_ans (
       ans_act_q <= 1'b0;
       ans_fresh_q <= 1'b0;
       ans_row_fresh_q <= 1'b0;
+      ans_word_fresh_q <= {WORDS{1'b0}};
+      ans_rret_q <= 1'b0;
+      ans_wdone_q <= 1'b0;
       ans_idx_q <= {MSHR_W{1'b0}};
       ans_k_q <= {TCNT_W{1'b0}};
       ans_cnt_q <= {TCNT_W{1'b0}};
@@ -279,6 +311,9 @@ module fl_msh_ans (
     end else begin
       ans_fresh_q <= ans_start;
       ans_row_fresh_q <= ans_start;
+      ans_word_fresh_q <= {WORDS{ans_start}};
+      ans_rret_q <= ans_left_next & ~ans_write_next;
+      ans_wdone_q <= ans_left_next & ans_write_next;
       ans_fu_taken_q <= ans_act_q & ans_fu_q & ans_fupd_ready;
       if (ans_start) begin
         ans_act_q <= 1'b1;
@@ -301,6 +336,9 @@ module fl_msh_ans (
   always @(posedge clk) begin
     ans_line_q <= ans_line;
     ans_tgt_q <= ans_tgt;
+    if (ans_adv) ans_cur_q <= ans_tgt[ans_k_up[TGT_W-1:0]*TGT_ENT_W+:TGT_ENT_W];
+    else ans_cur_q <= ans_cur;
+    if (ans_start) ans_kind_q <= ans_next_kind_q;
     if (ans_start) begin
       ans_resp_q <= ans_next_resp_q;
       ans_poison_q <= ans_next_poison_q;
@@ -317,15 +355,11 @@ module fl_msh_ans (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       msh_rel_evt <= 1'b0;
-      msh_rel_part <= {PART_W{1'b0}};
       msh_rel_pf <= 1'b0;
       ans_rel_hot <= {PARTS{1'b0}};
     end else begin
       msh_rel_evt <= ans_finish;
-      if (ans_finish) begin
-        msh_rel_part <= ans_part_q;
-        msh_rel_pf <= ans_pf_q;
-      end
+      if (ans_finish) msh_rel_pf <= ans_pf_q;
       for (e = 0; e < PARTS; e = e + 1) begin
         ans_rel_hot[e] <= ans_finish & (ans_part_q == e[PART_W-1:0]);
       end
@@ -337,7 +371,7 @@ module fl_msh_ans (
 
   assign msh_rret_valid = ans_rret;
   assign msh_rret_rob = ans_cur[ROB_W-1:0];
-  assign msh_rret_data = ans_line;
+  assign msh_rret_data = ans_rret_line;
   assign msh_rret_resp = ans_read_resp;
   assign msh_wdone_valid = ans_wdone;
   assign msh_wdone_wdb = ans_cur[WDB_W-1:0];
@@ -373,6 +407,7 @@ module fl_msh_ans (
   assign msh_err_info = ans_addr_q;
 
   assign ans_idx = ans_idx_q;
+  assign ans_part = ans_part_q;
 
   // fields are read by the binary index, the one-hot forms are not needed
   wire unused_ok = &{1'b0, ans_first_hot, ans_next_hot};

@@ -7,6 +7,7 @@ module fl_msh_buf (
     buf_push_data,
     buf_push_strb,
     buf_count,
+    buf_count_next,
     buf_alloc_valid,
     buf_alloc_idx,
     buf_done_valid,
@@ -37,6 +38,7 @@ module fl_msh_buf (
   input wire [PUSHES*DATA_W-1:0] buf_push_data;
   input wire [PUSHES*STRB_W-1:0] buf_push_strb;
   output wire [MQ_CNT_W-1:0] buf_count;
+  output wire [MQ_CNT_W-1:0] buf_count_next;
 
   // a new allocation starts with an empty byte mask
   input wire [PIPES-1:0] buf_alloc_valid;
@@ -109,6 +111,8 @@ module fl_msh_buf (
       push_total  = push_total + {{(MQ_CNT_W - 1) {1'b0}}, buf_push_valid[i]};
     end
   end
+
+  assign buf_count_next = buf_count + push_total - {{(MQ_CNT_W - 1) {1'b0}}, w_valid_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

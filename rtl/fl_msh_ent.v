@@ -27,20 +27,34 @@ module fl_msh_ent (
     tag_mcmd_from_wbb,
     tag_mcmd_fire,
     tag_mcmd_promote,
-    tag_mcmd_fresh,
-    tag_mchk_idx,
-    tag_mchk_addr,
-    tag_mchk_write,
-    tag_mchk_part,
-    msh_mcmd_nak,
-    msh_mcmd_alloc_idx,
+    tag_s5_commit,
+    tag_s5_leave,
+    tag_s5_hold,
+    tag_cand_valid,
+    tag_cand_src,
+    tag_cand_addr,
+    tag_cand_part,
+    tag_cand_miss,
+    tag_cand_mhit,
+    tag_cand_midx,
+    msh_ans_nak,
+    msh_ans_idx,
     qos_mshr_room,
     qos_pf_room,
+    qos_free_part,
     axs_quota_wait,
     ans_rel_hot,
     axs_mshr_wait,
     msh_free_cnt,
-    mq_used_pipe,
+    msh_free_evt,
+    msh_free_part,
+    msh_alloc_evt,
+    msh_alloc_part,
+    msh_alloc_pf,
+    msh_rel_part,
+    mq_next,
+    prom_frozen,
+    prom_writes,
     go_alloc,
     go_merge,
     cmd_write,
@@ -51,11 +65,11 @@ module fl_msh_ent (
     mrd_go,
     mrd_idx,
     mrsp_go,
-    mem_mrsp_idx,
-    mem_mrsp_resp,
-    wbb_fwd_valid,
-    wbb_fwd_mshr,
-    wbb_fwd_poison,
+    mrsp_idx,
+    mrsp_resp,
+    fwd_go,
+    fwd_idx,
+    fwd_poison,
     buf_done_valid,
     buf_done_idx,
     ans_start,
@@ -63,6 +77,7 @@ module fl_msh_ent (
     ans_written,
     ans_finish,
     ans_idx,
+    ans_part,
     ent_rd_pend_q,
     ent_ans_rdy_q,
     ent_demand,
@@ -74,6 +89,7 @@ module fl_msh_ent (
     view_way,
     view_part,
     view_cnt,
+    view_kind,
     view_resp,
     view_poison
 );
@@ -93,13 +109,9 @@ module fl_msh_ent (
   localparam integer FREE_PF_ONE_N = MSHR_RSV + 1;
   localparam integer FREE_PF_TWO_N = MSHR_RSV + 2;
   localparam [FREE_CNT_X_W-1:0] FREE_ONE = 1;
-  localparam [FREE_CNT_X_W-1:0] FREE_STEP = 1;
   localparam [FREE_CNT_X_W-1:0] FREE_TWO = 2;
   localparam [FREE_CNT_X_W-1:0] FREE_PF_ONE = FREE_PF_ONE_N[FREE_CNT_X_W-1:0];
   localparam [FREE_CNT_X_W-1:0] FREE_PF_TWO = FREE_PF_TWO_N[FREE_CNT_X_W-1:0];
-  localparam [3:0] FREE_FLAGS_RESET = {
-    MSHRS >= FREE_PF_TWO_N, MSHRS >= FREE_PF_ONE_N, MSHRS >= 2, MSHRS >= 1
-  };
   localparam integer MQ_ROOM = MQ_DEPTH - 1;
   localparam [MQ_CNT_W+1:0] MQ_LIMIT = MQ_ROOM[MQ_CNT_W+1:0];
   localparam [WAYS-1:0] WAY_ONE = 1;
@@ -140,22 +152,40 @@ module fl_msh_ent (
   input wire [PIPES-1:0] tag_mcmd_from_wbb;
   input wire [PIPES-1:0] tag_mcmd_fire;
   input wire [PIPES-1:0] tag_mcmd_promote;
-  input wire [PIPES-1:0] tag_mcmd_fresh;
-  input wire [PIPES*MSHR_W-1:0] tag_mchk_idx;
-  input wire [PIPES*LA_W-1:0] tag_mchk_addr;
-  input wire [PIPES-1:0] tag_mchk_write;
-  input wire [PIPES*PART_W-1:0] tag_mchk_part;
-  output wire [PIPES*NAK_W-1:0] msh_mcmd_nak;
-  output wire [PIPES*MSHR_W-1:0] msh_mcmd_alloc_idx;
 
-  // partition quotas and merge queue use
+  // stage-5 status and the next request, answered a cycle ahead
+  input wire [PIPES-1:0] tag_s5_commit;
+  input wire [PIPES-1:0] tag_s5_leave;
+  input wire [PIPES-1:0] tag_s5_hold;
+  input wire [PIPES-1:0] tag_cand_valid;
+  input wire [PIPES*MSRC_W-1:0] tag_cand_src;
+  input wire [PIPES*LA_W-1:0] tag_cand_addr;
+  input wire [PIPES*PART_W-1:0] tag_cand_part;
+  input wire [PIPES-1:0] tag_cand_miss;
+  input wire [PIPES-1:0] tag_cand_mhit;
+  input wire [PIPES*MSHR_W-1:0] tag_cand_midx;
+  output wire [PIPES*NAK_W-1:0] msh_ans_nak;
+  output wire [PIPES*MSHR_W-1:0] msh_ans_idx;
+
+  // partition quotas and events
   input wire [PARTS*2-1:0] qos_mshr_room;
   input wire [PARTS*2-1:0] qos_pf_room;
+  input wire [PARTS-1:0] qos_free_part;
   input wire [PARTS-1:0] axs_quota_wait;
   input wire [PARTS-1:0] ans_rel_hot;
   input wire [PARTS-1:0] axs_mshr_wait;
   output wire [MSHR_CNT_W-1:0] msh_free_cnt;
-  input wire [MQ_CNT_W+1:0] mq_used_pipe;
+  output wire msh_free_evt;
+  output wire [PARTS-1:0] msh_free_part;
+  output wire [PIPES-1:0] msh_alloc_evt;
+  output wire [PIPES*PART_W-1:0] msh_alloc_part;
+  output wire [PIPES-1:0] msh_alloc_pf;
+  output wire [PART_W-1:0] msh_rel_part;
+
+  // merge queue and fill gating
+  input wire [MQ_CNT_W-1:0] mq_next;
+  output wire [SLOTS-1:0] prom_frozen;
+  output wire [1:0] prom_writes;
 
   // commands taken
   output wire [PIPES-1:0] go_alloc;
@@ -172,11 +202,11 @@ module fl_msh_ent (
   input wire mrd_go;
   input wire [MSHR_W-1:0] mrd_idx;
   input wire mrsp_go;
-  input wire [MSHR_W-1:0] mem_mrsp_idx;
-  input wire [1:0] mem_mrsp_resp;
-  input wire wbb_fwd_valid;
-  input wire [MSHR_W-1:0] wbb_fwd_mshr;
-  input wire [ECC_WORDS-1:0] wbb_fwd_poison;
+  input wire [MSHR_W-1:0] mrsp_idx;
+  input wire [1:0] mrsp_resp;
+  input wire fwd_go;
+  input wire [MSHR_W-1:0] fwd_idx;
+  input wire [ECC_WORDS-1:0] fwd_poison;
   input wire buf_done_valid;
   input wire [MSHR_W-1:0] buf_done_idx;
 
@@ -186,6 +216,7 @@ module fl_msh_ent (
   input wire ans_written;
   input wire ans_finish;
   input wire [MSHR_W-1:0] ans_idx;
+  input wire [PART_W-1:0] ans_part;
 
   // entry state for the pickers
   output reg [MSHRS-1:0] ent_rd_pend_q;
@@ -199,6 +230,7 @@ module fl_msh_ent (
   output wire [SLOTS*WAY_W-1:0] view_way;
   output wire [SLOTS*PART_W-1:0] view_part;
   output wire [SLOTS*TCNT_W-1:0] view_cnt;
+  output wire [SLOTS*TARGETS-1:0] view_kind;
   output wire [SLOTS*2-1:0] view_resp;
   output wire [SLOTS*ECC_WORDS-1:0] view_poison;
 
@@ -221,8 +253,27 @@ module fl_msh_ent (
   reg [TCNT_W-1:0] ent_cnt_q[0:MSHRS-1];
   reg [1:0] ent_resp_q[0:MSHRS-1];
   reg [ECC_WORDS-1:0] ent_poison_q[0:MSHRS-1];
+  reg [TARGETS-1:0] ent_kind_q[0:MSHRS-1];
   reg [MSHR_CNT_W-1:0] free_cnt_q;
   reg prio_q;
+
+  // promises and events
+  reg [PIPES-1:0] prom_q;
+  reg [PIPES-1:0] prom_alloc_q;
+  reg [PIPES-1:0] prom_pf_q;
+  reg [PIPES-1:0] prom_write_q;
+  reg [PIPES*PART_W-1:0] prom_part_q;
+  reg [PIPES*NAK_W-1:0] ans_nak_q;
+  reg [PIPES*MSHR_W-1:0] ans_idx_q;
+  reg [PIPES-1:0] alloc_evt_q;
+  reg [PIPES-1:0] alloc_pf_q;
+  reg [PIPES*PART_W-1:0] alloc_part_q;
+  reg free_evt_q;
+  reg [PARTS-1:0] free_part_q;
+  reg [PART_W-1:0] rel_part_q;
+  reg [PIPES-1:0] cmd_alloc;
+  reg [PIPES-1:0] cmd_merge;
+  reg [PIPES-1:0] cmd_read;
 
   wire [SLOTS-1:0] view_live;
   wire [SLOTS-1:0] view_filled;
@@ -243,6 +294,7 @@ module fl_msh_ent (
         assign view_way[g*WAY_W+:WAY_W] = ent_way_q[g];
         assign view_part[g*PART_W+:PART_W] = ent_part_q[g];
         assign view_cnt[g*TCNT_W+:TCNT_W] = ent_cnt_q[g];
+        assign view_kind[g*TARGETS+:TARGETS] = ent_kind_q[g];
         assign view_resp[g*2+:2] = ent_resp_q[g];
         assign view_poison[g*ECC_WORDS+:ECC_WORDS] = ent_poison_q[g];
       end else begin : g_pad
@@ -257,6 +309,7 @@ module fl_msh_ent (
         assign view_way[g*WAY_W+:WAY_W] = {WAY_W{1'b0}};
         assign view_part[g*PART_W+:PART_W] = {PART_W{1'b0}};
         assign view_cnt[g*TCNT_W+:TCNT_W] = {TCNT_W{1'b0}};
+        assign view_kind[g*TARGETS+:TARGETS] = {TARGETS{1'b0}};
         assign view_resp[g*2+:2] = 2'b00;
         assign view_poison[g*ECC_WORDS+:ECC_WORDS] = {ECC_WORDS{1'b0}};
       end
@@ -342,7 +395,69 @@ module fl_msh_ent (
   assign msh_mlk_noalloc = lk_noalloc_q;
   assign msh_mlk_busy = lk_busy_q;
 
-  // free list: pipe 0 takes the lowest free entry, pipe 1 the highest
+  // requests answered this cycle: the held one on a hold without a promise, else the next one
+  reg [PIPES-1:0] req_valid;
+  reg [PIPES-1:0] req_held;
+  reg [PIPES-1:0] req_merge;
+  reg [PIPES-1:0] req_pf;
+  reg [PIPES-1:0] req_write;
+  reg [PIPES*MSHR_W-1:0] req_idx;
+  reg [PIPES*LA_W-1:0] req_addr;
+  reg [PIPES*PART_W-1:0] req_part;
+  reg [PIPES-1:0] cand_use;
+  reg [MSRC_W-1:0] cand_src;
+
+  always @(*) begin
+    for (p = 0; p < PIPES; p = p + 1) begin
+      cand_src = tag_cand_src[p*MSRC_W+:MSRC_W];
+      cand_use[p] = tag_cand_valid[p] & tag_cand_miss[p] &
+          ((cand_src == MSRC_READ) | (cand_src == MSRC_WRITE) |
+           ((cand_src == MSRC_PREFETCH) & ~tag_cand_mhit[p]));
+      req_held[p] = tag_s5_hold[p];
+      if (tag_s5_hold[p]) begin
+        req_valid[p] = tag_mcmd_valid[p] & ~prom_q[p] &
+            ((tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_ALLOC) | (tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_MERGE));
+        req_merge[p] = tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_MERGE;
+        req_pf[p] = tag_mcmd_prefetch[p];
+        req_write[p] = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_WRITE;
+        req_idx[p*MSHR_W+:MSHR_W] = tag_mcmd_idx[p*MSHR_W+:MSHR_W];
+        req_addr[p*LA_W+:LA_W] = tag_mcmd_addr[p*LA_W+:LA_W];
+        req_part[p*PART_W+:PART_W] = tag_mcmd_part[p*PART_W+:PART_W];
+      end else begin
+        req_valid[p] = cand_use[p];
+        req_merge[p] = tag_cand_mhit[p];
+        req_pf[p] = cand_src == MSRC_PREFETCH;
+        req_write[p] = cand_src == MSRC_WRITE;
+        req_idx[p*MSHR_W+:MSHR_W] = tag_cand_midx[p*MSHR_W+:MSHR_W];
+        req_addr[p*LA_W+:LA_W] = tag_cand_addr[p*LA_W+:LA_W];
+        req_part[p*PART_W+:PART_W] = tag_cand_part[p*PART_W+:PART_W];
+      end
+    end
+  end
+
+  // promises end with the commit or the leave; a held request keeps its own
+  wire [PIPES-1:0] prom_alloc = prom_q & prom_alloc_q;
+  wire [PIPES-1:0] prom_keep = prom_q & ~tag_s5_commit & ~tag_s5_leave;
+  wire [PIPES-1:0] prom_rel = prom_q & (tag_s5_leave | (tag_s5_commit & ~tag_mcmd_valid));
+  wire [PIPES-1:0] rel_alloc = prom_rel & prom_alloc_q;
+
+  // free list after this cycle's events: pipe 0 takes the lowest free entry, pipe 1 the highest
+  reg [MSHRS-1:0] avail;
+  reg [MSHRS-1:0] frozen;
+
+  always @(*) begin
+    for (e = 0; e < MSHRS; e = e + 1) begin
+      avail[e] = ~ent_live_q[e] | (ans_finish & (ans_idx == e[MSHR_W-1:0]));
+      frozen[e] = 1'b0;
+      for (p = 0; p < PIPES; p = p + 1) begin
+        if (prom_q[p] && (ans_idx_q[p*MSHR_W+:MSHR_W] == e[MSHR_W-1:0])) begin
+          if (prom_alloc_q[p] && !rel_alloc[p]) avail[e] = 1'b0;
+          if (!prom_alloc_q[p]) frozen[e] = 1'b1;
+        end
+      end
+    end
+  end
+
   wire [MSHR_W-1:0] free_lo;
   wire [MSHR_W-1:0] free_hi;
   wire [MSHRS-1:0] free_lo_hot;
@@ -355,7 +470,7 @@ module fl_msh_ent (
       .IDX_W  (MSHR_W),
       .HIGHEST(0)
   ) u_free_lo (
-      .pick_req(~ent_live_q),
+      .pick_req(avail),
       .pick_hot(free_lo_hot),
       .pick_idx(free_lo),
       .pick_any(free_lo_any)
@@ -366,227 +481,288 @@ module fl_msh_ent (
       .IDX_W  (MSHR_W),
       .HIGHEST(1)
   ) u_free_hi (
-      .pick_req(~ent_live_q),
+      .pick_req(avail),
       .pick_hot(free_hi_hot),
       .pick_idx(free_hi),
       .pick_any(free_hi_any)
   );
 
-  assign msh_mcmd_alloc_idx = {free_hi, free_lo};
+  wire [PIPES*MSHR_W-1:0] free_pick = {free_hi, free_lo};
 
-  // the allocation index goes out in binary, the one-hot forms and the flags are not needed
+  // the count of free entries is checked instead of the pick's any flag
   wire unused_ok = &{1'b0, free_lo_hot, free_hi_hot, free_lo_any, free_hi_any};
 
-  // The quota count in fl_qos drops a cycle after the release leaves here. A room of one becomes
-  // two with that release, but a room of zero may stay zero when the partition is above a lowered
-  // MSHR_MAX, so such a request waits a cycle for the count instead of being judged now.
+  // pool counts after this cycle's events
+  wire [1:0] rel_cnt = {1'b0, rel_alloc[0]} + {1'b0, rel_alloc[1]};
+  wire [FREE_CNT_X_W-1:0] free_after = {2'b00, free_cnt_q} + {{(FREE_CNT_X_W - 2) {1'b0}}, rel_cnt} +
+      {{(FREE_CNT_X_W - 1) {1'b0}}, ans_finish};
+  wire pool_one = free_after >= FREE_ONE;
+  wire pool_two = free_after >= FREE_TWO;
+  wire pool_pf_one = free_after >= FREE_PF_ONE;
+  wire pool_pf_two = free_after >= FREE_PF_TWO;
+
+  // Partition rooms and tokens lag every allocation by its event register and the count in
+  // fl_qos, so a room is reduced by the promises that stay and the events not yet counted. The
+  // count also lags a release by a cycle. A room of one becomes two with that release, but a room
+  // of zero may stay zero when the partition is above a lowered MSHR_MAX, so such a request waits
+  // a cycle for the count instead of being refused now.
   reg [PARTS-1:0] room_one;
   reg [PARTS-1:0] room_two;
-  reg [PARTS-1:0] room_soon;
-  reg [PARTS-1:0] pf_room_one;
-  reg [PARTS-1:0] pf_room_two;
+  reg [PARTS-1:0] room_firm;
+  reg [PARTS-1:0] tok_one;
+  reg [PARTS-1:0] tok_two;
+  reg [2:0] pend;
+  reg [2:0] pend_pf;
+  reg base_one;
+  reg base_two;
 
   always @(*) begin
-    for (p = 0; p < PARTS; p = p + 1) begin
-      room_one[p] = qos_mshr_room[p*2+:2] != 2'd0;
-      room_soon[p] = (qos_mshr_room[p*2+:2] == 2'd0) & ans_rel_hot[p];
-      room_two[p] = qos_mshr_room[p*2+1] | (qos_mshr_room[p*2] & ans_rel_hot[p]);
-      pf_room_one[p] = qos_pf_room[p*2+:2] != 2'd0;
-      pf_room_two[p] = qos_pf_room[p*2+1];
-    end
-  end
-
-  // The partitions of the candidates and the free count of the commit cycle are found a cycle
-  // ahead, so the answer needs only the rooms of this cycle. The flags follow the next free count,
-  // with this cycle's allocations and release, and so equal the tests on free_cnt_q.
-  reg [PIPES*PARTS-1:0] part_next_hot_q;
-  reg [PIPES*PARTS-1:0] part_hold_hot_q;
-  reg [PIPES*PARTS-1:0] part_hot;
-  reg [3:0] free_flags_q;
-  reg [3:0] free_flags_d;
-  wire [FREE_CNT_X_W-1:0] free_cnt_x = {2'b00, free_cnt_q};
-  wire [FREE_CNT_X_W-1:0] free_cnt_up = free_cnt_x + FREE_STEP;
-  wire [1:0] alloc_cnt = {1'b0, go_alloc[0]} + {1'b0, go_alloc[1]};
-
-  always @(*) begin
-    case ({alloc_cnt, ans_finish})
-      3'b001: begin
-        free_flags_d = {free_cnt_up >= FREE_PF_TWO, free_cnt_up >= FREE_PF_ONE,
-                        free_cnt_up >= FREE_TWO, free_cnt_up >= FREE_ONE};
-      end
-      3'b010, 3'b101: begin
-        free_flags_d = {free_cnt_x > FREE_PF_TWO, free_cnt_x > FREE_PF_ONE, free_cnt_x > FREE_TWO,
-                        free_cnt_x > FREE_ONE};
-      end
-      3'b100: begin
-        free_flags_d = {free_cnt_x > FREE_PF_TWO + FREE_STEP, free_cnt_x > FREE_PF_ONE + FREE_STEP,
-                        free_cnt_x > FREE_TWO + FREE_STEP, free_cnt_x > FREE_ONE + FREE_STEP};
-      end
-      default: begin
-        free_flags_d = {free_cnt_x >= FREE_PF_TWO, free_cnt_x >= FREE_PF_ONE,
-                        free_cnt_x >= FREE_TWO, free_cnt_x >= FREE_ONE};
-      end
-    endcase
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      part_next_hot_q <= {(PIPES * PARTS) {1'b0}};
-      part_hold_hot_q <= {(PIPES * PARTS) {1'b0}};
-      free_flags_q <= FREE_FLAGS_RESET;
-    end else begin
+    for (e = 0; e < PARTS; e = e + 1) begin
+      pend = 3'd0;
+      pend_pf = 3'd0;
       for (p = 0; p < PIPES; p = p + 1) begin
-        for (e = 0; e < PARTS; e = e + 1) begin
-          part_next_hot_q[p*PARTS+e] <= tag_mchk_part[p*PART_W+:PART_W] == e[PART_W-1:0];
-          part_hold_hot_q[p*PARTS+e] <= tag_mcmd_part[p*PART_W+:PART_W] == e[PART_W-1:0];
+        if (alloc_evt_q[p] && (alloc_part_q[p*PART_W+:PART_W] == e[PART_W-1:0])) begin
+          pend = pend + 3'd1;
+          if (alloc_pf_q[p]) pend_pf = pend_pf + 3'd1;
+        end
+        if (prom_alloc[p] && !rel_alloc[p] && (prom_part_q[p*PART_W+:PART_W] == e[PART_W-1:0])) begin
+          pend = pend + 3'd1;
+          if (prom_pf_q[p]) pend_pf = pend_pf + 3'd1;
         end
       end
-      free_flags_q <= free_flags_d;
+      base_one = qos_mshr_room[e*2+:2] != 2'd0;
+      base_two = qos_mshr_room[e*2+1] | (qos_mshr_room[e*2] & ans_rel_hot[e]);
+      room_firm[e] = (qos_mshr_room[e*2+:2] == 2'd0) & ~ans_rel_hot[e];
+      room_one[e] = (pend == 3'd0) ? base_one : (pend == 3'd1) & base_two;
+      room_two[e] = (pend == 3'd0) & base_two;
+      tok_one[e] = (pend_pf == 3'd0) ? (qos_pf_room[e*2+:2] != 2'd0) :
+          (pend_pf == 3'd1) & qos_pf_room[e*2+1];
+      tok_two[e] = (pend_pf == 3'd0) & qos_pf_room[e*2+1];
     end
   end
 
-  wire free_one = free_flags_q[0];
-  wire free_two = free_flags_q[1];
-  wire free_pf_one = free_flags_q[2];
-  wire free_pf_two = free_flags_q[3];
+  // merge queue room for promised writes: the queue at the start of the next cycle and the writes
+  // still promised, with one slot kept for a forward
+  wire [PIPES-1:0] write_stay = prom_keep & prom_write_q;
+  wire [MQ_CNT_W+1:0] mq_base = {2'b00, mq_next} + {{(MQ_CNT_W + 1) {1'b0}}, write_stay[0]} +
+      {{(MQ_CNT_W + 1) {1'b0}}, write_stay[1]};
+  wire mq_one = mq_base < MQ_LIMIT;
+  wire mq_two = mq_base < MQ_LIMIT - 1'b1;
 
-  // The merge is re-checked a cycle ahead for the request that loads stage 5 next (from stage 4
-  // or the parking slot) and for a waiting stage 5.
-  // A fill taken in the check cycle refuses it, and nothing else can change the answer because
-  // stage 5 never holds the set of stage 4.
-  wire [PIPES-1:0] chk_next_ok;
-  wire [PIPES-1:0] chk_hold_ok;
-  reg [PIPES-1:0] chk_next_ok_q;
-  reg [PIPES-1:0] chk_hold_ok_q;
+  // the merge check on the entry as it stands after this cycle's fills and merges
+  reg [PIPES-1:0] line_ok;
+  reg [MSHR_W-1:0] chk_idx;
+  reg [TCNT_W-1:0] chk_cnt;
+  reg chk_read;
+
+  always @(*) begin
+    for (p = 0; p < PIPES; p = p + 1) begin
+      chk_idx = req_idx[p*MSHR_W+:MSHR_W];
+      chk_cnt = view_cnt[chk_idx*TCNT_W+:TCNT_W];
+      chk_read = view_has_read[chk_idx];
+      if (go_merge[p] && (write_idx[p*MSHR_W+:MSHR_W] == chk_idx) && (cmd_read[p] || cmd_write[p])) begin
+        chk_cnt = chk_cnt + 1'b1;
+        chk_read = chk_read | cmd_read[p];
+      end
+      line_ok[p] = view_live[chk_idx] & (view_addr[chk_idx*LA_W+:LA_W] == req_addr[p*LA_W+:LA_W]) &
+          ~view_filled[chk_idx] & ~(mrsp_go & (mrsp_idx == chk_idx)) & ~(fwd_go & (fwd_idx == chk_idx)) &
+          (chk_cnt != TGT_MAX) & ~(req_write[p] & chk_read) & ~(ans_finish & (ans_idx == chk_idx));
+    end
+  end
+
+  // answers: the first pipe is judged alone and the other after its claim; a held request goes
+  // first, so a freed entry reaches a waiting stage 5 before a new request of the other pipe
+  reg [PIPES*PARTS-1:0] part_hot;
+  reg [PIPES-1:0] sel_one;
+  reg [PIPES-1:0] sel_two;
+  reg [PIPES-1:0] sel_firm;
+  reg [PIPES-1:0] sel_tok_one;
+  reg [PIPES-1:0] sel_tok_two;
+  reg [PIPES-1:0] sel_wait;
+  reg [PIPES-1:0] pool_ok;
+  reg [PIPES-1:0] pool_ok_shared;
+  reg [PIPES*NAK_W-1:0] nak_alone;
+  reg [PIPES*NAK_W-1:0] nak_shared;
+  reg [PIPES*NAK_W-1:0] nak;
+  reg [PIPES-1:0] claim_alloc;
+  reg [PIPES-1:0] claim_write;
+  reg first;
+  reg same_part;
+  reg take_room;
+  reg take_tok;
+
+  always @(*) begin
+    for (p = 0; p < PIPES; p = p + 1) begin
+      for (e = 0; e < PARTS; e = e + 1) begin
+        part_hot[p*PARTS+e] = req_part[p*PART_W+:PART_W] == e[PART_W-1:0];
+      end
+      sel_one[p] = |(part_hot[p*PARTS+:PARTS] & room_one);
+      sel_two[p] = |(part_hot[p*PARTS+:PARTS] & room_two);
+      sel_firm[p] = |(part_hot[p*PARTS+:PARTS] & room_firm);
+      sel_tok_one[p] = |(part_hot[p*PARTS+:PARTS] & tok_one);
+      sel_tok_two[p] = |(part_hot[p*PARTS+:PARTS] & tok_two);
+      sel_wait[p] = |(part_hot[p*PARTS+:PARTS] & axs_quota_wait);
+      pool_ok[p] = req_pf[p] ? pool_pf_one : pool_one;
+      pool_ok_shared[p] = req_pf[p] ? pool_pf_two : pool_two;
+    end
+    same_part = |(part_hot[0+:PARTS] & part_hot[PARTS+:PARTS]);
+    first = (req_held[0] & req_valid[0]) ^ (req_held[1] & req_valid[1]) ? req_held[1] & req_valid[1] : prio_q;
+
+    // alone; an empty pool is reported ahead of the partition quota, so the demand miss waits in
+    // stage 5 and takes the next released entry instead of going round the refusal loop
+    for (p = 0; p < PIPES; p = p + 1) begin
+      if (req_merge[p]) begin
+        nak_alone[p*NAK_W+:NAK_W] = !line_ok[p] ? NAK_LINE : (req_write[p] & !mq_one) ? NAK_POOL : NAK_NONE;
+      end else if (!pool_ok[p]) begin
+        nak_alone[p*NAK_W+:NAK_W] = NAK_POOL;
+      end else if (req_pf[p] && sel_wait[p]) begin
+        nak_alone[p*NAK_W+:NAK_W] = NAK_PART;
+      end else if (!sel_one[p]) begin
+        nak_alone[p*NAK_W+:NAK_W] = sel_firm[p] ? NAK_PART : NAK_POOL;
+      end else if (req_pf[p] && !sel_tok_one[p]) begin
+        nak_alone[p*NAK_W+:NAK_W] = NAK_TOKEN;
+      end else if (req_write[p] && !mq_one) begin
+        nak_alone[p*NAK_W+:NAK_W] = NAK_POOL;
+      end else begin
+        nak_alone[p*NAK_W+:NAK_W] = NAK_NONE;
+      end
+      claim_alloc[p] = req_valid[p] & ~req_merge[p] & (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE);
+      claim_write[p] = req_valid[p] & req_write[p] & (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE);
+    end
+
+    // after the other pipe's claim; a shortage caused only by that claim is answered NAK_POOL
+    for (p = 0; p < PIPES; p = p + 1) begin
+      take_room = claim_alloc[PIPES-1-p] & same_part;
+      take_tok = take_room & req_pf[PIPES-1-p];
+      nak_shared[p*NAK_W+:NAK_W] = nak_alone[p*NAK_W+:NAK_W];
+      if (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE) begin
+        if ((!req_merge[p] && claim_alloc[PIPES-1-p] && !pool_ok_shared[p]) ||
+            (!req_merge[p] && take_room && !sel_two[p]) ||
+            (!req_merge[p] && req_pf[p] && take_tok && !sel_tok_two[p]) ||
+            (req_write[p] && claim_write[PIPES-1-p] && !mq_two)) begin
+          nak_shared[p*NAK_W+:NAK_W] = NAK_POOL;
+        end
+      end
+    end
+
+    for (p = 0; p < PIPES; p = p + 1) begin
+      nak[p*NAK_W+:NAK_W] = (first == p[0]) ? nak_alone[p*NAK_W+:NAK_W] : nak_shared[p*NAK_W+:NAK_W];
+      if (!req_valid[p]) nak[p*NAK_W+:NAK_W] = NAK_POOL;
+    end
+  end
+
+  wire [PIPES-1:0] prom_new;
+  wire [PIPES-1:0] ans_load;
+  wire [PIPES-1:0] new_alloc;
 
   generate
-    for (g = 0; g < PIPES; g = g + 1) begin : g_chk
-      wire [MSHR_W-1:0] next_ent = tag_mchk_idx[g*MSHR_W+:MSHR_W];
-      wire [MSHR_W-1:0] hold_ent = tag_mcmd_idx[g*MSHR_W+:MSHR_W];
-      wire hold_write = tag_mcmd_tgt[g*TGT_KIND_W+:TGT_KIND_W] == TGT_WRITE;
-
-      assign chk_next_ok[g] = view_live[next_ent] &
-          (view_addr[next_ent*LA_W+:LA_W] == tag_mchk_addr[g*LA_W+:LA_W]) & ~view_filled[next_ent] &
-          (view_cnt[next_ent*TCNT_W+:TCNT_W] != TGT_MAX) & ~(tag_mchk_write[g] & view_has_read[next_ent]) &
-          ~(mrsp_go & (mem_mrsp_idx == next_ent)) & ~(wbb_fwd_valid & (wbb_fwd_mshr == next_ent));
-      assign chk_hold_ok[g] = view_live[hold_ent] &
-          (view_addr[hold_ent*LA_W+:LA_W] == tag_mcmd_addr[g*LA_W+:LA_W]) & ~view_filled[hold_ent] &
-          (view_cnt[hold_ent*TCNT_W+:TCNT_W] != TGT_MAX) & ~(hold_write & view_has_read[hold_ent]) &
-          ~(mrsp_go & (mem_mrsp_idx == hold_ent)) & ~(wbb_fwd_valid & (wbb_fwd_mshr == hold_ent));
+    for (g = 0; g < PIPES; g = g + 1) begin : g_prom
+      assign ans_load[g] = ~prom_keep[g] & (tag_s5_hold[g] | tag_cand_valid[g]);
+      assign prom_new[g] = ans_load[g] & req_valid[g] & (nak[g*NAK_W+:NAK_W] == NAK_NONE);
+      assign new_alloc[g] = prom_new[g] & ~req_merge[g];
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chk_next_ok_q <= {PIPES{1'b0}};
-      chk_hold_ok_q <= {PIPES{1'b0}};
+      prom_q <= {PIPES{1'b0}};
+      prom_alloc_q <= {PIPES{1'b0}};
+      prom_pf_q <= {PIPES{1'b0}};
+      prom_write_q <= {PIPES{1'b0}};
+      prom_part_q <= {PIPES * PART_W{1'b0}};
+      ans_nak_q <= {PIPES{NAK_POOL}};
+      ans_idx_q <= {PIPES * MSHR_W{1'b0}};
     end else begin
-      chk_next_ok_q <= chk_next_ok;
-      chk_hold_ok_q <= chk_hold_ok;
+      for (p = 0; p < PIPES; p = p + 1) begin
+        if (ans_load[p]) begin
+          prom_q[p] <= prom_new[p];
+          prom_alloc_q[p] <= ~req_merge[p];
+          prom_pf_q[p] <= req_pf[p] & ~req_merge[p];
+          prom_write_q[p] <= req_write[p];
+          prom_part_q[p*PART_W+:PART_W] <= req_part[p*PART_W+:PART_W];
+          ans_nak_q[p*NAK_W+:NAK_W] <= nak[p*NAK_W+:NAK_W];
+          ans_idx_q[p*MSHR_W+:MSHR_W] <= req_merge[p] ? req_idx[p*MSHR_W+:MSHR_W] :
+              free_pick[p*MSHR_W+:MSHR_W];
+        end else if (!prom_keep[p]) begin
+          prom_q[p] <= 1'b0;
+          ans_nak_q[p*NAK_W+:NAK_W] <= NAK_POOL;
+        end
+      end
     end
   end
 
-  // commit answers: the pipe named by prio_q is judged alone, the other one after its claim;
-  // the merge re-check and the other pipe's queue claim are applied last
-  reg [PIPES-1:0] cmd_alloc;
-  reg [PIPES-1:0] cmd_merge;
-  reg [PIPES-1:0] cmd_read;
-  reg [PIPES-1:0] cmd_pf;
-  reg [PIPES-1:0] merge_ok;
-  reg [PIPES-1:0] room_ok;
-  reg [PIPES-1:0] room_ok_shared;
-  reg [PIPES-1:0] pool_ok;
-  reg [PIPES-1:0] pool_ok_shared;
-  reg [PIPES-1:0] mq_ok;
-  reg [PIPES-1:0] sel_room_one;
-  reg [PIPES-1:0] sel_room_two;
-  reg [PIPES-1:0] sel_pf_one;
-  reg [PIPES-1:0] sel_pf_two;
-  reg [PIPES-1:0] sel_wait;
-  reg [PIPES-1:0] sel_soon;
-  reg [PIPES-1:0] part_firm;
-  reg [NAK_W-1:0] nak_room;
-  reg [PIPES*NAK_W-1:0] nak_alone;
-  reg [PIPES*NAK_W-1:0] nak_shared;
-  reg [PIPES*NAK_W-1:0] nak;
-  reg [PIPES-1:0] claim_alloc;
-  reg [PIPES-1:0] claim_mq;
-  reg same_part;
-  reg take_mshr;
-  reg take_pf;
-  reg mq_full;
+  assign msh_ans_nak = ans_nak_q;
+  assign msh_ans_idx = ans_idx_q;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_frozen
+      if (g < MSHRS) begin : g_ent
+        assign prom_frozen[g] = frozen[g];
+      end else begin : g_pad
+        assign prom_frozen[g] = 1'b0;
+      end
+    end
+  endgenerate
+  assign prom_writes = {1'b0, prom_q[0] & prom_write_q[0]} + {1'b0, prom_q[1] & prom_write_q[1]};
 
+  // a fire takes its promise without a second check
   always @(*) begin
     for (p = 0; p < PIPES; p = p + 1) begin
       cmd_alloc[p] = tag_mcmd_valid[p] & (tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_ALLOC);
       cmd_merge[p] = tag_mcmd_valid[p] & (tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_MERGE);
       cmd_write[p] = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_WRITE;
       cmd_read[p] = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_READ;
-      cmd_pf[p] = tag_mcmd_prefetch[p];
-      merge_ok[p] = tag_mcmd_fresh[p] ? chk_next_ok_q[p] : chk_hold_ok_q[p];
-      part_hot[p*PARTS+:PARTS] = tag_mcmd_fresh[p] ? part_next_hot_q[p*PARTS+:PARTS] :
-          part_hold_hot_q[p*PARTS+:PARTS];
-      sel_room_one[p] = |(part_hot[p*PARTS+:PARTS] & room_one);
-      sel_room_two[p] = |(part_hot[p*PARTS+:PARTS] & room_two);
-      sel_pf_one[p] = |(part_hot[p*PARTS+:PARTS] & pf_room_one);
-      sel_pf_two[p] = |(part_hot[p*PARTS+:PARTS] & pf_room_two);
-      sel_wait[p] = |(part_hot[p*PARTS+:PARTS] & axs_quota_wait);
-      sel_soon[p] = |(part_hot[p*PARTS+:PARTS] & room_soon);
-    end
-    same_part = |(part_hot[0+:PARTS] & part_hot[PARTS+:PARTS]);
-
-    // alone; an empty pool is reported ahead of the partition quota, so the demand miss waits in
-    // stage 5 and takes the next released entry instead of going round the refusal loop
-    for (p = 0; p < PIPES; p = p + 1) begin
-      room_ok[p] = sel_room_one[p] & (~cmd_pf[p] | (sel_pf_one[p] & ~sel_wait[p]));
-      part_firm[p] = ~(sel_room_one[p] | sel_soon[p]) | (cmd_pf[p] & ~(sel_pf_one[p] & ~sel_wait[p]));
-      pool_ok[p] = cmd_pf[p] ? free_pf_one : free_one;
-      mq_ok[p] = ~cmd_write[p] | (mq_used_pipe < MQ_LIMIT);
-      nak_room = part_firm[p] ? NAK_PART : NAK_POOL;
-      if (cmd_merge[p]) begin
-        nak_alone[p*NAK_W+:NAK_W] = !mq_ok[p] ? NAK_POOL : NAK_NONE;
-      end else begin
-        nak_alone[p*NAK_W+:NAK_W] = !pool_ok[p] ? NAK_POOL : !room_ok[p] ? nak_room :
-            !mq_ok[p] ? NAK_POOL : NAK_NONE;
-      end
-      claim_alloc[p] = cmd_alloc[p] & (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE);
-      claim_mq[p] = (cmd_alloc[p] | cmd_merge[p]) & cmd_write[p] &
-          (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE) & (~cmd_merge[p] | merge_ok[p]);
-    end
-
-    // after the other pipe's claim; a shortage caused only by that claim waits a cycle
-    for (p = 0; p < PIPES; p = p + 1) begin
-      take_mshr = claim_alloc[PIPES-1-p] & same_part;
-      take_pf = take_mshr & cmd_pf[PIPES-1-p];
-      room_ok_shared[p] = (take_mshr ? sel_room_two[p] : sel_room_one[p]) &
-          (~cmd_pf[p] | (take_pf ? sel_pf_two[p] : sel_pf_one[p]));
-      pool_ok_shared[p] = claim_alloc[PIPES-1-p] ? (cmd_pf[p] ? free_pf_two : free_two) : pool_ok[p];
-      mq_full = claim_mq[PIPES-1-p] ? (mq_used_pipe >= MQ_LIMIT - 1'b1) : (mq_used_pipe >= MQ_LIMIT);
-      if (cmd_merge[p]) begin
-        nak_shared[p*NAK_W+:NAK_W] = (cmd_write[p] & mq_full) ? NAK_POOL : NAK_NONE;
-      end else if (!pool_ok_shared[p]) begin
-        nak_shared[p*NAK_W+:NAK_W] = NAK_POOL;
-      end else if (!room_ok[p]) begin
-        nak_shared[p*NAK_W+:NAK_W] = part_firm[p] ? NAK_PART : NAK_POOL;
-      end else if (!room_ok_shared[p]) begin
-        nak_shared[p*NAK_W+:NAK_W] = NAK_POOL;
-      end else if (cmd_write[p] & mq_full) begin
-        nak_shared[p*NAK_W+:NAK_W] = NAK_POOL;
-      end else begin
-        nak_shared[p*NAK_W+:NAK_W] = NAK_NONE;
-      end
-    end
-
-    for (p = 0; p < PIPES; p = p + 1) begin
-      nak[p*NAK_W+:NAK_W] = (prio_q == p[0]) ? nak_alone[p*NAK_W+:NAK_W] : nak_shared[p*NAK_W+:NAK_W];
-      if (cmd_merge[p] && !merge_ok[p]) nak[p*NAK_W+:NAK_W] = NAK_LINE;
     end
   end
 
-  assign msh_mcmd_nak = nak;
+  assign go_alloc = cmd_alloc & tag_mcmd_fire & prom_q & prom_alloc_q;
+  assign go_merge = cmd_merge & tag_mcmd_fire & prom_q & ~prom_alloc_q;
+  assign write_idx = ans_idx_q;
 
-  assign go_alloc = cmd_alloc & tag_mcmd_fire;
-  assign go_merge = cmd_merge & tag_mcmd_fire;
+  // events leave flops: allocations to fl_qos, and the free events of finished entries, released
+  // allocation promises and partition register writes
+  wire [1:0] alloc_cnt = {1'b0, new_alloc[0]} + {1'b0, new_alloc[1]};
+  reg [PARTS-1:0] free_part_d;
+  reg [PART_W-1:0] rel_part_d;
+
+  always @(*) begin
+    free_part_d = qos_free_part;
+    rel_part_d = rel_part_q;
+    for (p = PIPES - 1; p >= 0; p = p - 1) begin
+      if (rel_alloc[p]) rel_part_d = prom_part_q[p*PART_W+:PART_W];
+    end
+    if (ans_finish) rel_part_d = ans_part;
+    for (e = 0; e < PARTS; e = e + 1) begin
+      if (ans_finish && (ans_part == e[PART_W-1:0])) free_part_d[e] = 1'b1;
+      for (p = 0; p < PIPES; p = p + 1) begin
+        if (rel_alloc[p] && (prom_part_q[p*PART_W+:PART_W] == e[PART_W-1:0])) free_part_d[e] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_evt_q <= {PIPES{1'b0}};
+      alloc_pf_q <= {PIPES{1'b0}};
+      alloc_part_q <= {PIPES * PART_W{1'b0}};
+      free_evt_q <= 1'b0;
+      free_part_q <= {PARTS{1'b0}};
+      rel_part_q <= {PART_W{1'b0}};
+    end else begin
+      alloc_evt_q <= go_alloc;
+      alloc_pf_q <= go_alloc & tag_mcmd_prefetch;
+      alloc_part_q <= tag_mcmd_part;
+      free_evt_q <= |free_part_d;
+      free_part_q <= free_part_d;
+      rel_part_q <= rel_part_d;
+    end
+  end
+
+  assign msh_alloc_evt = alloc_evt_q;
+  assign msh_alloc_pf = alloc_pf_q;
+  assign msh_alloc_part = alloc_part_q;
+  assign msh_free_evt = free_evt_q;
+  assign msh_free_part = free_part_q;
+  assign msh_rel_part = rel_part_q;
 
   // a maintenance step refused because of a prefetch's way raises that read to demand order; the
   // entry stays a prefetch for lookups and events
@@ -609,14 +785,6 @@ module fl_msh_ent (
     end
   end
 
-
-  // write index: the offered free entry for an allocation, the looked-up entry for a merge
-  generate
-    for (g = 0; g < PIPES; g = g + 1) begin : g_widx
-      assign write_idx[g*MSHR_W+:MSHR_W] = cmd_alloc[g] ? msh_mcmd_alloc_idx[g*MSHR_W+:MSHR_W] :
-          tag_mcmd_idx[g*MSHR_W+:MSHR_W];
-    end
-  endgenerate
 
   assign msh_free_cnt = free_cnt_q;
 
@@ -661,8 +829,7 @@ module fl_msh_ent (
       prio_q <= 1'b0;
     end else begin
       prio_q <= ~prio_q;
-      free_cnt_q <= free_cnt_q - {{(MSHR_CNT_W - 1) {1'b0}}, go_alloc[0]} -
-          {{(MSHR_CNT_W - 1) {1'b0}}, go_alloc[1]} + {{(MSHR_CNT_W - 1) {1'b0}}, ans_finish};
+      free_cnt_q <= free_after[MSHR_CNT_W-1:0] - {{(MSHR_CNT_W - 2) {1'b0}}, alloc_cnt};
 
       // memory read taken
       if (mrd_go) ent_rd_pend_q[mrd_idx] <= 1'b0;
@@ -671,8 +838,8 @@ module fl_msh_ent (
       ent_boost_q <= ent_boost_q | promote_hit;
 
       // fills arrive
-      if (mrsp_go) ent_filled_q[mem_mrsp_idx] <= 1'b1;
-      if (wbb_fwd_valid) ent_filled_q[wbb_fwd_mshr] <= 1'b1;
+      if (mrsp_go) ent_filled_q[mrsp_idx] <= 1'b1;
+      if (fwd_go) ent_filled_q[fwd_idx] <= 1'b1;
       if (buf_done_valid) ent_ans_rdy_q[buf_done_idx] <= 1'b1;
 
       // answer engine
@@ -708,12 +875,12 @@ module fl_msh_ent (
   // entry payload
   always @(posedge clk) begin
     if (mrsp_go) begin
-      ent_resp_q[mem_mrsp_idx]   <= mem_mrsp_resp;
-      ent_poison_q[mem_mrsp_idx] <= {ECC_WORDS{1'b0}};
+      ent_resp_q[mrsp_idx]   <= mrsp_resp;
+      ent_poison_q[mrsp_idx] <= {ECC_WORDS{1'b0}};
     end
-    if (wbb_fwd_valid) begin
-      ent_resp_q[wbb_fwd_mshr]   <= RESP_OKAY;
-      ent_poison_q[wbb_fwd_mshr] <= wbb_fwd_poison;
+    if (fwd_go) begin
+      ent_resp_q[fwd_idx]   <= RESP_OKAY;
+      ent_poison_q[fwd_idx] <= fwd_poison;
     end
     for (p = 0; p < PIPES; p = p + 1) begin
       if (go_alloc[p]) begin
@@ -721,6 +888,10 @@ module fl_msh_ent (
         ent_set_q[write_idx[p*MSHR_W+:MSHR_W]]  <= tag_mcmd_set[p*SET_W+:SET_W];
         ent_way_q[write_idx[p*MSHR_W+:MSHR_W]]  <= tag_mcmd_way[p*WAY_W+:WAY_W];
         ent_part_q[write_idx[p*MSHR_W+:MSHR_W]] <= tag_mcmd_part[p*PART_W+:PART_W];
+        ent_kind_q[write_idx[p*MSHR_W+:MSHR_W]] <= {{(TARGETS - 1) {1'b0}}, cmd_write[p]};
+      end
+      if (go_merge[p]) begin
+        ent_kind_q[write_idx[p*MSHR_W+:MSHR_W]][tgt_slot[p*TCNT_W+:TGT_W]] <= cmd_write[p];
       end
     end
   end
