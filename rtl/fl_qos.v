@@ -7,6 +7,7 @@ module fl_qos (
     csr_part_retain,
     csr_part_pf,
     csr_part_wb_max,
+    csr_part_entries,
     csr_lfsr_seed,
     csr_lfsr_load,
     qos_way_mask,
@@ -19,6 +20,7 @@ module fl_qos (
     qos_pf_room,
     qos_wb_room,
     qos_pf_token,
+    qos_free_part,
     msh_alloc_evt,
     msh_alloc_part,
     msh_alloc_pf,
@@ -54,6 +56,7 @@ module fl_qos (
   input wire [PARTS*REG_W-1:0] csr_part_retain;
   input wire [PARTS*REG_W-1:0] csr_part_pf;
   input wire [PARTS*REG_W-1:0] csr_part_wb_max;
+  input wire [PARTS*REG_W-1:0] csr_part_entries;
   input wire [REG_W-1:0] csr_lfsr_seed;
   input wire csr_lfsr_load;
 
@@ -70,6 +73,9 @@ module fl_qos (
   output wire [PARTS*2-1:0] qos_pf_room;
   output wire [PARTS*2-1:0] qos_wb_room;
   output wire [PARTS-1:0] qos_pf_token;
+
+  // a partition register that can free room for a refused request has changed
+  output wire [PARTS-1:0] qos_free_part;
 
   // mshr events
   input wire [PIPES-1:0] msh_alloc_evt;
@@ -114,6 +120,8 @@ module fl_qos (
   // reset images of the registers this unit follows
   localparam [REG_W-1:0] TOK_RESET = 32'h0040_0040;
   localparam [TOK_N_W-1:0] TOK_N_RESET = 8'd64;
+  localparam [MSHR_MAX_W-1:0] MSHR_MAX_RESET = MSHRS[MSHR_MAX_W-1:0];
+  localparam [REG_W-1:0] ENTRIES_RESET = (ROBS << 0) | (WDBS << 16);
   localparam [SEED_W-1:0] SEED0_RESET = 16'hACE1;
   localparam [SEED_W-1:0] SEED1_RESET = 16'h1D2B;
 
@@ -161,6 +169,7 @@ module fl_qos (
       wire [REG_W-1:0] ret_reg = csr_part_retain[p*REG_W+:REG_W];
       wire [REG_W-1:0] pf_reg = csr_part_pf[p*REG_W+:REG_W];
       wire [REG_W-1:0] wb_reg = csr_part_wb_max[p*REG_W+:REG_W];
+      wire [REG_W-1:0] entries_reg = csr_part_entries[p*REG_W+:REG_W];
 
       // static controls
       wire [1:0] quota_field = ret_reg[RET_QUOTA_LSB+:2];
@@ -294,6 +303,26 @@ module fl_qos (
 
       assign qos_pf_room[p*2+:2] = pf_room_q;
       assign qos_pf_token[p] = pf_token_q;
+
+      // free event of a register change, seen a cycle after the new value arrives like the rooms
+      reg [MSHR_MAX_W-1:0] mshr_seen_q;
+      reg [REG_W-1:0] entries_seen_q;
+      reg free_part_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mshr_seen_q <= MSHR_MAX_RESET;
+          entries_seen_q <= ENTRIES_RESET;
+          free_part_q <= 1'b0;
+        end else begin
+          mshr_seen_q <= mshr_reg[MSHR_MAX_LSB+:MSHR_MAX_W];
+          entries_seen_q <= entries_reg;
+          free_part_q <= tok_restart | (mshr_reg[MSHR_MAX_LSB+:MSHR_MAX_W] != mshr_seen_q) |
+              (entries_reg != entries_seen_q);
+        end
+      end
+
+      assign qos_free_part[p] = free_part_q;
       assign tokens_flat[p*TOK_N_W+:TOK_N_W] = tokens_now;
       assign kept_flat[p*TOK_N_W+:TOK_N_W] = tokens_q;
 
