@@ -8,10 +8,18 @@ module fl_msh_chk #(
     tag_mcmd_prefetch,
     tag_mcmd_fire,
     tag_mcmd_promote,
-    msh_mcmd_nak,
+    tag_mcmd_idx,
+    tag_mcmd_part,
+    tag_s5_commit,
+    tag_s5_leave,
+    tag_s5_hold,
+    msh_ans_nak,
+    msh_ans_idx,
     msh_free_cnt,
+    msh_free_evt,
     msh_alloc_evt,
     msh_alloc_pf,
+    msh_alloc_part,
     msh_rel_evt,
     ans_finish,
     msh_rret_valid,
@@ -45,7 +53,6 @@ module fl_msh_chk #(
     ent_written_q,
     ent_addr_q,
     ent_cnt_q,
-    free_flags_q,
     ent_ans_rdy_q,
     tgt_wen,
     write_idx,
@@ -54,14 +61,25 @@ module fl_msh_chk #(
     ans_cnt_q,
     prio_q,
     mq_count,
-    tag_mcmd_part,
     axs_quota_wait,
     qos_mshr_room,
     msh_rel_part,
     axs_mshr_wait,
     ent_pf_q,
     ent_boost_q,
-    ent_part_q
+    ent_part_q,
+    prom_q,
+    prom_alloc_q,
+    prom_rel,
+    go_alloc,
+    go_merge,
+    mrsp_go,
+    mrsp_idx,
+    fwd_go,
+    fwd_idx,
+    ent_ans_rdy,
+    wbb_fwd_valid_in,
+    fwd_ready_in
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -75,10 +93,18 @@ module fl_msh_chk #(
   input logic [PIPES-1:0] tag_mcmd_prefetch;
   input logic [PIPES-1:0] tag_mcmd_fire;
   input logic [PIPES-1:0] tag_mcmd_promote;
-  input logic [PIPES*NAK_W-1:0] msh_mcmd_nak;
+  input logic [PIPES*MSHR_W-1:0] tag_mcmd_idx;
+  input logic [PIPES*PART_W-1:0] tag_mcmd_part;
+  input logic [PIPES-1:0] tag_s5_commit;
+  input logic [PIPES-1:0] tag_s5_leave;
+  input logic [PIPES-1:0] tag_s5_hold;
+  input logic [PIPES*NAK_W-1:0] msh_ans_nak;
+  input logic [PIPES*MSHR_W-1:0] msh_ans_idx;
   input logic [MSHR_CNT_W-1:0] msh_free_cnt;
+  input logic msh_free_evt;
   input logic [PIPES-1:0] msh_alloc_evt;
   input logic [PIPES-1:0] msh_alloc_pf;
+  input logic [PIPES*PART_W-1:0] msh_alloc_part;
   input logic msh_rel_evt;
   input logic ans_finish;
   input logic msh_rret_valid;
@@ -112,7 +138,6 @@ module fl_msh_chk #(
   input logic [MSHRS-1:0] ent_written_q;
   input logic [LA_W-1:0] ent_addr_q[MSHRS];
   input logic [TCNT_W-1:0] ent_cnt_q[MSHRS];
-  input logic [3:0] free_flags_q;
   input logic [MSHRS-1:0] ent_ans_rdy_q;
   input logic [PIPES-1:0] tgt_wen;
   input logic [PIPES*MSHR_W-1:0] write_idx;
@@ -121,7 +146,6 @@ module fl_msh_chk #(
   input logic [TCNT_W-1:0] ans_cnt_q;
   input logic prio_q;
   input logic [2:0] mq_count;
-  input logic [PIPES*PART_W-1:0] tag_mcmd_part;
   input logic [PARTS-1:0] axs_quota_wait;
   input logic [PARTS*2-1:0] qos_mshr_room;
   input logic [PART_W-1:0] msh_rel_part;
@@ -129,6 +153,18 @@ module fl_msh_chk #(
   input logic [MSHRS-1:0] ent_pf_q;
   input logic [MSHRS-1:0] ent_boost_q;
   input logic [PART_W-1:0] ent_part_q[MSHRS];
+  input logic [PIPES-1:0] prom_q;
+  input logic [PIPES-1:0] prom_alloc_q;
+  input logic [PIPES-1:0] prom_rel;
+  input logic [PIPES-1:0] go_alloc;
+  input logic [PIPES-1:0] go_merge;
+  input logic mrsp_go;
+  input logic [MSHR_W-1:0] mrsp_idx;
+  input logic fwd_go;
+  input logic [MSHR_W-1:0] fwd_idx;
+  input logic [MSHRS-1:0] ent_ans_rdy;
+  input logic wbb_fwd_valid_in;
+  input logic fwd_ready_in;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -148,25 +184,57 @@ module fl_msh_chk #(
     end
   end
 
-  // free count matches the live entries
-  a_free_count :
-  assert property (msh_free_cnt == MSHRS - $countones(ent_live_q));
-  // the pool flags found a cycle ahead
-  a_free_flags :
-  assert property (free_flags_q == {msh_free_cnt >= MSHR_RSV + 2, msh_free_cnt >= MSHR_RSV + 1,
-      msh_free_cnt >= 2, msh_free_cnt >= 1});
+  // promised entries, by pipe
+  logic [MSHRS-1:0] prom_hot[PIPES];
+  logic [MSHRS-1:0] prom_merge_hot[PIPES];
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      prom_hot[p] = '0;
+      prom_merge_hot[p] = '0;
+      if (prom_q[p] && prom_alloc_q[p]) prom_hot[p][msh_ans_idx[p*MSHR_W+:MSHR_W]] = 1'b1;
+      if (prom_q[p] && !prom_alloc_q[p]) prom_merge_hot[p][msh_ans_idx[p*MSHR_W+:MSHR_W]] = 1'b1;
+    end
+  end
 
-  // commands fire only on a clean answer, a prefetch leaves the reserve
-  for (genvar p = 0; p < PIPES; p++) begin : g_pipe
-    a_fire_clean :
-    assert property (tag_mcmd_valid[p] && tag_mcmd_fire[p] |-> msh_mcmd_nak[p*NAK_W+:NAK_W] == NAK_NONE);
+  // free count: entries neither live nor promised
+  a_free_count :
+  assert property (msh_free_cnt == MSHRS - $countones(ent_live_q | prom_hot[0] | prom_hot[1]));
+
+  // a promised entry goes to one request, and an allocation's entry stays free until fired or released
+  a_prom_one :
+  assert property (!((prom_q[0] && prom_q[1]) && msh_ans_idx[0+:MSHR_W] == msh_ans_idx[MSHR_W+:MSHR_W]));
+  for (genvar p = 0; p < PIPES; p++) begin : g_prom
+    a_prom_nak :
+    assert property (prom_q[p] == (msh_ans_nak[p*NAK_W+:NAK_W] == NAK_NONE));
+    a_prom_alloc_free :
+    assert property (prom_q[p] && prom_alloc_q[p] |-> !ent_live_q[msh_ans_idx[p*MSHR_W+:MSHR_W]]);
+    a_prom_merge_live :
+    assert property (prom_q[p] && !prom_alloc_q[p] |-> ent_live_q[msh_ans_idx[p*MSHR_W+:MSHR_W]] &&
+        !ent_filled_q[msh_ans_idx[p*MSHR_W+:MSHR_W]]);
+    a_prom_hold :
+    assert property (prom_q[p] && tag_s5_hold[p] |=> prom_q[p] && $stable(msh_ans_idx[p*MSHR_W+:MSHR_W]));
+    a_status_one :
+    assert property ($onehot0({tag_s5_commit[p], tag_s5_leave[p], tag_s5_hold[p]}));
+    a_prom_status :
+    assert property (prom_q[p] |-> tag_s5_commit[p] || tag_s5_leave[p] || tag_s5_hold[p]);
+    // a fire takes a promise of its own kind
+    a_fire_promised :
+    assert property (tag_mcmd_fire[p] |-> prom_q[p] &&
+        (prom_alloc_q[p] == (tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_ALLOC)));
+    a_fire_merge_idx :
+    assert property (tag_mcmd_fire[p] && tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_MERGE |->
+        tag_mcmd_idx[p*MSHR_W+:MSHR_W] == msh_ans_idx[p*MSHR_W+:MSHR_W]);
     a_fire_valid :
-    assert property (tag_mcmd_fire[p] |-> tag_mcmd_valid[p]);
+    assert property (tag_mcmd_fire[p] |-> tag_mcmd_valid[p] && tag_s5_commit[p]);
     a_promote_alone :
     assert property (tag_mcmd_promote[p] |-> !tag_mcmd_fire[p]);
-    a_pf_reserve :
-    assert property (msh_alloc_evt[p] && msh_alloc_pf[p] |->
-        msh_free_cnt - ((prio_q != p) && msh_alloc_evt[1-p]) > MSHR_RSV);
+    // allocation events follow each fire exactly once, a cycle later
+    a_alloc_evt :
+    assert property (msh_alloc_evt[p] == $past(go_alloc[p]));
+    a_alloc_evt_pf :
+    assert property (msh_alloc_pf[p] == $past(go_alloc[p] && tag_mcmd_prefetch[p]));
+    a_alloc_evt_part :
+    assert property (msh_alloc_evt[p] |-> msh_alloc_part[p*PART_W+:PART_W] == $past(tag_mcmd_part[p*PART_W+:PART_W]));
     // the list row is read at answer start and kept in the engine, so it must not change after
     a_tgt_write_idle :
     assert property (tgt_wen[p] |-> !ent_ans_rdy_q[write_idx[p*MSHR_W+:MSHR_W]] &&
@@ -178,9 +246,19 @@ module fl_msh_chk #(
         msh_fupd_way
     ));
   end
-  a_pool :
-  assert property ($countones(msh_alloc_evt) <= msh_free_cnt);
 
+  // a merge-promised entry starts no fill and is not freed
+  a_frozen_no_fill :
+  assert property (!(mrsp_go && (prom_merge_hot[0][mrsp_idx] || prom_merge_hot[1][mrsp_idx])) &&
+      !(fwd_go && (prom_merge_hot[0][fwd_idx] || prom_merge_hot[1][fwd_idx])));
+  a_frozen_no_free :
+  assert property (!(ans_finish && (prom_merge_hot[0][ans_idx_q] || prom_merge_hot[1][ans_idx_q])));
+  // a released allocation raises the free event
+  a_release_free_evt :
+  assert property (|(prom_rel & prom_alloc_q) |=> msh_free_evt);
+  // forwards never find their receive buffer full
+  a_fwd_room :
+  assert property (wbb_fwd_valid_in |-> fwd_ready_in);
   // answers hold until taken
   a_rret_stable :
   assert property (msh_rret_valid && !axs_mret_ready |=> msh_rret_valid && $stable(
@@ -203,10 +281,9 @@ module fl_msh_chk #(
 
   // fills land on entries waiting for them
   a_mrsp_target :
-  assert property (mem_mrsp_valid && msh_mrsp_ready |-> ent_live_q[mem_mrsp_idx] &&
-      !ent_rd_pend_q[mem_mrsp_idx] && !ent_filled_q[mem_mrsp_idx]);
+  assert property (mrsp_go |-> ent_live_q[mrsp_idx] && !ent_rd_pend_q[mrsp_idx] && !ent_filled_q[mrsp_idx]);
   a_fwd_target :
-  assert property (wbb_fwd_valid |-> ent_live_q[wbb_fwd_mshr] && !ent_filled_q[wbb_fwd_mshr]);
+  assert property (fwd_go |-> ent_live_q[fwd_idx] && !ent_filled_q[fwd_idx]);
   a_mrd_pending :
   assert property (msh_mrd_valid |-> ent_rd_pend_q[msh_mrd_idx]);
   a_queue_bound :
@@ -240,22 +317,8 @@ module fl_msh_chk #(
   a_release_registered :
   assert property (msh_rel_evt == $past(ans_finish));
 
-  // while demand lines of a partition wait on a quota, none of its prefetches allocates, and
-  // while one waits on its MSHR_MAX its prefetch mshrs read memory in demand order
-  for (genvar p = 0; p < PIPES; p++) begin : g_quota
-    a_pf_waiting_no_alloc :
-    assert property (msh_alloc_pf[p] |-> !axs_quota_wait[tag_mcmd_part[p*PART_W+:PART_W]]);
-    // the quota count lags the release by a cycle, and a demand miss must not see that lag
-    a_part_after_release :
-    assert property (tag_mcmd_valid[p] && !tag_mcmd_prefetch[p] &&
-        tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_ALLOC &&
-        msh_mcmd_nak[p*NAK_W+:NAK_W] == NAK_PART |->
-        qos_mshr_room[tag_mcmd_part[p*PART_W+:PART_W]*2+:2] == 2'd0 &&
-        !(msh_rel_evt && msh_rel_part == tag_mcmd_part[p*PART_W+:PART_W]));
-    // a release not yet counted in the room never lets an allocation pass it
-    a_alloc_room :
-    assert property (msh_alloc_evt[p] |-> qos_mshr_room[tag_mcmd_part[p*PART_W+:PART_W]*2+:2] != 2'd0);
-  end
+  // while demand lines of a partition wait on its MSHR_MAX, its prefetch mshrs read memory in
+  // demand order
   for (genvar e = 0; e < MSHRS; e++) begin : g_raise
     a_pf_waiting_raised :
     assert property (ent_live_q[e] && ent_pf_q[e] && axs_mshr_wait[ent_part_q[e]] |=>
@@ -274,10 +337,18 @@ bind fl_msh fl_msh_chk #(
     .tag_mcmd_prefetch(tag_mcmd_prefetch),
     .tag_mcmd_fire(tag_mcmd_fire),
     .tag_mcmd_promote(tag_mcmd_promote),
-    .msh_mcmd_nak(msh_mcmd_nak),
+    .tag_mcmd_idx(tag_mcmd_idx),
+    .tag_mcmd_part(tag_mcmd_part),
+    .tag_s5_commit(tag_s5_commit),
+    .tag_s5_leave(tag_s5_leave),
+    .tag_s5_hold(tag_s5_hold),
+    .msh_ans_nak(msh_ans_nak),
+    .msh_ans_idx(msh_ans_idx),
     .msh_free_cnt(msh_free_cnt),
+    .msh_free_evt(msh_free_evt),
     .msh_alloc_evt(msh_alloc_evt),
     .msh_alloc_pf(msh_alloc_pf),
+    .msh_alloc_part(msh_alloc_part),
     .msh_rel_evt(msh_rel_evt),
     .ans_finish(ans_finish),
     .msh_rret_valid(msh_rret_valid),
@@ -311,7 +382,6 @@ bind fl_msh fl_msh_chk #(
     .ent_written_q(u_ent.ent_written_q),
     .ent_addr_q(u_ent.ent_addr_q),
     .ent_cnt_q(u_ent.ent_cnt_q),
-    .free_flags_q(u_ent.free_flags_q),
     .ent_ans_rdy_q(ent_ans_rdy_q),
     .tgt_wen(tgt_wen),
     .write_idx(write_idx),
@@ -320,12 +390,23 @@ bind fl_msh fl_msh_chk #(
     .ans_cnt_q(u_ans.ans_cnt_q),
     .prio_q(u_ent.prio_q),
     .mq_count(mq_count),
-    .tag_mcmd_part(tag_mcmd_part),
     .axs_quota_wait(axs_quota_wait),
     .qos_mshr_room(qos_mshr_room),
     .msh_rel_part(msh_rel_part),
     .axs_mshr_wait(axs_mshr_wait),
     .ent_pf_q(u_ent.ent_pf_q),
     .ent_boost_q(u_ent.ent_boost_q),
-    .ent_part_q(u_ent.ent_part_q)
+    .ent_part_q(u_ent.ent_part_q),
+    .prom_q(u_ent.prom_q),
+    .prom_alloc_q(u_ent.prom_alloc_q),
+    .prom_rel(u_ent.prom_rel),
+    .go_alloc(go_alloc),
+    .go_merge(go_merge),
+    .mrsp_go(mrsp_go),
+    .mrsp_idx(mrsp_idx),
+    .fwd_go(fwd_go),
+    .fwd_idx(fwd_idx),
+    .ent_ans_rdy(ent_ans_rdy_q),
+    .wbb_fwd_valid_in(wbb_fwd_valid),
+    .fwd_ready_in(fwd_ready_in)
 );

@@ -1,5 +1,6 @@
 -I../../../rtl/include
 ../../../rtl/lib/fl_ram_1r1w.v
+../../../rtl/lib/fl_rx_buf.v
 ../../../rtl/fl_msh_pick.v
 ../../../rtl/fl_msh_ent.v
 ../../../rtl/fl_msh_mrd.v
