@@ -37,8 +37,10 @@ module fl_msh (
     tag_cand_addr,
     tag_cand_part,
     tag_cand_miss,
+    tag_cand_alloc,
     tag_cand_mhit,
     tag_cand_midx,
+    wbb_push_nak,
     msh_ans_nak,
     msh_ans_idx,
     qos_mshr_room,
@@ -48,7 +50,8 @@ module fl_msh (
     axs_mshr_wait,
     msh_free_cnt,
     msh_free_evt,
-    msh_free_part,
+    msh_wake_evt,
+    msh_wake_part,
     msh_alloc_evt,
     msh_alloc_part,
     msh_alloc_pf,
@@ -141,8 +144,10 @@ module fl_msh (
   input wire [PIPES*LA_W-1:0] tag_cand_addr;
   input wire [PIPES*PART_W-1:0] tag_cand_part;
   input wire [PIPES-1:0] tag_cand_miss;
+  input wire [PIPES-1:0] tag_cand_alloc;
   input wire [PIPES-1:0] tag_cand_mhit;
   input wire [PIPES*MSHR_W-1:0] tag_cand_midx;
+  input wire [PIPES*NAK_W-1:0] wbb_push_nak;
   output wire [PIPES*NAK_W-1:0] msh_ans_nak;
   output wire [PIPES*MSHR_W-1:0] msh_ans_idx;
 
@@ -156,7 +161,8 @@ module fl_msh (
   // pool state and events
   output wire [MSHR_CNT_W-1:0] msh_free_cnt;
   output wire msh_free_evt;
-  output wire [PARTS-1:0] msh_free_part;
+  output wire msh_wake_evt;
+  output wire [PARTS-1:0] msh_wake_part;
   output wire [PIPES-1:0] msh_alloc_evt;
   output wire [PIPES*PART_W-1:0] msh_alloc_part;
   output wire [PIPES-1:0] msh_alloc_pf;
@@ -360,8 +366,10 @@ module fl_msh (
       .tag_cand_addr(tag_cand_addr),
       .tag_cand_part(tag_cand_part),
       .tag_cand_miss(tag_cand_miss),
+      .tag_cand_alloc(tag_cand_alloc),
       .tag_cand_mhit(tag_cand_mhit),
       .tag_cand_midx(tag_cand_midx),
+      .wbb_push_nak(wbb_push_nak),
       .msh_ans_nak(msh_ans_nak),
       .msh_ans_idx(msh_ans_idx),
       .qos_mshr_room(qos_mshr_room),
@@ -372,7 +380,7 @@ module fl_msh (
       .axs_mshr_wait(axs_mshr_wait),
       .msh_free_cnt(msh_free_cnt),
       .msh_free_evt(msh_free_evt),
-      .msh_free_part(msh_free_part),
+      .msh_wake_part(msh_wake_part),
       .msh_alloc_evt(msh_alloc_evt),
       .msh_alloc_part(msh_alloc_part),
       .msh_alloc_pf(msh_alloc_pf),
@@ -418,6 +426,9 @@ module fl_msh (
       .view_resp(view_resp),
       .view_poison(view_poison)
   );
+
+  // the wake pair raises with every free event, per partition
+  assign msh_wake_evt = msh_free_evt;
 
   // memory reads
   fl_msh_mrd #(

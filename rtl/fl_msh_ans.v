@@ -138,8 +138,10 @@ module fl_msh_ans (
   // a copy of ans_fresh_q for the target select only, so the control path does not share the
   // load of the 512-bit line muxes
   reg ans_row_fresh_q;
-  // the read answer's line select has its own copy per word, for the same reason
+  // the line selects of the read answer and the bank write have their own copies per word, for
+  // the same reason
   reg [WORDS-1:0] ans_word_fresh_q;
+  reg [WORDS-1:0] ans_fill_fresh_q;
   reg [TARGETS-1:0] ans_kind_q;
   reg [TGT_ENT_W-1:0] ans_cur_q;
   reg ans_rret_q;
@@ -248,11 +250,13 @@ module fl_msh_ans (
   assign ans_written = ans_act_q & ((ans_bw_q & dat_fill_ready) | ans_fu_taken_q);
   wire [DATA_W-1:0] ans_line = ans_fresh_q ? buf_ans_rdata : ans_line_q;
   reg [DATA_W-1:0] ans_rret_line;
+  reg [DATA_W-1:0] ans_fill_line;
   integer w;
 
   always @(*) begin
     for (w = 0; w < WORDS; w = w + 1) begin
       ans_rret_line[w*64+:64] = ans_word_fresh_q[w] ? buf_ans_rdata[w*64+:64] : ans_line_q[w*64+:64];
+      ans_fill_line[w*64+:64] = ans_fill_fresh_q[w] ? buf_ans_rdata[w*64+:64] : ans_line_q[w*64+:64];
     end
   end
 
@@ -298,6 +302,7 @@ module fl_msh_ans (
       ans_fresh_q <= 1'b0;
       ans_row_fresh_q <= 1'b0;
       ans_word_fresh_q <= {WORDS{1'b0}};
+      ans_fill_fresh_q <= {WORDS{1'b0}};
       ans_rret_q <= 1'b0;
       ans_wdone_q <= 1'b0;
       ans_idx_q <= {MSHR_W{1'b0}};
@@ -312,6 +317,7 @@ module fl_msh_ans (
       ans_fresh_q <= ans_start;
       ans_row_fresh_q <= ans_start;
       ans_word_fresh_q <= {WORDS{ans_start}};
+      ans_fill_fresh_q <= {WORDS{ans_start}};
       ans_rret_q <= ans_left_next & ~ans_write_next;
       ans_wdone_q <= ans_left_next & ans_write_next;
       ans_fu_taken_q <= ans_act_q & ans_fu_q & ans_fupd_ready;
@@ -380,7 +386,7 @@ module fl_msh_ans (
   // bank write
   assign msh_fill_valid = ans_act_q & ans_bw_q;
   assign msh_fill_bank = ans_set_q[1:0];
-  assign msh_fill_data = ans_line;
+  assign msh_fill_data = ans_fill_line;
   assign msh_fill_poison = ans_poison_q;
 
   generate

@@ -89,6 +89,9 @@ module fl_msh_buf (
   reg w_valid_q;
   reg w_old_q;
   reg w_bypass_q;
+  // the slot's index and kind are copied at issue, so the done index leaves a flop
+  reg w_fill_q;
+  reg [MSHR_W-1:0] w_idx_q;
   reg [ROW_W-1:0] w_last_row_q;
 
   wire [MQ_W-1:0] issue_slot = mq_issue_ptr_q[MQ_W-1:0];
@@ -122,6 +125,8 @@ module fl_msh_buf (
       w_valid_q <= 1'b0;
       w_old_q <= 1'b0;
       w_bypass_q <= 1'b0;
+      w_fill_q <= 1'b0;
+      w_idx_q <= {MSHR_W{1'b0}};
     end else begin
       mq_wr_ptr_q <= mq_wr_ptr_q + push_total;
       if (issue_go) mq_issue_ptr_q <= mq_issue_ptr_q + 1'b1;
@@ -129,6 +134,10 @@ module fl_msh_buf (
       w_valid_q <= issue_go;
       w_old_q <= issue_old;
       w_bypass_q <= issue_bypass;
+      if (issue_go) begin
+        w_fill_q <= mq_fill_q[issue_slot];
+        w_idx_q  <= issue_idx;
+      end
     end
   end
 
@@ -150,8 +159,8 @@ module fl_msh_buf (
 
   // merge rows
   wire [ROW_W-1:0] ram_rdata;
-  wire w_fill = mq_fill_q[retire_slot];
-  wire [MSHR_W-1:0] w_idx = mq_idx_q[retire_slot];
+  wire w_fill = w_fill_q;
+  wire [MSHR_W-1:0] w_idx = w_idx_q;
   wire [DATA_W-1:0] w_data = mq_data_q[retire_slot];
   wire [STRB_W-1:0] w_strb = mq_strb_q[retire_slot];
   wire [ROW_W-1:0] w_old_row = w_bypass_q ? w_last_row_q : ram_rdata;

@@ -35,8 +35,10 @@ module fl_msh_ent (
     tag_cand_addr,
     tag_cand_part,
     tag_cand_miss,
+    tag_cand_alloc,
     tag_cand_mhit,
     tag_cand_midx,
+    wbb_push_nak,
     msh_ans_nak,
     msh_ans_idx,
     qos_mshr_room,
@@ -47,7 +49,7 @@ module fl_msh_ent (
     axs_mshr_wait,
     msh_free_cnt,
     msh_free_evt,
-    msh_free_part,
+    msh_wake_part,
     msh_alloc_evt,
     msh_alloc_part,
     msh_alloc_pf,
@@ -115,6 +117,7 @@ module fl_msh_ent (
   localparam integer MQ_ROOM = MQ_DEPTH - 1;
   localparam [MQ_CNT_W+1:0] MQ_LIMIT = MQ_ROOM[MQ_CNT_W+1:0];
   localparam [WAYS-1:0] WAY_ONE = 1;
+  localparam [1:0] WAIT_SOON = 2'd3;
 
   // read views are padded to the whole index range; entries past the pool read as zero and are
   // never selected, so no read can pass the end of an array
@@ -162,8 +165,10 @@ module fl_msh_ent (
   input wire [PIPES*LA_W-1:0] tag_cand_addr;
   input wire [PIPES*PART_W-1:0] tag_cand_part;
   input wire [PIPES-1:0] tag_cand_miss;
+  input wire [PIPES-1:0] tag_cand_alloc;
   input wire [PIPES-1:0] tag_cand_mhit;
   input wire [PIPES*MSHR_W-1:0] tag_cand_midx;
+  input wire [PIPES*NAK_W-1:0] wbb_push_nak;
   output wire [PIPES*NAK_W-1:0] msh_ans_nak;
   output wire [PIPES*MSHR_W-1:0] msh_ans_idx;
 
@@ -176,7 +181,7 @@ module fl_msh_ent (
   input wire [PARTS-1:0] axs_mshr_wait;
   output wire [MSHR_CNT_W-1:0] msh_free_cnt;
   output wire msh_free_evt;
-  output wire [PARTS-1:0] msh_free_part;
+  output wire [PARTS-1:0] msh_wake_part;
   output wire [PIPES-1:0] msh_alloc_evt;
   output wire [PIPES*PART_W-1:0] msh_alloc_part;
   output wire [PIPES-1:0] msh_alloc_pf;
@@ -268,8 +273,8 @@ module fl_msh_ent (
   reg [PIPES-1:0] alloc_evt_q;
   reg [PIPES-1:0] alloc_pf_q;
   reg [PIPES*PART_W-1:0] alloc_part_q;
-  reg free_evt_q;
-  reg [PARTS-1:0] free_part_q;
+  reg wake_evt_q;
+  reg [PARTS-1:0] wake_part_q;
   reg [PART_W-1:0] rel_part_q;
   reg [PIPES-1:0] cmd_alloc;
   reg [PIPES-1:0] cmd_merge;
@@ -411,8 +416,8 @@ module fl_msh_ent (
     for (p = 0; p < PIPES; p = p + 1) begin
       cand_src = tag_cand_src[p*MSRC_W+:MSRC_W];
       cand_use[p] = tag_cand_valid[p] & tag_cand_miss[p] &
-          ((cand_src == MSRC_READ) | (cand_src == MSRC_WRITE) |
-           ((cand_src == MSRC_PREFETCH) & ~tag_cand_mhit[p]));
+          ((tag_cand_alloc[p] & ~tag_cand_mhit[p]) | (tag_cand_mhit[p] & (cand_src != MSRC_PREFETCH))) &
+          ((cand_src == MSRC_READ) | (cand_src == MSRC_WRITE) | (cand_src == MSRC_PREFETCH));
       req_held[p] = tag_s5_hold[p];
       if (tag_s5_hold[p]) begin
         req_valid[p] = tag_mcmd_valid[p] & ~prom_q[p] &
@@ -492,10 +497,12 @@ module fl_msh_ent (
   // the count of free entries is checked instead of the pick's any flag
   wire unused_ok = &{1'b0, free_lo_hot, free_hi_hot, free_lo_any, free_hi_any};
 
-  // pool counts after this cycle's events
-  wire [1:0] rel_cnt = {1'b0, rel_alloc[0]} + {1'b0, rel_alloc[1]};
-  wire [FREE_CNT_X_W-1:0] free_after = {2'b00, free_cnt_q} + {{(FREE_CNT_X_W - 2) {1'b0}}, rel_cnt} +
-      {{(FREE_CNT_X_W - 1) {1'b0}}, ans_finish};
+  // pool count after this cycle's events: the entries not live, less the allocation promises that
+  // stay or fire, with the entry freed now; it needs no answer of this cycle, because the count of
+  // live entries moves with the fires
+  wire [1:0] keep_cnt = {1'b0, prom_alloc[0] & ~rel_alloc[0]} + {1'b0, prom_alloc[1] & ~rel_alloc[1]};
+  wire [FREE_CNT_X_W-1:0] free_after = {2'b00, free_cnt_q} + {{(FREE_CNT_X_W - 1) {1'b0}}, ans_finish} -
+      {{(FREE_CNT_X_W - 2) {1'b0}}, keep_cnt};
   wire pool_one = free_after >= FREE_ONE;
   wire pool_two = free_after >= FREE_TWO;
   wire pool_pf_one = free_after >= FREE_PF_ONE;
@@ -570,6 +577,46 @@ module fl_msh_ent (
     end
   end
 
+  // A demand refused on its partition's quota leaves stage 5 three cycles before axs_quota_wait
+  // shows the wait, so the partition counts as waiting from the leave until the wait is seen, to
+  // keep its probes from allocating in between. The mark also ends after WAIT_SOON cycles.
+  reg [PARTS-1:0] quota_soon;
+  reg [PARTS-1:0] soon_q;
+  reg [2*PARTS-1:0] soon_age_q;
+
+  always @(*) begin
+    for (e = 0; e < PARTS; e = e + 1) begin
+      quota_soon[e] = 1'b0;
+      for (p = 0; p < PIPES; p = p + 1) begin
+        if (tag_s5_leave[p] && tag_mcmd_valid[p] && !tag_mcmd_prefetch[p] &&
+            (tag_mcmd_part[p*PART_W+:PART_W] == e[PART_W-1:0]) &&
+            ((ans_nak_q[p*NAK_W+:NAK_W] == NAK_PART) || (wbb_push_nak[p*NAK_W+:NAK_W] == NAK_PART))) begin
+          quota_soon[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soon_q <= {PARTS{1'b0}};
+      soon_age_q <= {2 * PARTS{1'b0}};
+    end else begin
+      for (e = 0; e < PARTS; e = e + 1) begin
+        if (quota_soon[e]) begin
+          soon_q[e] <= 1'b1;
+          soon_age_q[e*2+:2] <= 2'd0;
+        end else if (axs_quota_wait[e] || (soon_age_q[e*2+:2] == WAIT_SOON)) begin
+          soon_q[e] <= 1'b0;
+        end else if (soon_q[e]) begin
+          soon_age_q[e*2+:2] <= soon_age_q[e*2+:2] + 2'd1;
+        end
+      end
+    end
+  end
+
+  wire [PARTS-1:0] quota_wait = axs_quota_wait | soon_q | quota_soon;
+
   // answers: the first pipe is judged alone and the other after its claim; a held request goes
   // first, so a freed entry reaches a waiting stage 5 before a new request of the other pipe
   reg [PIPES*PARTS-1:0] part_hot;
@@ -601,7 +648,7 @@ module fl_msh_ent (
       sel_firm[p] = |(part_hot[p*PARTS+:PARTS] & room_firm);
       sel_tok_one[p] = |(part_hot[p*PARTS+:PARTS] & tok_one);
       sel_tok_two[p] = |(part_hot[p*PARTS+:PARTS] & tok_two);
-      sel_wait[p] = |(part_hot[p*PARTS+:PARTS] & axs_quota_wait);
+      sel_wait[p] = |(part_hot[p*PARTS+:PARTS] & quota_wait);
       pool_ok[p] = req_pf[p] ? pool_pf_one : pool_one;
       pool_ok_shared[p] = req_pf[p] ? pool_pf_two : pool_two;
     end
@@ -653,13 +700,11 @@ module fl_msh_ent (
 
   wire [PIPES-1:0] prom_new;
   wire [PIPES-1:0] ans_load;
-  wire [PIPES-1:0] new_alloc;
 
   generate
     for (g = 0; g < PIPES; g = g + 1) begin : g_prom
       assign ans_load[g] = ~prom_keep[g] & (tag_s5_hold[g] | tag_cand_valid[g]);
       assign prom_new[g] = ans_load[g] & req_valid[g] & (nak[g*NAK_W+:NAK_W] == NAK_NONE);
-      assign new_alloc[g] = prom_new[g] & ~req_merge[g];
     end
   endgenerate
 
@@ -718,23 +763,16 @@ module fl_msh_ent (
   assign go_merge = cmd_merge & tag_mcmd_fire & prom_q & ~prom_alloc_q;
   assign write_idx = ans_idx_q;
 
-  // events leave flops: allocations to fl_qos, and the free events of finished entries, released
-  // allocation promises and partition register writes
-  wire [1:0] alloc_cnt = {1'b0, new_alloc[0]} + {1'b0, new_alloc[1]};
-  reg [PARTS-1:0] free_part_d;
-  reg [PART_W-1:0] rel_part_d;
+  // Events leave flops. The allocation events and the release partition go to the counts in
+  // fl_qos and follow committed entries only. The wake events also cover released allocation
+  // promises and partition register writes.
+  reg [PARTS-1:0] wake_part_d;
 
   always @(*) begin
-    free_part_d = qos_free_part;
-    rel_part_d = rel_part_q;
-    for (p = PIPES - 1; p >= 0; p = p - 1) begin
-      if (rel_alloc[p]) rel_part_d = prom_part_q[p*PART_W+:PART_W];
-    end
-    if (ans_finish) rel_part_d = ans_part;
     for (e = 0; e < PARTS; e = e + 1) begin
-      if (ans_finish && (ans_part == e[PART_W-1:0])) free_part_d[e] = 1'b1;
+      wake_part_d[e] = qos_free_part[e] | (ans_finish & (ans_part == e[PART_W-1:0]));
       for (p = 0; p < PIPES; p = p + 1) begin
-        if (rel_alloc[p] && (prom_part_q[p*PART_W+:PART_W] == e[PART_W-1:0])) free_part_d[e] = 1'b1;
+        if (rel_alloc[p] && (prom_part_q[p*PART_W+:PART_W] == e[PART_W-1:0])) wake_part_d[e] = 1'b1;
       end
     end
   end
@@ -744,24 +782,24 @@ module fl_msh_ent (
       alloc_evt_q <= {PIPES{1'b0}};
       alloc_pf_q <= {PIPES{1'b0}};
       alloc_part_q <= {PIPES * PART_W{1'b0}};
-      free_evt_q <= 1'b0;
-      free_part_q <= {PARTS{1'b0}};
+      wake_evt_q <= 1'b0;
+      wake_part_q <= {PARTS{1'b0}};
       rel_part_q <= {PART_W{1'b0}};
     end else begin
       alloc_evt_q <= go_alloc;
       alloc_pf_q <= go_alloc & tag_mcmd_prefetch;
       alloc_part_q <= tag_mcmd_part;
-      free_evt_q <= |free_part_d;
-      free_part_q <= free_part_d;
-      rel_part_q <= rel_part_d;
+      wake_evt_q <= |wake_part_d;
+      wake_part_q <= wake_part_d;
+      if (ans_finish) rel_part_q <= ans_part;
     end
   end
 
   assign msh_alloc_evt = alloc_evt_q;
   assign msh_alloc_pf = alloc_pf_q;
   assign msh_alloc_part = alloc_part_q;
-  assign msh_free_evt = free_evt_q;
-  assign msh_free_part = free_part_q;
+  assign msh_free_evt = wake_evt_q;
+  assign msh_wake_part = wake_part_q;
   assign msh_rel_part = rel_part_q;
 
   // a maintenance step refused because of a prefetch's way raises that read to demand order; the
@@ -829,7 +867,8 @@ module fl_msh_ent (
       prio_q <= 1'b0;
     end else begin
       prio_q <= ~prio_q;
-      free_cnt_q <= free_after[MSHR_CNT_W-1:0] - {{(MSHR_CNT_W - 2) {1'b0}}, alloc_cnt};
+      free_cnt_q <= free_cnt_q - {{(MSHR_CNT_W - 1) {1'b0}}, go_alloc[0]} -
+          {{(MSHR_CNT_W - 1) {1'b0}}, go_alloc[1]} + {{(MSHR_CNT_W - 1) {1'b0}}, ans_finish};
 
       // memory read taken
       if (mrd_go) ent_rd_pend_q[mrd_idx] <= 1'b0;

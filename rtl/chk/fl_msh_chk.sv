@@ -196,9 +196,12 @@ module fl_msh_chk #(
     end
   end
 
-  // free count: entries neither live nor promised
+  // free count: entries not live, and the pool the answers see, neither live nor promised
   a_free_count :
-  assert property (msh_free_cnt == MSHRS - $countones(ent_live_q | prom_hot[0] | prom_hot[1]));
+  assert property (msh_free_cnt == MSHRS - $countones(ent_live_q));
+  a_free_promised :
+  assert property (msh_free_cnt - $countones(prom_q & prom_alloc_q) ==
+      MSHRS - $countones(ent_live_q | prom_hot[0] | prom_hot[1]));
 
   // a promised entry goes to one request, and an allocation's entry stays free until fired or released
   a_prom_one :
@@ -251,6 +254,12 @@ module fl_msh_chk #(
   a_frozen_no_fill :
   assert property (!(mrsp_go && (prom_merge_hot[0][mrsp_idx] || prom_merge_hot[1][mrsp_idx])) &&
       !(fwd_go && (prom_merge_hot[0][fwd_idx] || prom_merge_hot[1][fwd_idx])));
+  // no merge enters the queue after its entry's fill
+  for (genvar p = 0; p < PIPES; p++) begin : g_merge_fill
+    a_merge_before_fill :
+    assert property (go_merge[p] |-> !ent_filled_q[write_idx[p*MSHR_W+:MSHR_W]] &&
+        !(mrsp_go && mrsp_idx == write_idx[p*MSHR_W+:MSHR_W]) && !(fwd_go && fwd_idx == write_idx[p*MSHR_W+:MSHR_W]));
+  end
   a_frozen_no_free :
   assert property (!(ans_finish && (prom_merge_hot[0][ans_idx_q] || prom_merge_hot[1][ans_idx_q])));
   // a released allocation raises the free event

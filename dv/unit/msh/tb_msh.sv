@@ -55,6 +55,9 @@ module tb_msh;
   logic [PIPES*LA_W-1:0] tag_cand_addr;
   logic [PIPES*PART_W-1:0] tag_cand_part;
   logic [PIPES-1:0] tag_cand_miss;
+  logic [PIPES-1:0] tag_cand_alloc;
+  logic [PIPES*NAK_W-1:0] wbb_push_nak;
+  logic msh_wake_evt;
   logic [PIPES-1:0] tag_cand_mhit;
   logic [PIPES*MSHR_W-1:0] tag_cand_midx;
   logic [PIPES*NAK_W-1:0] msh_ans_nak;
@@ -62,7 +65,7 @@ module tb_msh;
   logic [PARTS*2-1:0] qos_mshr_room;
   logic [PARTS*2-1:0] qos_pf_room;
   logic [PARTS-1:0] qos_free_part;
-  logic [PARTS-1:0] msh_free_part;
+  logic [PARTS-1:0] msh_wake_part;
   logic [PARTS-1:0] axs_quota_wait;
   logic [PARTS-1:0] axs_mshr_wait;
   logic [MSHR_CNT_W-1:0] msh_free_cnt;
@@ -127,12 +130,20 @@ module tb_msh;
     logic [STRB_W-1:0] strb;
     bit use_cmd;
     bit force_commit;
+    bit push_part;
+    int holds;
+    bit end_leave;
+    int held_n;
   } req_t;
 
   req_t nx[PIPES];
   req_t s5[PIPES];
   int act[PIPES];  // 0 commit, 1 hold, 2 leave, drawn each cycle
   int fire_cnt[PIPES];
+  int d_holds[PIPES];
+  bit d_leave[PIPES];
+  bit gen_pf_only;
+  logic [NAK_W-1:0] d_naks[PIPES][$];
   bit force_hold[PIPES];
 
   // stage-5 outcome from the registered answer, as the pipe decides it
@@ -144,7 +155,14 @@ module tb_msh;
       tag_s5_leave[p] = 1'b0;
       if (s5[p].valid) begin
         if (force_hold[p]) tag_s5_hold[p] = 1'b1;
-        else if (!s5[p].use_cmd || nak == NAK_NONE) begin
+        else if (s5[p].force_commit) begin
+          // directed: hold a given number of cycles, then leave or commit as the answer allows
+          if (s5[p].held_n < s5[p].holds) tag_s5_hold[p] = 1'b1;
+          else if (s5[p].end_leave) tag_s5_leave[p] = 1'b1;
+          else if (nak == NAK_NONE) tag_s5_commit[p] = 1'b1;
+          else if (nak == NAK_POOL && s5[p].kind != 2) tag_s5_hold[p] = 1'b1;
+          else tag_s5_leave[p] = 1'b1;
+        end else if (!s5[p].use_cmd || nak == NAK_NONE) begin
           if (s5[p].force_commit || act[p] == 0) tag_s5_commit[p] = 1'b1;
           else if (act[p] == 1) tag_s5_hold[p] = 1'b1;
           else tag_s5_leave[p] = 1'b1;
@@ -196,6 +214,8 @@ module tb_msh;
       .tag_cand_addr(tag_cand_addr),
       .tag_cand_part(tag_cand_part),
       .tag_cand_miss(tag_cand_miss),
+      .tag_cand_alloc(tag_cand_alloc),
+      .wbb_push_nak(wbb_push_nak),
       .tag_cand_mhit(tag_cand_mhit),
       .tag_cand_midx(tag_cand_midx),
       .msh_ans_nak(msh_ans_nak),
@@ -207,7 +227,8 @@ module tb_msh;
       .axs_mshr_wait(axs_mshr_wait),
       .msh_free_cnt(msh_free_cnt),
       .msh_free_evt(msh_free_evt),
-      .msh_free_part(msh_free_part),
+      .msh_wake_evt(msh_wake_evt),
+      .msh_wake_part(msh_wake_part),
       .msh_alloc_evt(msh_alloc_evt),
       .msh_alloc_part(msh_alloc_part),
       .msh_alloc_pf(msh_alloc_pf),
@@ -522,6 +543,8 @@ module tb_msh;
   logic [PARTS-1:0] free_part_due;
   logic [PARTS-1:0] qos_free_prev;
   int frozen_fills;
+  bit soon[PARTS];
+  int soon_age[PARTS];
   int stat_hold;
   int stat_leave;
   int stat_release;
@@ -534,6 +557,7 @@ module tb_msh;
       bit rel[PIPES];
       bit stay[PIPES];
       bit answered[PIPES];
+      bit soon_now[PARTS];
       cycle++;
       if (fu_late_e >= 0) begin
         ents[fu_late_e].written_late = 0;
@@ -567,7 +591,7 @@ module tb_msh;
         for (int p = 0; p < PIPES; p++) if (prom_v[p] && prom_alloc[p]) promised++;
         for (int e = 0; e < MSHRS; e++) live += ents[e].live;
         free_model = MSHRS - live - promised;
-        if (msh_free_cnt != free_model)
+        if (msh_free_cnt != MSHRS - live)
           fail($sformatf("free count %0d, model %0d (%0d live, %0d promised)", msh_free_cnt, free_model, live,
                          promised));
         if (prom_v[0] && prom_v[1] && prom_idx[0] == prom_idx[1]) fail("one entry promised to both pipes");
@@ -615,6 +639,7 @@ module tb_msh;
         end
       end
       for (int p = 0; p < PIPES; p++) fact[p].valid = 0;
+      for (int p = 0; p < PIPES; p++) if (s5[p].valid && s5[p].force_commit) d_naks[p].push_back(msh_ans_nak[p*NAK_W+:NAK_W]);
 
       // allocation events a cycle after the fire
       for (int p = 0; p < PIPES; p++) begin
@@ -634,7 +659,8 @@ module tb_msh;
       begin
         automatic logic [PARTS-1:0] exp_part = free_part_due | qos_free_prev;
         if (rel_due_e >= 0) exp_part[rel_due_part] = 1'b1;
-        if (msh_free_part !== exp_part) fail($sformatf("free partitions %b, model %b", msh_free_part, exp_part));
+        if (msh_wake_part !== exp_part) fail($sformatf("wake partitions %b, model %b", msh_wake_part, exp_part));
+        if (msh_wake_evt !== msh_free_evt) fail("wake and free events differ");
       end
       free_due = 0;
       free_part_due = '0;
@@ -696,6 +722,25 @@ module tb_msh;
         end
       end
 
+      // a demand refused on its quota marks its partition waiting until axs_quota_wait shows it
+      begin
+        automatic bit mark[PARTS];
+        for (int q = 0; q < PARTS; q++) mark[q] = 0;
+        for (int p = 0; p < PIPES; p++) begin
+          if (s5[p].valid && tag_s5_leave[p] && tag_mcmd_valid[p] && s5[p].kind != 2 &&
+              (msh_ans_nak[p*NAK_W+:NAK_W] == NAK_PART || s5[p].push_part))
+            mark[s5[p].part] = 1;
+        end
+        for (int q = 0; q < PARTS; q++) begin
+          soon_now[q] = mark[q] || soon[q];
+          if (mark[q]) begin
+            soon[q] = 1;
+            soon_age[q] = 0;
+          end else if (axs_quota_wait[q] || soon_age[q] == 3) soon[q] = 0;
+          else if (soon[q]) soon_age[q]++;
+        end
+      end
+
       // stage-5 outcomes: fires take their promise, a leave or an unused commit releases it
       for (int p = 0; p < PIPES; p++) begin
         grant[p] = 0;
@@ -703,7 +748,10 @@ module tb_msh;
         stay[p] = 0;
         fired_prev[p] = 0;
         if (!s5[p].valid) continue;
-        if (tag_s5_hold[p]) stat_hold++;
+        if (tag_s5_hold[p]) begin
+          stat_hold++;
+          s5[p].held_n++;
+        end
         if (tag_s5_leave[p]) stat_leave++;
         if (prom_v[p]) begin
           if (tag_s5_hold[p]) stay[p] = 1;
@@ -977,7 +1025,7 @@ module tb_msh;
             fact[p].room = (raw == 0) ? 0 : (raw == 1 && rel_now) ? 2 : raw;
             fact[p].firm = raw == 0 && !rel_now;
             fact[p].tokens = qos_pf_room[r.part*2+:2];
-            fact[p].waiting = axs_quota_wait[r.part];
+            fact[p].waiting = axs_quota_wait[r.part] || soon_now[r.part];
             fact[p].pend = 0;
             fact[p].pend_pf = 0;
             for (int q = 0; q < PIPES; q++) begin
@@ -1054,6 +1102,8 @@ module tb_msh;
         tag_cand_addr[p*LA_W+:LA_W] <= nx[p].line;
         tag_cand_part[p*PART_W+:PART_W] <= PART_W'(nx[p].part);
         tag_cand_miss[p] <= 1'b1;
+        tag_cand_alloc[p] <= !nx[p].hit;
+        wbb_push_nak[p*NAK_W+:NAK_W] <= s5[p].push_part ? NAK_PART : NAK_NONE;
         tag_cand_mhit[p] <= nx[p].hit;
         tag_cand_midx[p*MSHR_W+:MSHR_W] <= MSHR_W'(nx[p].idx);
       end
@@ -1135,8 +1185,8 @@ module tb_msh;
               gen_line[p] = lines[p][$urandom_range(0, LINES_PER_PIPE-1)];
               // the older request of the pipe never holds the line of a younger one's lookup
               if (!(s5[p].valid && s5[p].line == gen_line[p])) begin
-                gen_kind[p] = (r < 45) ? 0 : (r < 80) ? 1 : 2;
-                gen_part[p] = $urandom_range(0, PARTS - 1);
+                gen_kind[p] = gen_pf_only ? 2 : (r < 45) ? 0 : (r < 80) ? 1 : 2;
+                gen_part[p] = gen_pf_only ? PARTS - 1 : $urandom_range(0, PARTS - 1);
                 tag_mlk_valid[p] <= 1'b1;
                 tag_mlk_addr[p*LA_W+:LA_W] <= gen_line[p];
                 tag_mlk_set[p*SET_W+:SET_W] <= set_of(gen_line[p]);
@@ -1204,7 +1254,11 @@ module tb_msh;
                 nx[p].data = rand_line();
                 nx[p].strb = {$urandom, $urandom} & {$urandom, $urandom};
                 nx[p].use_cmd = $urandom_range(0, 29) != 0;
+                nx[p].push_part = kind != 2 && $urandom_range(0, 49) == 0;
                 nx[p].force_commit = 0;
+                nx[p].holds = 0;
+                nx[p].end_leave = 0;
+                nx[p].held_n = 0;
                 if (rob >= 0) rob_busy[rob] = 1;
                 if (wdb >= 0) wdb_busy[wdb] = 1;
               end
@@ -1273,6 +1327,10 @@ module tb_msh;
     nx[p].strb = {$urandom, $urandom};
     nx[p].use_cmd = 1;
     nx[p].force_commit = 1;
+    nx[p].push_part = 0;
+    nx[p].holds = d_holds[p];
+    nx[p].end_leave = d_leave[p];
+    nx[p].held_n = 0;
     if (kind == 0 && tag >= 0) rob_busy[tag] = 1;
     if (kind == 1 && tag >= 0) wdb_busy[tag] = 1;
     do @(negedge clk); while (nx[p].valid || (s5[p].valid && s5[p].line == line));
@@ -1294,6 +1352,178 @@ module tb_msh;
     for (int e = 0; e < MSHRS; e++) if (ents[e].live && ents[e].line == line) return e;
     return -1;
   endfunction
+
+
+  function automatic int live_count();
+    int n = 0;
+    for (int e = 0; e < MSHRS; e++) n += ents[e].live;
+    return n;
+  endfunction
+
+  function automatic int free_wdb();
+    for (int i = 0; i < WDBS; i++) if (!wdb_busy[i]) return i;
+    return -1;
+  endfunction
+
+  // waits until no mshr is live and both pipes are empty
+  task automatic directed_quiet();
+    int t0 = cycle;
+    do @(negedge clk);
+    while ((live_count() != 0 || nx[0].valid || nx[1].valid || s5[0].valid || s5[1].valid) &&
+           cycle - t0 < WATCHDOG);
+    if (cycle - t0 >= WATCHDOG) fail("directed step did not drain");
+  endtask
+
+  // places a request as the next candidate of its pipe without waiting for it
+  task automatic directed_launch(input int p, input int kind, input logic [LA_W-1:0] line, input int part,
+                                 input bit hit, input int idx, input bit noalloc, input int tag,
+                                 input int holds, input bit leave);
+    nx[p].valid = 1;
+    nx[p].kind = kind;
+    nx[p].line = line;
+    nx[p].part = part;
+    nx[p].hit = hit;
+    nx[p].idx = idx;
+    nx[p].way = '0;
+    nx[p].noalloc = noalloc;
+    nx[p].from_wbb = 0;
+    nx[p].rob = (kind == 0) ? tag : -1;
+    nx[p].wdb = (kind == 1) ? tag : -1;
+    nx[p].data = rand_line();
+    nx[p].strb = {$urandom, $urandom};
+    nx[p].use_cmd = 1;
+    nx[p].force_commit = 1;
+    nx[p].push_part = 0;
+    nx[p].holds = holds;
+    nx[p].end_leave = leave;
+    nx[p].held_n = 0;
+    if (kind == 0 && tag >= 0) rob_busy[tag] = 1;
+    if (kind == 1 && tag >= 0) wdb_busy[tag] = 1;
+    d_naks[p].delete();
+  endtask
+
+  function automatic int tag_for(int kind);
+    return (kind == 0) ? free_rob() : (kind == 1) ? free_wdb() : -1;
+  endfunction
+
+  // The fill of an mshr arrives from two cycles before to two cycles after the cycle in which a
+  // merge into it is answered. A fill taken into the merge queue in or before that cycle refuses
+  // the merge, a later one waits for the commit, and every target is answered once.
+  task automatic directed_fill_sweep();
+    int merged_n = 0;
+    directed_on = 1;
+    mrd_pct = 100;
+    rdy_pct = 100;
+    qos_pf_room = '1;
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int off = -2; off <= 2; off++) begin
+        automatic logic [LA_W-1:0] line = lines[0][kind * 5 + off + 2];
+        automatic int e;
+        automatic int k0;
+        automatic int merges;
+        automatic int t0;
+        bit fired;
+        directed_quiet();
+        directed_launch(0, kind, line, 1, 0, 0, 0, tag_for(kind), 0, 0);
+        directed_quiet_pipe(0);
+        e = live_at(line);
+        if (e < 0) begin
+          fail("fill sweep: allocation refused");
+          continue;
+        end
+        t0 = cycle;
+        while (ents[e].rd_pend && cycle - t0 < 100) @(negedge clk);
+        foreach (rsp_q[i]) if (rsp_q[i].idx == e) rsp_q[i].due = 1 << 30;
+        @(negedge clk);
+        k0 = cycle;
+        foreach (rsp_q[i]) if (rsp_q[i].idx == e) rsp_q[i].due = k0 + 3 + off;
+        repeat (3) @(negedge clk);
+        merges = stat_merge;
+        directed_launch(0, kind, line, 1, 1, e, 0, tag_for(kind), 0, 0);
+        directed_quiet();
+        if ((stat_merge != merges) != (off >= 1))
+          fail($sformatf("fill sweep: %s merge with the fill %0d cycles from its answer %s",
+                         kind ? "write" : "read", off, (stat_merge != merges) ? "merged" : "refused"));
+        if (stat_merge != merges) merged_n++;
+      end
+    end
+    $display("fill sweep: %0d of 10 merges taken, fills held by a merge promise %0d", merged_n, frozen_fills);
+    directed_on = 0;
+  endtask
+
+  task automatic directed_quiet_pipe(input int p);
+    int t0 = cycle;
+    do @(negedge clk); while ((nx[p].valid || s5[p].valid) && cycle - t0 < WATCHDOG);
+  endtask
+
+  // both pipes allocate at once, each holding 0 to 2 cycles and then committing or leaving
+  task automatic directed_orders();
+    int n = 0;
+    directed_on = 1;
+    for (int a = 0; a < 6; a++) begin
+      for (int b = 0; b < 6; b++) begin
+        automatic int fires0 = fire_cnt[0];
+        automatic int fires1 = fire_cnt[1];
+        directed_quiet();
+        directed_launch(0, 0, lines[0][(a * 6 + b) % LINES_PER_PIPE], 1, 0, 0, 1, free_rob(), a / 2, a % 2);
+        directed_launch(1, 1, lines[1][(a * 6 + b) % LINES_PER_PIPE], 1, 0, 0, 1, free_wdb(), b / 2, b % 2);
+        directed_quiet();
+        if ((fire_cnt[0] != fires0) == (a % 2) || (fire_cnt[1] != fires1) == (b % 2))
+          fail($sformatf("orders: pipe 0 %0d holds %s, pipe 1 %0d holds %s, fired %0d %0d", a / 2,
+                         a % 2 ? "leave" : "commit", b / 2, b % 2 ? "leave" : "commit", fire_cnt[0] - fires0,
+                         fire_cnt[1] - fires1));
+        n++;
+      end
+    end
+    $display("orders: %0d pairs of commit, hold and leave", n);
+    directed_on = 0;
+  endtask
+
+  // MSHR_MAX = 1: a probe's promise makes a demand of its partition wait in stage 5, and the
+  // release of that promise wakes it
+  task automatic directed_part_max();
+    automatic int fires1;
+    automatic int part = PARTS - 1;
+    directed_on = 1;
+    qos_pf_room = '1;
+    directed_quiet();
+    part_max[part] = 1;
+    repeat (3) @(negedge clk);
+    fires1 = fire_cnt[1];
+    directed_launch(0, 2, lines[0][3], part, 0, 0, 0, -1, 2, 1);
+    @(negedge clk);
+    directed_launch(1, 0, lines[1][3], part, 0, 0, 0, free_rob(), 0, 0);
+    directed_quiet();
+    if (fire_cnt[1] == fires1) fail("MSHR_MAX of one: the demand was not woken by the released probe");
+    else if (d_naks[1].size() < 2 || d_naks[1][0] != NAK_POOL || d_naks[1][d_naks[1].size()-1] != NAK_NONE)
+      fail($sformatf("MSHR_MAX of one: demand answers %p", d_naks[1]));
+    else $display("MSHR_MAX of one: demand waited %0d cycles on the probe's promise", d_naks[1].size() - 1);
+    part_max[part] = MSHRS;
+    directed_on = 0;
+  endtask
+
+  // PF_TOKENS of one per window with probes of one partition in both pipes
+  task automatic directed_tokens();
+    automatic int tokens_before = stat_token;
+    automatic int allocs_before = stat_alloc;
+    for (int q = 0; q < PARTS; q++) begin
+      tok_n[q] = 1;
+      tok_p[q] = 6;
+      tok_left[q] = 1;
+      tok_win[q] = 0;
+    end
+    tok_model_on = 1;
+    gen_pf_only = 1;
+    generate_on = 1;
+    repeat (600) @(negedge clk);
+    generate_on = 0;
+    directed_quiet();
+    gen_pf_only = 0;
+    tok_model_on = 0;
+    $display("tokens: %0d probes allocated, %0d token refusals", stat_alloc - allocs_before,
+             stat_token - tokens_before);
+    if (stat_token == tokens_before || stat_alloc == allocs_before) fail("tokens: no probe refused or allocated");
+  endtask
 
   task automatic directed_promote();
     bit fired;
@@ -1368,6 +1598,8 @@ module tb_msh;
     mrd_pct = 85;
     last_mrd_offer = -1;
     for (int q = 0; q < PARTS; q++) begin
+      soon[q] = 0;
+      soon_age[q] = 0;
       held[q] = 0;
       part_max[q] = (q == 0) ? 2 : (q == 1) ? MSHRS : $urandom_range(3, MSHRS);
     end
@@ -1380,6 +1612,7 @@ module tb_msh;
     axs_mret_ready = 1'b0;
     tag_fupd_ready = '0;
     tok_model_on = 0;
+    gen_pf_only = 0;
     qos_free_pct = 3;
     free_due = 0;
     free_part_due = '0;
@@ -1435,6 +1668,10 @@ module tb_msh;
     end while (live_n != 0 || gen_state[0] != G_IDLE || gen_state[1] != G_IDLE || nx[0].valid || nx[1].valid ||
                s5[0].valid || s5[1].valid);
     repeat (4) @(posedge clk);
+    directed_fill_sweep();
+    directed_orders();
+    directed_part_max();
+    directed_tokens();
     directed_promote();
     last_progress = cycle;
     do begin
