@@ -22,6 +22,8 @@ module tb_qos;
   logic [PARTS*REG_W-1:0] csr_part_retain;
   logic [PARTS*REG_W-1:0] csr_part_pf;
   logic [PARTS*REG_W-1:0] csr_part_wb_max;
+  logic [PARTS*REG_W-1:0] csr_part_entries;
+  logic [PARTS-1:0] qos_free_part;
   logic [REG_W-1:0] csr_lfsr_seed;
   logic csr_lfsr_load;
   logic [PARTS*WAYS-1:0] qos_way_mask;
@@ -65,6 +67,8 @@ module tb_qos;
       .csr_part_retain(csr_part_retain),
       .csr_part_pf(csr_part_pf),
       .csr_part_wb_max(csr_part_wb_max),
+      .csr_part_entries(csr_part_entries),
+      .qos_free_part(qos_free_part),
       .csr_lfsr_seed(csr_lfsr_seed),
       .csr_lfsr_load(csr_lfsr_load),
       .qos_way_mask(qos_way_mask),
@@ -191,6 +195,26 @@ module tb_qos;
       windows_seen++;
     end
   endfunction
+
+  // a change of MSHR_MAX, PF_TOKENS or ENTRIES raises the partition's free event a cycle after
+  // the new value arrives
+  logic [7+2*REG_W-1:0] free_seen[PARTS];
+  bit free_changed[PARTS];
+  int free_events;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < PARTS; p++) begin
+        logic [7+2*REG_W-1:0] now_value = {csr_part_mshr_max[p*REG_W+:7], csr_part_pf_tokens[p*REG_W+:REG_W],
+                                            csr_part_entries[p*REG_W+:REG_W]};
+        if (qos_free_part[p] !== free_changed[p])
+          fail($sformatf("part %0d free event %b, expected %b", p, qos_free_part[p], free_changed[p]));
+        free_events += free_changed[p];
+        free_changed[p] = now_value != free_seen[p];
+        free_seen[p] = now_value;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -370,7 +394,7 @@ module tb_qos;
   task automatic random_registers();
     int p = $urandom_range(PARTS - 1);
     case ($urandom_range(
-        7
+        8
     ))
       0: csr_part_ways[p*REG_W+:REG_W] = $urandom & 32'hFFFF;
       1: csr_part_mshr_max[p*REG_W+:REG_W] = $urandom_range(127);
@@ -378,6 +402,7 @@ module tb_qos;
       3: csr_part_retain[p*REG_W+:REG_W] = ($urandom_range(3) << 4) | $urandom_range(3);
       4: csr_part_pf[p*REG_W+:REG_W] = $urandom & 32'h1FF;
       5: csr_part_wb_max[p*REG_W+:REG_W] = $urandom_range(63);
+      7: csr_part_entries[p*REG_W+:REG_W] = ($urandom_range(63) << 16) | $urandom_range(255);
       6: begin
         csr_lfsr_seed = $urandom_range(3) == 0 ? 32'h0000_0000 : $urandom;
         csr_lfsr_load = 1'b1;
@@ -395,6 +420,7 @@ module tb_qos;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     cycle  = 0;
     errors = 0;
+    free_events = 0;
     for (int p = 0; p < PARTS; p++) begin
       csr_part_ways[p*REG_W+:REG_W] = (1 << WAYS) - 1;
       csr_part_mshr_max[p*REG_W+:REG_W] = MSHRS;
@@ -402,6 +428,10 @@ module tb_qos;
       csr_part_retain[p*REG_W+:REG_W] = 0;
       csr_part_pf[p*REG_W+:REG_W] = 32'h30;
       csr_part_wb_max[p*REG_W+:REG_W] = WBBS + MWRS;
+      csr_part_entries[p*REG_W+:REG_W] = (WDBS << 16) | ROBS;
+      free_seen[p] = {csr_part_mshr_max[p*REG_W+:7], csr_part_pf_tokens[p*REG_W+:REG_W],
+                      csr_part_entries[p*REG_W+:REG_W]};
+      free_changed[p] = 0;
       tokens[p] = 64;
       tok_seen[p] = 32'h0040_0040;
     end
@@ -482,6 +512,8 @@ module tb_qos;
     $display(
         "cycles %0d windows %0d prefetch allocations %0d lfsr steps %0d loads %0d saturated %0d",
         cycle, windows_seen, pf_allocs, lfsr_steps, lfsr_loads, occ_clipped);
+    $display("partition free events %0d", free_events);
+    if (free_events < 10) fail("too few partition free events");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
