@@ -242,7 +242,7 @@ module fl_msh (
   wire [MSHRS-1:0] ent_rd_pend_q;
   wire [MSHRS-1:0] ent_ans_rdy_q;
   wire [MSHRS-1:0] ent_demand;
-  wire [SLOTS-1:0] view_demand;
+  wire [MSHRS-1:0] ent_demand_next;
   wire [SLOTS-1:0] view_noalloc;
   wire [SLOTS-1:0] view_pf_alloc;
   wire [SLOTS*LA_W-1:0] view_addr;
@@ -414,7 +414,7 @@ module fl_msh (
       .ent_rd_pend_q(ent_rd_pend_q),
       .ent_ans_rdy_q(ent_ans_rdy_q),
       .ent_demand(ent_demand),
-      .view_demand(view_demand),
+      .ent_demand_next(ent_demand_next),
       .view_noalloc(view_noalloc),
       .view_pf_alloc(view_pf_alloc),
       .view_addr(view_addr),
@@ -439,7 +439,7 @@ module fl_msh (
       .ent_rd_pend_q(ent_rd_pend_q),
       .ent_demand(ent_demand),
       .view_addr(view_addr[MSHRS*LA_W-1:0]),
-      .view_demand(view_demand),
+      .ent_demand_next(ent_demand_next),
       .msh_mrd_valid(msh_mrd_valid),
       .mem_mrd_ready(mem_mrd_ready),
       .msh_mrd_idx(msh_mrd_idx),

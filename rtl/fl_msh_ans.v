@@ -61,7 +61,7 @@ module fl_msh_ans (
   localparam integer TLIST_W = TARGETS * TGT_ENT_W;
   localparam integer TCNT_W = TGT_W + 1;
   localparam integer SLOTS = 1 << MSHR_W;
-  localparam integer WORDS = DATA_W / 64;
+  localparam integer WORDS = DATA_W / 16;
 
   input wire clk;
   input wire rst_n;
@@ -138,7 +138,7 @@ module fl_msh_ans (
   // a copy of ans_fresh_q for the target select only, so the control path does not share the
   // load of the 512-bit line muxes
   reg ans_row_fresh_q;
-  // the line selects of the read answer and the bank write have their own copies per word, for
+  // the line selects of the read answer and the bank write have their own copies per 16 bits, for
   // the same reason
   reg [WORDS-1:0] ans_word_fresh_q;
   reg [WORDS-1:0] ans_fill_fresh_q;
@@ -255,8 +255,8 @@ module fl_msh_ans (
 
   always @(*) begin
     for (w = 0; w < WORDS; w = w + 1) begin
-      ans_rret_line[w*64+:64] = ans_word_fresh_q[w] ? buf_ans_rdata[w*64+:64] : ans_line_q[w*64+:64];
-      ans_fill_line[w*64+:64] = ans_fill_fresh_q[w] ? buf_ans_rdata[w*64+:64] : ans_line_q[w*64+:64];
+      ans_rret_line[w*16+:16] = ans_word_fresh_q[w] ? buf_ans_rdata[w*16+:16] : ans_line_q[w*16+:16];
+      ans_fill_line[w*16+:16] = ans_fill_fresh_q[w] ? buf_ans_rdata[w*16+:16] : ans_line_q[w*16+:16];
     end
   end
 

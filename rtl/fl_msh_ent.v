@@ -83,7 +83,7 @@ module fl_msh_ent (
     ent_rd_pend_q,
     ent_ans_rdy_q,
     ent_demand,
-    view_demand,
+    ent_demand_next,
     view_noalloc,
     view_pf_alloc,
     view_addr,
@@ -227,7 +227,7 @@ module fl_msh_ent (
   output reg [MSHRS-1:0] ent_rd_pend_q;
   output reg [MSHRS-1:0] ent_ans_rdy_q;
   output wire [MSHRS-1:0] ent_demand;
-  output wire [SLOTS-1:0] view_demand;
+  output reg [MSHRS-1:0] ent_demand_next;
   output wire [SLOTS-1:0] view_noalloc;
   output wire [SLOTS-1:0] view_pf_alloc;
   output wire [SLOTS*LA_W-1:0] view_addr;
@@ -290,7 +290,6 @@ module fl_msh_ent (
       if (g < MSHRS) begin : g_ent
         assign view_live[g] = ent_live_q[g];
         assign view_noalloc[g] = ent_noalloc_q[g];
-        assign view_demand[g] = ~ent_pf_q[g] | ent_boost_q[g];
         assign view_pf_alloc[g] = ent_pf_alloc_q[g];
         assign view_filled[g] = ent_filled_q[g];
         assign view_has_read[g] = ent_has_read_q[g];
@@ -305,7 +304,6 @@ module fl_msh_ent (
       end else begin : g_pad
         assign view_live[g] = 1'b0;
         assign view_noalloc[g] = 1'b0;
-        assign view_demand[g] = 1'b0;
         assign view_pf_alloc[g] = 1'b0;
         assign view_filled[g] = 1'b0;
         assign view_has_read[g] = 1'b0;
@@ -407,7 +405,6 @@ module fl_msh_ent (
   reg [PIPES-1:0] req_pf;
   reg [PIPES-1:0] req_write;
   reg [PIPES*MSHR_W-1:0] req_idx;
-  reg [PIPES*LA_W-1:0] req_addr;
   reg [PIPES*PART_W-1:0] req_part;
   reg [PIPES-1:0] cand_use;
   reg [MSRC_W-1:0] cand_src;
@@ -426,7 +423,6 @@ module fl_msh_ent (
         req_pf[p] = tag_mcmd_prefetch[p];
         req_write[p] = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_WRITE;
         req_idx[p*MSHR_W+:MSHR_W] = tag_mcmd_idx[p*MSHR_W+:MSHR_W];
-        req_addr[p*LA_W+:LA_W] = tag_mcmd_addr[p*LA_W+:LA_W];
         req_part[p*PART_W+:PART_W] = tag_mcmd_part[p*PART_W+:PART_W];
       end else begin
         req_valid[p] = cand_use[p];
@@ -434,7 +430,6 @@ module fl_msh_ent (
         req_pf[p] = cand_src == MSRC_PREFETCH;
         req_write[p] = cand_src == MSRC_WRITE;
         req_idx[p*MSHR_W+:MSHR_W] = tag_cand_midx[p*MSHR_W+:MSHR_W];
-        req_addr[p*LA_W+:LA_W] = tag_cand_addr[p*LA_W+:LA_W];
         req_part[p*PART_W+:PART_W] = tag_cand_part[p*PART_W+:PART_W];
       end
     end
@@ -557,23 +552,43 @@ module fl_msh_ent (
   wire mq_two = mq_base < MQ_LIMIT - 1'b1;
 
   // the merge check on the entry as it stands after this cycle's fills and merges
+  // Per-entry merge checks are kept from flops, so the late index selects one bit. The held and
+  // the next request are checked side by side and chosen by the hold at the end.
+  reg [SLOTS-1:0] ok_read;
+  reg [SLOTS-1:0] ok_write;
+  reg [SLOTS-1:0] one_left;
+
+  always @(*) begin
+    for (e = 0; e < SLOTS; e = e + 1) begin
+      ok_read[e] = view_live[e] & ~view_filled[e] & (view_cnt[e*TCNT_W+:TCNT_W] != TGT_MAX);
+      ok_write[e] = ok_read[e] & ~view_has_read[e];
+      one_left[e] = view_cnt[e*TCNT_W+:TCNT_W] == TGT_MAX - 1'b1;
+    end
+  end
+
   reg [PIPES-1:0] line_ok;
-  reg [MSHR_W-1:0] chk_idx;
-  reg [TCNT_W-1:0] chk_cnt;
-  reg chk_read;
+  reg [PIPES-1:0] line_ok_next;
+  reg [PIPES-1:0] line_ok_held;
+
+  reg [MSHR_W-1:0] next_idx;
+  reg [MSHR_W-1:0] held_idx;
+  reg next_write;
+  reg next_now;
 
   always @(*) begin
     for (p = 0; p < PIPES; p = p + 1) begin
-      chk_idx = req_idx[p*MSHR_W+:MSHR_W];
-      chk_cnt = view_cnt[chk_idx*TCNT_W+:TCNT_W];
-      chk_read = view_has_read[chk_idx];
-      if (go_merge[p] && (write_idx[p*MSHR_W+:MSHR_W] == chk_idx) && (cmd_read[p] || cmd_write[p])) begin
-        chk_cnt = chk_cnt + 1'b1;
-        chk_read = chk_read | cmd_read[p];
-      end
-      line_ok[p] = view_live[chk_idx] & (view_addr[chk_idx*LA_W+:LA_W] == req_addr[p*LA_W+:LA_W]) &
-          ~view_filled[chk_idx] & ~(mrsp_go & (mrsp_idx == chk_idx)) & ~(fwd_go & (fwd_idx == chk_idx)) &
-          (chk_cnt != TGT_MAX) & ~(req_write[p] & chk_read) & ~(ans_finish & (ans_idx == chk_idx));
+      next_idx = tag_cand_midx[p*MSHR_W+:MSHR_W];
+      held_idx = tag_mcmd_idx[p*MSHR_W+:MSHR_W];
+      next_write = tag_cand_src[p*MSRC_W+:MSRC_W] == MSRC_WRITE;
+      next_now = go_merge[p] & (write_idx[p*MSHR_W+:MSHR_W] == next_idx) & (cmd_read[p] | cmd_write[p]);
+      line_ok_next[p] = (next_write ? ok_write[next_idx] : ok_read[next_idx]) &
+          (view_addr[next_idx*LA_W+:LA_W] == tag_cand_addr[p*LA_W+:LA_W]) &
+          ~(mrsp_go & (mrsp_idx == next_idx)) & ~(fwd_go & (fwd_idx == next_idx)) &
+          ~(next_now & (one_left[next_idx] | (next_write & cmd_read[p])));
+      line_ok_held[p] = (cmd_write[p] ? ok_write[held_idx] : ok_read[held_idx]) &
+          (view_addr[held_idx*LA_W+:LA_W] == tag_mcmd_addr[p*LA_W+:LA_W]) &
+          ~(mrsp_go & (mrsp_idx == held_idx)) & ~(fwd_go & (fwd_idx == held_idx));
+      line_ok[p] = tag_s5_hold[p] ? line_ok_held[p] : line_ok_next[p];
     end
   end
 
@@ -818,6 +833,17 @@ module fl_msh_ent (
         if (tag_mcmd_promote[p] && ent_busy[e] && ent_pf_q[e] &&
             (ent_set_q[e] == tag_mcmd_set[p*SET_W+:SET_W]) && (ent_way_q[e] == tag_mcmd_way[p*WAY_W+:WAY_W])) begin
           promote_hit[e] = 1'b1;
+        end
+      end
+    end
+
+    // the demand flag after this cycle's merges and promotions, for the read offer register
+    for (e = 0; e < MSHRS; e = e + 1) begin
+      ent_demand_next[e] = ~ent_pf_q[e] | ent_boost_q[e] | promote_hit[e];
+      for (p = 0; p < PIPES; p = p + 1) begin
+        if (go_merge[p] && (write_idx[p*MSHR_W+:MSHR_W] == e[MSHR_W-1:0]) && (cmd_read[p] || cmd_write[p]) &&
+            !tag_mcmd_prefetch[p]) begin
+          ent_demand_next[e] = 1'b1;
         end
       end
     end

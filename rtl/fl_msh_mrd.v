@@ -4,7 +4,7 @@ module fl_msh_mrd (
     ent_rd_pend_q,
     ent_demand,
     view_addr,
-    view_demand,
+    ent_demand_next,
     msh_mrd_valid,
     mem_mrd_ready,
     msh_mrd_idx,
@@ -17,8 +17,6 @@ module fl_msh_mrd (
   `include "fl_params.vh"
   `include "fl_defs.vh"
 
-  localparam integer SLOTS = 1 << MSHR_W;
-
   input wire clk;
   input wire rst_n;
 
@@ -26,7 +24,7 @@ module fl_msh_mrd (
   input wire [MSHRS-1:0] ent_rd_pend_q;
   input wire [MSHRS-1:0] ent_demand;
   input wire [MSHRS*LA_W-1:0] view_addr;
-  input wire [SLOTS-1:0] view_demand;
+  input wire [MSHRS-1:0] ent_demand_next;
 
   // memory reads
   output wire msh_mrd_valid;
@@ -43,6 +41,7 @@ module fl_msh_mrd (
   reg [MSHR_W-1:0] mrd_idx_q;
   reg [LA_W-1:0] mrd_addr_q;
   reg [MSHRS-1:0] mrd_hot_q;
+  reg mrd_demand_q;
   reg [MSHRS-1:0] mrd_above;
 
   assign mrd_go = mrd_valid_q & mem_mrd_ready;
@@ -103,11 +102,13 @@ module fl_msh_mrd (
       mrd_valid_q <= 1'b0;
       mrd_idx_q   <= {MSHR_W{1'b0}};
       mrd_hot_q   <= {MSHRS{1'b0}};
+      mrd_demand_q <= 1'b0;
     end else begin
       mrd_valid_q <= mrd_any;
       if (mrd_any) begin
         mrd_idx_q <= mrd_pick;
         mrd_hot_q <= mrd_hot;
+        mrd_demand_q <= |(mrd_hot & ent_demand_next);
       end
     end
   end
@@ -119,6 +120,7 @@ module fl_msh_mrd (
   assign msh_mrd_valid = mrd_valid_q;
   assign msh_mrd_idx = mrd_idx_q;
   assign msh_mrd_addr = mrd_addr_q;
-  assign msh_mrd_demand = view_demand[mrd_idx_q];
+  // the demand flag of the offered entry as it stands in the cycle of the offer
+  assign msh_mrd_demand = mrd_demand_q;
 
 endmodule
