@@ -276,24 +276,52 @@ module fl_msh (
   wire [PART_W-1:0] ans_part;
   wire [SLOTS*TARGETS-1:0] view_kind;
 
-  // Fills wait in receive buffers. A fill for an entry with a merge promise stays there until the
-  // promise ends, so the promised target is written before the fill can make the entry ready to
-  // answer. A forward needs no ready, because every forward is for its own entry and at most two
-  // entries are frozen at a time.
+  // A memory fill waits in a receive buffer, so msh_mrsp_ready leaves a flop. A fill for an entry
+  // with a merge promise waits until the promise ends, so the promised target is written before
+  // the fill can make the entry ready to answer. A forward has no ready, so one for a frozen entry,
+  // or one that finds no queue room, is parked in one of two slots while other forwards pass it.
+  // Each entry has one fill and at most two entries are frozen, so the slots never overflow.
   wire mrsp_valid;
   wire [MRSP_W-1:0] mrsp_data;
   wire [MSHR_W-1:0] mrsp_idx = mrsp_data[DATA_W+2+:MSHR_W];
   wire [1:0] mrsp_resp = mrsp_data[DATA_W+:2];
-  wire fwd_valid;
-  wire fwd_ready_in;
-  wire [FWD_W-1:0] fwd_data;
-  wire [MSHR_W-1:0] fwd_idx = fwd_data[DATA_W+ECC_WORDS+:MSHR_W];
-  wire [ECC_WORDS-1:0] fwd_poison = fwd_data[DATA_W+:ECC_WORDS];
+
+  reg [1:0] park_valid_q;
+  reg [FWD_W-1:0] park_data_q[0:1];
+  wire [MSHR_W-1:0] park_idx0 = park_data_q[0][FWD_W-1-:MSHR_W];
+  wire [MSHR_W-1:0] park_idx1 = park_data_q[1][FWD_W-1-:MSHR_W];
+  wire [FWD_W-1:0] fwd_in = {wbb_fwd_mshr, wbb_fwd_poison, wbb_fwd_data};
 
   // merge queue room: the writes promised keep their slots, a forward takes one before a memory
   // fill, and a memory fill needs one more left over
   wire [MQ_CNT_W+1:0] mq_held = {2'b00, mq_count} + {{MQ_CNT_W{1'b0}}, prom_writes};
-  wire fwd_go = fwd_valid & ~prom_frozen[fwd_idx] & (mq_held < MQ_ALL);
+  wire fwd_room = mq_held < MQ_ALL;
+  wire [1:0] park_ready = park_valid_q & {~prom_frozen[park_idx1], ~prom_frozen[park_idx0]};
+  wire park_go = (|park_ready) & fwd_room;
+  wire park_sel = ~park_ready[0];
+  wire fwd_new_go = wbb_fwd_valid & ~park_go & ~prom_frozen[wbb_fwd_mshr] & fwd_room;
+  wire fwd_new_park = wbb_fwd_valid & ~fwd_new_go;
+  wire fwd_go = park_go | fwd_new_go;
+  wire [FWD_W-1:0] fwd_data = park_go ? park_data_q[park_sel] : fwd_in;
+  wire [MSHR_W-1:0] fwd_idx = fwd_data[DATA_W+ECC_WORDS+:MSHR_W];
+  wire [ECC_WORDS-1:0] fwd_poison = fwd_data[DATA_W+:ECC_WORDS];
+  wire [1:0] park_free = ~park_valid_q | ({2{park_go}} & {park_sel, ~park_sel});
+  wire park_slot = ~park_free[0];
+  wire park_overflow = fwd_new_park & ~(|park_free);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_valid_q <= 2'b00;
+    end else begin
+      if (park_go) park_valid_q[park_sel] <= 1'b0;
+      if (fwd_new_park) park_valid_q[park_slot] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fwd_new_park) park_data_q[park_slot] <= fwd_in;
+  end
+
   wire [MQ_CNT_W+1:0] mq_used = mq_held + {{(MQ_CNT_W + 1) {1'b0}}, fwd_go};
   wire mrsp_go = mrsp_valid & ~prom_frozen[mrsp_idx] & (mq_used < MQ_LIMIT);
 
@@ -310,21 +338,8 @@ module fl_msh (
       .out_data(mrsp_data)
   );
 
-  fl_rx_buf #(
-      .WIDTH(FWD_W)
-  ) u_fwd_rx (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(wbb_fwd_valid),
-      .in_ready(fwd_ready_in),
-      .in_data({wbb_fwd_mshr, wbb_fwd_poison, wbb_fwd_data}),
-      .out_valid(fwd_valid),
-      .out_ready(fwd_go),
-      .out_data(fwd_data)
-  );
-
-  // the buffer never fills, the checker asserts it
-  wire unused_fwd = &{1'b0, fwd_ready_in};
+  // the checker asserts that the slots never overflow
+  wire unused_park = &{1'b0, park_overflow};
 
   // entries, lookup and commit answers
   fl_msh_ent #(

@@ -78,8 +78,7 @@ module fl_msh_chk #(
     fwd_go,
     fwd_idx,
     ent_ans_rdy,
-    wbb_fwd_valid_in,
-    fwd_ready_in
+    park_overflow
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -163,8 +162,7 @@ module fl_msh_chk #(
   input logic fwd_go;
   input logic [MSHR_W-1:0] fwd_idx;
   input logic [MSHRS-1:0] ent_ans_rdy;
-  input logic wbb_fwd_valid_in;
-  input logic fwd_ready_in;
+  input logic park_overflow;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -265,9 +263,9 @@ module fl_msh_chk #(
   // a released allocation raises the free event
   a_release_free_evt :
   assert property (|(prom_rel & prom_alloc_q) |=> msh_free_evt);
-  // forwards never find their receive buffer full
+  // a parked forward always finds a slot
   a_fwd_room :
-  assert property (wbb_fwd_valid_in |-> fwd_ready_in);
+  assert property (!park_overflow);
   // answers hold until taken
   a_rret_stable :
   assert property (msh_rret_valid && !axs_mret_ready |=> msh_rret_valid && $stable(
@@ -416,6 +414,5 @@ bind fl_msh fl_msh_chk #(
     .fwd_go(fwd_go),
     .fwd_idx(fwd_idx),
     .ent_ans_rdy(ent_ans_rdy_q),
-    .wbb_fwd_valid_in(wbb_fwd_valid),
-    .fwd_ready_in(fwd_ready_in)
+    .park_overflow(park_overflow)
 );
