@@ -7,8 +7,11 @@
 ../../../rtl/lib/fl_ram_1rw.v
 ../../../rtl/lib/fl_ram_1r1w.v
 ../../../rtl/lib/fl_reset_sync.v
+../../../rtl/lib/fl_rx_buf.v
+../../../rtl/chk/fl_rx_buf_chk.sv
 tb_lib_ecc.sv
 tb_lib_hash.sv
 tb_lib_ram.sv
 tb_lib_sync.sv
+tb_lib_rx_buf.sv
 tb_lib.sv

@@ -1,6 +1,6 @@
 module tb_lib;
 
-  localparam int PARTS = 14;
+  localparam int PARTS = 15;
 
   logic             clk = 1'b0;
   logic [PARTS-1:0] done;
@@ -119,6 +119,12 @@ module tb_lib;
   ) u_ecc_byte (
       .done  (done[12]),
       .errors(errors[12])
+  );
+
+  tb_lib_rx_buf u_rx_buf (
+      .clk   (clk),
+      .done  (done[14]),
+      .errors(errors[14])
   );
 
   // cycle watchdog
