@@ -357,26 +357,72 @@ module fl_axs_rob (
     end
   end
 
-  // line data returns, one write port; a line that heads its id in the partition holding the r
-  // turn goes first, otherwise hits and misses alternate
+  // line data returns
+
+  // Each source has a receive buffer whose ready comes from its count. An empty buffer passes
+  // the return through, so a hit bypasses into R in the cycle it arrives.
+  localparam integer RET_W = ROB_W + DATA_W + 2;
+
+  wire dret_valid;
+  wire mret_valid;
+  wire dret_take;
+  wire mret_take;
+  wire [RET_W-1:0] dret_head;
+  wire [RET_W-1:0] mret_head;
+
+  fl_rx_buf #(
+      .WIDTH(RET_W)
+  ) u_dret_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(dat_rret_valid),
+      .in_ready(axs_dret_ready),
+      .in_data({dat_rret_resp, dat_rret_data, dat_rret_rob}),
+      .out_valid(dret_valid),
+      .out_ready(dret_take),
+      .out_data(dret_head)
+  );
+
+  fl_rx_buf #(
+      .WIDTH(RET_W)
+  ) u_mret_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(msh_rret_valid),
+      .in_ready(axs_mret_ready),
+      .in_data({msh_rret_resp, msh_rret_data, msh_rret_rob}),
+      .out_valid(mret_valid),
+      .out_ready(mret_take),
+      .out_data(mret_head)
+  );
+
+  wire [ROB_W-1:0] dret_rob = dret_head[0+:ROB_W];
+  wire [DATA_W-1:0] dret_data = dret_head[ROB_W+:DATA_W];
+  wire [1:0] dret_resp = dret_head[ROB_W+DATA_W+:2];
+  wire [ROB_W-1:0] mret_rob = mret_head[0+:ROB_W];
+  wire [DATA_W-1:0] mret_data = mret_head[ROB_W+:DATA_W];
+  wire [1:0] mret_resp = mret_head[ROB_W+DATA_W+:2];
+
+  // one write port for both heads; a line that heads its id in the partition holding the r turn
+  // goes first, otherwise hits and misses alternate
   reg ret_turn_q;
   wire [ROBS-1:0] ret_first = r_in_turn & ~ent_predv;
-  wire dat_first = ret_first[dat_rret_rob];
-  wire msh_first = ret_first[msh_rret_rob];
+  wire dat_first = ret_first[dret_rob];
+  wire msh_first = ret_first[mret_rob];
   wire ret_pick_msh = (msh_first != dat_first) ? msh_first : ret_turn_q;
-  assign axs_dret_ready = !msh_rret_valid || !ret_pick_msh;
-  assign axs_mret_ready = !dat_rret_valid || ret_pick_msh;
-  wire ret_dat = dat_rret_valid && axs_dret_ready;
-  wire ret_msh = msh_rret_valid && axs_mret_ready;
+  assign dret_take = !mret_valid || !ret_pick_msh;
+  assign mret_take = !dret_valid || ret_pick_msh;
+  wire ret_dat = dret_valid && dret_take;
+  wire ret_msh = mret_valid && mret_take;
   wire ret_fire = ret_dat || ret_msh;
-  wire [ROB_W-1:0] ret_idx = ret_msh ? msh_rret_rob : dat_rret_rob;
-  wire [DATA_W-1:0] ret_data = ret_msh ? msh_rret_data : dat_rret_data;
-  wire [1:0] ret_resp = ret_msh ? msh_rret_resp : dat_rret_resp;
+  wire [ROB_W-1:0] ret_idx = ret_msh ? mret_rob : dret_rob;
+  wire [DATA_W-1:0] ret_data = ret_msh ? mret_data : dret_data;
+  wire [1:0] ret_resp = ret_msh ? mret_resp : dret_resp;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ret_turn_q <= 1'b0;
-    end else if (dat_rret_valid && msh_rret_valid) begin
+    end else if (dret_valid && mret_valid) begin
       ret_turn_q <= !ret_pick_msh;
     end
   end

@@ -650,8 +650,7 @@ module fl_axs_wr (
         end
       end
 
-      // last, so that the late pipe ready drives only the final select; no other update in this
-      // block can name the offered slot in the same cycle
+      // last; no other update in this block can name the offered slot in the same cycle
       if (iss_fire) begin
         sl_state[offer_idx_q] <= ST_WAIT;
         sl_sent[offer_idx_q]  <= 1'b1;

@@ -456,7 +456,7 @@ module fl_axs_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       wr_load && wr_load_first && quota_wait[wr_pt[wr_load_wdb[WDB_W-1:0]]]);
 
-  // data returns: with both sources waiting and neither heading its id in the r turn partition,
+  // data returns: with both buffer heads waiting and neither heading its id in the r turn partition,
   // or both doing so, hits and misses alternate
   wire ret_even = ret_dat_valid && ret_msh_valid && (ret_dat_first == ret_msh_first);
   logic ret_even_dat_q;
@@ -566,8 +566,8 @@ bind fl_axs fl_axs_chk #(
     .wr_make_part(u_wr.mk_part),
     .rob_mark(256'(u_rob.ent_mark)),
     .wr_mark(u_wr.sl_mark),
-    .ret_dat_valid(u_rob.dat_rret_valid),
-    .ret_msh_valid(u_rob.msh_rret_valid),
+    .ret_dat_valid(u_rob.dret_valid),
+    .ret_msh_valid(u_rob.mret_valid),
     .ret_dat_first(u_rob.dat_first),
     .ret_msh_first(u_rob.msh_first),
     .ret_dat_take(u_rob.ret_dat),

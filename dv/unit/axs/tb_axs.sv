@@ -296,6 +296,13 @@ module tb_axs;
   longint ret_time[bit [LA_W-1:0]];
   longint ret_due[bit [LA_W-1:0]];
   int n_rd_req = 0, n_wr_req = 0, n_refuse = 0, n_pend = 0, n_beats = 0, n_bursts = 0;
+
+  // returns taken and not yet written: the two receive buffers write one between them per cycle
+  int ret_held = 0;
+  int ret_held_max = 0;
+  int ret_taken = 0;
+  int ret_chances = 0;
+  int ret_both = 0;
   bit [LA_W-1:0] force_la;
   longint first_req[bit [LA_W-1:0]];
   int req_count[bit [LA_W-1:0]];
@@ -760,7 +767,22 @@ module tb_axs;
       end
     end
 
-    // line data returns
+    // line data returns: while at most one return is held, neither buffer is full, so every
+    // return offered must be taken
+    begin
+      int got = int'(dat_rret_valid && axs_dret_ready) + int'(msh_rret_valid && axs_mret_ready);
+      if (ret_held <= 1) begin
+        ret_chances += int'(dat_rret_valid) + int'(msh_rret_valid);
+        if (dat_rret_valid && !axs_dret_ready) fail($sformatf("hit return refused with %0d held", ret_held));
+        if (msh_rret_valid && !axs_mret_ready) fail($sformatf("miss return refused with %0d held", ret_held));
+      end
+      if (dat_rret_valid && msh_rret_valid) ret_both++;
+      ret_taken += got;
+      ret_held += got;
+      if (ret_held > 0) ret_held--;
+      if (ret_held > ret_held_max) ret_held_max = ret_held;
+      if (ret_held > 4) fail($sformatf("%0d returns held, more than the buffers hold", ret_held));
+    end
     if (dat_rret_valid && axs_dret_ready) begin
       ret_time[dat_q[0].la] = cyc;
       void'(dat_q.pop_front());
@@ -972,7 +994,8 @@ module tb_axs;
     // the line-request port and on r, so a single-line read waits for at most one line of the
     // other partition at each, and its mean latency stays within 15% of the idle hit latency; at
     // the data return the head lines of the partition that holds the r turn go first, so there
-    // the read can wait for two
+    // the read can wait for two; a return taken into the slave's buffer waits there instead of
+    // at the port, so the waits from the due return to r are bounded together
     begin
       bit [PA_W-1:0] a_page = page_addr(36'h1200, 1);
       bit [PA_W-1:0] b_page;
@@ -982,6 +1005,7 @@ module tb_axs;
       int req_max = 0;
       int r_max = 0;
       int ret_max = 0;
+      int ret_r_max = 0;
       int lat_max = 0;
       longint lat_sum = 0;
       do begin
@@ -1026,6 +1050,7 @@ module tb_axs;
         if (req_wait > req_max) req_max = req_wait;
         if (r_wait > r_max) r_max = r_wait;
         if (ret_wait > ret_max) ret_max = ret_wait;
+        if (ret_wait + r_wait > ret_r_max) ret_r_max = ret_wait + r_wait;
         if (lat > lat_max) lat_max = lat;
         lat_sum += lat;
       end
@@ -1037,8 +1062,8 @@ module tb_axs;
              ));
       if (ret_max > 2)
         fail($sformatf("single-line read data waited %0d returns of the other partition", ret_max));
-      if (r_max > 1)
-        fail($sformatf("single-line read waited %0d r beats of the other partition", r_max));
+      if (ret_r_max > 3)
+        fail($sformatf("single-line read waited %0d returns and r beats of the other partition", ret_r_max));
       if (lat_sum * 100 > 115 * 9 * b_list.size())
         fail($sformatf(
              "single-line mean latency %.2f above 115%% of 9", real'(lat_sum) / b_list.size()));
@@ -1299,6 +1324,10 @@ module tb_axs;
         "%0d bursts, %0d r beats, %0d read and %0d write line requests, %0d refused, %0d pending, %0d cycles",
         n_bursts, n_beats, n_rd_req, n_wr_req, n_refuse, n_pend, cyc);
     $display("new lines ahead of a waiting retry: at most %0d in a row", retry_passed_max);
+    $display("returns: %0d taken, %0d offered while at most one was held, %0d cycles with both, at most %0d held",
+             ret_taken, ret_chances, ret_both, ret_held_max);
+    if (ret_held != 0) fail($sformatf("%0d returns never written", ret_held));
+    if (ret_both == 0 || ret_held_max < 2) fail("the return buffers never filled");
     if (retry_passed_max == 0) fail("no new line went ahead of a waiting retry");
     if (errors == 0) $display("TEST PASSED");
     else begin
