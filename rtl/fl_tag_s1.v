@@ -41,6 +41,12 @@ module fl_tag_s1 (
     tag_twb_entry_valid,
     tag_twb_entry_set,
     tag_twb_force,
+    tag_rd_ready,
+    tag_wr_ready,
+    tag_fupd_ready,
+    tag_mreq_ready,
+    tag_prb_ready,
+    tag_fupd_wait,
     tag_grant_s1,
     tag_req_s1
 );
@@ -100,64 +106,204 @@ module fl_tag_s1 (
   input wire [2*SET_W-1:0] tag_twb_entry_set;
   input wire tag_twb_force;
 
+  // readies, from the buffer counts
+  output wire tag_rd_ready;
+  output wire tag_wr_ready;
+  output wire tag_fupd_ready;
+  output wire tag_mreq_ready;
+  output wire tag_prb_ready;
+
+  // a fill-side update is offered or buffered
+  output wire tag_fupd_wait;
+
   // grant and granted request
   output wire [SRCS-1:0] tag_grant_s1;
   output reg [REQ_W-1:0] tag_req_s1;
 
   genvar k;
 
-  // set of every source
+  // set of every offer
 
-  wire [SET_W-1:0] tag_rd_set_s1;
-  wire [SET_W-1:0] tag_wr_set_s1;
-  wire [SET_W-1:0] tag_prb_set_s1;
-  wire [SET_W-1:0] tag_mnt_hash_s1;
-  wire [SET_W-1:0] tag_mnt_set_s1;
-  wire tag_mnt_by_addr_s1;
+  wire [SET_W-1:0] tag_rd_set_in;
+  wire [SET_W-1:0] tag_wr_set_in;
+  wire [SET_W-1:0] tag_prb_set_in;
+  wire [SET_W-1:0] tag_mnt_hash_in;
+  wire [SET_W-1:0] tag_mnt_set_in;
+  wire tag_mnt_by_addr_in;
 
   fl_set_hash #(
       .BUILD(BUILD)
   ) u_rd_hash (
       .line_addr(axs_rd_addr),
-      .set(tag_rd_set_s1)
+      .set(tag_rd_set_in)
   );
 
   fl_set_hash #(
       .BUILD(BUILD)
   ) u_wr_hash (
       .line_addr(axs_wr_addr),
-      .set(tag_wr_set_s1)
+      .set(tag_wr_set_in)
   );
 
   fl_set_hash #(
       .BUILD(BUILD)
   ) u_prb_hash (
       .line_addr(pfe_prb_addr),
-      .set(tag_prb_set_s1)
+      .set(tag_prb_set_in)
   );
 
   fl_set_hash #(
       .BUILD(BUILD)
   ) u_mnt_hash (
       .line_addr(mnt_req_addr),
-      .set(tag_mnt_hash_s1)
+      .set(tag_mnt_hash_in)
   );
 
-  assign tag_mnt_by_addr_s1 = (mnt_req_op == MOP_CLEAN_ADDR) | (mnt_req_op == MOP_INV_ADDR) |
+  assign tag_mnt_by_addr_in = (mnt_req_op == MOP_CLEAN_ADDR) | (mnt_req_op == MOP_INV_ADDR) |
       (mnt_req_op == MOP_CINV_ADDR);
-  assign tag_mnt_set_s1 = tag_mnt_by_addr_s1 ? tag_mnt_hash_s1 : mnt_req_set;
+  assign tag_mnt_set_in = tag_mnt_by_addr_in ? tag_mnt_hash_in : mnt_req_set;
+
+  // receive buffers
+
+  // Every source is taken into a two-entry buffer whose ready comes from its count, and the
+  // arbiter grants from the buffer heads. An empty buffer passes its offer through, so a read
+  // offered to an idle pipe is granted in the cycle of the offer.
+  localparam integer RD_BUF_W = ROB_W + PART_W + LA_W + SET_W;
+  localparam integer WR_BUF_W = 1 + WDB_W + PART_W + LA_W + SET_W;
+  localparam integer FUPD_BUF_W = LA_W + WAY_W + SET_W;
+  localparam integer MNT_BUF_W = 1 + PART_W + WAY_W + SET_W + LA_W + MOP_W;
+  localparam integer PRB_BUF_W = PART_W + LA_W + SET_W;
+
+  wire [SRCS-1:0] tag_src_valid_s1;
+  wire [RD_BUF_W-1:0] tag_rd_buf;
+  wire [WR_BUF_W-1:0] tag_wr_buf;
+  wire [FUPD_BUF_W-1:0] tag_fupd_buf;
+  wire [MNT_BUF_W-1:0] tag_mnt_buf;
+  wire [PRB_BUF_W-1:0] tag_prb_buf;
+
+  fl_rx_buf #(
+      .WIDTH(RD_BUF_W)
+  ) u_rd_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(axs_rd_valid),
+      .in_ready(tag_rd_ready),
+      .in_data({axs_rd_rob, axs_rd_part, axs_rd_addr, tag_rd_set_in}),
+      .out_valid(tag_src_valid_s1[SRC_RD]),
+      .out_ready(tag_grant_s1[SRC_RD]),
+      .out_data(tag_rd_buf)
+  );
+
+  fl_rx_buf #(
+      .WIDTH(WR_BUF_W)
+  ) u_wr_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(axs_wr_valid),
+      .in_ready(tag_wr_ready),
+      .in_data({axs_wr_full, axs_wr_wdb, axs_wr_part, axs_wr_addr, tag_wr_set_in}),
+      .out_valid(tag_src_valid_s1[SRC_WR]),
+      .out_ready(tag_grant_s1[SRC_WR]),
+      .out_data(tag_wr_buf)
+  );
+
+  fl_rx_buf #(
+      .WIDTH(FUPD_BUF_W)
+  ) u_fupd_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(msh_fupd_valid),
+      .in_ready(tag_fupd_ready),
+      .in_data({msh_fupd_addr, msh_fupd_way, msh_fupd_set}),
+      .out_valid(tag_src_valid_s1[SRC_FUPD]),
+      .out_ready(tag_grant_s1[SRC_FUPD]),
+      .out_data(tag_fupd_buf)
+  );
+
+  fl_rx_buf #(
+      .WIDTH(MNT_BUF_W)
+  ) u_mnt_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(mnt_req_valid),
+      .in_ready(tag_mreq_ready),
+      .in_data({
+        mnt_req_part_only, mnt_req_part, mnt_req_way, tag_mnt_set_in, mnt_req_addr, mnt_req_op
+      }),
+      .out_valid(tag_src_valid_s1[SRC_MNT]),
+      .out_ready(tag_grant_s1[SRC_MNT]),
+      .out_data(tag_mnt_buf)
+  );
+
+  fl_rx_buf #(
+      .WIDTH(PRB_BUF_W)
+  ) u_prb_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(pfe_prb_valid),
+      .in_ready(tag_prb_ready),
+      .in_data({pfe_prb_part, pfe_prb_addr, tag_prb_set_in}),
+      .out_valid(tag_src_valid_s1[SRC_PRB]),
+      .out_ready(tag_grant_s1[SRC_PRB]),
+      .out_data(tag_prb_buf)
+  );
+
+  assign tag_fupd_wait = tag_src_valid_s1[SRC_FUPD];
+
+  // buffer heads
+  wire [SET_W-1:0] tag_rd_set_s1 = tag_rd_buf[0+:SET_W];
+  wire [LA_W-1:0] tag_rd_addr_s1 = tag_rd_buf[SET_W+:LA_W];
+  wire [PART_W-1:0] tag_rd_part_s1 = tag_rd_buf[SET_W+LA_W+:PART_W];
+  wire [ROB_W-1:0] tag_rd_rob_s1 = tag_rd_buf[SET_W+LA_W+PART_W+:ROB_W];
+
+  wire [SET_W-1:0] tag_wr_set_s1 = tag_wr_buf[0+:SET_W];
+  wire [LA_W-1:0] tag_wr_addr_s1 = tag_wr_buf[SET_W+:LA_W];
+  wire [PART_W-1:0] tag_wr_part_s1 = tag_wr_buf[SET_W+LA_W+:PART_W];
+  wire [WDB_W-1:0] tag_wr_wdb_s1 = tag_wr_buf[SET_W+LA_W+PART_W+:WDB_W];
+  wire tag_wr_full_s1 = tag_wr_buf[WR_BUF_W-1];
+
+  wire [SET_W-1:0] tag_fupd_set_s1 = tag_fupd_buf[0+:SET_W];
+  wire [WAY_W-1:0] tag_fupd_way_s1 = tag_fupd_buf[SET_W+:WAY_W];
+  wire [LA_W-1:0] tag_fupd_addr_s1 = tag_fupd_buf[SET_W+WAY_W+:LA_W];
+
+  wire [MOP_W-1:0] tag_mnt_op_s1 = tag_mnt_buf[0+:MOP_W];
+  wire [LA_W-1:0] tag_mnt_addr_s1 = tag_mnt_buf[MOP_W+:LA_W];
+  wire [SET_W-1:0] tag_mnt_set_s1 = tag_mnt_buf[MOP_W+LA_W+:SET_W];
+  wire [WAY_W-1:0] tag_mnt_way_s1 = tag_mnt_buf[MOP_W+LA_W+SET_W+:WAY_W];
+  wire [PART_W-1:0] tag_mnt_part_s1 = tag_mnt_buf[MOP_W+LA_W+SET_W+WAY_W+:PART_W];
+  wire tag_mnt_only_s1 = tag_mnt_buf[MNT_BUF_W-1];
+
+  wire [SET_W-1:0] tag_prb_set_s1 = tag_prb_buf[0+:SET_W];
+  wire [LA_W-1:0] tag_prb_addr_s1 = tag_prb_buf[SET_W+:LA_W];
+  wire [PART_W-1:0] tag_prb_part_s1 = tag_prb_buf[SET_W+LA_W+:PART_W];
 
   // data scrub way, one per scrub step, moved on after the last set of this pipe
   reg [WAY_W-1:0] tag_scrub_way_q;
-  wire tag_mnt_scrub_s1 = (mnt_req_op == MOP_SCRUB_SET);
+  wire tag_mnt_scrub_s1 = (tag_mnt_op_s1 == MOP_SCRUB_SET);
+
+  // Once fl_msh hands a fill-side update over it frees the MSHR, so a request that passed a
+  // buffered update could miss in both and allocate the line again. A stored update therefore
+  // blocks the other sources until it is granted. Updates come only from failed fills.
+  reg [1:0] tag_fupd_count_q;
+  wire tag_fupd_push = msh_fupd_valid & tag_fupd_ready &
+      ~((tag_fupd_count_q == 2'd0) & tag_grant_s1[SRC_FUPD]);
+  wire tag_fupd_pop = tag_grant_s1[SRC_FUPD] & (tag_fupd_count_q != 2'd0);
+  wire tag_fupd_held = (tag_fupd_count_q != 2'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_fupd_count_q <= 2'd0;
+    end else if (tag_fupd_push & ~tag_fupd_pop) begin
+      tag_fupd_count_q <= tag_fupd_count_q + 2'd1;
+    end else if (~tag_fupd_push & tag_fupd_pop) begin
+      tag_fupd_count_q <= tag_fupd_count_q - 2'd1;
+    end
+  end
 
   // blocking
 
-  wire [SRCS-1:0] tag_src_valid_s1 = {
-    pfe_prb_valid, mnt_req_valid, msh_fupd_valid, axs_wr_valid, axs_rd_valid
-  };
   wire [SRCS*SET_W-1:0] tag_src_set_s1 = {
-    tag_prb_set_s1, tag_mnt_set_s1, msh_fupd_set, tag_wr_set_s1, tag_rd_set_s1
+    tag_prb_set_s1, tag_mnt_set_s1, tag_fupd_set_s1, tag_wr_set_s1, tag_rd_set_s1
   };
   wire [SRCS-1:0] tag_src_pipe_s1;
   wire [SRCS-1:0] tag_src_twb_s1;
@@ -182,6 +328,8 @@ module fl_tag_s1 (
 
   // a buffered tag write that holds up a request, or has waited too long, gets an idle stage 2
   wire tag_bubble_s1 = tag_twb_force | (|(tag_src_valid_s1 & tag_src_twb_s1));
+  localparam [SRCS-1:0] SRC_OTHER_THAN_FUPD = ~(5'd1 << SRC_FUPD);
+  wire [SRCS-1:0] tag_src_fupd_s1 = {SRCS{tag_fupd_held}} & SRC_OTHER_THAN_FUPD;
   wire tag_arb_enable_s1 = tag_init_done_q & ~tag_init_busy_q & ~tag_skid_valid_q & ~tag_bubble_s1;
 
   fl_tag_arb #(
@@ -190,7 +338,7 @@ module fl_tag_s1 (
       .clk(clk),
       .rst_n(rst_n),
       .arb_valid(tag_src_valid_s1),
-      .arb_blocked(tag_src_pipe_s1 | tag_src_twb_s1),
+      .arb_blocked(tag_src_pipe_s1 | tag_src_twb_s1 | tag_src_fupd_s1),
       .arb_enable(tag_arb_enable_s1),
       .arb_grant(tag_grant_s1)
   );
@@ -198,7 +346,7 @@ module fl_tag_s1 (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_scrub_way_q <= {WAY_W{1'b0}};
-    end else if (tag_grant_s1[SRC_MNT] && tag_mnt_scrub_s1 && (&mnt_req_set[SET_W-1:1])) begin
+    end else if (tag_grant_s1[SRC_MNT] && tag_mnt_scrub_s1 && (&tag_mnt_set_s1[SET_W-1:1])) begin
       tag_scrub_way_q <= tag_scrub_way_q + 1'b1;
     end
   end
@@ -208,36 +356,36 @@ module fl_tag_s1 (
     tag_req_s1 = {REQ_W{1'b0}};
     if (tag_grant_s1[SRC_RD]) begin
       tag_req_s1[R_SRC+:MSRC_W]  = MSRC_READ;
-      tag_req_s1[R_ADDR+:LA_W]   = axs_rd_addr;
+      tag_req_s1[R_ADDR+:LA_W]   = tag_rd_addr_s1;
       tag_req_s1[R_SET+:SET_W]   = tag_rd_set_s1;
-      tag_req_s1[R_PART+:PART_W] = axs_rd_part;
-      tag_req_s1[R_ROB+:ROB_W]   = axs_rd_rob;
+      tag_req_s1[R_PART+:PART_W] = tag_rd_part_s1;
+      tag_req_s1[R_ROB+:ROB_W]   = tag_rd_rob_s1;
     end else if (tag_grant_s1[SRC_WR]) begin
       tag_req_s1[R_SRC+:MSRC_W] = MSRC_WRITE;
-      tag_req_s1[R_ADDR+:LA_W] = axs_wr_addr;
+      tag_req_s1[R_ADDR+:LA_W] = tag_wr_addr_s1;
       tag_req_s1[R_SET+:SET_W] = tag_wr_set_s1;
-      tag_req_s1[R_PART+:PART_W] = axs_wr_part;
-      tag_req_s1[R_WDB+:WDB_W] = axs_wr_wdb;
-      tag_req_s1[R_WFULL] = axs_wr_full;
+      tag_req_s1[R_PART+:PART_W] = tag_wr_part_s1;
+      tag_req_s1[R_WDB+:WDB_W] = tag_wr_wdb_s1;
+      tag_req_s1[R_WFULL] = tag_wr_full_s1;
     end else if (tag_grant_s1[SRC_FUPD]) begin
       tag_req_s1[R_SRC+:MSRC_W] = MSRC_FILLUPD;
-      tag_req_s1[R_ADDR+:LA_W]  = msh_fupd_addr;
-      tag_req_s1[R_SET+:SET_W]  = msh_fupd_set;
-      tag_req_s1[R_MWAY+:WAY_W] = msh_fupd_way;
+      tag_req_s1[R_ADDR+:LA_W]  = tag_fupd_addr_s1;
+      tag_req_s1[R_SET+:SET_W]  = tag_fupd_set_s1;
+      tag_req_s1[R_MWAY+:WAY_W] = tag_fupd_way_s1;
     end else if (tag_grant_s1[SRC_MNT]) begin
       tag_req_s1[R_SRC+:MSRC_W] = MSRC_MAINT;
-      tag_req_s1[R_ADDR+:LA_W] = mnt_req_addr;
+      tag_req_s1[R_ADDR+:LA_W] = tag_mnt_addr_s1;
       tag_req_s1[R_SET+:SET_W] = tag_mnt_set_s1;
-      tag_req_s1[R_PART+:PART_W] = mnt_req_part;
-      tag_req_s1[R_MOP+:MOP_W] = mnt_req_op;
-      tag_req_s1[R_MWAY+:WAY_W] = tag_mnt_scrub_s1 ? tag_scrub_way_q : mnt_req_way;
-      tag_req_s1[R_MPART+:PART_W] = mnt_req_part;
-      tag_req_s1[R_MONLY] = mnt_req_part_only;
+      tag_req_s1[R_PART+:PART_W] = tag_mnt_part_s1;
+      tag_req_s1[R_MOP+:MOP_W] = tag_mnt_op_s1;
+      tag_req_s1[R_MWAY+:WAY_W] = tag_mnt_scrub_s1 ? tag_scrub_way_q : tag_mnt_way_s1;
+      tag_req_s1[R_MPART+:PART_W] = tag_mnt_part_s1;
+      tag_req_s1[R_MONLY] = tag_mnt_only_s1;
     end else if (tag_grant_s1[SRC_PRB]) begin
       tag_req_s1[R_SRC+:MSRC_W]  = MSRC_PREFETCH;
-      tag_req_s1[R_ADDR+:LA_W]   = pfe_prb_addr;
+      tag_req_s1[R_ADDR+:LA_W]   = tag_prb_addr_s1;
       tag_req_s1[R_SET+:SET_W]   = tag_prb_set_s1;
-      tag_req_s1[R_PART+:PART_W] = pfe_prb_part;
+      tag_req_s1[R_PART+:PART_W] = tag_prb_part_s1;
     end
   end
 

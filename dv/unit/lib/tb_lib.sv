@@ -1,6 +1,6 @@
 module tb_lib;
 
-  localparam int PARTS = 15;
+  localparam int PARTS = 18;
 
   logic             clk = 1'b0;
   logic [PARTS-1:0] done;
@@ -125,6 +125,31 @@ module tb_lib;
       .clk   (clk),
       .done  (done[14]),
       .errors(errors[14])
+  );
+
+  // tag pipe stage 1 of each build
+  tb_lib_tag_s1 #(
+      .BUILD(0)
+  ) u_tag_s1_large (
+      .clk   (clk),
+      .done  (done[15]),
+      .errors(errors[15])
+  );
+
+  tb_lib_tag_s1 #(
+      .BUILD(1)
+  ) u_tag_s1_small (
+      .clk   (clk),
+      .done  (done[16]),
+      .errors(errors[16])
+  );
+
+  tb_lib_tag_s1 #(
+      .BUILD(2)
+  ) u_tag_s1_formal (
+      .clk   (clk),
+      .done  (done[17]),
+      .errors(errors[17])
   );
 
   // cycle watchdog

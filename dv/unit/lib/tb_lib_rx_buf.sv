@@ -29,7 +29,7 @@ module tb_lib_rx_buf #(
   );
 
   // reference queue of the words taken and not yet delivered
-  logic [WIDTH-1:0] queue[$];
+  logic [WIDTH-1:0] queue       [$];
   logic [WIDTH-1:0] next_word;
 
   int               taken;
@@ -50,7 +50,9 @@ module tb_lib_rx_buf #(
   int phase_left;
 
   function automatic int pick_rate();
-    case ($urandom_range(4))
+    case ($urandom_range(
+        4
+    ))
       0: return 100;
       1: return 0;
       2: return 90;
@@ -92,7 +94,7 @@ module tb_lib_rx_buf #(
       // a sender may change its offer while it is not taken
       in_valid = ($urandom_range(99) < in_rate);
       if (!in_valid && $urandom_range(3) == 0) next_word = WIDTH'($urandom());
-      in_data = in_valid ? next_word : WIDTH'($urandom());
+      in_data   = in_valid ? next_word : WIDTH'($urandom());
       out_ready = ($urandom_range(99) < out_rate);
       #1;
 
@@ -102,13 +104,15 @@ module tb_lib_rx_buf #(
 
       // pass-through when empty, head first otherwise
       if (queue.size() == 0) begin
-        if (out_valid !== in_valid) fail($sformatf("empty, out_valid %b, in_valid %b", out_valid, in_valid));
+        if (out_valid !== in_valid)
+          fail($sformatf("empty, out_valid %b, in_valid %b", out_valid, in_valid));
         if (in_valid && out_data !== in_data)
           fail($sformatf("empty, out_data %h, in_data %h", out_data, in_data));
         if (in_valid && out_ready) passed++;
       end else begin
         if (out_valid !== 1'b1) fail($sformatf("%0d stored, out_valid low", queue.size()));
-        if (out_data !== queue[0]) fail($sformatf("out_data %h, expected head %h", out_data, queue[0]));
+        if (out_data !== queue[0])
+          fail($sformatf("out_data %h, expected head %h", out_data, queue[0]));
       end
       if (queue.size() == 2) full_cycles++;
 
@@ -141,7 +145,8 @@ module tb_lib_rx_buf #(
     repeat (3) begin
       @(posedge clk);
       if (out_valid && queue.size() != 0) begin
-        if (out_data !== queue[0]) fail($sformatf("drain, out_data %h, expected %h", out_data, queue[0]));
+        if (out_data !== queue[0])
+          fail($sformatf("drain, out_data %h, expected %h", out_data, queue[0]));
         void'(queue.pop_front());
         delivered++;
       end
