@@ -147,7 +147,6 @@ module fl_mem (
   reg [MWRS*PART_W-1:0] trk_part_q;
   reg [MWRS-1:0] trk_chg_q;
   reg [MWRS-1:0] trk_snap_q;
-  reg [MWRS-1:0] trk_rd_match;
   reg [MWRS-1:0] trk_wr_match;
   reg [MWR_W-1:0] trk_free_idx;
 
@@ -163,7 +162,6 @@ module fl_mem (
   reg in_wr_ptr_q;
   reg [1:0] in_count_q;
   reg in_ready_q;
-  reg [INS-1:0] in_rd_match;
   reg [INS-1:0] in_valid_next;
   reg [INS-1:0] in_snap_next;
   reg [MWRS-1:0] trk_valid_next;
@@ -174,11 +172,7 @@ module fl_mem (
 
   always @(*) begin
     for (i = 0; i < MWRS; i = i + 1) begin
-      trk_rd_match[i] = trk_valid_q[i] & (trk_addr_q[i*LA_W+:LA_W] == msh_mrd_addr);
       trk_wr_match[i] = trk_valid_q[i] & (trk_addr_q[i*LA_W+:LA_W] == in_head_addr);
-    end
-    for (i = 0; i < INS; i = i + 1) begin
-      in_rd_match[i] = in_valid_q[i] & (in_addr_q[i] == msh_mrd_addr);
     end
   end
 
@@ -195,18 +189,138 @@ module fl_mem (
   localparam integer TRK_CNT_W = MWR_W + 1;
   localparam [TRK_CNT_W-1:0] TRK_SIZE = MWRS[TRK_CNT_W-1:0];
   reg [TRK_CNT_W-1:0] trk_count_q;
-  // a read also waits for a write of its line still in the intake
-  wire rd_hazard = (|trk_rd_match) | (|in_rd_match);
   wire wr_hazard = |trk_wr_match;
 
+  // read intake
+
+  // Reads are taken into a receive buffer, so mem_mrd_ready leaves the count flops. A head whose
+  // line has a write in the intake or the tracker moves to a held slot and waits there for that
+  // write's B, and the reads behind it go on. The head stays in the buffer only when every held
+  // slot is in use.
+  localparam integer RD_W = 1 + MSHR_W + LA_W;
+  localparam integer HELD = 2;
+
+  wire rd_head_valid;
+  wire rd_head_take;
+  wire [RD_W-1:0] rd_head;
+
+  fl_rx_buf #(
+      .WIDTH(RD_W)
+  ) u_rd_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(msh_mrd_valid),
+      .in_ready(mem_mrd_ready),
+      .in_data({msh_mrd_demand, msh_mrd_idx, msh_mrd_addr}),
+      .out_valid(rd_head_valid),
+      .out_ready(rd_head_take),
+      .out_data(rd_head)
+  );
+
+  wire [LA_W-1:0] rd_head_addr = rd_head[0+:LA_W];
+  wire [MSHR_W-1:0] rd_head_idx = rd_head[LA_W+:MSHR_W];
+  wire rd_head_demand = rd_head[RD_W-1];
+
+  reg [HELD-1:0] held_valid_q;
+  reg [HELD-1:0] held_demand_q;
+  reg [LA_W-1:0] held_addr_q[0:HELD-1];
+  reg [MSHR_W-1:0] held_idx_q[0:HELD-1];
+
+  // a read waits for every write of its line in the intake or the tracker
+  reg rd_head_hazard;
+  reg [HELD-1:0] held_hazard;
+  reg [HELD-1:0] held_go;
+  integer k;
+  always @(*) begin
+    rd_head_hazard = 1'b0;
+    held_hazard = {HELD{1'b0}};
+    for (i = 0; i < MWRS; i = i + 1) begin
+      if (trk_valid_q[i] && (trk_addr_q[i*LA_W+:LA_W] == rd_head_addr)) rd_head_hazard = 1'b1;
+      for (k = 0; k < HELD; k = k + 1) begin
+        if (trk_valid_q[i] && (trk_addr_q[i*LA_W+:LA_W] == held_addr_q[k])) held_hazard[k] = 1'b1;
+      end
+    end
+    for (i = 0; i < INS; i = i + 1) begin
+      if (in_valid_q[i] && (in_addr_q[i] == rd_head_addr)) rd_head_hazard = 1'b1;
+      for (k = 0; k < HELD; k = k + 1) begin
+        if (in_valid_q[i] && (in_addr_q[i] == held_addr_q[k])) held_hazard[k] = 1'b1;
+      end
+    end
+    held_go = held_valid_q & ~held_hazard;
+  end
+
   // read address channel
+
+  // demand first, and among reads of one kind the held ones, which are older
   reg ar_valid_q;
   reg [MSHR_W-1:0] ar_idx_q;
   reg [LA_W-1:0] ar_addr_q;
   wire ar_free = ~ar_valid_q | m_arready;
-  wire rd_go = msh_mrd_valid & mem_mrd_ready;
+  wire head_go = rd_head_valid & ~rd_head_hazard;
+  reg [HELD-1:0] held_pick;
+  reg head_pick;
+  always @(*) begin
+    held_pick = {HELD{1'b0}};
+    head_pick = 1'b0;
+    if (|(held_go & held_demand_q)) begin
+      for (i = HELD - 1; i >= 0; i = i - 1) begin
+        if (held_go[i] && held_demand_q[i]) held_pick = {{(HELD - 1) {1'b0}}, 1'b1} << i;
+      end
+    end else if (head_go && rd_head_demand) begin
+      head_pick = 1'b1;
+    end else if (|held_go) begin
+      for (i = HELD - 1; i >= 0; i = i - 1) begin
+        if (held_go[i]) held_pick = {{(HELD - 1) {1'b0}}, 1'b1} << i;
+      end
+    end else begin
+      head_pick = head_go;
+    end
+  end
 
-  assign mem_mrd_ready = ar_free & ~rd_hazard;
+  reg [MSHR_W-1:0] pick_idx;
+  reg [  LA_W-1:0] pick_addr;
+  always @(*) begin
+    pick_idx  = rd_head_idx;
+    pick_addr = rd_head_addr;
+    for (i = 0; i < HELD; i = i + 1) begin
+      if (held_pick[i]) begin
+        pick_idx  = held_idx_q[i];
+        pick_addr = held_addr_q[i];
+      end
+    end
+  end
+
+  wire rd_go = ar_free & (head_pick | (|held_pick));
+  wire [HELD-1:0] held_issue = held_pick & {HELD{ar_free}};
+
+  // a head that must wait goes to the lowest free slot
+  reg [HELD-1:0] held_load;
+  always @(*) begin
+    held_load = {HELD{1'b0}};
+    for (i = HELD - 1; i >= 0; i = i - 1) begin
+      if (!held_valid_q[i]) held_load = {{(HELD - 1) {1'b0}}, 1'b1} << i;
+    end
+    if (!(rd_head_valid && rd_head_hazard)) held_load = {HELD{1'b0}};
+  end
+  assign rd_head_take = (head_pick & ar_free) | (|held_load);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= {HELD{1'b0}};
+    end else begin
+      held_valid_q <= (held_valid_q & ~held_issue) | held_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < HELD; i = i + 1) begin
+      if (held_load[i]) begin
+        held_demand_q[i] <= rd_head_demand;
+        held_addr_q[i] <= rd_head_addr;
+        held_idx_q[i] <= rd_head_idx;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ar_valid_q <= 1'b0;
@@ -215,8 +329,8 @@ module fl_mem (
 
   always @(posedge clk) begin
     if (rd_go) begin
-      ar_idx_q  <= msh_mrd_idx;
-      ar_addr_q <= msh_mrd_addr;
+      ar_idx_q  <= pick_idx;
+      ar_addr_q <= pick_addr;
     end
   end
 
@@ -287,7 +401,7 @@ module fl_mem (
   end
 
   // a read held behind a write of its own line does not count as waiting
-  wire read_waiting = msh_mrd_valid & ~rd_hazard;
+  wire read_waiting = head_go | (|held_go);
   wire wr_allowed = wbb_mwr_urgent | mnt_drain | drain_q | over_high | ~read_waiting;
 
   // write address and data channels, each handshaken on its own
@@ -458,10 +572,10 @@ module fl_mem (
   assign mem_err_code = ERR_MEM_WRITE;
   assign mem_err_info = err_info_q;
 
-  // fields that carry nothing for single-line transfers: upper id bits, rlast, the
-  // demand flag (ordered by the mshrs), bresp bit 0 and the upper drain register
+  // fields that carry nothing for single-line transfers: upper id bits, rlast, bresp bit 0 and
+  // the upper drain register
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, m_bid, m_rid, m_rlast, msh_mrd_demand, m_bresp[0], csr_drain_cfg[REG_W-1:13],
+  wire unused_ok = &{1'b0, m_bid, m_rid, m_rlast, m_bresp[0], csr_drain_cfg[REG_W-1:13],
       csr_drain_cfg[7:5]};
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -44,7 +44,16 @@ module fl_mem_chk #(
     in_head_addr,
     in_valid_q,
     in_addr_q,
-    in_count_q
+    in_count_q,
+    rd_go,
+    pick_addr,
+    head_pick,
+    held_pick,
+    head_go,
+    rd_head_demand,
+    held_go,
+    held_demand_q,
+    held_valid_q
 );
   `include "fl_params.vh"
 
@@ -92,6 +101,15 @@ module fl_mem_chk #(
   input logic [1:0] in_valid_q;
   input logic [LA_W-1:0] in_addr_q[2];
   input logic [1:0] in_count_q;
+  input logic rd_go;
+  input logic [LA_W-1:0] pick_addr;
+  input logic head_pick;
+  input logic [1:0] held_pick;
+  input logic head_go;
+  input logic rd_head_demand;
+  input logic [1:0] held_go;
+  input logic [1:0] held_demand_q;
+  input logic [1:0] held_valid_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -206,13 +224,21 @@ module fl_mem_chk #(
 
   // reads held behind a taken write of the same line, writes sent in line order
   a_read_hold :
-  assert property (msh_mrd_valid && mem_mrd_ready |-> !tracker_holds(
-      trk_valid_q, trk_addr_flat, msh_mrd_addr
-  ) && !(in_valid_q[0] && in_addr_q[0] == msh_mrd_addr) && !(in_valid_q[1] && in_addr_q[1] == msh_mrd_addr));
+  assert property (rd_go |-> !tracker_holds(
+      trk_valid_q, trk_addr_flat, pick_addr
+  ) && !(in_valid_q[0] && in_addr_q[0] == pick_addr) && !(in_valid_q[1] && in_addr_q[1] == pick_addr));
   a_write_hold :
   assert property (wr_go |-> !tracker_holds(trk_valid_q, trk_addr_flat, in_head_addr));
   a_no_same_cycle_line :
-  assert property (!(msh_mrd_valid && mem_mrd_ready && wbb_mwr_valid && mem_mwr_ready && msh_mrd_addr == wbb_mwr_addr));
+  assert property (!(rd_go && wbb_mwr_valid && mem_mwr_ready && pick_addr == wbb_mwr_addr));
+
+  wire pick_demand = head_pick ? rd_head_demand : |(held_pick & held_demand_q);
+
+  // a prefetch read goes only when no demand read can, and a sendable read is never left idle
+  a_read_demand_first :
+  assert property (rd_go && !pick_demand |-> !(head_go && rd_head_demand) && !(|(held_go & held_demand_q)));
+  a_read_no_idle :
+  assert property ((head_go || |held_go) && (!m_arvalid || m_arready) |-> rd_go);
 
   // ids: a read id is reused only after its response, a b answers a live write
   logic [(1<<MEM_ID_W)-1:0] rd_open;
@@ -279,5 +305,14 @@ bind fl_mem fl_mem_chk #(
     .in_head_addr(in_head_addr),
     .in_valid_q(in_valid_q),
     .in_addr_q(in_addr_q),
-    .in_count_q(in_count_q)
+    .in_count_q(in_count_q),
+    .rd_go(rd_go),
+    .pick_addr(pick_addr),
+    .head_pick(head_pick),
+    .held_pick(held_pick),
+    .head_go(head_go),
+    .rd_head_demand(rd_head_demand),
+    .held_go(held_go),
+    .held_demand_q(held_demand_q),
+    .held_valid_q(held_valid_q)
 );

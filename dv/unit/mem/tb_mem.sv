@@ -244,6 +244,31 @@ module tb_mem;
   int write_rate;
   int urgent_pct;
 
+  // model of the read intake: a two-entry receive buffer that passes through when empty, two
+  // slots for reads whose line has a write in the intake or the tracker, and the ar register
+  typedef struct {
+    int idx;
+    logic [LA_W-1:0] line;
+    bit demand;
+  } rd_item_t;
+  rd_item_t rd_buf_q[$];
+  rd_item_t held_item[2];
+  bit held_used[2];
+  rd_item_t ar_item;
+  bit ar_used;
+  int n_rd_chances;
+  int n_rd_taken_port;
+  int n_held_reads;
+  int n_demand_first;
+
+  function automatic bit pick_is_demand(int pick, rd_item_t head);
+    return (pick == -1) ? head.demand : held_item[pick].demand;
+  endfunction
+
+  function automatic bit write_open(logic [LA_W-1:0] line);
+    return wr_open.exists(line) && wr_open[line] > 0;
+  endfunction
+
   function automatic int mshr_open(logic [LA_W-1:0] line);
     int n;
     n = 0;
@@ -265,7 +290,6 @@ module tb_mem;
   always @(posedge clk) begin
     if (rst_n) begin
       logic hazard;
-      logic allowed;
       int level;
       cycle++;
       if (cycle > WATCHDOG) begin
@@ -280,16 +304,74 @@ module tb_mem;
         fail($sformatf("snapshot busy %b, expected %b", mem_snap_busy, snap_busy_exp));
       done_due = 0;
 
-      // read accepted
-      hazard   = msh_mrd_valid && wr_open.exists(msh_mrd_addr) && wr_open[msh_mrd_addr] > 0;
-      if (hazard && mem_mrd_ready) fail("read accepted behind an outstanding write");
-      if (hazard) n_held++;
-      if (msh_mrd_valid && mem_mrd_ready) begin
-        rd_exp[msh_mrd_idx] = exp_image.exists(msh_mrd_addr) ? exp_image[msh_mrd_addr] :
-            mem_get(msh_mrd_addr);
-        rd_issued[msh_mrd_idx] = 1'b1;
-        rd_taken = 1'b1;
-        n_reads++;
+      // read intake, judged on the writes taken before this cycle and not yet answered
+      begin
+        rd_item_t offer;
+        rd_item_t head;
+        bit head_valid;
+        bit head_go;
+        bit [1:0] held_go;
+        int pick;
+        int load;
+        bit ar_free;
+        bit take;
+        offer.idx = int'(msh_mrd_idx);
+        offer.line = msh_mrd_addr;
+        offer.demand = msh_mrd_demand;
+        if (mem_mrd_ready !== (rd_buf_q.size() != 2))
+          fail($sformatf("read ready %b with %0d reads buffered", mem_mrd_ready, rd_buf_q.size()));
+        if (m_arvalid !== ar_used || (ar_used && int'(m_arid) != ar_item.idx))
+          fail($sformatf("ar valid %b id %0d, expected %b id %0d", m_arvalid, m_arid, ar_used, ar_item.idx));
+        head_valid = (rd_buf_q.size() != 0) || msh_mrd_valid;
+        head = (rd_buf_q.size() != 0) ? rd_buf_q[0] : offer;
+        head_go = head_valid && !write_open(head.line);
+        for (int i = 0; i < 2; i++) held_go[i] = held_used[i] && !write_open(held_item[i].line);
+        ar_free = !ar_used || m_arready;
+
+        // demand first, held reads ahead of the head within a kind
+        pick = -2;
+        for (int i = 1; i >= 0; i--) if (held_go[i] && held_item[i].demand) pick = i;
+        if (pick < 0 && head_go && head.demand) pick = -1;
+        if (pick == -2) for (int i = 1; i >= 0; i--) if (held_go[i]) pick = i;
+        if (pick == -2 && head_go) pick = -1;
+        if (pick != -2 && !pick_is_demand(pick, head) &&
+            ((head_go && head.demand) || (held_go[0] && held_item[0].demand) || (held_go[1] && held_item[1].demand)))
+          fail("model: prefetch picked over demand");
+        if (pick != -2 && pick_is_demand(pick, head) && ar_free) n_demand_first++;
+
+        // a head whose line has a write waiting moves to the lowest free slot
+        load = -1;
+        if (head_valid && !head_go) begin
+          for (int i = 1; i >= 0; i--) if (!held_used[i]) load = i;
+          n_held++;
+        end
+        take = (pick == -1 && ar_free) || (load >= 0);
+
+        if (msh_mrd_valid && rd_buf_q.size() != 2) n_rd_chances++;
+        if (msh_mrd_valid && mem_mrd_ready) begin
+          rd_exp[msh_mrd_idx] = exp_image.exists(msh_mrd_addr) ? exp_image[msh_mrd_addr] :
+              mem_get(msh_mrd_addr);
+          rd_issued[msh_mrd_idx] = 1'b1;
+          rd_taken = 1'b1;
+          n_reads++;
+          n_rd_taken_port++;
+          rd_buf_q.push_back(offer);
+        end
+        if (take) void'(rd_buf_q.pop_front());
+        if (ar_free) begin
+          ar_used = (pick != -2);
+          if (pick == -1) ar_item = head;
+          else if (pick >= 0) begin
+            ar_item = held_item[pick];
+            held_used[pick] = 0;
+          end
+        end
+        if (load >= 0) begin
+          held_item[load] = head;
+          held_used[load] = 1;
+          n_held_reads++;
+        end
+        hazard = head_go || (|held_go);
       end
 
       // write sent from the intake in order, never two of one line to memory at once
@@ -336,7 +418,7 @@ module tb_mem;
         n_writes++;
         n_open++;
       end
-      prev_read_waiting = msh_mrd_valid && !hazard;
+      prev_read_waiting = hazard;
       prev_allowed = wbb_mwr_urgent || mnt_drain || drain_model || (level >= high_mark) || !prev_read_waiting;
       prev_hyst = prev_read_waiting && drain_model && !wbb_mwr_urgent && !mnt_drain && level < high_mark;
       if (level >= high_mark) drain_model <= 1'b1;
@@ -347,6 +429,7 @@ module tb_mem;
         read_t rd;
         logic [LA_W-1:0] line;
         line = m_araddr[PA_W-1:OFF_W];
+        if (write_open(line)) fail("read sent behind an outstanding write of its line");
         if (m_araddr[OFF_W-1:0] != 0 || m_arlen != 0 || m_arsize != 3'd6 || m_arburst != 2'b01)
           fail("ar fields");
         if (!rd_line.exists(m_arid) || rd_line[m_arid] != line)
@@ -593,6 +676,13 @@ module tb_mem;
     snap_pct = 10;
     snap_rate = 200;
     n_open = 0;
+    ar_used = 0;
+    held_used[0] = 0;
+    held_used[1] = 0;
+    n_rd_chances = 0;
+    n_rd_taken_port = 0;
+    n_held_reads = 0;
+    n_demand_first = 0;
     done_due = 0;
     snap_busy_exp = 0;
     csr_drain_cfg = (4 << 8) | 12;
@@ -694,13 +784,18 @@ module tb_mem;
       fail("write completions do not match");
     if (n_snaps < 20 || n_flagged_done < 50) fail("too few snapshots or flagged writes");
     if (n_err != exp_err || exp_err == 0) fail("write errors do not match");
-    if (n_held == 0) fail("no read was ever held behind a write");
+    if (n_held == 0 || n_held_reads == 0) fail("no read was ever held behind a write");
+    if (n_rd_taken_port != n_rd_chances)
+      fail($sformatf("%0d reads taken in %0d cycles that could take one", n_rd_taken_port, n_rd_chances));
+    if (rd_buf_q.size() != 0 || held_used[0] || held_used[1] || ar_used) fail("reads left in the intake");
     if (n_drain_writes == 0) fail("no write drained while reads waited");
     // with two entries there is no level between the watermarks
     if (n_hyst_writes == 0 && HIGH_TEST - LOW_TEST > 1)
       fail("no write drained below the high watermark toward the low one");
     if (n_intake_full == 0) fail("the intake never held two writes");
     if (n_open != 0 || dut.trk_valid_q != '0 || intake_q.size() != 0 || mem_snap_busy) fail("not idle at the end");
+    $display("reads: %0d taken in %0d cycles that could take one, %0d held behind a write, %0d sent demand",
+             n_rd_taken_port, n_rd_chances, n_held_reads, n_demand_first);
     $display("reads %0d writes %0d held-cycles %0d drain-writes %0d below-high %0d errors %0d",
              n_reads, n_writes, n_held, n_drain_writes, n_hyst_writes, n_err);
     $display("charged completions %0d, snapshots %0d, flagged writes completed %0d, cycles with a full intake %0d",
