@@ -41,6 +41,8 @@ module fl_tag_s1 (
     tag_twb_entry_valid,
     tag_twb_entry_set,
     tag_twb_force,
+    tag_drd_wait_valid,
+    tag_drd_wait_set,
     tag_rd_ready,
     tag_wr_ready,
     tag_fupd_ready,
@@ -55,6 +57,8 @@ module fl_tag_s1 (
   `include "fl_params.vh"
   `include "fl_defs.vh"
   `include "fl_tag_req.vh"
+
+  localparam integer DRD_WAITS = 2 * DRD_SLOTS;
 
   input wire clk;
   input wire rst_n;
@@ -106,6 +110,10 @@ module fl_tag_s1 (
   input wire [2*SET_W-1:0] tag_twb_entry_set;
   input wire tag_twb_force;
 
+  // sets of the stage-4 reads still queued in the data banks, DRD_SLOTS per bank select
+  input wire [DRD_WAITS-1:0] tag_drd_wait_valid;
+  input wire [DRD_WAITS*SET_W-1:0] tag_drd_wait_set;
+
   // readies, from the buffer counts
   output wire tag_rd_ready;
   output wire tag_wr_ready;
@@ -121,6 +129,7 @@ module fl_tag_s1 (
   output reg [REQ_W-1:0] tag_req_s1;
 
   genvar k;
+  genvar d;
 
   // set of every offer
 
@@ -307,6 +316,7 @@ module fl_tag_s1 (
   };
   wire [SRCS-1:0] tag_src_pipe_s1;
   wire [SRCS-1:0] tag_src_twb_s1;
+  wire [SRCS-1:0] tag_src_drd_s1;
 
   generate
     for (k = 0; k < SRCS; k = k + 1) begin : g_block
@@ -321,6 +331,13 @@ module fl_tag_s1 (
       assign tag_src_twb_s1[k] =
           (tag_twb_entry_valid[0] & (tag_twb_entry_set[0+:SET_W] == tag_set)) |
           (tag_twb_entry_valid[1] & (tag_twb_entry_set[SET_W+:SET_W] == tag_set));
+
+      // a queued bank read must not be overtaken by a later commit to its row
+      wire [DRD_WAITS-1:0] tag_drd_hit;
+      for (d = 0; d < DRD_WAITS; d = d + 1) begin : g_drd
+        assign tag_drd_hit[d] = tag_drd_wait_valid[d] & (tag_drd_wait_set[d*SET_W+:SET_W] == tag_set);
+      end
+      assign tag_src_drd_s1[k] = |tag_drd_hit;
     end
   endgenerate
 
@@ -338,7 +355,7 @@ module fl_tag_s1 (
       .clk(clk),
       .rst_n(rst_n),
       .arb_valid(tag_src_valid_s1),
-      .arb_blocked(tag_src_pipe_s1 | tag_src_twb_s1 | tag_src_fupd_s1),
+      .arb_blocked(tag_src_pipe_s1 | tag_src_twb_s1 | tag_src_drd_s1 | tag_src_fupd_s1),
       .arb_enable(tag_arb_enable_s1),
       .arb_grant(tag_grant_s1)
   );

@@ -14,55 +14,57 @@ module tb_lib_tag_s1 #(
   localparam int POOL = 8;
   localparam int WAIT_LIMIT = 32;
 
-  logic               rst_n;
+  logic                         rst_n;
 
   // sources
-  logic               axs_rd_valid;
-  logic [   LA_W-1:0] axs_rd_addr;
-  logic [ PART_W-1:0] axs_rd_part;
-  logic [  ROB_W-1:0] axs_rd_rob;
-  logic               axs_wr_valid;
-  logic [   LA_W-1:0] axs_wr_addr;
-  logic [ PART_W-1:0] axs_wr_part;
-  logic [  WDB_W-1:0] axs_wr_wdb;
-  logic               axs_wr_full;
-  logic               msh_fupd_valid;
-  logic [  SET_W-1:0] msh_fupd_set;
-  logic [  WAY_W-1:0] msh_fupd_way;
-  logic [   LA_W-1:0] msh_fupd_addr;
-  logic               mnt_req_valid;
-  logic [  MOP_W-1:0] mnt_req_op;
-  logic [   LA_W-1:0] mnt_req_addr;
-  logic [  SET_W-1:0] mnt_req_set;
-  logic [  WAY_W-1:0] mnt_req_way;
-  logic [ PART_W-1:0] mnt_req_part;
-  logic               mnt_req_part_only;
-  logic               pfe_prb_valid;
-  logic [   LA_W-1:0] pfe_prb_addr;
-  logic [ PART_W-1:0] pfe_prb_part;
+  logic                         axs_rd_valid;
+  logic [             LA_W-1:0] axs_rd_addr;
+  logic [           PART_W-1:0] axs_rd_part;
+  logic [            ROB_W-1:0] axs_rd_rob;
+  logic                         axs_wr_valid;
+  logic [             LA_W-1:0] axs_wr_addr;
+  logic [           PART_W-1:0] axs_wr_part;
+  logic [            WDB_W-1:0] axs_wr_wdb;
+  logic                         axs_wr_full;
+  logic                         msh_fupd_valid;
+  logic [            SET_W-1:0] msh_fupd_set;
+  logic [            WAY_W-1:0] msh_fupd_way;
+  logic [             LA_W-1:0] msh_fupd_addr;
+  logic                         mnt_req_valid;
+  logic [            MOP_W-1:0] mnt_req_op;
+  logic [             LA_W-1:0] mnt_req_addr;
+  logic [            SET_W-1:0] mnt_req_set;
+  logic [            WAY_W-1:0] mnt_req_way;
+  logic [           PART_W-1:0] mnt_req_part;
+  logic                         mnt_req_part_only;
+  logic                         pfe_prb_valid;
+  logic [             LA_W-1:0] pfe_prb_addr;
+  logic [           PART_W-1:0] pfe_prb_part;
 
   // pipe state
-  logic               init_busy;
-  logic               init_done;
-  logic               skid_valid;
-  logic [  REQ_W-1:0] skid_req;
-  logic [        3:0] stage_valid;
-  logic [  REQ_W-1:0] stage_req         [4];
-  logic               park_valid;
-  logic [  REQ_W-1:0] park_req;
-  logic [        1:0] twb_valid;
-  logic [2*SET_W-1:0] twb_set;
-  logic               twb_force;
+  logic                         init_busy;
+  logic                         init_done;
+  logic                         skid_valid;
+  logic [            REQ_W-1:0] skid_req;
+  logic [                  3:0] stage_valid;
+  logic [            REQ_W-1:0] stage_req         [4];
+  logic                         park_valid;
+  logic [            REQ_W-1:0] park_req;
+  logic [                  1:0] twb_valid;
+  logic [          2*SET_W-1:0] twb_set;
+  logic                         twb_force;
+  logic [      2*DRD_SLOTS-1:0] drd_valid;
+  logic [2*DRD_SLOTS*SET_W-1:0] drd_set;
 
   // outputs
-  logic               tag_rd_ready;
-  logic               tag_wr_ready;
-  logic               tag_fupd_ready;
-  logic               tag_mreq_ready;
-  logic               tag_prb_ready;
-  logic               tag_fupd_wait;
-  logic [   SRCS-1:0] tag_grant_s1;
-  logic [  REQ_W-1:0] tag_req_s1;
+  logic                         tag_rd_ready;
+  logic                         tag_wr_ready;
+  logic                         tag_fupd_ready;
+  logic                         tag_mreq_ready;
+  logic                         tag_prb_ready;
+  logic                         tag_fupd_wait;
+  logic [             SRCS-1:0] tag_grant_s1;
+  logic [            REQ_W-1:0] tag_req_s1;
 
   fl_tag_s1 #(
       .BUILD(BUILD)
@@ -109,6 +111,8 @@ module tb_lib_tag_s1 #(
       .tag_twb_entry_valid(twb_valid),
       .tag_twb_entry_set(twb_set),
       .tag_twb_force(twb_force),
+      .tag_drd_wait_valid(drd_valid),
+      .tag_drd_wait_set(drd_set),
       .tag_rd_ready(tag_rd_ready),
       .tag_wr_ready(tag_wr_ready),
       .tag_fupd_ready(tag_fupd_ready),
@@ -259,6 +263,13 @@ module tb_lib_tag_s1 #(
     return busy;
   endfunction
 
+  function automatic bit set_in_drd(logic [SET_W-1:0] set);
+    bit hit = 0;
+    for (int i = 0; i < 2 * DRD_SLOTS; i++)
+    if (drd_valid[i] && drd_set[i*SET_W+:SET_W] == set) hit = 1;
+    return hit;
+  endfunction
+
   function automatic bit set_in_twb(logic [SET_W-1:0] set);
     return (twb_valid[0] && twb_set[0+:SET_W] == set) || (twb_valid[1] && twb_set[SET_W+:SET_W] == set);
   endfunction
@@ -327,6 +338,8 @@ module tb_lib_tag_s1 #(
     twb_valid = '0;
     twb_set = '0;
     twb_force = 0;
+    drd_valid = '0;
+    drd_set = '0;
     rst_n = 0;
     repeat (2) @(negedge clk);
     rst_n = 1;
@@ -373,6 +386,10 @@ module tb_lib_tag_s1 #(
       twb_valid[1] = ($urandom_range(99) < twb_rate);
       twb_set = {rand_set(), rand_set()};
       twb_force = ($urandom_range(99) < twb_rate / 4);
+      for (int i = 0; i < 2 * DRD_SLOTS; i++) begin
+        drd_valid[i] = ($urandom_range(99) < busy_rate / 2);
+        drd_set[i*SET_W+:SET_W] = rand_set();
+      end
 
       // offers: a source may withdraw or change an offer that was not taken
       for (int s = 0; s < SRCS; s++) begin
@@ -391,7 +408,7 @@ module tb_lib_tag_s1 #(
       for (int s = 0; s < SRCS; s++) if (head_valid[s] && set_in_twb(head[s].set)) bubble = 1;
       enable = init_done && !init_busy && !skid_valid && !bubble;
       for (int s = 0; s < SRCS; s++) begin
-        blocked[s] = set_busy(head[s].set) || set_in_twb(head[s].set) ||
+        blocked[s] = set_busy(head[s].set) || set_in_twb(head[s].set) || set_in_drd(head[s].set) ||
             (s != SRC_FUPD && queue[SRC_FUPD].size() != 0);
         ready[s] = head_valid[s] && !blocked[s] && enable;
         urgent[s] = ready[s] && (wait_count[s] >= WAIT_LIMIT);
@@ -476,7 +493,8 @@ module tb_lib_tag_s1 #(
     park_valid  = 0;
     twb_valid   = '0;
     twb_force   = 0;
-    repeat (12) begin
+    drd_valid   = '0;
+    repeat (30) begin
       @(posedge clk);
       for (int s = 0; s < SRCS; s++) begin
         if (tag_grant_s1[s]) begin
