@@ -411,7 +411,11 @@ module fl_mnt (
   // Status outputs, each a flop loaded from the next phase. The range seen by the prefetcher rises
   // with the walk as before, and ends a cycle after top_maint_done, which it takes registered.
   reg mnt_busy_q;
-  reg mnt_done_q;
+
+  // The done flop holds the complement, because the flops of the library have an inverted output
+  // only, so done leaves the flop with no inverter behind it on its long wire to fl_csr and fl_top.
+  // Synthesis may share the flop with busy, which holds the same value.
+  reg mnt_done_n_q;
   reg mnt_drain_q;
   reg mnt_hold_q;
   reg mnt_rng_active_q;
@@ -419,13 +423,13 @@ module fl_mnt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mnt_busy_q       <= 1'b0;
-      mnt_done_q       <= 1'b1;
+      mnt_done_n_q     <= 1'b0;
       mnt_drain_q      <= 1'b0;
       mnt_hold_q       <= 1'b0;
       mnt_rng_active_q <= 1'b0;
     end else begin
       mnt_busy_q       <= (mnt_phase_next != PH_IDLE);
-      mnt_done_q       <= (mnt_phase_next == PH_IDLE);
+      mnt_done_n_q     <= (mnt_phase_next != PH_IDLE);
       mnt_drain_q      <= (mnt_phase_next == PH_DRAIN);
       mnt_hold_q       <= (mnt_phase_next != PH_IDLE) & ((mnt_mop_next == MOP_CLEAN_WAY) | (mnt_mop_next == MOP_CINV_WAY));
       mnt_rng_active_q <= mnt_range_live_next & ((mnt_phase_next == PH_WALK) | (mnt_phase_next == PH_DRAIN) |
@@ -503,7 +507,7 @@ module fl_mnt (
 
   // outputs
   assign mnt_busy = mnt_busy_q;
-  assign mnt_done = mnt_done_q;
+  assign mnt_done = ~mnt_done_n_q;
   assign mnt_wb_err = mnt_wb_err_q;
   assign mnt_drain = mnt_drain_q;
   assign mnt_snap = mnt_snap_q;
