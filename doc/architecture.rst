@@ -137,10 +137,12 @@ The read line request chosen in a cycle, new or retried, is taken into the
 offer register (``offer_q``), which drives ``axs_rd_valid``, ``axs_rd_addr``,
 ``axs_rd_part`` and ``axs_rd_rob`` straight from flops. A second register
 (``spare_q``) fills while the offer waits for its pipe, and a line is taken
-whenever the second register is free. ``tag_rd_ready`` therefore only decides
-whether the offer moves on, and the splitter, the retry register and the
-reorder buffer never see it. The register costs one cycle on every read, so a
-read hit takes 9 cycles from AR to the first R beat (see Budgets).
+whenever the second register is free. Stage 1 of the pipe takes the offer into
+a receive buffer, and ``tag_rd_ready`` is high while that buffer has room, so
+it comes from flops in ``fl_tag``. It only decides whether the offer moves on,
+and the splitter, the retry register and the reorder buffer never see it. The
+offer register costs one cycle on every read, so a read hit takes 9 cycles from
+AR to the first R beat (see Budgets).
 
 Each partition holds at most READS reorder-buffer entries (``ENTRIES``).
 ``fl_axs_rob`` counts the valid entries of each partition (``rob_count_q``) and
@@ -160,9 +162,18 @@ partition first. ``fl_axs_turn_arb`` finds the grant among the turn partition's
 entries and the grant among all entries at once, with one pointer, and picks
 between them last. A returning line bypasses the data RAM into a free R
 register when it is of the turn partition and no ready line of that partition
-waits, or when nothing else is ready. Returns from ``fl_dat`` and ``fl_msh``
-share the data RAM write port. A line at the head of its ID in the turn
-partition goes first, and otherwise the two sources alternate.
+waits, or when nothing else is ready.
+
+Returns from ``fl_dat`` and ``fl_msh`` each enter a receive buffer of two
+entries (``u_dret_buf``, ``u_mret_buf``), and ``axs_dret_ready`` and
+``axs_mret_ready`` are high while the buffer has room. An empty buffer passes
+its return straight through, so a hit still bypasses into R in the cycle it
+arrives. The two buffer heads share the data RAM write port, which takes one of
+them in every cycle in which either is valid. A line at the head of its ID in
+the turn partition goes first, and otherwise the two sources alternate. A
+return that waits in its buffer waits there instead of at the port, so the
+three cycles that a line can lose to the other partition between its due return
+and R are split differently, but not lengthened.
 
 The write side keeps two AWs in a queue and takes W beats for the head AW only.
 Strobes are masked to the active byte lanes of each beat. Beats are gathered
@@ -171,9 +182,11 @@ buffer slot. The slot can be issued to its pipe once its run is complete and no
 older write of the same line waits for its commit answer. ``u_iss_arb`` picks
 one such slot per cycle into the write offer register, which drives
 ``axs_wr_valid``, ``axs_wr_addr``, ``axs_wr_part``, ``axs_wr_wdb`` and
-``axs_wr_full`` from flops. An offer that its pipe does not take in its cycle
-gives way to the next pick, so a pipe whose stage 5 waits does not hold the
-writes of the other pipe, and ``tag_wr_ready`` only updates the offered slot. A
+``axs_wr_full`` from flops. The pipe takes writes into a receive buffer of two
+entries while it has room, and ``tag_wr_ready`` comes from its count. An offer
+to a pipe whose buffer is full gives way to the next pick, so a pipe whose
+stage 5 waits does not hold the writes of the other pipe, and
+``tag_wr_ready`` only updates the offered slot. A
 slot is freed by the DONE answer. A PENDING slot stays with its partition until
 ``msh_wdone`` arrives, and new writes go only to slots that owe no completion.
 Each partition holds at most WRITES slots, counted in ``wr_count_q`` with the
@@ -253,11 +266,10 @@ every later stage is one register stage.
 =====  ========================================================================
 Stage  Work
 =====  ========================================================================
-1      Set of every source from ``fl_set_hash``. A source is blocked when its
-       set is in the skid register, in stages 2 to 5, in the parking slot
-       or in the tag write buffer. ``fl_tag_arb`` grants one source. The
-       grant is registered into stage 2, or into the skid register when the
-       pipe is stalled.
+1      Receive buffer of every source, with the set from ``fl_set_hash``.
+       Blocking test of the buffer heads, and ``fl_tag_arb`` grants one
+       head. The grant is registered into stage 2, or into the skid register
+       when the pipe is stalled.
 2      Read of the tag bank row and the replacement-state row. MSHR lookup
        (``tag_mlk``), write-back buffer lookup (``tag_blk``) and, for a write,
        the write-data buffer read. All answers are registered by their owners.
@@ -289,7 +301,8 @@ lookups and the tag write buffer, and places one module per stage around them.
 ================  ============================================================
 Module            Contents
 ================  ============================================================
-``fl_tag_s1``     Set hashes, blocking test, ``fl_tag_arb``, request record
+``fl_tag_s1``     Receive buffers, set hashes, blocking test, ``fl_tag_arb``,
+                  request record
 ``fl_tag_ctl``    Initialization, skid register, valid bits, request records
                   and event history of stages 2 to 5, advance and hold
 ``fl_tag_s3``     Stall capture, SECDED decode, compare, parity check
@@ -298,12 +311,45 @@ Module            Contents
                   commands, answers, events and the commit monitor
 ================  ============================================================
 
+Every source offers into a receive buffer of two entries in ``fl_tag_s1``
+(``fl_rx_buf``). Its ready is high while the buffer holds fewer than two
+requests, so it comes from flops and never from the arbitration. An empty
+buffer passes its offer straight through, so a request offered to an idle pipe
+is granted in the cycle of the offer, as before. The set of an address is
+hashed on the way in and kept in the buffer. Each source keeps its own order,
+and stage 1 arbitrates among the buffer heads:
+
+==================  ===============  ================  ====================
+Source              Buffer           Offer             Ready
+==================  ===============  ================  ====================
+Read                ``u_rd_buf``     ``axs_rd_*``      ``tag_rd_ready``
+Write               ``u_wr_buf``     ``axs_wr_*``      ``tag_wr_ready``
+Fill-side update    ``u_fupd_buf``   ``msh_fupd_*``    ``tag_fupd_ready``
+Maintenance         ``u_mnt_buf``    ``mnt_req_*``     ``tag_mreq_ready``
+Prefetch probe      ``u_prb_buf``    ``pfe_prb_*``     ``tag_prb_ready``
+==================  ===============  ================  ====================
+
 Arbitration order is demand first, then fill-side updates, maintenance and
-prefetch probes. Reads and writes alternate when both are ready. A source that
-has been valid and not granted for 32 cycles becomes urgent and is granted
-ahead of all others, the lowest source number first among urgent ones. No
-grant is made before initialization has finished, while the skid register is
-full, or in a bubble cycle of the tag write buffer.
+prefetch probes. Reads and writes alternate when both heads are ready. A source
+whose head has been valid and not granted for 32 cycles becomes urgent and is
+granted ahead of all others, the lowest source number first among urgent ones.
+The wait is counted from the cycle in which the request became the head of its
+buffer, so a request that waited behind another one of its source starts at
+zero. A head is blocked when its set is in the skid register, in stages 2 to
+5, in the parking slot, in the tag write buffer, or in the set of a stage-4
+read still queued in the data banks (``tag_drd_wait_valid``,
+``tag_drd_wait_set``, ``DRD_SLOTS`` per bank select), so that no later commit
+to its row overtakes the queued read. No grant is made before initialization
+has finished, while the skid register is full, or in a bubble cycle of the tag
+write buffer. ``tag_fupd_wait`` shows a fill-side update offered or buffered,
+and is what stage 5 takes as a fill-side update waiting.
+
+``fl_msh`` frees an MSHR once its fill-side update is taken, so a buffered
+update no longer has an MSHR behind it. While an update waits in its buffer
+every other source is blocked, because a request to its line that passed it
+would miss in the MSHRs and the tags and allocate the line again. Updates come
+only from fills answered with an error, so the hold is rare and lasts until
+the update's set is free.
 
 The pipe stalls in two places. A stage 5 that waits holds only itself in the
 cycle of the wait. The request that enters from stage 4 in that cycle goes to
@@ -317,9 +363,8 @@ read below. The number of advances is the same as with a hold in the cycle of
 the wait, so no commit moves. The slot loads its copy in every cycle in which
 it is empty and carries the events seen since stage 2, as every held stage
 does. A stage-4 read that the data bank does not accept holds stages 2 to 4,
-while stage 5 may still drain. Ready toward a source never depends on owner
-answers, so at most one grant is taken during a stall and parked in the skid
-register.
+while stage 5 may still drain. A grant never depends on owner answers, so at
+most one grant is taken during a stall and parked in the skid register.
 
 =================================  =======================  ==============================
 Cycle                              Stage 5                  Parking slot and stages 2 to 4
@@ -867,8 +912,8 @@ cycle later too. The write rate stays one per cycle.
 
 The write tracker has ``MWRS`` flop entries with the line address, partition,
 charged flag and snapshot flag of every write between its send and its
-B. A read whose line matches a tracker or intake entry is not accepted, and the
-MSHR picker offers another read meanwhile. The intake head is not sent while
+B. A read whose line matches a tracker or intake entry is not sent (see below).
+The intake head is not sent while
 its line matches a tracker entry, so writes of one line reach memory in buffer
 order. A write is also held while the tracker is full. Every B frees its entry, pulses
 ``mem_wb_done`` with the partition when the write was charged and, for SLVERR
@@ -888,8 +933,24 @@ A write is taken from the buffer when, in the cycle before, one of these held:
 * no read is waiting. A read held by a tracker or intake match does not count
   as waiting.
 
-Demand-before-prefetch order is made by the MSHR picker, and ``fl_mem`` takes
-reads in offer order.
+Reads from the MSHR picker enter a receive buffer of two entries
+(``u_rd_buf``), and ``mem_mrd_ready`` is high while it has room, so it comes
+from flops. An empty buffer passes its read straight on, so an idle port loads
+AR in the cycle of the offer. The head is sent when AR is free and no write of
+its line is in the intake or the tracker. A head whose line has such a write
+moves to one of two held slots (``held_valid_q``) and waits there for the
+write's B, while the reads behind it go on. A read held for the B of a write,
+about 100 cycles, therefore holds no unrelated read. The head stays in the
+buffer only while both held slots are in use. A held read is compared with the
+intake and the tracker in every cycle. A write of its line cannot arrive after
+it, because a line with an MSHR is neither dirty in the tags nor live in the
+write-back buffer, so no read or write passes a write of its line.
+
+AR takes, in this order, a held demand read whose line is free, the head if it
+is a demand read, a held prefetch read, then the head. The held slots go first
+within their kind because their reads are older. The MSHR picker offers demand
+reads first, so a demand read can wait behind at most the two reads that the
+buffer took while AR was stalled.
 
 
 Partition controls
@@ -1111,7 +1172,9 @@ It is a register, and it takes ``top_maint_done`` (itself a register of
 ``fl_apb``) one cycle late. A read returns the value of its setup cycle, so the
 range still ends in the cycle after the access in which DONE first reads 1.
 ``mnt_busy``, ``mnt_done``, ``mnt_drain`` and ``mnt_hold`` are registers loaded
-from the next phase.
+from the next phase. The done register holds the complement of DONE, because
+the flops of the library have an inverted output only, so ``mnt_done`` leaves
+the flop with no gate behind it.
 The scrub timer makes a ``MOP_SCRUB_SET`` step due every SCRUB[23:0] cycles,
 for the next set in order.
 
@@ -1280,7 +1343,7 @@ Cycle  Unit            Event
 0      ``fl_axs``      AR handshake, burst written into a split slot
 1      ``fl_axs``      Line request taken into the offer register, reorder
                        entry taken
-2      ``fl_tag``      Stage 1 grant
+2      ``fl_tag``      Offer passes the empty receive buffer, stage 1 grant
 3      ``fl_tag``      Stage 2, tag bank and replacement-state reads
 4      ``fl_tag``      Stage 3, SECDED and compare
 5      ``fl_tag``      Stage 4, bank read accepted and array accessed
@@ -1288,7 +1351,8 @@ Cycle  Unit            Event
 6      ``fl_dat``      Array output registered
 7      ``fl_axs``      Commit answer arrives, entry marked answered
 7      ``fl_dat``      Check and correct, pushed into the return queue
-8      ``fl_axs``      Return taken and bypassed into the R register
+8      ``fl_axs``      Return passes the empty receive buffer and bypasses
+                       into the R register
 9      ``fl_axs``      RVALID with the first beat
 =====  ==============  ========================================================
 
