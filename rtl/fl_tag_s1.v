@@ -292,7 +292,8 @@ module fl_tag_s1 (
 
   // Once fl_msh hands a fill-side update over it frees the MSHR, so a request that passed a
   // buffered update could miss in both and allocate the line again. A stored update therefore
-  // blocks the other sources until it is granted. Updates come only from failed fills.
+  // blocks the other sources until it is granted. Updates come only from failed fills. The
+  // count follows that of u_fupd_buf.
   reg [1:0] tag_fupd_count_q;
   wire tag_fupd_push = msh_fupd_valid & tag_fupd_ready &
       ~((tag_fupd_count_q == 2'd0) & tag_grant_s1[SRC_FUPD]);
