@@ -79,7 +79,7 @@ module fl_axs (
     msh_wdone_resp,
     msh_free_evt,
     wbb_free_evt,
-    msh_rel_part,
+    msh_wake_part,
     csr_part_entries,
     axs_quota_wait,
     axs_mshr_wait,
@@ -191,7 +191,7 @@ module fl_axs (
   // free events that wake refused requests
   input wire msh_free_evt;
   input wire wbb_free_evt;
-  input wire [PART_W-1:0] msh_rel_part;
+  input wire [PARTS-1:0] msh_wake_part;
 
   // reorder entries and write-data slots per partition, register copy
   input wire [PARTS*REG_W-1:0] csr_part_entries;
@@ -235,17 +235,17 @@ module fl_axs (
   // on it one cycle later
   reg msh_free_q;
   reg wbb_free_q;
-  reg [PART_W-1:0] rel_part_q;
+  reg [PARTS-1:0] wake_part_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       msh_free_q <= 1'b0;
       wbb_free_q <= 1'b0;
-      rel_part_q <= {PART_W{1'b0}};
+      wake_part_q <= {PARTS{1'b0}};
     end else begin
       msh_free_q <= msh_free_evt;
       wbb_free_q <= wbb_free_evt;
-      rel_part_q <= msh_rel_part;
+      wake_part_q <= msh_wake_part;
     end
   end
 
@@ -402,7 +402,7 @@ module fl_axs (
       .tag_rans_quota(tag_rans_quota),
       .msh_free_evt(msh_free_q),
       .wbb_free_evt(wbb_free_q),
-      .rel_part(rel_part_q),
+      .wake_part(wake_part_q),
       .quota_wait(quota_wait_q),
       .quota_wait_next(quota_wait_d),
       .rob_quota_part(rob_quota_part),
@@ -475,7 +475,7 @@ module fl_axs (
       .msh_wdone_resp(msh_wdone_resp),
       .msh_free_evt(msh_free_q),
       .wbb_free_evt(wbb_free_q),
-      .rel_part(rel_part_q),
+      .wake_part(wake_part_q),
       .quota_wait(quota_wait_q),
       .wr_quota_part(wr_quota_part),
       .wr_mshr_part(wr_mshr_part),

@@ -27,7 +27,7 @@ module fl_axs_rob (
     tag_rans_quota,
     msh_free_evt,
     wbb_free_evt,
-    rel_part,
+    wake_part,
     quota_wait,
     quota_wait_next,
     rob_quota_part,
@@ -98,8 +98,8 @@ module fl_axs_rob (
   input wire msh_free_evt;
   input wire wbb_free_evt;
 
-  // partition of the mshr release that raised msh_free_evt, and the quota hold per partition
-  input wire [PART_W-1:0] rel_part;
+  // partitions woken with msh_free_evt, and the quota hold per partition
+  input wire [PARTS-1:0] wake_part;
   input wire [PARTS-1:0] quota_wait;
   input wire [PARTS-1:0] quota_wait_next;
   output reg [PARTS-1:0] rob_quota_part;
@@ -609,13 +609,13 @@ module fl_axs_rob (
   always @(*) begin
     for (i = 0; i < PIPES; i = i + 1) begin
       ans_mshr[i] = tag_rans_quota[i] && tag_rans_wake[i*WAKE_W+WAKE_MSHR];
-      ans_own_rel[i] = ans_mshr[i] && rel_evt && (ent_part[tag_rans_rob[i*ROB_W+:ROB_W]] == rel_part);
+      ans_own_rel[i] = ans_mshr[i] && rel_evt && wake_part[ent_part[tag_rans_rob[i*ROB_W+:ROB_W]]];
       ans_retry[i] = tag_rans_quota[i] ?
           (ans_own_rel[i] || (|(tag_rans_wake[i*WAKE_W+:WAKE_W] & WAKE_NO_MSHR & wake_evt))) :
           (tag_rans_now[i] || (|(tag_rans_wake[i*WAKE_W+:WAKE_W] & wake_evt)));
     end
     for (i = 0; i < ROBS; i = i + 1) begin
-      ent_own_rel[i] = ent_pwake[i] && rel_evt && (ent_part[i] == rel_part);
+      ent_own_rel[i] = ent_pwake[i] && rel_evt && wake_part[ent_part[i]];
     end
   end
 

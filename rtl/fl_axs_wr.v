@@ -41,7 +41,7 @@ module fl_axs_wr (
     msh_wdone_resp,
     msh_free_evt,
     wbb_free_evt,
-    rel_part,
+    wake_part,
     quota_wait,
     wr_quota_part,
     wr_mshr_part,
@@ -113,7 +113,7 @@ module fl_axs_wr (
   input wire [1:0] msh_wdone_resp;
   input wire msh_free_evt;
   input wire wbb_free_evt;
-  input wire [PART_W-1:0] rel_part;
+  input wire [PARTS-1:0] wake_part;
   input wire [PARTS-1:0] quota_wait;
   output reg [PARTS-1:0] wr_quota_part;
   output reg [PARTS-1:0] wr_mshr_part;
@@ -506,13 +506,13 @@ module fl_axs_wr (
   always @(*) begin
     for (p = 0; p < PIPES; p = p + 1) begin
       ans_mshr[p] = tag_wans_quota[p] && tag_wans_wake[p*WAKE_W+WAKE_MSHR];
-      ans_own_rel[p] = ans_mshr[p] && rel_evt && (sl_part[tag_wans_wdb[p*WDB_W+:WDB_W]] == rel_part);
+      ans_own_rel[p] = ans_mshr[p] && rel_evt && wake_part[sl_part[tag_wans_wdb[p*WDB_W+:WDB_W]]];
       ans_retry[p] = tag_wans_quota[p] ?
           (ans_own_rel[p] || (|(tag_wans_wake[p*WAKE_W+:WAKE_W] & WAKE_NO_MSHR & wake_evt))) :
           (tag_wans_now[p] || (|(tag_wans_wake[p*WAKE_W+:WAKE_W] & wake_evt)));
     end
     for (i = 0; i < WDBS; i = i + 1) begin
-      sl_own_rel[i] = sl_pwake[i] && rel_evt && (sl_part[i] == rel_part);
+      sl_own_rel[i] = sl_pwake[i] && rel_evt && wake_part[sl_part[i]];
     end
   end
 

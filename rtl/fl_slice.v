@@ -214,6 +214,9 @@ module fl_slice (
   wire [WDB_W-1:0] msh_wdone_wdb;
   wire [2-1:0] msh_wdone_resp;
   wire msh_free_evt;
+  wire msh_wake_evt;
+  wire [PARTS-1:0] msh_wake_part;
+  wire [PARTS-1:0] qos_free_part;
   wire wbb_free_evt;
   wire wake_wbb_evt;
   wire axs_misroute_evt;
@@ -417,6 +420,8 @@ module fl_slice (
   wire [PIPES*LA_W-1:0] tag_cand_addr;
   wire [PIPES*PART_W-1:0] tag_cand_part;
   wire [PIPES-1:0] tag_cand_miss;
+  wire [PIPES-1:0] tag_cand_alloc;
+  wire [PIPES-1:0] tag_cand_push;
   wire [PIPES-1:0] tag_cand_mhit;
   wire [PIPES*MSHR_W-1:0] tag_cand_midx;
   wire [PIPES-1:0] tag_cand_bhit;
@@ -584,9 +589,9 @@ module fl_slice (
       .msh_wdone_valid(msh_wdone_valid),
       .msh_wdone_wdb(msh_wdone_wdb),
       .msh_wdone_resp(msh_wdone_resp),
-      .msh_free_evt(msh_free_evt),
+      .msh_free_evt(msh_wake_evt),
       .wbb_free_evt(wake_wbb_evt),
-      .msh_rel_part(msh_rel_part),
+      .msh_wake_part(msh_wake_part),
       .csr_part_entries(csr_part_entries),
       .axs_quota_wait(axs_quota_wait),
       .axs_mshr_wait(axs_mshr_wait),
@@ -705,6 +710,8 @@ module fl_slice (
           .tag_cand_addr(tag_cand_addr[pipe*LA_W+:LA_W]),
           .tag_cand_part(tag_cand_part[pipe*PART_W+:PART_W]),
           .tag_cand_miss(tag_cand_miss[pipe]),
+          .tag_cand_alloc(tag_cand_alloc[pipe]),
+          .tag_cand_push(tag_cand_push[pipe]),
           .tag_cand_mhit(tag_cand_mhit[pipe]),
           .tag_cand_midx(tag_cand_midx[pipe*MSHR_W+:MSHR_W]),
           .tag_cand_bhit(tag_cand_bhit[pipe]),
@@ -874,19 +881,21 @@ module fl_slice (
       .tag_cand_addr(tag_cand_addr),
       .tag_cand_part(tag_cand_part),
       .tag_cand_miss(tag_cand_miss),
+      .tag_cand_alloc(tag_cand_alloc),
       .tag_cand_mhit(tag_cand_mhit),
       .tag_cand_midx(tag_cand_midx),
-      .tag_cand_bhit(tag_cand_bhit),
-      .tag_cand_bidx(tag_cand_bidx),
-      .tag_cand_bfull(tag_cand_bfull),
+      .wbb_push_nak(wbb_push_nak),
       .msh_ans_nak(msh_ans_nak),
       .msh_ans_idx(msh_ans_idx),
       .qos_mshr_room(qos_mshr_room),
       .qos_pf_room(qos_pf_room),
+      .qos_free_part(qos_free_part),
       .axs_quota_wait(axs_quota_wait),
       .axs_mshr_wait(axs_mshr_wait),
       .msh_free_cnt(msh_free_cnt),
       .msh_free_evt(msh_free_evt),
+      .msh_wake_evt(msh_wake_evt),
+      .msh_wake_part(msh_wake_part),
       .msh_alloc_evt(msh_alloc_evt),
       .msh_alloc_part(msh_alloc_part),
       .msh_alloc_pf(msh_alloc_pf),
@@ -960,8 +969,7 @@ module fl_slice (
       .tag_cand_addr(tag_cand_addr),
       .tag_cand_part(tag_cand_part),
       .tag_cand_miss(tag_cand_miss),
-      .tag_cand_mhit(tag_cand_mhit),
-      .tag_cand_midx(tag_cand_midx),
+      .tag_cand_push(tag_cand_push),
       .tag_cand_bhit(tag_cand_bhit),
       .tag_cand_bidx(tag_cand_bidx),
       .tag_cand_bfull(tag_cand_bfull),
@@ -1077,6 +1085,7 @@ module fl_slice (
       .csr_part_retain(csr_part_retain),
       .csr_part_pf(csr_part_pf),
       .csr_part_wb_max(csr_part_wb_max),
+      .csr_part_entries(csr_part_entries),
       .csr_lfsr_seed(csr_lfsr_seed),
       .csr_lfsr_load(csr_lfsr_load),
       .qos_way_mask(qos_way_mask),
@@ -1089,6 +1098,7 @@ module fl_slice (
       .qos_pf_room(qos_pf_room),
       .qos_wb_room(qos_wb_room),
       .qos_pf_token(qos_pf_token),
+      .qos_free_part(qos_free_part),
       .msh_alloc_evt(msh_alloc_evt),
       .msh_alloc_part(msh_alloc_part),
       .msh_alloc_pf(msh_alloc_pf),

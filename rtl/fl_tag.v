@@ -99,6 +99,8 @@ module fl_tag (
     tag_cand_addr,
     tag_cand_part,
     tag_cand_miss,
+    tag_cand_alloc,
+    tag_cand_push,
     tag_cand_mhit,
     tag_cand_midx,
     tag_cand_bhit,
@@ -325,6 +327,8 @@ module fl_tag (
   output wire [LA_W-1:0] tag_cand_addr;
   output wire [PART_W-1:0] tag_cand_part;
   output wire tag_cand_miss;
+  output wire tag_cand_alloc;
+  output wire tag_cand_push;
   output wire tag_cand_mhit;
   output wire [MSHR_W-1:0] tag_cand_midx;
   output wire tag_cand_bhit;
@@ -481,6 +485,10 @@ module fl_tag (
 
   wire [ SRCS-1:0] tag_grant_s1;
   wire [REQ_W-1:0] tag_req_s1;
+  wire tag_fupd_wait;
+  // sets of the stage-4 reads still queued in the data banks, kept by stage 4
+  wire [2*DRD_SLOTS-1:0] tag_drd_pend_valid;
+  wire [2*DRD_SLOTS*SET_W-1:0] tag_drd_pend_set;
 
   fl_tag_s1 #(
       .BUILD(BUILD)
@@ -527,15 +535,17 @@ module fl_tag (
       .tag_twb_entry_valid(tag_twb_entry_valid),
       .tag_twb_entry_set(tag_twb_entry_set),
       .tag_twb_force(tag_twb_force),
+      .tag_drd_wait_valid(tag_drd_pend_valid),
+      .tag_drd_wait_set(tag_drd_pend_set),
+      .tag_rd_ready(tag_rd_ready),
+      .tag_wr_ready(tag_wr_ready),
+      .tag_fupd_ready(tag_fupd_ready),
+      .tag_mreq_ready(tag_mreq_ready),
+      .tag_prb_ready(tag_prb_ready),
+      .tag_fupd_wait(tag_fupd_wait),
       .tag_grant_s1(tag_grant_s1),
       .tag_req_s1(tag_req_s1)
   );
-
-  assign tag_rd_ready   = tag_grant_s1[SRC_RD];
-  assign tag_wr_ready   = tag_grant_s1[SRC_WR];
-  assign tag_fupd_ready = tag_grant_s1[SRC_FUPD];
-  assign tag_mreq_ready = tag_grant_s1[SRC_MNT];
-  assign tag_prb_ready  = tag_grant_s1[SRC_PRB];
 
   // initialization and pipeline control
 
@@ -803,8 +813,6 @@ module fl_tag (
   wire tag_mhit_s4;
   wire tag_whit_s4;
   wire tag_wfull_s4;
-  wire [2*DRD_SLOTS-1:0] tag_drd_pend_valid;
-  wire [2*DRD_SLOTS*SET_W-1:0] tag_drd_pend_set;
   wire [WAYS-1:0] tag_mask_s4;
   wire [1:0] tag_quota_s4;
   wire tag_near_s4;
@@ -1000,7 +1008,7 @@ module fl_tag (
       .tag_next_widx_s4(tag_next_widx_s4),
       .tag_next_wfull_s4(tag_next_wfull_s4),
       .tag_drd_stall_s4(tag_drd_stall_s4),
-      .msh_fupd_valid(msh_fupd_valid),
+      .msh_fupd_valid(tag_fupd_wait),
       .mnt_rng_active(mnt_rng_active),
       .mnt_rng_base(mnt_rng_base),
       .mnt_rng_limit(mnt_rng_limit),
@@ -1025,6 +1033,8 @@ module fl_tag (
       .tag_cand_addr(tag_cand_addr),
       .tag_cand_part(tag_cand_part),
       .tag_cand_miss(tag_cand_miss),
+      .tag_cand_alloc(tag_cand_alloc),
+      .tag_cand_push(tag_cand_push),
       .tag_cand_mhit(tag_cand_mhit),
       .tag_cand_midx(tag_cand_midx),
       .tag_cand_bhit(tag_cand_bhit),

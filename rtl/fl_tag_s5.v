@@ -101,6 +101,8 @@ module fl_tag_s5 (
     tag_cand_addr,
     tag_cand_part,
     tag_cand_miss,
+    tag_cand_alloc,
+    tag_cand_push,
     tag_cand_mhit,
     tag_cand_midx,
     tag_cand_bhit,
@@ -321,6 +323,8 @@ module fl_tag_s5 (
   output wire [LA_W-1:0] tag_cand_addr;
   output wire [PART_W-1:0] tag_cand_part;
   output wire tag_cand_miss;
+  output wire tag_cand_alloc;
+  output wire tag_cand_push;
   output wire tag_cand_mhit;
   output wire [MSHR_W-1:0] tag_cand_midx;
   output wire tag_cand_bhit;
@@ -552,6 +556,8 @@ module fl_tag_s5 (
       .tag_cand_addr(tag_cand_addr),
       .tag_cand_part(tag_cand_part),
       .tag_cand_miss(tag_cand_miss),
+      .tag_cand_alloc(tag_cand_alloc),
+      .tag_cand_push(tag_cand_push),
       .tag_cand_mhit(tag_cand_mhit),
       .tag_cand_midx(tag_cand_midx),
       .tag_cand_bhit(tag_cand_bhit),

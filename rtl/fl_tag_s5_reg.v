@@ -86,6 +86,8 @@ module fl_tag_s5_reg (
     tag_cand_addr,
     tag_cand_part,
     tag_cand_miss,
+    tag_cand_alloc,
+    tag_cand_push,
     tag_cand_mhit,
     tag_cand_midx,
     tag_cand_bhit,
@@ -200,6 +202,8 @@ module fl_tag_s5_reg (
   output reg [LA_W-1:0] tag_cand_addr;
   output reg [PART_W-1:0] tag_cand_part;
   output reg tag_cand_miss;
+  output wire tag_cand_alloc;
+  output wire tag_cand_push;
   output reg tag_cand_mhit;
   output reg [MSHR_W-1:0] tag_cand_midx;
   output reg tag_cand_bhit;
@@ -409,5 +413,12 @@ module fl_tag_s5_reg (
 
   // a read hit of stage 4 without a bank slot does not move, found from the read's own flops
   assign tag_cand_valid = tag_cand_park_q | (tag_cand_s4_q & ~tag_drd_stall_s4);
+
+  // Reads, writes and probes may allocate, and their misses may push a dirty victim or a
+  // write that does not allocate. Stage 4 has not chosen yet, so the owners may promise more
+  // than the request takes, and stage 5 gives back what it does not use.
+  assign tag_cand_alloc = (tag_cand_src == MSRC_READ) | (tag_cand_src == MSRC_WRITE) |
+      (tag_cand_src == MSRC_PREFETCH);
+  assign tag_cand_push = tag_cand_miss & tag_cand_alloc;
 
 endmodule

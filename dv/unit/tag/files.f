@@ -4,6 +4,7 @@
 ../../../rtl/lib/fl_ecc_enc.v
 ../../../rtl/lib/fl_ecc_dec.v
 ../../../rtl/lib/fl_set_hash.v
+../../../rtl/lib/fl_rx_buf.v
 ../../../rtl/fl_tag_arb.v
 ../../../rtl/fl_tag_victim.v
 ../../../rtl/fl_tag_dec.v
