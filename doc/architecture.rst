@@ -456,7 +456,11 @@ parking slot is full, the stage-4 request otherwise. Its fields come from the
 stage-4 and parking registers, which hold the results of stages 2 and 3, and
 never from the stage-4 decision. They leave a candidate register loaded with
 what the slot or stage 4 holds in the next cycle, and ``tag_cand_valid`` is low
-in a cycle in which a stage-4 read hit waits for a read slot:
+in a cycle in which a stage-4 read hit waits for a read slot. Because stage 4 has
+not yet chosen a victim or applied the way mask, ``tag_cand_alloc`` and
+``tag_cand_push`` may ask for more than the request takes. An owner then
+promises an entry or room that stage 5 does not use, and the commit or leave
+gives it back:
 
 =====================  ===============================================================
 Field                  Meaning
@@ -467,6 +471,9 @@ Field                  Meaning
 ``tag_cand_addr``      Line address
 ``tag_cand_part``      Partition
 ``tag_cand_miss``      No valid way of the set hit (a possible allocation or bypass)
+``tag_cand_alloc``     The source may allocate an MSHR (read, write or probe)
+``tag_cand_push``      The request may push a write-back entry (``tag_cand_miss``
+                       and ``tag_cand_alloc``)
 ``tag_cand_mhit``      The stage-2 MSHR lookup hit, with ``tag_cand_midx``
 ``tag_cand_bhit``      The stage-2 write-back lookup hit, with ``tag_cand_bidx`` and
                        ``tag_cand_bfull``
