@@ -242,14 +242,17 @@ that write can only be issued after it commits. A slot made during the wait is
 held even then, so that the writes that can overtake a marked line all held
 slots when the wait began.
 
-A refusal with the quota bit parks on a release of its own partition when its
-wake class is ``WAKE_MSHR``, rather than on any release, and on the
-``WAKE_WBB`` event when its class is ``WAKE_WBB``. ``fl_axs`` registers
-``msh_rel_part`` beside ``msh_free_evt``, and a marked entry or slot wakes when
-the registered release is of its partition. The answer's ``now`` is ignored for
+A refusal with the quota bit parks on a wake event of its own partition when
+its wake class is ``WAKE_MSHR``, rather than on any wake, and on the
+``WAKE_WBB`` event when its class is ``WAKE_WBB``. ``fl_msh`` raises
+``msh_wake_evt`` with ``msh_wake_part``, a vector of the partitions whose room
+grew: a freed MSHR, a promise given back without a commit, or a change of the
+partition's MSHR_MAX, PF_TOKENS or ENTRIES. ``fl_axs`` registers
+``msh_wake_part`` beside the event, and a marked entry or slot wakes when the
+registered vector holds its partition. The answer's ``now`` is ignored for
 these refusals, because the room was judged at the commit. The answer is
 retried at once on the registered event of its own class in the answer cycle.
-``msh_rel_part`` and ``wbb_free_evt`` leave flops one cycle after their raw
+``msh_wake_part`` and ``wbb_free_evt`` leave flops one cycle after their raw
 events, so an event of the cycle before the commit is seen with the answer and
 one in the commit cycle wakes the parked line. The rooms of ``fl_qos`` at a
 commit show every event older than that, so no event is missed. Releases of
