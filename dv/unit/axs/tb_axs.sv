@@ -78,7 +78,7 @@ module tb_axs;
   logic [WDB_W-1:0] msh_wdone_wdb = 0;
   logic [1:0] msh_wdone_resp = 0;
   logic msh_free_evt = 0, wbb_free_evt = 0;
-  logic [PART_W-1:0] msh_rel_part = 0;
+  logic [PARTS-1:0] msh_wake_part = 0;
   logic [PARTS-1:0] axs_quota_wait;
   logic [PARTS-1:0] axs_mshr_wait;
   logic [PARTS*REG_W-1:0] csr_part_entries = {PARTS{32'(ROBS) | (32'(WDBS) << 16)}};
@@ -329,6 +329,12 @@ module tb_axs;
   int n_quota_alloc = 0;
   int n_quota_full = 0;
   int n_quota_other_behind = 0;
+  // mshr wake events by partition, and the answer cycle of the last MSHR_MAX refusal of a line
+  longint last_wake[PARTS] = '{default: -1};
+  longint rd_quota_ans[int];
+  longint wr_quota_ans[int];
+  int n_multi_wake = 0;
+  int n_quota_retry = 0;
   bit wr_early[int];
   int n_mshr_wait = 0;
   int limit_part = -1;
@@ -496,6 +502,7 @@ module tb_axs;
   // ------------------------------------------------------------------ pipes
   task automatic pipe_cycle();
     bit [WAKE_W-1:0] evt;
+    bit [PARTS-1:0] wake_parts;
     tag_rans_valid  <= '0;
     tag_wans_valid  <= '0;
     tag_wdb_rd_en   <= '0;
@@ -514,6 +521,12 @@ module tb_axs;
         if (int'(set_of(r.la) [0]) != p) fail($sformatf("read line %0h sent to pipe %0d", r.la, p));
         if (r.part != int'(r.la[PAGE_W-OFF_W+:PART_W]))
           fail($sformatf("read line %0h partition %0d", r.la, r.part));
+        if (rd_quota_ans.exists(r.idx)) begin
+          if (last_wake[r.part] < rd_quota_ans[r.idx] - 1)
+            fail($sformatf("read line %0h retried before a wake of partition %0d", r.la, r.part));
+          n_quota_retry++;
+          rd_quota_ans.delete(r.idx);
+        end
         if (!rd_open.exists(r.idx)) begin
           if (quota_part >= 0 && r.part != quota_part && mark_h[2][quota_part]) n_other_in_wait++;
         end
@@ -536,6 +549,12 @@ module tb_axs;
           fail($sformatf("write line %0h sent to pipe %0d", r.la, p));
         if (exp_w.exists(r.la) && exp_w[r.la].size() > 0 && r.part != exp_w[r.la][0].b.user % PARTS)
           fail($sformatf("write line %0h partition %0d", r.la, r.part));
+        if (wr_quota_ans.exists(r.idx)) begin
+          if (last_wake[r.part] < wr_quota_ans[r.idx] - 1)
+            fail($sformatf("write line %0h retried before a wake of partition %0d", r.la, r.part));
+          n_quota_retry++;
+          wr_quota_ans.delete(r.idx);
+        end
         n_wr_req++;
         wr_open[r.idx] = 1;
         foreach (wdone_l[i])
@@ -611,21 +630,27 @@ module tb_axs;
     end
     evt[WAKE_MSHR] = chance(evt_pct);
     evt[WAKE_WBB]  = chance(evt_pct);
+    wake_parts = PARTS'($urandom);
     if (quota_part >= 0) begin
+      wake_parts[quota_part] = 1'b0;
+      if (wake_parts == '0) wake_parts[PART_W'(quota_part + 1 + $urandom_range(PARTS - 2))] = 1'b1;
       if (quota_rel.size() > 0 && quota_rel[0] <= cyc) begin
         void'(quota_rel.pop_front());
         quota_held--;
         if (quota_wb) evt[WAKE_WBB] = 1'b1;
         else begin
           evt[WAKE_MSHR] = 1'b1;
-          msh_rel_part <= PART_W'(quota_part);
+          wake_parts[quota_part] = 1'b1;
         end
-      end else begin
-        msh_rel_part <= PART_W'(quota_part + 1 + $urandom_range(PARTS - 2));
       end
     end
+    if (wake_parts == '0) wake_parts[$urandom_range(PARTS - 1)] = 1'b1;
+    if (!evt[WAKE_MSHR]) wake_parts = '0;
+    for (int q = 0; q < PARTS; q++) if (wake_parts[q]) last_wake[q] = cyc;
+    if (wake_parts != '0 && $countones(wake_parts) > 1) n_multi_wake++;
     msh_free_evt <= evt[WAKE_MSHR];
     wbb_free_evt <= evt[WAKE_WBB];
+    msh_wake_part <= wake_parts;
 
     // write data reads two cycles before commit
     foreach (pipe_q[i]) begin
@@ -671,6 +696,10 @@ module tb_axs;
           mark_count[r.part]++;
           if (r.wr) wr_mark[r.idx] = 1;
           else rd_mark[r.idx] = 1;
+        end
+        if (quota && !quota_wb) begin
+          if (r.wr) wr_quota_ans[r.idx] = cyc;
+          else rd_quota_ans[r.idx] = cyc;
         end
         if (!refuse) begin
           if (r.wr ? wr_mark.exists(r.idx) : rd_mark.exists(r.idx)) begin
@@ -1329,6 +1358,10 @@ module tb_axs;
     if (ret_held != 0) fail($sformatf("%0d returns never written", ret_held));
     if (ret_both == 0 || ret_held_max < 2) fail("the return buffers never filled");
     if (retry_passed_max == 0) fail("no new line went ahead of a waiting retry");
+    $display("mshr wakes: %0d of several partitions, %0d retries after a refusal on MSHR_MAX", n_multi_wake,
+             n_quota_retry);
+    if (n_multi_wake == 0) fail("no mshr wake of several partitions at once");
+    if (n_quota_retry == 0) fail("no retry after a refusal on MSHR_MAX");
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED (%0d errors)", errors);
