@@ -962,33 +962,41 @@ module tb_pfe;
     done_max = 10;
 
     // a stream of partition 1 takes lines that partition 0 has in flight with its last token; the
-    // stream of partition 0 is pushed out of the table by partition 2's triggers at level 0, which
-    // take no line. Partition 0's probes of lines 2 to 4 come back without a token, and each is then
-    // probed for partition 1, which recorded a claim on it
+    // stream of partition 0 is pushed out of the table by triggers at level 0, which take no line.
+    // Partition 0's first line takes the token, its later lines come back without one, and each
+    // is then probed for partition 1, which recorded a claim on it
+    // the formal build's four queue entries would all hold partition 0's lines, and partition 1's
+    // stream could not issue a line until one left, so there its stream starts three lines before
+    // the end of the page; it has two partitions, so partition 1 does the pushing at level 0
     begin
       automatic longint page_claim = fresh_page();
       automatic int claims_before = claim_passes;
       automatic int second[int];
+      automatic int pusher = (PARTS > 2) ? 2 : 1;
+      automatic int first = (dut.PQ_DEPTH > depth_of(1)) ? 1 : 64 - depth_of(1) + 1;
+      automatic int last = (first + depth_of(1) - 1 > 63) ? 63 : first + depth_of(1) - 1;
+      automatic int passed = 0;
       all_open();
       retry_pct = 0;
       set_level(0, 1);
       set_level(1, 1);
-      set_level(2, 0);
+      set_level(pusher, 0);
       set_tokens(0, 1, 1000000);
       done_min = 120;
       done_max = 120;
       @(negedge clk);
-      trigger(0, page_claim, 0, 0);
+      trigger(0, page_claim, first - 1, 0);
       @(negedge clk);
       clear_triggers();
       repeat (12) @(negedge clk);
       for (int k = 0; k < STREAMS; k++) begin
-        trigger(0, fresh_page(), 10, 2);
+        trigger(0, fresh_page(), 10, pusher);
         @(negedge clk);
       end
       clear_triggers();
       @(negedge clk);
-      trigger(1, page_claim, 0, 1);
+      set_level(1, 1);
+      trigger(1, page_claim, first - 1, 1);
       @(negedge clk);
       clear_triggers();
       drain();
@@ -996,18 +1004,19 @@ module tb_pfe;
         automatic int line = probes_by_page[page_claim][k];
         second[line] = second.exists(line) ? second[line] + 1 : 1;
       end
-      $display("claims: %0d lines passed to partition 1, lines 2 to 4 probed %0d, %0d and %0d times",
-               claim_passes - claims_before, second.exists(2) ? second[2] : 0, second.exists(3) ? second[3] : 0,
-               second.exists(4) ? second[4] : 0);
-      if (claim_passes - claims_before != 3) fail("partition 1's claims did not pass three held lines to it");
-      for (int line = 2; line <= 4; line++)
+      for (int line = first + 1; line <= last; line++) passed += (second.exists(line) && second[line] == 1);
+      $display("claims: %0d lines passed to partition 1, %0d of lines %0d to %0d probed once after they came back",
+               claim_passes - claims_before, passed, first + 1, last);
+      if (claim_passes - claims_before != last - first)
+        fail($sformatf("partition 1's claims did not pass %0d held lines to it", last - first));
+      for (int line = first + 1; line <= last; line++)
         if (!second.exists(line) || second[line] != 1)
           fail($sformatf("line %0d of the claimed page not probed once after it came back", line));
       set_tokens(0, -1, 1);
       qos_pf_token[0] = 1'b1;
       set_level(0, 3);
       set_level(1, 3);
-      set_level(2, 3);
+      set_level(pusher, 3);
       done_min = 2;
       done_max = 10;
     end
