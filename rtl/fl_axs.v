@@ -204,7 +204,9 @@ module fl_axs (
   // misrouted burst accepted
   output wire axs_misroute_evt;
 
-  // ports open once the tag arrays are initialized; the flop keeps them closed in reset
+  // ports open once the tag arrays are initialized
+  // they open from the flop alone, one cycle after mnt_ready, so that no AXI ready follows the
+  // input in its cycle; mnt_ready falls only in reset, which clears the flop as well
   reg init_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,7 +215,7 @@ module fl_axs (
       init_q <= mnt_ready;
     end
   end
-  wire port_ready = init_q && mnt_ready;
+  wire port_ready = init_q;
 
   // misrouted bursts accepted by the splitters, for the interrupt status
   wire ar_misroute;

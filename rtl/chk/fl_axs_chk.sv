@@ -130,6 +130,9 @@ module fl_axs_chk #(
 
   a_closed_until_init :
   assert property (@(posedge clk) started_q && (!rst_n || !mnt_ready) |-> !s_arready && !s_awready && !s_wready);
+  // the ports open from a flop of mnt_ready, which must then stay high until reset
+  a_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_ready |=> mnt_ready);
   a_rd_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(axs_rd_valid));
   a_wr_onehot :
