@@ -242,19 +242,20 @@ that write can only be issued after it commits. A slot made during the wait is
 held even then, so that the writes that can overtake a marked line all held
 slots when the wait began.
 
-A refusal with the quota bit parks on a release of its own partition when its
-wake class is ``WAKE_MSHR``, rather than on any release, and on the
-``WAKE_WBB`` event when its class is ``WAKE_WBB``. ``fl_axs`` registers
-``msh_rel_part`` beside ``msh_free_evt``, and a marked entry or slot wakes when
-the registered release is of its partition. The answer's ``now`` is ignored for
-these refusals, because the room was judged at the commit. The answer is
-retried at once on the registered event of its own class in the answer cycle.
-``msh_rel_part`` and ``wbb_free_evt`` leave flops one cycle after their raw
-events, so an event of the cycle before the commit is seen with the answer and
-one in the commit cycle wakes the parked line. The rooms of ``fl_qos`` at a
-commit show every event older than that, so no event is missed. Releases of
-other partitions therefore no longer send a partition's refused lines round the
-pipes.
+A refusal with the quota bit parks on a wake of its own partition when its
+wake class is ``WAKE_MSHR``, rather than on any MSHR event, and on the
+``WAKE_WBB`` event when its class is ``WAKE_WBB``. ``fl_msh`` raises
+``msh_free_evt`` with ``msh_wake_part``, a vector of the woken partitions in
+which several bits can be set in one cycle. ``fl_axs`` registers the vector
+beside the event, and a marked entry or slot wakes when the bit of its
+partition is set. The answer's ``now`` is ignored for these refusals, because
+the room was judged at the commit. The answer is retried at once on the
+registered event of its own class in the answer cycle. ``msh_wake_part`` and
+``wbb_free_evt`` leave flops one cycle after their raw events, so an event of
+the cycle before the commit is seen with the answer and one in the commit
+cycle wakes the parked line. The rooms of ``fl_qos`` at a commit show every
+event older than that, so no event is missed. Wakes of other partitions
+therefore do not send a partition's refused lines round the pipes.
 
 
 Tag pipe
@@ -1467,7 +1468,9 @@ valid code word, to tag bank ``i[0]`` at row ``i/2``, where ``i`` is the
 replacement-state row. Both pipes finish after ``SETS/2`` cycles (1024,
 512 and 2 in the large, small and formal builds) and raise ``tag_init_done``.
 The tag pipe grants nothing before that. ``fl_axs`` keeps AWREADY, WREADY and
-ARREADY low until ``mnt_ready`` has been high for a cycle. Data rows are never
+ARREADY low until ``mnt_ready`` has been high for a cycle. The three readies
+follow a flop of ``mnt_ready`` alone, which is correct because ``mnt_ready``
+falls only in reset. Data rows are never
 initialized. Their first read happens only after a fill or full write of the
 row, because the data scrub is off after reset and reads only valid ways.
 
