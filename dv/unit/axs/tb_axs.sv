@@ -335,6 +335,20 @@ module tb_axs;
   longint wr_quota_ans[int];
   int n_multi_wake = 0;
   int n_quota_retry = 0;
+  // line requests of a stream of single-line reads: AR cycles of lines not yet taken by a pipe,
+  // cycles in which a line was due and no pipe was offered one, and lines taken
+  // read line requests by cycle and partition
+  typedef struct {
+    longint t;
+    bit [LA_W-1:0] la;
+    int part;
+  } req_rec_t;
+  req_rec_t req_hist[$];
+  bit stream_on = 0;
+  longint stream_ar[$];
+  int stream_gaps = 0;
+  int stream_taken = 0;
+  int stream_stalls = 0;
   bit wr_early[int];
   int n_mshr_wait = 0;
   int limit_part = -1;
@@ -389,6 +403,7 @@ module tb_axs;
       end
 
       // ---------------- ar
+      if (s_arvalid && s_arready && stream_on) stream_ar.push_back(cyc);
       if (s_arvalid && s_arready) begin
         burst_c b = ar_q.pop_front();
         b.t_ar = cyc;
@@ -534,6 +549,7 @@ module tb_axs;
         if (!first_req.exists(r.la)) first_req[r.la] = cyc;
         req_count[r.la] = req_count.exists(r.la) ? req_count[r.la] + 1 : 1;
         req_log.push_back(r.la);
+        req_hist.push_back('{cyc, r.la, r.part});
         n_rd_req++;
         pipe_q.push_back(r);
       end
@@ -565,6 +581,20 @@ module tb_axs;
         else if (axs_wr_full != (&exp_w[r.la][0].strb))
           fail($sformatf("write line %0h full flag %0d", r.la, axs_wr_full));
         pipe_q.push_back(r);
+      end
+    end
+
+    // a line accepted on AR two cycles ago or earlier is offered in every cycle until a pipe
+    // takes it, and at most one line is taken per cycle
+    if (stream_on) begin
+      if (stream_ar.size() > 0 && stream_ar[0] <= cyc - 2) begin
+        if (axs_rd_valid == '0) stream_gaps++;
+        else if ((axs_rd_valid & tag_rd_ready) == '0) stream_stalls++;
+      end
+      if ((axs_rd_valid & tag_rd_ready) != '0) begin
+        stream_taken++;
+        if (stream_ar.size() > 0) void'(stream_ar.pop_front());
+        else fail("line request of the stream with no line accepted on AR");
       end
     end
 
@@ -1006,6 +1036,31 @@ module tb_axs;
       if (cyc - t0 - 5 > 200 + 12) fail("single-line hits below one line per cycle");
     end
 
+    // the same stream under random pipe backpressure: a line is offered in every cycle in which
+    // one is due, so a line is taken in every cycle in which the pipe of the offer is ready
+    begin
+      int refuse_was = rd_refuse_pct;
+      int ready_was = ready_pct;
+      rd_refuse_pct = 0;
+      ar_pct = 100;
+      ready_pct = 60;
+      stream_on = 1;
+      for (int n = 0; n < 200; n++) begin
+        b = mk(n % IDS, rd_pages[n%4] | PA_W'((n % 64) * 64), 0, 6, 1);
+        send_read(b);
+      end
+      wait_idle(4000);
+      stream_on = 0;
+      ar_pct = 80;
+      ready_pct = ready_was;
+      rd_refuse_pct = refuse_was;
+      $display("stream under backpressure: %0d lines taken, %0d cycles with an offer refused, %0d cycles with a line due and none offered",
+               stream_taken, stream_stalls, stream_gaps);
+      if (stream_taken != 200) fail($sformatf("stream under backpressure: %0d of 200 lines taken", stream_taken));
+      if (stream_stalls == 0) fail("stream under backpressure: no offer was refused");
+      if (stream_gaps != 0) fail($sformatf("stream under backpressure: %0d cycles with a line due and none offered", stream_gaps));
+    end
+
     // long burst of one id beside a single line of another
     first_req.delete();
     b = mk(4, rd_pages[3], 15, 6, 1);
@@ -1072,10 +1127,21 @@ module tb_axs;
       ar_pct = 80;
       foreach (b_list[k]) begin
         bit [LA_W-1:0] la = b_list[k].beats[0].la;
-        int req_wait = int'(first_req[la] - b_list[k].t_ar) - 1;
+        int req_wait = 0;
+        int req_allowed = 0;
         int r_wait = int'(b_list[k].t_r - ret_time[la]) - 1;
         int ret_wait = int'(ret_time[la] - ret_due[la]) - 1;
         int lat = int'(b_list[k].t_r - b_list[k].t_ar);
+        // line requests of the other partition after the earliest cycle of this line's request;
+        // one is its fair turn when a line of this partition went just before this one
+        foreach (req_hist[h]) begin
+          if (req_hist[h].t > b_list[k].t_ar && req_hist[h].t < first_req[la]) begin
+            if (req_hist[h].part == int'(b_page[PAGE_W+:PART_W])) req_allowed = 1;
+            else if (req_hist[h].t >= b_list[k].t_ar + 2) req_wait++;
+          end
+        end
+        if (req_wait > req_allowed)
+          fail($sformatf("single-line read %0h waited %0d line requests of the other partition", la, req_wait));
         if (req_wait > req_max) req_max = req_wait;
         if (r_wait > r_max) r_max = r_wait;
         if (ret_wait > ret_max) ret_max = ret_wait;
@@ -1086,9 +1152,6 @@ module tb_axs;
       $display(
           "one id against four: line request wait at most %0d, data return wait at most %0d, r wait at most %0d, latency mean %.2f max %0d",
           req_max, ret_max, r_max, real'(lat_sum) / b_list.size(), lat_max);
-      if (req_max > 1)
-        fail($sformatf("single-line read waited %0d line requests of the other partition", req_max
-             ));
       if (ret_max > 2)
         fail($sformatf("single-line read data waited %0d returns of the other partition", ret_max));
       if (ret_r_max > 3)
