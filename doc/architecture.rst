@@ -1477,7 +1477,9 @@ valid code word, to tag bank ``i[0]`` at row ``i/2``, where ``i`` is the
 replacement-state row. Both pipes finish after ``SETS/2`` cycles (1024,
 512 and 2 in the large, small and formal builds) and raise ``tag_init_done``.
 The tag pipe grants nothing before that. ``fl_axs`` keeps AWREADY, WREADY and
-ARREADY low until ``mnt_ready`` has been high for a cycle. Data rows are never
+ARREADY low until ``mnt_ready`` has been high for a cycle. The three readies
+follow a flop of ``mnt_ready`` alone, which is correct because ``mnt_ready``
+falls only in reset. Data rows are never
 initialized. Their first read happens only after a fill or full write of the
 row, because the data scrub is off after reset and reads only valid ways.
 

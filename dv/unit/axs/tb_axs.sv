@@ -78,7 +78,7 @@ module tb_axs;
   logic [WDB_W-1:0] msh_wdone_wdb = 0;
   logic [1:0] msh_wdone_resp = 0;
   logic msh_free_evt = 0, wbb_free_evt = 0;
-  logic [PART_W-1:0] msh_rel_part = 0;
+  logic [PARTS-1:0] msh_wake_part = 0;
   logic [PARTS-1:0] axs_quota_wait;
   logic [PARTS-1:0] axs_mshr_wait;
   logic [PARTS*REG_W-1:0] csr_part_entries = {PARTS{32'(ROBS) | (32'(WDBS) << 16)}};
@@ -329,6 +329,26 @@ module tb_axs;
   int n_quota_alloc = 0;
   int n_quota_full = 0;
   int n_quota_other_behind = 0;
+  // mshr wake events by partition, and the answer cycle of the last MSHR_MAX refusal of a line
+  longint last_wake[PARTS] = '{default: -1};
+  longint rd_quota_ans[int];
+  longint wr_quota_ans[int];
+  int n_multi_wake = 0;
+  int n_quota_retry = 0;
+  // line requests of a stream of single-line reads: AR cycles of lines not yet taken by a pipe,
+  // cycles in which a line was due and no pipe was offered one, and lines taken
+  // read line requests by cycle and partition
+  typedef struct {
+    longint t;
+    bit [LA_W-1:0] la;
+    int part;
+  } req_rec_t;
+  req_rec_t req_hist[$];
+  bit stream_on = 0;
+  longint stream_ar[$];
+  int stream_gaps = 0;
+  int stream_taken = 0;
+  int stream_stalls = 0;
   bit wr_early[int];
   int n_mshr_wait = 0;
   int limit_part = -1;
@@ -383,6 +403,7 @@ module tb_axs;
       end
 
       // ---------------- ar
+      if (s_arvalid && s_arready && stream_on) stream_ar.push_back(cyc);
       if (s_arvalid && s_arready) begin
         burst_c b = ar_q.pop_front();
         b.t_ar = cyc;
@@ -496,6 +517,7 @@ module tb_axs;
   // ------------------------------------------------------------------ pipes
   task automatic pipe_cycle();
     bit [WAKE_W-1:0] evt;
+    bit [PARTS-1:0] wake_parts;
     tag_rans_valid  <= '0;
     tag_wans_valid  <= '0;
     tag_wdb_rd_en   <= '0;
@@ -514,6 +536,12 @@ module tb_axs;
         if (int'(set_of(r.la) [0]) != p) fail($sformatf("read line %0h sent to pipe %0d", r.la, p));
         if (r.part != int'(r.la[PAGE_W-OFF_W+:PART_W]))
           fail($sformatf("read line %0h partition %0d", r.la, r.part));
+        if (rd_quota_ans.exists(r.idx)) begin
+          if (last_wake[r.part] < rd_quota_ans[r.idx] - 1)
+            fail($sformatf("read line %0h retried before a wake of partition %0d", r.la, r.part));
+          n_quota_retry++;
+          rd_quota_ans.delete(r.idx);
+        end
         if (!rd_open.exists(r.idx)) begin
           if (quota_part >= 0 && r.part != quota_part && mark_h[2][quota_part]) n_other_in_wait++;
         end
@@ -521,6 +549,7 @@ module tb_axs;
         if (!first_req.exists(r.la)) first_req[r.la] = cyc;
         req_count[r.la] = req_count.exists(r.la) ? req_count[r.la] + 1 : 1;
         req_log.push_back(r.la);
+        req_hist.push_back('{cyc, r.la, r.part});
         n_rd_req++;
         pipe_q.push_back(r);
       end
@@ -536,6 +565,12 @@ module tb_axs;
           fail($sformatf("write line %0h sent to pipe %0d", r.la, p));
         if (exp_w.exists(r.la) && exp_w[r.la].size() > 0 && r.part != exp_w[r.la][0].b.user % PARTS)
           fail($sformatf("write line %0h partition %0d", r.la, r.part));
+        if (wr_quota_ans.exists(r.idx)) begin
+          if (last_wake[r.part] < wr_quota_ans[r.idx] - 1)
+            fail($sformatf("write line %0h retried before a wake of partition %0d", r.la, r.part));
+          n_quota_retry++;
+          wr_quota_ans.delete(r.idx);
+        end
         n_wr_req++;
         wr_open[r.idx] = 1;
         foreach (wdone_l[i])
@@ -546,6 +581,20 @@ module tb_axs;
         else if (axs_wr_full != (&exp_w[r.la][0].strb))
           fail($sformatf("write line %0h full flag %0d", r.la, axs_wr_full));
         pipe_q.push_back(r);
+      end
+    end
+
+    // a line accepted on AR two cycles ago or earlier is offered in every cycle until a pipe
+    // takes it, and at most one line is taken per cycle
+    if (stream_on) begin
+      if (stream_ar.size() > 0 && stream_ar[0] <= cyc - 2) begin
+        if (axs_rd_valid == '0) stream_gaps++;
+        else if ((axs_rd_valid & tag_rd_ready) == '0) stream_stalls++;
+      end
+      if ((axs_rd_valid & tag_rd_ready) != '0) begin
+        stream_taken++;
+        if (stream_ar.size() > 0) void'(stream_ar.pop_front());
+        else fail("line request of the stream with no line accepted on AR");
       end
     end
 
@@ -611,21 +660,27 @@ module tb_axs;
     end
     evt[WAKE_MSHR] = chance(evt_pct);
     evt[WAKE_WBB]  = chance(evt_pct);
+    wake_parts = PARTS'($urandom);
     if (quota_part >= 0) begin
+      wake_parts[quota_part] = 1'b0;
+      if (wake_parts == '0) wake_parts[PART_W'(quota_part + 1 + $urandom_range(PARTS - 2))] = 1'b1;
       if (quota_rel.size() > 0 && quota_rel[0] <= cyc) begin
         void'(quota_rel.pop_front());
         quota_held--;
         if (quota_wb) evt[WAKE_WBB] = 1'b1;
         else begin
           evt[WAKE_MSHR] = 1'b1;
-          msh_rel_part <= PART_W'(quota_part);
+          wake_parts[quota_part] = 1'b1;
         end
-      end else begin
-        msh_rel_part <= PART_W'(quota_part + 1 + $urandom_range(PARTS - 2));
       end
     end
+    if (wake_parts == '0) wake_parts[$urandom_range(PARTS - 1)] = 1'b1;
+    if (!evt[WAKE_MSHR]) wake_parts = '0;
+    for (int q = 0; q < PARTS; q++) if (wake_parts[q]) last_wake[q] = cyc;
+    if (wake_parts != '0 && $countones(wake_parts) > 1) n_multi_wake++;
     msh_free_evt <= evt[WAKE_MSHR];
     wbb_free_evt <= evt[WAKE_WBB];
+    msh_wake_part <= wake_parts;
 
     // write data reads two cycles before commit
     foreach (pipe_q[i]) begin
@@ -671,6 +726,10 @@ module tb_axs;
           mark_count[r.part]++;
           if (r.wr) wr_mark[r.idx] = 1;
           else rd_mark[r.idx] = 1;
+        end
+        if (quota && !quota_wb) begin
+          if (r.wr) wr_quota_ans[r.idx] = cyc;
+          else rd_quota_ans[r.idx] = cyc;
         end
         if (!refuse) begin
           if (r.wr ? wr_mark.exists(r.idx) : rd_mark.exists(r.idx)) begin
@@ -977,6 +1036,31 @@ module tb_axs;
       if (cyc - t0 - 5 > 200 + 12) fail("single-line hits below one line per cycle");
     end
 
+    // the same stream under random pipe backpressure: a line is offered in every cycle in which
+    // one is due, so a line is taken in every cycle in which the pipe of the offer is ready
+    begin
+      int refuse_was = rd_refuse_pct;
+      int ready_was = ready_pct;
+      rd_refuse_pct = 0;
+      ar_pct = 100;
+      ready_pct = 60;
+      stream_on = 1;
+      for (int n = 0; n < 200; n++) begin
+        b = mk(n % IDS, rd_pages[n%4] | PA_W'((n % 64) * 64), 0, 6, 1);
+        send_read(b);
+      end
+      wait_idle(4000);
+      stream_on = 0;
+      ar_pct = 80;
+      ready_pct = ready_was;
+      rd_refuse_pct = refuse_was;
+      $display("stream under backpressure: %0d lines taken, %0d cycles with an offer refused, %0d cycles with a line due and none offered",
+               stream_taken, stream_stalls, stream_gaps);
+      if (stream_taken != 200) fail($sformatf("stream under backpressure: %0d of 200 lines taken", stream_taken));
+      if (stream_stalls == 0) fail("stream under backpressure: no offer was refused");
+      if (stream_gaps != 0) fail($sformatf("stream under backpressure: %0d cycles with a line due and none offered", stream_gaps));
+    end
+
     // long burst of one id beside a single line of another
     first_req.delete();
     b = mk(4, rd_pages[3], 15, 6, 1);
@@ -1043,10 +1127,21 @@ module tb_axs;
       ar_pct = 80;
       foreach (b_list[k]) begin
         bit [LA_W-1:0] la = b_list[k].beats[0].la;
-        int req_wait = int'(first_req[la] - b_list[k].t_ar) - 1;
+        int req_wait = 0;
+        int req_allowed = 0;
         int r_wait = int'(b_list[k].t_r - ret_time[la]) - 1;
         int ret_wait = int'(ret_time[la] - ret_due[la]) - 1;
         int lat = int'(b_list[k].t_r - b_list[k].t_ar);
+        // line requests of the other partition after the earliest cycle of this line's request;
+        // one is its fair turn when a line of this partition went just before this one
+        foreach (req_hist[h]) begin
+          if (req_hist[h].t > b_list[k].t_ar && req_hist[h].t < first_req[la]) begin
+            if (req_hist[h].part == int'(b_page[PAGE_W+:PART_W])) req_allowed = 1;
+            else if (req_hist[h].t >= b_list[k].t_ar + 2) req_wait++;
+          end
+        end
+        if (req_wait > req_allowed)
+          fail($sformatf("single-line read %0h waited %0d line requests of the other partition", la, req_wait));
         if (req_wait > req_max) req_max = req_wait;
         if (r_wait > r_max) r_max = r_wait;
         if (ret_wait > ret_max) ret_max = ret_wait;
@@ -1057,9 +1152,6 @@ module tb_axs;
       $display(
           "one id against four: line request wait at most %0d, data return wait at most %0d, r wait at most %0d, latency mean %.2f max %0d",
           req_max, ret_max, r_max, real'(lat_sum) / b_list.size(), lat_max);
-      if (req_max > 1)
-        fail($sformatf("single-line read waited %0d line requests of the other partition", req_max
-             ));
       if (ret_max > 2)
         fail($sformatf("single-line read data waited %0d returns of the other partition", ret_max));
       if (ret_r_max > 3)
@@ -1329,6 +1421,10 @@ module tb_axs;
     if (ret_held != 0) fail($sformatf("%0d returns never written", ret_held));
     if (ret_both == 0 || ret_held_max < 2) fail("the return buffers never filled");
     if (retry_passed_max == 0) fail("no new line went ahead of a waiting retry");
+    $display("mshr wakes: %0d of several partitions, %0d retries after a refusal on MSHR_MAX", n_multi_wake,
+             n_quota_retry);
+    if (n_multi_wake == 0) fail("no mshr wake of several partitions at once");
+    if (n_quota_retry == 0) fail("no retry after a refusal on MSHR_MAX");
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED (%0d errors)", errors);
