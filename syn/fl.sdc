@@ -56,10 +56,34 @@ set boundary_exceptions {
 }
 
 # blocks laid out in place of their unit take the unit's rows on ports of the same name, and
-# these times on ports that fl_dat joins to its own with a gate or a bank select (about 50 ps)
-# or a bank mux and an and (about 100 ps)
+# these times on ports that their unit joins to its own logic: the reorder buffer's times lie
+# between the arrival and required times at its pins in fl_axs synthesized with the block kept
+# apart, and fl_dat's ports carry a gate or a bank select (about 50 ps) or a bank mux and an and
+# (about 100 ps)
 set inner_blocks {fl_axs_rob fl_axs fl_dat_bank fl_dat}
 set inner_ports {
+  {fl_axs_rob output rob_free_valid 350}
+  {fl_axs_rob output retry_valid 400}
+  {fl_axs_rob output retry_addr 700}
+  {fl_axs_rob output retry_part 700}
+  {fl_axs_rob output retry_pipe 700}
+  {fl_axs_rob output rob_quota_part 1200}
+  {fl_axs_rob output rob_mshr_part 1200}
+  {fl_axs_rob output rob_full_kept 1700}
+  {fl_axs_rob output rob_full_grown 1750}
+  {fl_axs_rob input alloc_fire 1400}
+  {fl_axs_rob input alloc_id 1350}
+  {fl_axs_rob input alloc_beats 1700}
+  {fl_axs_rob input alloc_last 1500}
+  {fl_axs_rob input alloc_resp 1550}
+  {fl_axs_rob input alloc_addr 1600}
+  {fl_axs_rob input alloc_part 1500}
+  {fl_axs_rob input alloc_pipe 1500}
+  {fl_axs_rob input alloc_held 1500}
+  {fl_axs_rob input retry_fire 1300}
+  {fl_axs_rob input quota_wait 300}
+  {fl_axs_rob input quota_wait_next 1300}
+  {fl_axs_rob input read_limit 1250}
   {fl_dat_bank output dop_ready 950}
   {fl_dat_bank output drd_ready 950}
   {fl_dat_bank output fill_ready 1350}
