@@ -994,8 +994,6 @@ module fl_tag (
       .tag_mhit_s4(tag_mhit_s4),
       .tag_whit_s4(tag_whit_s4),
       .tag_wfull_s4(tag_wfull_s4),
-      .tag_drd_pend_valid(tag_drd_pend_valid),
-      .tag_drd_pend_set(tag_drd_pend_set),
       .tag_mask_s4(tag_mask_s4),
       .tag_quota_s4(tag_quota_s4),
       .tag_near_s4(tag_near_s4),

@@ -445,7 +445,7 @@ module fl_tag_s4 (
   end
 
   // A queued read returns its slot in the order it was sent, so the queue's sets are kept here
-  // in that order. Stage 5 holds a request of the same set while one waits, because a bank
+  // in that order. Stage 1 grants no request of a set while a read of it waits, because a bank
   // write of that set could otherwise overtake the read.
   integer slot;
   integer bank;

@@ -62,8 +62,6 @@ module fl_tag_s5 (
     tag_mhit_s4,
     tag_whit_s4,
     tag_wfull_s4,
-    tag_drd_pend_valid,
-    tag_drd_pend_set,
     tag_mask_s4,
     tag_quota_s4,
     tag_near_s4,
@@ -278,8 +276,6 @@ module fl_tag_s5 (
   input wire tag_mhit_s4;
   input wire tag_whit_s4;
   input wire tag_wfull_s4;
-  input wire [2*DRD_SLOTS-1:0] tag_drd_pend_valid;
-  input wire [2*DRD_SLOTS*SET_W-1:0] tag_drd_pend_set;
   input wire [WAYS-1:0] tag_mask_s4;
   input wire [1:0] tag_quota_s4;
   input wire tag_near_s4;
@@ -587,8 +583,6 @@ module fl_tag_s5 (
       .tag_mask_s4(tag_mask_s4),
       .tag_quota_s4(tag_quota_s4),
       .tag_near_s4(tag_near_s4),
-      .tag_drd_pend_valid(tag_drd_pend_valid),
-      .tag_drd_pend_set(tag_drd_pend_set),
       .qos_way_mask(qos_way_mask),
       .qos_ret_quota(qos_ret_quota),
       .qos_pf_near(qos_pf_near),

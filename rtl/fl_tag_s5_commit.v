@@ -16,8 +16,6 @@ module fl_tag_s5_commit (
     tag_mask_s4,
     tag_quota_s4,
     tag_near_s4,
-    tag_drd_pend_valid,
-    tag_drd_pend_set,
     qos_way_mask,
     qos_ret_quota,
     qos_pf_near,
@@ -76,8 +74,6 @@ module fl_tag_s5_commit (
   input wire [WAYS-1:0] tag_mask_s4;
   input wire [1:0] tag_quota_s4;
   input wire tag_near_s4;
-  input wire [2*DRD_SLOTS-1:0] tag_drd_pend_valid;
-  input wire [2*DRD_SLOTS*SET_W-1:0] tag_drd_pend_set;
 
   // partition controls, maintenance range, fill-side update, tag write buffer
   input wire [PARTS*WAYS-1:0] qos_way_mask;
@@ -121,7 +117,6 @@ module fl_tag_s5_commit (
   wire tag_is_prb_s5 = (tag_src_s5 == MSRC_PREFETCH);
   wire tag_is_mnt_s5 = (tag_src_s5 == MSRC_MAINT);
   wire [PART_W-1:0] tag_part_s5 = tag_req_s5[R_PART+:PART_W];
-  wire [SET_W-1:0] tag_set_s5 = tag_req_s5[R_SET+:SET_W];
   wire [MOUT_W-1:0] tag_out_s5 = tag_pay_s5[P_OUT+:MOUT_W];
   wire tag_refuse_s5 = tag_pay_s5[P_REFUSE];
   wire tag_tag_we_s5 = tag_pay_s5[P_TWE];
@@ -129,7 +124,7 @@ module fl_tag_s5_commit (
 
   // data-bank slots per bank select, spent by a fire and returned by a credit pulse
   reg [SLOT_CNT_W-1:0] tag_dop_slots_q[0:1];
-  wire tag_dop_bank_s5 = tag_set_s5[1];
+  wire tag_dop_bank_s5 = tag_req_s5[R_SET+1];
   wire [1:0] tag_dop_spend = {tag_dop_fire & tag_dop_bank_s5, tag_dop_fire & ~tag_dop_bank_s5};
 
   always @(posedge clk or negedge rst_n) begin
@@ -160,19 +155,6 @@ module fl_tag_s5_commit (
   wire tag_d_ok = ~tag_dv_s5 | tag_dop_slot;
   wire tag_t_ok = ~tag_tag_we_s5 | tag_twb_room;
 
-  // a bank operation or allocation of a set waits while a stage-4 read of that set is queued
-  reg tag_rd_queued_s5;
-  integer slot;
-  always @(*) begin
-    tag_rd_queued_s5 = 1'b0;
-    for (slot = 0; slot < 2 * DRD_SLOTS; slot = slot + 1) begin
-      if (tag_drd_pend_valid[slot] && (tag_drd_pend_set[slot*SET_W+:SET_W] == tag_set_s5)) begin
-        tag_rd_queued_s5 = 1'b1;
-      end
-    end
-  end
-
-  wire tag_r_ok = ~((tag_dv_s5 | tag_mv_s5) & tag_rd_queued_s5);
   wire tag_m_token = tag_mv_s5 & (msh_ans_nak == NAK_TOKEN);
   wire tag_m_soft = tag_mv_s5 & ((msh_ans_nak == NAK_PART) | (msh_ans_nak == NAK_LINE) | tag_m_token);
   wire tag_b_soft = (tag_need_push & ((wbb_push_nak == NAK_PART) | (wbb_push_nak == NAK_LINE))) |
@@ -253,7 +235,7 @@ module fl_tag_s5_commit (
   wire [PARTS-1:0] tag_qwait_sel = {PARTS{tag_is_prb_s5 & tag_mv_s5}} & tag_part_hot_s5;
   wire tag_qwait_s5 = |(axs_quota_wait & tag_qwait_sel);
 
-  wire tag_base_ok = tag_d_ok & tag_t_ok & tag_r_ok & ~tag_stale_s5 & ~tag_rng_s5;
+  wire tag_base_ok = tag_d_ok & tag_t_ok & ~tag_stale_s5 & ~tag_rng_s5;
   wire tag_all_ok = tag_base_ok & tag_m_ok & tag_b_ok & ~tag_qwait_s5;
   wire tag_fail = tag_m_soft | tag_b_soft | tag_m_pool | tag_b_pool | tag_stale_s5 | tag_rng_s5 | tag_qwait_s5;
 

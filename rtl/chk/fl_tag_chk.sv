@@ -94,7 +94,12 @@ module fl_tag_chk #(
     input logic tag_mcmd_promote,
     input logic drd_want,
     input logic drd_decided,
-    input logic adv
+    input logic adv,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [7:0] drd_pend_valid,
+    input logic [255:0] drd_pend_set,
+    input logic [15:0] s5_set
+    /* verilator lint_on UNUSEDSIGNAL */
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -261,6 +266,17 @@ module fl_tag_chk #(
   a_drd_found :
   assert property (adv ##1 drd_decided |-> drd_want);
 
+  // Stage 1 keeps every request of a set out of the pipe while a stage-4 read of it is queued,
+  // so no bank operation or mshr command of that set can commit ahead of the read.
+  logic drd_pend_match;
+  always_comb begin
+    drd_pend_match = 1'b0;
+    for (int slot = 0; slot < 2 * DRD_SLOTS; slot++)
+      if (drd_pend_valid[slot] && drd_pend_set[slot*SET_W+:SET_W] == s5_set[SET_W-1:0]) drd_pend_match = 1'b1;
+  end
+  a_read_not_passed :
+  assert property ((tag_dop_fire || tag_mcmd_fire) |-> !drd_pend_match);
+
   // a promoting maintenance step leaves in the cycle of its promotion
   a_promote_leaves :
   assert property (tag_mcmd_promote |-> tag_s5_leave);
@@ -359,5 +375,8 @@ bind fl_tag fl_tag_chk #(
     .tag_mcmd_promote(tag_mcmd_promote),
     .drd_want(u_s4.tag_drd_want_q),
     .drd_decided(tag_valid_s4 && u_s4.tag_drd_s4),
-    .adv(tag_adv)
+    .adv(tag_adv),
+    .drd_pend_valid(8'(tag_drd_pend_valid)),
+    .drd_pend_set(256'(tag_drd_pend_set)),
+    .s5_set(16'(tag_req_s5[R_SET+:SET_W]))
 );
