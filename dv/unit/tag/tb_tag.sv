@@ -58,6 +58,8 @@ module tb_tag;
   logic [LA_W-1:0] tag_cand_addr;
   logic [PART_W-1:0] tag_cand_part;
   logic tag_cand_miss;
+  logic tag_cand_alloc;
+  logic tag_cand_push;
   logic tag_cand_mhit;
   logic [MSHR_W-1:0] tag_cand_midx;
   logic tag_cand_bhit;
@@ -415,6 +417,9 @@ module tb_tag;
   int bans_bidx;
   logic [LA_W-1:0] bans_addr;
   int bans_src;
+  bit pans_room;
+  bit pans_kept;
+  int n_unused_nak;
 
   // mshr answer: a merge into the looked-up entry, or an allocation of a free entry
   function automatic void msh_answer(ans_kind_t kind, int midx, logic [LA_W-1:0] addr, bit keep);
@@ -464,10 +469,20 @@ module tb_tag;
     end
   endfunction
 
-  function automatic void push_answer();
-    if (force_bnak_cycles > 0) wbb_push_nak <= NAK_W'(force_bnak);
-    else if ($urandom_range(99) < pnak_pool_pct) wbb_push_nak <= NAK_POOL;
-    else wbb_push_nak <= NAK_NONE;
+  // partition room for a push; maintenance is charged to no partition
+  function automatic void push_answer(bit room, bit keep);
+    automatic bit pool = $urandom_range(99) < pnak_pool_pct;
+    if (keep) return;
+    if (!room) begin
+      wbb_push_nak <= NAK_NONE;
+      pans_kept = 1'b0;
+    end else if (force_bnak_cycles > 0) begin
+      wbb_push_nak <= NAK_W'(force_bnak);
+      pans_kept = (force_bnak == NAK_NONE);
+    end else begin
+      wbb_push_nak <= pool ? NAK_POOL : NAK_NONE;
+      pans_kept = !pool;
+    end
   endfunction
 
   // data-bank queues per bank select: occupancy in the model, credit pulse when a slot issues
@@ -479,7 +494,6 @@ module tb_tag;
   int n_drd_credit;
   int n_wbb_credit_wait;
   logic [SET_W-1:0] drd_queue[2][$];
-  int n_read_wait;
 
   // owners' state changes, answers, credits, fills, drains
   always @(posedge clk or negedge rst_n) begin
@@ -505,6 +519,8 @@ module tb_tag;
       drd_queue[1].delete();
       mans_kind = ANS_NONE;
       bans_hit = 1'b0;
+      pans_room = 1'b0;
+      pans_kept = 1'b0;
     end else begin
       msh_free_evt <= 1'b0;
       wbb_free_evt <= 1'b0;
@@ -554,6 +570,7 @@ module tb_tag;
       if (tag_bcmd_fire) begin
         if (tag_bcmd_op == BCMD_PUSH_VICTIM || tag_bcmd_op == BCMD_PUSH_PARTIAL) begin
           if (!wbb_credit_valid || wbb_push_nak != NAK_NONE) fail("push fired without credit and room");
+          if (!tag_bcmd_mnt && !pans_kept) fail("push fired without a promise of partition room");
           wbe[wbb_credit_idx].valid <= 1'b1;
           wbe[wbb_credit_idx].line  <= tag_bcmd_addr;
           wbe[wbb_credit_idx].full  <= (tag_bcmd_op == BCMD_PUSH_VICTIM) || (&tag_bcmd_strb);
@@ -580,24 +597,28 @@ module tb_tag;
       end
 
       // answers for the request in stage 5 next cycle, with promises kept on hold
+      // the owners answer the candidate's flags, which may promise more than stage 4 will use
       if (tag_s5_hold) begin
         msh_answer(mans_kind, mans_midx, mans_addr, msh_ans_nak == NAK_NONE);
         wbb_answer(bans_hit, bans_bidx, bans_addr, wbb_ans_nak == NAK_NONE);
-        push_answer();
+        push_answer(pans_room, pans_kept);
       end else if (tag_cand_valid) begin
-        mans_kind = tag_cand_mhit ? ANS_MERGE : tag_cand_miss ? ANS_ALLOC : ANS_NONE;
+        mans_kind = tag_cand_mhit ? ANS_MERGE : (tag_cand_miss && tag_cand_alloc) ? ANS_ALLOC : ANS_NONE;
         mans_addr = tag_cand_addr;
         mans_midx = int'(tag_cand_midx);
         bans_hit  = tag_cand_bhit;
         bans_bidx = int'(tag_cand_bidx);
         bans_addr = tag_cand_addr;
         bans_src  = int'(tag_cand_src);
+        pans_room = tag_cand_push && tag_cand_src != MSRC_MAINT;
         msh_answer(mans_kind, mans_midx, mans_addr, 1'b0);
         wbb_answer(bans_hit, bans_bidx, bans_addr, 1'b0);
-        push_answer();
+        push_answer(pans_room, 1'b0);
       end else begin
         mans_kind = ANS_NONE;
         bans_hit  = 1'b0;
+        pans_room = 1'b0;
+        pans_kept = 1'b0;
         msh_ans_nak <= NAK_NONE;
         wbb_ans_nak <= NAK_NONE;
         wbb_push_nak <= NAK_NONE;
@@ -687,6 +708,12 @@ module tb_tag;
     return c;
   endfunction
 
+  function automatic bit s5_unused_nak();
+    automatic bit push = tag_bcmd_valid && (tag_bcmd_op inside {BCMD_PUSH_VICTIM, BCMD_PUSH_PARTIAL});
+    return (!tag_mcmd_valid && msh_ans_nak != NAK_NONE) || (!push && wbb_push_nak != NAK_NONE) ||
+        (!(tag_bcmd_valid && !push) && wbb_ans_nak != NAK_NONE);
+  endfunction
+
   function automatic logic [CAUSES-1:0] s5_users();
     logic [CAUSES-1:0] c;
     automatic bit push = tag_bcmd_op inside {BCMD_PUSH_VICTIM, BCMD_PUSH_PARTIAL};
@@ -722,7 +749,11 @@ module tb_tag;
       cand_src_q <= tag_cand_src;
       cand_addr_q <= tag_cand_addr;
       cand_part_q <= tag_cand_part;
-      if (tag_s5_hold && !dut.u_s5.u_commit.tag_r_ok) n_read_wait++;
+      // an answer for a command that stage 5 does not present neither holds nor refuses it
+      if (dut.tag_valid_s5 && s5_unused_nak()) n_unused_nak++;
+      if (tag_s5_hold && now == 0)
+        fail($sformatf("stage 5 of %h held without a refused answer or a missing slot for its commands",
+                       tag_mcmd_addr));
       if (tag_s5_hold) begin
         held_by = held_by | now;
         was_held = 1'b1;
@@ -766,6 +797,7 @@ module tb_tag;
   req_t q_mnt[$];
   req_t q_fupd[$];
   int outstanding;
+  int n_wr_done;
   int rd_rob;
   int wr_wdb;
   req_t rd_pending[ROBS];
@@ -896,7 +928,10 @@ module tb_tag;
       end
       if (tag_wans_valid) begin
         if (tag_wans_kind == WANS_REFUSE) q_wr.push_front(wr_pending[tag_wans_wdb]);
-        else outstanding--;
+        else begin
+          outstanding--;
+          n_wr_done++;
+        end
       end
       // a probe sent back is offered again, as the prefetcher would
       if (tag_prb_done && tag_prb_retry) begin
@@ -1355,7 +1390,7 @@ module tb_tag;
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
-    // initialization: nothing accepted n_before done
+    // initialization: nothing started before done
     rd(addr_in(test_set(0), 1), 0);
     mnt_init_start <= 1'b1;
     @(posedge clk);
@@ -1363,7 +1398,8 @@ module tb_tag;
     begin
       automatic int n = 0;
       while (!tag_init_done) begin
-        if (tag_rd_ready) fail("read accepted during initialization");
+        // the receive buffer may take the read, but the pipe must not start it
+        if (tag_mlk_valid) fail("request started during initialization");
         @(posedge clk);
         n++;
       end
@@ -1602,20 +1638,36 @@ module tb_tag;
       if (hit_way(sx, la[LA_W-1:SET_W]) < 0) fail("refused take-over never allocated");
     end
 
-    // maintenance waits in stage 5 for buffer room instead of retrying
+    // Maintenance is charged no partition room, so a clean waits in stage 5 only for its
+    // write-back credit. Without refill the first clean spends the credit and the second waits.
     begin
       automatic logic [LA_W-1:0] la = addr_in(test_set(1), 7780);
+      automatic logic [LA_W-1:0] lb = addr_in(test_set(1), 7781);
       automatic int r0;
+      automatic int b0;
+      automatic int held = 0;
       wr(la, 0, 1);
+      wr(lb, 0, 1);
       quiesce();
       wait_fills();
       r0 = n_mnt_retry;
+      b0 = n_bcmd_mnt;
       force_bnak = NAK_POOL;
-      force_bnak_cycles = 50;
+      force_bnak_cycles = 100000;
+      wbb_credit_pct = 0;
       mnt(MOP_CLEAN_ADDR, la, '0, 0, 0, 0);
+      mnt(MOP_CLEAN_ADDR, lb, '0, 0, 0, 0);
+      for (int n = 0; n < 80; n++) begin
+        @(posedge clk);
+        if (tag_s5_hold && tag_bcmd_valid && tag_bcmd_mnt) held++;
+      end
+      wbb_credit_pct = 90;
       quiesce();
       wait_fills();
-      if (n_mnt_retry != r0) fail("maintenance retried on a full buffer");
+      force_bnak_cycles = 0;
+      if (held == 0) fail("maintenance push did not wait for its write-back credit");
+      if (n_mnt_retry != r0) fail("maintenance retried on a missing write-back credit");
+      if (n_bcmd_mnt != b0 + 2) fail("maintenance pushes did not both commit");
     end
 
     // maintenance that meets a waiting prefetch read promotes it, by address and by set and way
@@ -1872,23 +1924,27 @@ module tb_tag;
       wait_fills();
     end
 
-    // a write hit of a set waits in stage 5 while a read hit of that set is queued in the bank
+    // a write hit of a set does not commit while a read hit of that set is queued in the bank
     begin
       automatic logic [SET_W-1:0] sq = test_set(1);
       automatic logic [LA_W-1:0] la = addr_in(sq, 5100);
-      automatic int w0 = n_read_wait;
+      automatic int w0;
       wr(la, 0, 1);
       quiesce();
       wait_fills();
       // the bank issues no read, so the read hit stays queued
       drd_credit_pct = 0;
       rd(la, 0);
+      while (!(sq inside {drd_queue[sq[1]]}) && cycle < WATCHDOG) @(posedge clk);
+      w0 = n_wr_done;
       wr(la, 0, 1);
       repeat (60) @(posedge clk);
-      if (n_read_wait == w0) fail("write did not wait behind the queued read of its set");
+      if (!(sq inside {drd_queue[sq[1]]})) fail("read hit of the set not held in its bank queue");
+      if (n_wr_done != w0) fail("write committed while a read hit of its set was queued");
       drd_credit_pct = 90;
       quiesce();
       wait_fills();
+      if (n_wr_done != w0 + 1) fail("write behind a queued read of its set never committed");
     end
 
     // credit spend and refill under random backpressure of every credit, with transient pool
@@ -1956,8 +2012,8 @@ module tb_tag;
         cov_hold_leave[C_SLOT] == 0)
       fail("no leave after a hold on every owner");
     if (n_dop_over != 0 || n_drd_over != 0) fail("a data-bank slot was over-spent");
-    $display("%0d cycles held behind a queued read of the set", n_read_wait);
-    if (n_read_wait == 0) fail("no commit waited behind a queued read of its set");
+    $display("%0d stage-5 cycles with a refused answer for a command not presented", n_unused_nak);
+    if (n_unused_nak == 0) fail("no refused answer for a command that stage 5 does not present");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
