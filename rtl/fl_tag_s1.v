@@ -257,8 +257,6 @@ module fl_tag_s1 (
       .out_data(tag_prb_buf)
   );
 
-  assign tag_fupd_wait = tag_src_valid_s1[SRC_FUPD];
-
   // buffer heads
   wire [SET_W-1:0] tag_rd_set_s1 = tag_rd_buf[0+:SET_W];
   wire [LA_W-1:0] tag_rd_addr_s1 = tag_rd_buf[SET_W+:LA_W];
@@ -299,6 +297,9 @@ module fl_tag_s1 (
       ~((tag_fupd_count_q == 2'd0) & tag_grant_s1[SRC_FUPD]);
   wire tag_fupd_pop = tag_grant_s1[SRC_FUPD] & (tag_fupd_count_q != 2'd0);
   wire tag_fupd_held = (tag_fupd_count_q != 2'd0);
+
+  // stage 5 gives way only to an update held here, which needs its set free to be granted
+  assign tag_fupd_wait = tag_fupd_held;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -229,11 +229,30 @@ module fl_tag_s5_commit (
   assign tag_stale_s5 = tag_valid_s5 & (tag_demand_s5 | tag_is_prb_s5) & ~tag_refuse_s5 & tag_mask_out_s5 &
       tag_changed_s5;
 
-  // A probe of a partition whose demand lines wait on the quota is dropped in the commit cycle
-  // too, because the owner answered it before the wait could reach fl_msh.
-  wire [PARTS-1:0] tag_part_hot_s5 = {{(PARTS - 1) {1'b0}}, 1'b1} << tag_part_s5;
-  wire [PARTS-1:0] tag_qwait_sel = {PARTS{tag_is_prb_s5 & tag_mv_s5}} & tag_part_hot_s5;
-  wire tag_qwait_s5 = |(axs_quota_wait & tag_qwait_sel);
+  // A probe that allocates is dropped when its partition's demand lines wait on the quota, also
+  // after its promise, so a probe held in stage 5 cannot take an MSHR from them. The wait is
+  // judged a cycle ahead like the controls above.
+  wire tag_qwait_enter = tag_valid_s4 & tag_prb_s4 & axs_quota_wait[tag_part_s4];
+  wire tag_qwait_parked = tag_prb_park & axs_quota_wait[tag_part_park];
+  wire tag_qwait_held = tag_valid_s5 & tag_is_prb_s5 & axs_quota_wait[tag_part_s5];
+  reg tag_qwait_enter_q;
+  reg tag_qwait_park_q;
+  reg tag_qwait_held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_qwait_enter_q <= 1'b0;
+      tag_qwait_park_q <= 1'b0;
+      tag_qwait_held_q <= 1'b0;
+    end else begin
+      tag_qwait_enter_q <= tag_qwait_enter;
+      tag_qwait_park_q <= tag_qwait_parked;
+      tag_qwait_held_q <= tag_qwait_held;
+    end
+  end
+
+  wire tag_qwait_s5 = tag_mv_s5 & (tag_loaded_q ? (tag_from_park_q ? tag_qwait_park_q : tag_qwait_enter_q) :
+      tag_qwait_held_q);
 
   wire tag_base_ok = tag_d_ok & tag_t_ok & ~tag_stale_s5 & ~tag_rng_s5;
   wire tag_all_ok = tag_base_ok & tag_m_ok & tag_b_ok & ~tag_qwait_s5;

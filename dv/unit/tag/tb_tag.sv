@@ -1730,7 +1730,7 @@ module tb_tag;
     wait_fills();
     if (n_refused == n_before) fail("partition nak did not refuse");
     if (last_refuse_quota != 1) fail("demand refusal on the partition nak without the quota cause");
-    // a pool wait gives way to a fill-side update
+    // a pool wait gives way to a fill-side update, once the update waits for the held set
     force_mnak = NAK_POOL;
     force_mnak_cycles = 100000;
     n_before = n_refused;
@@ -1738,7 +1738,7 @@ module tb_tag;
     while (!(dut.tag_valid_s5 && tag_mcmd_valid) && cycle < WATCHDOG) @(posedge clk);
     repeat (5) @(posedge clk);
     if (!(dut.tag_valid_s5 && tag_mcmd_valid)) fail("pool nak did not hold stage 5");
-    fupd(test_set(0), 0, addr_in(test_set(0), 9999));
+    fupd(test_set(3), 0, addr_in(test_set(3), 9999));
     last_refuse_quota = 1;
     while (n_refused == n_before && cycle < WATCHDOG) @(posedge clk);
     force_mnak_cycles = 0;
@@ -1913,7 +1913,7 @@ module tb_tag;
       if (!held) fail($sformatf("push without %s did not hold stage 5", k == 0 ? "credit" : "room"));
       ref0 = n_refused;
       repeat (5) @(posedge clk);
-      fupd(test_set(0), 0, addr_in(test_set(0), 9998));
+      fupd(sp, 0, addr_in(sp, 9998));
       for (int n = 0; n < 200 && n_refused == ref0; n++) @(posedge clk);
       wbb_credit_pct = 90;
       force_bnak_cycles = 0;
