@@ -448,7 +448,7 @@ module fl_tag_s5 (
   wire [WAY_W-1:0] tag_out_way_s5;
   wire [ROB_W-1:0] tag_out_rob_s5;
   wire [WDB_W-1:0] tag_out_wdb_s5;
-  wire [3:0] tag_out_dsel_s5;
+  wire [LA_W-1:0] tag_out_daddr_s5;
   wire tag_commit_s5;
   wire tag_effect_s5;
   wire tag_refused_out;
@@ -546,7 +546,7 @@ module fl_tag_s5 (
       .tag_out_way_s5(tag_out_way_s5),
       .tag_out_rob_s5(tag_out_rob_s5),
       .tag_out_wdb_s5(tag_out_wdb_s5),
-      .tag_out_dsel_s5(tag_out_dsel_s5),
+      .tag_out_daddr_s5(tag_out_daddr_s5),
       .tag_cand_valid(tag_cand_valid),
       .tag_cand_src(tag_cand_src),
       .tag_cand_addr(tag_cand_addr),
@@ -757,15 +757,9 @@ module fl_tag_s5 (
   assign tag_dop_wr = tag_pay_s5[P_DWR];
   assign tag_dop_data = tag_pay_s5[P_WDATA+:DATA_W];
   assign tag_dop_strb = tag_pay_s5[P_DSTRB+:STRB_W];
-
-  genvar bit_index;
+  assign tag_dop_addr = tag_out_daddr_s5;
 
   generate
-    for (bit_index = 0; bit_index < LA_W; bit_index = bit_index + 1) begin : g_dop_addr
-      assign tag_dop_addr[bit_index] = tag_out_dsel_s5[bit_index%4] ? tag_pay_s5[P_BADDR+bit_index] :
-          tag_pay_s5[P_ADDR+bit_index];
-    end
-
     if (SET_W > 2) begin : g_dop_row
       assign tag_dop_row = {tag_set_s5[SET_W-1:2], tag_way_s5};
     end else begin : g_dop_way

@@ -80,7 +80,7 @@ module fl_tag_s5_reg (
     tag_out_way_s5,
     tag_out_rob_s5,
     tag_out_wdb_s5,
-    tag_out_dsel_s5,
+    tag_out_daddr_s5,
     tag_cand_valid,
     tag_cand_src,
     tag_cand_addr,
@@ -194,7 +194,7 @@ module fl_tag_s5_reg (
   output wire [WAY_W-1:0] tag_out_way_s5;
   output wire [ROB_W-1:0] tag_out_rob_s5;
   output wire [WDB_W-1:0] tag_out_wdb_s5;
-  output wire [3:0] tag_out_dsel_s5;
+  output wire [LA_W-1:0] tag_out_daddr_s5;
 
   // next candidate
   output wire tag_cand_valid;
@@ -332,13 +332,16 @@ module fl_tag_s5_reg (
   end
 
   // The set, way and buffer slots of the commands are kept apart from the record and the
-  // payload, which also feed the commit, the row encode and the checks. The line select of the
-  // bank operation is kept four times, one copy for each quarter of the line address.
+  // payload, which also feed the commit, the row encode and the checks. The line of the bank
+  // operation is selected on the way in, so it leaves a register of its own.
   (* keep *) reg [SET_W-1:0] tag_out_set_r;
   (* keep *) reg [WAY_W-1:0] tag_out_way_r;
   (* keep *) reg [ROB_W-1:0] tag_out_rob_r;
   (* keep *) reg [WDB_W-1:0] tag_out_wdb_r;
-  (* keep *) reg [3:0] tag_out_dsel_r;
+  (* keep *) reg [LA_W-1:0] tag_out_daddr_r;
+  wire [LA_W-1:0] tag_daddr_park = tag_pay_park[P_DSEL] ? tag_pay_park[P_BADDR+:LA_W] :
+      tag_pay_park[P_ADDR+:LA_W];
+  wire [LA_W-1:0] tag_daddr_s4 = tag_pay_s4[P_DSEL] ? tag_bcmd_addr_s4 : tag_req_s4[R_ADDR+:LA_W];
   // only the set and the buffer slots of the record are kept here
   /* verilator lint_off UNUSEDSIGNAL */
   wire [REQ_W-1:0] tag_ld_req = tag_park_valid_q ? tag_park_req_q : tag_req_s4;
@@ -350,7 +353,7 @@ module fl_tag_s5_reg (
       tag_out_way_r  <= tag_park_valid_q ? tag_pay_park[P_WAY+:WAY_W] : tag_way_s4;
       tag_out_rob_r  <= tag_ld_req[R_ROB+:ROB_W];
       tag_out_wdb_r  <= tag_ld_req[R_WDB+:WDB_W];
-      tag_out_dsel_r <= {4{tag_park_valid_q ? tag_pay_park[P_DSEL] : tag_pay_s4[P_DSEL]}};
+      tag_out_daddr_r <= tag_park_valid_q ? tag_daddr_park : tag_daddr_s4;
     end
   end
 
@@ -358,7 +361,7 @@ module fl_tag_s5_reg (
   assign tag_out_way_s5  = tag_out_way_r;
   assign tag_out_rob_s5  = tag_out_rob_r;
   assign tag_out_wdb_s5  = tag_out_wdb_r;
-  assign tag_out_dsel_s5 = tag_out_dsel_r;
+  assign tag_out_daddr_s5 = tag_out_daddr_r;
 
   // The next candidate leaves a register of its own, loaded with what the parking slot or
   // stage 4 will hold next cycle, because the slot's valid bit also steers every wide stage-5
