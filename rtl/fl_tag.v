@@ -455,7 +455,6 @@ module fl_tag (
   wire [LA_W-1:0] tag_look_addr_q;
   wire [SET_W-1:0] tag_look_set_q;
   wire [WDB_W-1:0] tag_look_wdb_q;
-  wire tag_held_s3;
   wire tag_valid_s3;
   wire [REQ_W-1:0] tag_req_s3;
   wire tag_valid_s4;
@@ -578,7 +577,6 @@ module fl_tag (
       .tag_look_addr_q(tag_look_addr_q),
       .tag_look_set_q(tag_look_set_q),
       .tag_look_wdb_q(tag_look_wdb_q),
-      .tag_held_s3(tag_held_s3),
       .tag_valid_s3(tag_valid_s3),
       .tag_req_s3(tag_req_s3),
       .tag_valid_s4(tag_valid_s4),
@@ -643,9 +641,11 @@ module fl_tag (
       wire [TROW_BITS-1:0] tag_wdata = tag_init_wr ? {TROW_BITS{1'b0}} :
           tag_twb_wr_data[k*TROW_BITS+:TROW_BITS];
 
+      // a select copy per 64 bits keeps the row-tile multiplexer off the stage-3 compare path
       fl_ram_1rw #(
           .DEPTH(TAG_DEPTH),
-          .WIDTH(TROW_BITS)
+          .WIDTH(TROW_BITS),
+          .SEL_GROUP(64)
       ) u_ram (
           .clk(clk),
           .en(tag_en),
@@ -727,8 +727,9 @@ module fl_tag (
       .rst_n(rst_n),
       .tag_adv(tag_adv),
       .tag_valid_s3(tag_valid_s3),
-      .tag_held_s3(tag_held_s3),
       .tag_req_s3(tag_req_s3),
+      .tag_fresh_s2(tag_fresh_s2),
+      .tag_bank_s2(tag_bank_s2),
       .tag_bank_rdata(tag_bank_rdata),
       .tag_hold_row_q(tag_hold_row_q),
       .tag_rs_rdata(tag_rs_rdata),

@@ -25,7 +25,6 @@ module fl_tag_ctl (
     tag_look_addr_q,
     tag_look_set_q,
     tag_look_wdb_q,
-    tag_held_s3,
     tag_valid_s3,
     tag_req_s3,
     tag_valid_s4,
@@ -69,7 +68,6 @@ module fl_tag_ctl (
   output wire [LA_W-1:0] tag_look_addr_q;
   output wire [SET_W-1:0] tag_look_set_q;
   output wire [WDB_W-1:0] tag_look_wdb_q;
-  output reg tag_held_s3;
   output reg tag_valid_s3;
   output reg [REQ_W-1:0] tag_req_s3;
   output reg tag_valid_s4;
@@ -161,7 +159,6 @@ module fl_tag_ctl (
       tag_skid_req_q <= {REQ_W{1'b0}};
       tag_valid_s2 <= 1'b0;
       tag_fresh_s2 <= 1'b0;
-      tag_held_s3 <= 1'b0;
       tag_req_s2 <= {REQ_W{1'b0}};
       tag_saw_s2 <= {WAKE_W{1'b0}};
       tag_valid_s3 <= 1'b0;
@@ -170,7 +167,6 @@ module fl_tag_ctl (
     end else begin
       if (tag_adv) begin
         tag_fresh_s2 <= 1'b1;
-        tag_held_s3 <= ~tag_fresh_s2;
         tag_valid_s2 <= tag_skid_valid_q | tag_grant_any_s1;
         tag_req_s2 <= tag_skid_valid_q ? tag_skid_req_q : tag_req_s1;
         tag_saw_s2 <= {WAKE_W{1'b0}};

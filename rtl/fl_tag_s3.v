@@ -3,8 +3,9 @@ module fl_tag_s3 (
     rst_n,
     tag_adv,
     tag_valid_s3,
-    tag_held_s3,
     tag_req_s3,
+    tag_fresh_s2,
+    tag_bank_s2,
     tag_bank_rdata,
     tag_hold_row_q,
     tag_rs_rdata,
@@ -52,10 +53,11 @@ module fl_tag_s3 (
   input wire rst_n;
   input wire tag_adv;
   input wire tag_valid_s3;
-  input wire tag_held_s3;
   // stage 3 reads the source, set bank and tag of its record
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [REQ_W-1:0] tag_req_s3;
+  input wire tag_fresh_s2;
+  input wire tag_bank_s2;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [2*TROW_BITS-1:0] tag_bank_rdata;
   input wire [TROW_BITS-1:0] tag_hold_row_q;
@@ -94,13 +96,33 @@ module fl_tag_s3 (
   genvar w;
   genvar n;
 
-  // bank row of this request, with selects straight from registers
-  wire tag_pick_hold_s3 = tag_held_s3;
-  wire tag_pick_bank1_s3 = ~tag_held_s3 & tag_req_s3[R_SET+1];
-  wire tag_pick_bank0_s3 = ~tag_held_s3 & ~tag_req_s3[R_SET+1];
-  wire [TROW_BITS-1:0] tag_row_s3 = ({TROW_BITS{tag_pick_hold_s3}} & tag_hold_row_q) |
-      ({TROW_BITS{tag_pick_bank1_s3}} & tag_bank_rdata[TROW_BITS+:TROW_BITS]) |
-      ({TROW_BITS{tag_pick_bank0_s3}} & tag_bank_rdata[0+:TROW_BITS]);
+  // Bank row of this request. Every 64 bits of the row take the held, bank 1 and bank 0
+  // selects from a register copy of their own, loaded as the held flag and the set are, because
+  // one select fanned out to the whole row sits in front of the decode and compare.
+  localparam integer PICK_BITS = 64;
+  localparam integer PICKS = (TROW_BITS + PICK_BITS - 1) / PICK_BITS;
+  wire [TROW_BITS-1:0] tag_row_s3;
+
+  generate
+    for (n = 0; n < PICKS; n = n + 1) begin : g_pick
+      localparam integer PICK_LOW = n * PICK_BITS;
+      localparam integer PICK_W = (TROW_BITS - PICK_LOW < PICK_BITS) ? TROW_BITS - PICK_LOW : PICK_BITS;
+
+      (* keep = "true" *) reg [2:0] tag_pick_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tag_pick_q <= 3'b001;
+        end else if (tag_adv) begin
+          tag_pick_q <= {~tag_fresh_s2, tag_fresh_s2 & tag_bank_s2, tag_fresh_s2 & ~tag_bank_s2};
+        end
+      end
+
+      assign tag_row_s3[PICK_LOW+:PICK_W] = ({PICK_W{tag_pick_q[2]}} & tag_hold_row_q[PICK_LOW+:PICK_W]) |
+          ({PICK_W{tag_pick_q[1]}} & tag_bank_rdata[TROW_BITS+PICK_LOW+:PICK_W]) |
+          ({PICK_W{tag_pick_q[0]}} & tag_bank_rdata[PICK_LOW+:PICK_W]);
+    end
+  endgenerate
 
   // secded and compare
 

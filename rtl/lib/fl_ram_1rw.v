@@ -1,6 +1,10 @@
 module fl_ram_1rw #(
     parameter integer DEPTH = 256,
-    parameter integer WIDTH = 64
+    parameter integer WIDTH = 64,
+    // read data bits behind each copy of the row-tile select, 0 for one copy per column tile
+    /* verilator lint_off UNUSEDPARAM */
+    parameter integer SEL_GROUP = 0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  wire                     clk,
     input  wire                     en,
@@ -60,6 +64,8 @@ module fl_ram_1rw #(
       localparam integer COL_TILES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
       localparam integer ROW_W = COL_TILES * MACRO_WIDTH;
       localparam integer SEL_W = (ROW_TILES > 1) ? $clog2(ROW_TILES) : 1;
+      localparam integer GROUP_BITS = (SEL_GROUP > 0 && SEL_GROUP < MACRO_WIDTH) ? SEL_GROUP : MACRO_WIDTH;
+      localparam integer GROUPS = (WIDTH + GROUP_BITS - 1) / GROUP_BITS;
 
       wire [       MACRO_AW-1:0] tile_addr;
       wire [          SEL_W-1:0] tile_sel;
@@ -125,13 +131,14 @@ module fl_ram_1rw #(
       if (ROW_TILES == 1) begin : g_one_row
         assign rdata = tile_rdata[WIDTH-1:0];
       end else begin : g_rows
-        // each column tile keeps its own copy of the select, kept apart in synthesis, because one
-        // register fanned out to the whole row took about 420 ps of buffering in the large tag bank;
-        // the copies follow every access, so that read data after a write come from the written tile
-        // and stay unknown, as in the flop model
-        for (col = 0; col < COL_TILES; col = col + 1) begin : g_sel
-          localparam integer COL_LOW = col * MACRO_WIDTH;
-          localparam integer COL_BITS = (WIDTH - COL_LOW < MACRO_WIDTH) ? WIDTH - COL_LOW : MACRO_WIDTH;
+        // each column tile, or each SEL_GROUP bits of it, keeps its own copy of the select, kept
+        // apart in synthesis, because one register fanned out to the whole row took about 420 ps of
+        // buffering in the large tag bank; the copies follow every access, so that read data after
+        // a write come from the written tile and stay unknown, as in the flop model
+        genvar group;
+        for (group = 0; group < GROUPS; group = group + 1) begin : g_sel
+          localparam integer COL_LOW = group * GROUP_BITS;
+          localparam integer COL_BITS = (WIDTH - COL_LOW < GROUP_BITS) ? WIDTH - COL_LOW : GROUP_BITS;
 
           (* keep = "true" *) reg [SEL_W-1:0] tile_sel_q;
           reg     [COL_BITS-1:0] tile_rdata_mux;
