@@ -300,6 +300,11 @@ Stage  Work
 
 ``fl_tag`` holds the tag banks, the replacement-state array, the stage-2
 lookups and the tag write buffer, and places one module per stage around them.
+A tag bank of the large build is two macro rows deep. Every 64 bits of its read
+data take the row-tile select from a register copy of their own
+(``SEL_GROUP`` of ``fl_ram_1rw``), and stage 3 picks the row of either bank or
+of the stage-2 hold register with one copy of its selects per 64 bits
+(``tag_pick_q``). No select then needs a buffer tree in front of the decode.
 
 ====================  ========================================================
 Module                Contents
@@ -354,8 +359,9 @@ read still queued in the data banks (``tag_drd_wait_valid``,
 ``tag_drd_wait_set``, ``DRD_SLOTS`` per bank select), so that no later commit
 to its row overtakes the queued read. No grant is made before initialization
 has finished, while the skid register is full, or in a bubble cycle of the tag
-write buffer. ``tag_fupd_wait`` shows a fill-side update offered or buffered,
-and is what stage 5 takes as a fill-side update waiting.
+write buffer. ``tag_fupd_wait`` is high while a fill-side update is held in
+its buffer, and is what stage 5 takes as a fill-side update waiting. An update
+that is granted in the cycle of its offer never waits, so it does not count.
 
 ``fl_msh`` frees an MSHR once its fill-side update is taken, so a buffered
 update no longer has an MSHR behind it. While an update waits in its buffer
@@ -467,6 +473,10 @@ Field                  Meaning
 ``tag_cand_addr``      Line address
 ``tag_cand_part``      Partition
 ``tag_cand_miss``      No valid way of the set hit (a possible allocation or bypass)
+``tag_cand_alloc``     The source is a read, write or probe, so the request allocates
+                       an MSHR if it misses without an MSHR hit
+``tag_cand_push``      ``tag_cand_miss`` and ``tag_cand_alloc``: the request may push
+                       a dirty victim or a write that does not allocate
 ``tag_cand_mhit``      The stage-2 MSHR lookup hit, with ``tag_cand_midx``
 ``tag_cand_bhit``      The stage-2 write-back lookup hit, with ``tag_cand_bidx`` and
                        ``tag_cand_bfull``
@@ -512,18 +522,22 @@ Cause              Meaning
                    waiting read, staged for memory, forwarding, or held
 =================  ============================================================
 
-``fl_msh`` answers every candidate that missed in the tags or hit an MSHR in
-the stage-2 lookup. A tag hit on a line whose fill is in flight is a merge with
-``tag_cand_miss`` low. With
+``fl_msh`` answers every candidate that hit an MSHR in the stage-2 lookup, and
+every candidate with ``tag_cand_alloc`` that missed in the tags. A tag hit on a
+line whose fill is in flight is a merge with ``tag_cand_miss`` low. With
 ``tag_cand_mhit`` the answer is for a merge into ``tag_cand_midx``, otherwise
 for an allocation, which also covers a probe's prefetch token and the demand
 reservation. ``fl_wbb`` answers with ``tag_cand_bhit`` for a TAKE, COPY or DROP
-of ``tag_cand_bidx``, and for every candidate with the partition's write-back
-room for a push. For a TAKE or COPY, ``fl_wbb`` takes the destination MSHR
+of ``tag_cand_bidx``, and with the partition's write-back room for a candidate
+with ``tag_cand_push`` that is not a maintenance request. Both flags are set
+before stage 4 has chosen the victim, so an owner may promise more than the
+request takes. For a TAKE or COPY, ``fl_wbb`` takes the destination MSHR
 from ``fl_msh``'s registered answer (``msh_ans_idx``), not through ``fl_tag``.
 A read hit needs no answer. Stage 5 uses an answer only for a
 command that the stage-4 decision gave it, so a full-line write miss that
-needs no MSHR is never refused on an MSHR answer.
+needs no MSHR is never refused on an MSHR answer, and a miss with a clean
+victim never waits for write-back room. A promise that the decision does not use
+is released when the request commits or leaves.
 
 A promise freezes what it promised until its request commits or leaves:
 
@@ -587,7 +601,6 @@ Cause                                           Demand           Probe       Mai
 ``NAK_POOL`` from ``fl_wbb``                    Wait in stage 5  Dropped     Wait in stage 5
 No write-back credit                            Wait in stage 5  Wait        Wait in stage 5
 No data-bank slot or tag write room             Wait in stage 5  Wait        Wait in stage 5
-Stage-4 read of the set queued                  Wait in stage 5  Wait        Wait in stage 5
 Pool or credit wait, fill-side update waiting   Refused          (as above)  Retry
 ``NAK_PART`` or ``NAK_LINE``                    Refused          Dropped     Retry
 ``NAK_TOKEN``                                   (none)           Back        (none)
@@ -602,8 +615,8 @@ room waits in stage 5, as a demand request does. A probe short of any other
 resource is dropped. ``NAK_PART`` for a probe means its partition is at
 MSHR_MAX, or that its partition's lines wait on the quota, and the probe is
 dropped. Stage 5 also drops a probe that allocates while ``axs_quota_wait`` of
-its partition is set in the commit cycle, because the wait reaches ``fl_msh``
-one cycle after the answer that promised the MSHR.
+its partition is set in the cycle before the commit, because a probe held in
+stage 5 keeps the MSHR that ``fl_msh`` promised it before the wait began.
 
 A demand or maintenance request without its write-back credit waits as for a
 pool and, like one, is refused (or retried) with ``WAKE_WBB`` and ``now`` when
@@ -612,28 +625,33 @@ refuses at once, also when the other owner answered ``NAK_POOL``. A request
 refused or retried in stage 4 raises ``tag_s5_leave`` in its first cycle in
 stage 5. It presents no command, so no promise stands for it.
 
-A bank operation or an MSHR command of a set waits in stage 5 while a stage-4
-read hit of that set is still queued in ``fl_dat``, because a write of the row
-or a fill into the way could otherwise overtake the read. ``fl_tag`` keeps the
-sets of the queued reads per bank select in the order they were sent, and
-removes the oldest on each ``dat_drd_credit`` pulse.
+A write of the row or a fill into the way must not overtake a stage-4 read hit
+that is still queued in ``fl_dat``. ``fl_tag`` keeps the sets of the queued
+reads per bank select in the order they were sent, and removes the oldest on
+each ``dat_drd_credit`` pulse. Stage 1 grants no request of such a set (see Tag
+pipe), and the read hit itself presents no bank operation or MSHR command in
+stage 5, so stage 5 never waits for a queued read. The checker asserts that no
+bank operation or MSHR command commits while a read of its set is queued
+(``a_read_not_passed``).
 
 Every check of stage 5 that ``fl_tag`` owns is a flop when the cycle starts.
 The way mask, retention quota and near bit of the request's partition are
 registered for stage 4, and a commit in cycle c is checked against the controls
 that ``fl_qos`` drove in cycle c-1. In c-1 the stage-4, parked and held
-requests each compare their decision's controls with the live ``qos_*`` inputs
-and with the maintenance range into flops (``tag_stale_*_q``,
-``tag_rng_*_q``), and the load of stage 5 picks one of them. A change of a
+requests each compare their decision's controls with the live ``qos_*`` inputs,
+the maintenance range and ``axs_quota_wait`` into flops (``tag_stale_*_q``,
+``tag_rng_*_q``, ``tag_qwait_*_q``), and the load of stage 5 picks one of them. A change of a
 control in cycle c is seen by the commits from c+1 on. The retention mode is
 registered in the same way, and the adoption test applies the LFSR step of a
 commit in the cycle before, which ``fl_qos`` takes one cycle late from the
-registered ``tag_lfsr_step``. The data-bank slot counters, the record of queued
-reads and the tag write buffer room are flops as well. Only the owners'
-registered answers (``msh_ans_nak``, ``wbb_ans_nak``,
-``wbb_push_nak``, ``wbb_credit_valid``), ``msh_fupd_valid`` and
-``axs_quota_wait`` reach ``tag_s5_commit``, ``tag_s5_leave``, ``tag_s5_hold``
-and the fires in the cycle, through a few gates. ``tag_mcmd_promote`` leaves a
+registered ``tag_lfsr_step``. The data-bank slot counters, the tag write buffer
+room and ``tag_fupd_wait`` are flops as well. Only the owners' registered
+answers (``msh_ans_nak``, ``wbb_ans_nak``, ``wbb_push_nak``,
+``wbb_credit_valid``) reach ``tag_s5_commit``, ``tag_s5_leave``,
+``tag_s5_hold`` and the fires in the cycle, through a few gates. These are the
+only paths of ``fl_tag`` from an input to an output in the same cycle. The
+line of the bank operation (``tag_dop_addr``) is selected when stage 5 loads
+and leaves a register of its own. ``tag_mcmd_promote`` leaves a
 stage-5 register, because a promoting maintenance step has no command and
 leaves in its first cycle there.
 
