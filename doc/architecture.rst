@@ -300,10 +300,10 @@ Stage  Work
 
 ``fl_tag`` holds the tag banks, the replacement-state array, the stage-2
 lookups and the tag write buffer, and places one module per stage around them.
-A tag bank of the large build is two macro rows deep. Every 64 bits of its read
+A tag bank of the large build is two macro rows deep. Every 16 bits of its read
 data take the row-tile select from a register copy of their own
 (``SEL_GROUP`` of ``fl_ram_1rw``), and stage 3 picks the row of either bank or
-of the stage-2 hold register with one copy of its selects per 64 bits
+of the stage-2 hold register with one copy of its selects per 16 bits
 (``tag_pick_q``). No select then needs a buffer tree in front of the decode.
 
 ====================  ========================================================

@@ -641,11 +641,11 @@ module fl_tag (
       wire [TROW_BITS-1:0] tag_wdata = tag_init_wr ? {TROW_BITS{1'b0}} :
           tag_twb_wr_data[k*TROW_BITS+:TROW_BITS];
 
-      // a select copy per 64 bits keeps the row-tile multiplexer off the stage-3 compare path
+      // a select copy per 16 bits keeps the row-tile multiplexer off the stage-3 compare path
       fl_ram_1rw #(
           .DEPTH(TAG_DEPTH),
           .WIDTH(TROW_BITS),
-          .SEL_GROUP(64)
+          .SEL_GROUP(16)
       ) u_ram (
           .clk(clk),
           .en(tag_en),

@@ -96,10 +96,10 @@ module fl_tag_s3 (
   genvar w;
   genvar n;
 
-  // Bank row of this request. Every 64 bits of the row take the held, bank 1 and bank 0
+  // Bank row of this request. Every 16 bits of the row take the held, bank 1 and bank 0
   // selects from a register copy of their own, loaded as the held flag and the set are, because
   // one select fanned out to the whole row sits in front of the decode and compare.
-  localparam integer PICK_BITS = 64;
+  localparam integer PICK_BITS = 16;
   localparam integer PICKS = (TROW_BITS + PICK_BITS - 1) / PICK_BITS;
   wire [TROW_BITS-1:0] tag_row_s3;
 
