@@ -450,9 +450,9 @@ module tb_lib_tag_s1 #(
              ));
       else if (tag_req_s1 !== expect_req)
         fail($sformatf("cycle %0d: record %h, expected %h", n, tag_req_s1, expect_req));
-      if (tag_fupd_wait !== head_valid[SRC_FUPD])
-        fail($sformatf("fill-side update wait %b, expected %b", tag_fupd_wait, head_valid[SRC_FUPD]
-             ));
+      // stage 5 gives way only to an update held in the buffer
+      if (tag_fupd_wait !== (queue[SRC_FUPD].size() != 0))
+        fail($sformatf("fill-side update wait %b, expected %b", tag_fupd_wait, queue[SRC_FUPD].size() != 0));
 
       @(posedge clk);
 
