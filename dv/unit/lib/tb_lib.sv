@@ -1,6 +1,6 @@
 module tb_lib;
 
-  localparam int PARTS = 18;
+  localparam int PARTS = 19;
 
   logic             clk = 1'b0;
   logic [PARTS-1:0] done;
@@ -105,6 +105,17 @@ module tb_lib;
       .clk   (clk),
       .done  (done[13]),
       .errors(errors[13])
+  );
+
+  // the same with a row-tile select copy per 16 bits
+  tb_lib_ram #(
+      .DEPTH(512),
+      .WIDTH(300),
+      .SEL_GROUP(16)
+  ) u_ram_grouped (
+      .clk   (clk),
+      .done  (done[18]),
+      .errors(errors[18])
   );
 
   tb_lib_sync u_sync (

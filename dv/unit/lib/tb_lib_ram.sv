@@ -1,6 +1,7 @@
 module tb_lib_ram #(
     parameter integer DEPTH  = 64,
     parameter integer WIDTH  = 40,
+    parameter integer SEL_GROUP = 0,
     parameter integer CYCLES = 4000
 ) (
     input  logic clk,
@@ -27,7 +28,8 @@ module tb_lib_ram #(
 
   fl_ram_1rw #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .SEL_GROUP(SEL_GROUP)
   ) u_1rw (
       .clk  (clk),
       .en   (p_en),
