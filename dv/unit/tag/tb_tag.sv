@@ -596,8 +596,8 @@ module tb_tag;
         if (bans_hit && wbb_ans_nak == NAK_NONE) wbe_frozen[bans_bidx] = 1'b0;
       end
 
-      // answers for the request in stage 5 next cycle, with promises kept on hold
-      // the owners answer the candidate's flags, which may promise more than stage 4 will use
+      // Answers for the request in stage 5 next cycle, with promises kept on hold. The owners
+      // answer the candidate's flags, so they may promise more than the decision uses.
       if (tag_s5_hold) begin
         msh_answer(mans_kind, mans_midx, mans_addr, msh_ans_nak == NAK_NONE);
         wbb_answer(bans_hit, bans_bidx, bans_addr, wbb_ans_nak == NAK_NONE);
