@@ -640,8 +640,8 @@ registered for stage 4, and a commit in cycle c is checked against the controls
 that ``fl_qos`` drove in cycle c-1. In c-1 the stage-4, parked and held
 requests each compare their decision's controls with the live ``qos_*`` inputs,
 the maintenance range and ``axs_quota_wait`` into flops (``tag_stale_*_q``,
-``tag_rng_*_q``, ``tag_qwait_*_q``), and the load of stage 5 picks one of them. A change of a
-control in cycle c is seen by the commits from c+1 on. The retention mode is
+``tag_rng_*_q``, ``tag_qwait_*_q``), and the load of stage 5 picks one of
+them. A change of a control in cycle c is seen by the commits from c+1 on. The retention mode is
 registered in the same way, and the adoption test applies the LFSR step of a
 commit in the cycle before, which ``fl_qos`` takes one cycle late from the
 registered ``tag_lfsr_step``. The data-bank slot counters, the tag write buffer
@@ -651,9 +651,9 @@ answers (``msh_ans_nak``, ``wbb_ans_nak``, ``wbb_push_nak``,
 ``tag_s5_hold`` and the fires in the cycle, through a few gates. These are the
 only paths of ``fl_tag`` from an input to an output in the same cycle. The
 line of the bank operation (``tag_dop_addr``) is selected when stage 5 loads
-and leaves a register of its own. ``tag_mcmd_promote`` leaves a
-stage-5 register, because a promoting maintenance step has no command and
-leaves in its first cycle there.
+and leaves a register of its own. ``tag_mcmd_promote`` leaves a stage-5
+register, because a promoting maintenance step has no command and leaves in
+its first cycle there.
 
 Timing of a commit
 ------------------
