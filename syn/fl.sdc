@@ -35,16 +35,9 @@ set output_min -50
 # must leave flops in fl_csr
 set boundary_exceptions {
   {fl_msh.msh_mcmd_nak fl_tag.msh_mcmd_nak 1000 1300}
-  {fl_wbb.wbb_bcmd_nak fl_tag.wbb_bcmd_nak 1000 1300}
-  {fl_dat.dat_dop_ready fl_tag.dat_dop_ready 1000 1300}
-  {fl_dat.dat_drd_ready fl_tag.dat_drd_ready 1000 1300}
   {fl_mem.mem_mrd_ready fl_msh.mem_mrd_ready 1150 1450}
   {fl_tag.tag_mcmd_fire fl_msh.tag_mcmd_fire 1550 1850}
-  {fl_tag.tag_bcmd_fire fl_wbb.tag_bcmd_fire 1550 1850}
-  {fl_tag.tag_dop_fire fl_dat.tag_dop_fire 1550 1850}
-  {fl_dat.dat_fill_ready fl_msh.dat_fill_ready 1400 1700}
   {fl_axs.axs_mret_ready fl_msh.axs_mret_ready 1400 1700}
-  {fl_axs.axs_dret_ready fl_dat.axs_dret_ready 1400 1700}
   {fl_tag.tag_rd_ready fl_axs.tag_rd_ready 1600 1900}
   {fl_tag.tag_wr_ready fl_axs.tag_wr_ready 1600 1900}
   {fl_tag.tag_fupd_ready fl_msh.tag_fupd_ready 1800 2100}
@@ -56,16 +49,24 @@ set boundary_exceptions {
 }
 
 # blocks laid out in place of their unit take the unit's rows on ports of the same name, and
-# these times on ports that fl_dat joins to its own with a gate or a bank select (about 50 ps)
-# or a bank mux and an and (about 100 ps)
+# these times on ports that fl_dat joins to its own: the fill head reaches the banks through a
+# bank decode (about 100 ps), and the results pass a bank mux and the queue bypass into the
+# return and victim registers (about 520 ps with setup)
 set inner_blocks {fl_axs_rob fl_axs fl_dat_bank fl_dat}
 set inner_ports {
-  {fl_dat_bank output dop_ready 950}
-  {fl_dat_bank output drd_ready 950}
   {fl_dat_bank output fill_ready 1350}
-  {fl_dat_bank input dop_go 1900}
-  {fl_dat_bank input drd_go 1050}
-  {fl_dat_bank input fill_go 1450}
+  {fl_dat_bank input fill_valid 650}
+  {fl_dat_bank input fill_row 650}
+  {fl_dat_bank input fill_data 650}
+  {fl_dat_bank input fill_poison 650}
+  {fl_dat_bank output ret_valid 1700}
+  {fl_dat_bank output ret_rob 1700}
+  {fl_dat_bank output ret_data 1700}
+  {fl_dat_bank output ret_resp 1700}
+  {fl_dat_bank output vic_valid 1700}
+  {fl_dat_bank output vic_wbb 1700}
+  {fl_dat_bank output vic_data 1700}
+  {fl_dat_bank output vic_poison 1700}
 }
 
 proc design_name {} {
