@@ -30,6 +30,7 @@ fl_tag_s5_ans.v
 fl_tag_s5.v
 fl_tag.v
 fl_dat_fifo.v
+fl_dat_bank_queue.v
 fl_dat_bank.v
 fl_dat.v
 fl_msh_pick.v

@@ -187,13 +187,13 @@ module tb_dat;
   function automatic logic bank_idle(int b);
     case (b)
       0:
-      return !(dut.g_bank[0].u_bank.lock_q || dut.g_bank[0].u_bank.wb_valid_q || dut.g_bank[0].u_bank.rcw_cnt_q != 0 || dut.g_bank[0].u_bank.s1_valid_q || dut.g_bank[0].u_bank.s2_valid_q || dut.g_bank[0].u_bank.dop_slot_valid_q != 0 || dut.g_bank[0].u_bank.drd_slot_valid_q != 0 || dut.g_bank[0].u_bank.fill_count_q != 0 || dut.g_bank[0].u_bank.fill_valid);
+      return !(dut.g_bank[0].u_bank.lock_q || dut.g_bank[0].u_bank.wb_valid_q || dut.g_bank[0].u_bank.rcw_cnt_q != 0 || dut.g_bank[0].u_bank.s1_valid_q || dut.g_bank[0].u_bank.s2_valid_q || dut.g_bank[0].u_bank.dop_slot_valid_q != 0 || dut.g_bank[0].u_bank.drd_slot_valid_q != 0 || dut.g_bank[0].u_bank.u_queue.fill_count_q != 0 || dut.g_bank[0].u_bank.fill_valid);
       1:
-      return !(dut.g_bank[1].u_bank.lock_q || dut.g_bank[1].u_bank.wb_valid_q || dut.g_bank[1].u_bank.rcw_cnt_q != 0 || dut.g_bank[1].u_bank.s1_valid_q || dut.g_bank[1].u_bank.s2_valid_q || dut.g_bank[1].u_bank.dop_slot_valid_q != 0 || dut.g_bank[1].u_bank.drd_slot_valid_q != 0 || dut.g_bank[1].u_bank.fill_count_q != 0 || dut.g_bank[1].u_bank.fill_valid);
+      return !(dut.g_bank[1].u_bank.lock_q || dut.g_bank[1].u_bank.wb_valid_q || dut.g_bank[1].u_bank.rcw_cnt_q != 0 || dut.g_bank[1].u_bank.s1_valid_q || dut.g_bank[1].u_bank.s2_valid_q || dut.g_bank[1].u_bank.dop_slot_valid_q != 0 || dut.g_bank[1].u_bank.drd_slot_valid_q != 0 || dut.g_bank[1].u_bank.u_queue.fill_count_q != 0 || dut.g_bank[1].u_bank.fill_valid);
       2:
-      return !(dut.g_bank[2].u_bank.lock_q || dut.g_bank[2].u_bank.wb_valid_q || dut.g_bank[2].u_bank.rcw_cnt_q != 0 || dut.g_bank[2].u_bank.s1_valid_q || dut.g_bank[2].u_bank.s2_valid_q || dut.g_bank[2].u_bank.dop_slot_valid_q != 0 || dut.g_bank[2].u_bank.drd_slot_valid_q != 0 || dut.g_bank[2].u_bank.fill_count_q != 0 || dut.g_bank[2].u_bank.fill_valid);
+      return !(dut.g_bank[2].u_bank.lock_q || dut.g_bank[2].u_bank.wb_valid_q || dut.g_bank[2].u_bank.rcw_cnt_q != 0 || dut.g_bank[2].u_bank.s1_valid_q || dut.g_bank[2].u_bank.s2_valid_q || dut.g_bank[2].u_bank.dop_slot_valid_q != 0 || dut.g_bank[2].u_bank.drd_slot_valid_q != 0 || dut.g_bank[2].u_bank.u_queue.fill_count_q != 0 || dut.g_bank[2].u_bank.fill_valid);
       default:
-      return !(dut.g_bank[3].u_bank.lock_q || dut.g_bank[3].u_bank.wb_valid_q || dut.g_bank[3].u_bank.rcw_cnt_q != 0 || dut.g_bank[3].u_bank.s1_valid_q || dut.g_bank[3].u_bank.s2_valid_q || dut.g_bank[3].u_bank.dop_slot_valid_q != 0 || dut.g_bank[3].u_bank.drd_slot_valid_q != 0 || dut.g_bank[3].u_bank.fill_count_q != 0 || dut.g_bank[3].u_bank.fill_valid);
+      return !(dut.g_bank[3].u_bank.lock_q || dut.g_bank[3].u_bank.wb_valid_q || dut.g_bank[3].u_bank.rcw_cnt_q != 0 || dut.g_bank[3].u_bank.s1_valid_q || dut.g_bank[3].u_bank.s2_valid_q || dut.g_bank[3].u_bank.dop_slot_valid_q != 0 || dut.g_bank[3].u_bank.drd_slot_valid_q != 0 || dut.g_bank[3].u_bank.u_queue.fill_count_q != 0 || dut.g_bank[3].u_bank.fill_valid);
     endcase
   endfunction
 
@@ -202,13 +202,13 @@ module tb_dat;
   function automatic logic bank_free(int b);
     case (b)
       0:
-      return !(dut.g_bank[0].u_bank.lock_q || dut.g_bank[0].u_bank.wb_valid_q || dut.g_bank[0].u_bank.rcw_cnt_q != 0 || dut.g_bank[0].u_bank.dop_slot_valid_q != 0 || dut.g_bank[0].u_bank.drd_slot_valid_q != 0 || dut.g_bank[0].u_bank.fill_count_q != 0 || dut.g_bank[0].u_bank.fill_valid);
+      return !(dut.g_bank[0].u_bank.lock_q || dut.g_bank[0].u_bank.wb_valid_q || dut.g_bank[0].u_bank.rcw_cnt_q != 0 || dut.g_bank[0].u_bank.dop_slot_valid_q != 0 || dut.g_bank[0].u_bank.drd_slot_valid_q != 0 || dut.g_bank[0].u_bank.u_queue.fill_count_q != 0 || dut.g_bank[0].u_bank.fill_valid);
       1:
-      return !(dut.g_bank[1].u_bank.lock_q || dut.g_bank[1].u_bank.wb_valid_q || dut.g_bank[1].u_bank.rcw_cnt_q != 0 || dut.g_bank[1].u_bank.dop_slot_valid_q != 0 || dut.g_bank[1].u_bank.drd_slot_valid_q != 0 || dut.g_bank[1].u_bank.fill_count_q != 0 || dut.g_bank[1].u_bank.fill_valid);
+      return !(dut.g_bank[1].u_bank.lock_q || dut.g_bank[1].u_bank.wb_valid_q || dut.g_bank[1].u_bank.rcw_cnt_q != 0 || dut.g_bank[1].u_bank.dop_slot_valid_q != 0 || dut.g_bank[1].u_bank.drd_slot_valid_q != 0 || dut.g_bank[1].u_bank.u_queue.fill_count_q != 0 || dut.g_bank[1].u_bank.fill_valid);
       2:
-      return !(dut.g_bank[2].u_bank.lock_q || dut.g_bank[2].u_bank.wb_valid_q || dut.g_bank[2].u_bank.rcw_cnt_q != 0 || dut.g_bank[2].u_bank.dop_slot_valid_q != 0 || dut.g_bank[2].u_bank.drd_slot_valid_q != 0 || dut.g_bank[2].u_bank.fill_count_q != 0 || dut.g_bank[2].u_bank.fill_valid);
+      return !(dut.g_bank[2].u_bank.lock_q || dut.g_bank[2].u_bank.wb_valid_q || dut.g_bank[2].u_bank.rcw_cnt_q != 0 || dut.g_bank[2].u_bank.dop_slot_valid_q != 0 || dut.g_bank[2].u_bank.drd_slot_valid_q != 0 || dut.g_bank[2].u_bank.u_queue.fill_count_q != 0 || dut.g_bank[2].u_bank.fill_valid);
       default:
-      return !(dut.g_bank[3].u_bank.lock_q || dut.g_bank[3].u_bank.wb_valid_q || dut.g_bank[3].u_bank.rcw_cnt_q != 0 || dut.g_bank[3].u_bank.dop_slot_valid_q != 0 || dut.g_bank[3].u_bank.drd_slot_valid_q != 0 || dut.g_bank[3].u_bank.fill_count_q != 0 || dut.g_bank[3].u_bank.fill_valid);
+      return !(dut.g_bank[3].u_bank.lock_q || dut.g_bank[3].u_bank.wb_valid_q || dut.g_bank[3].u_bank.rcw_cnt_q != 0 || dut.g_bank[3].u_bank.dop_slot_valid_q != 0 || dut.g_bank[3].u_bank.drd_slot_valid_q != 0 || dut.g_bank[3].u_bank.u_queue.fill_count_q != 0 || dut.g_bank[3].u_bank.fill_valid);
     endcase
   endfunction
 
