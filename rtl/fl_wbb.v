@@ -157,11 +157,9 @@ module fl_wbb (
   localparam integer ROW_W = DATA_W + STRB_W;
   localparam integer GRACE_W = 3;
   localparam [GRACE_W-1:0] GRACE = 3'd7;
-  localparam integer USED_W = 3;
 
   integer e;
   integer p;
-  integer q;
 
   // entry state: occupied slots, of which live ones are unsent and visible to lookups
   reg [WBBS-1:0] ent_occ_q;
@@ -258,22 +256,6 @@ module fl_wbb (
   assign wbb_blk_idx  = lk_idx_q;
   assign wbb_blk_full = lk_full_q;
 
-  // stage-5 promises: an entry named by a take, copy or drop, and a unit of write-back room
-  reg [PIPES-1:0] prm_ent_q;
-  reg [WBB_W-1:0] prm_idx_q[0:PIPES-1];
-  reg [PIPES-1:0] prm_room_q;
-  reg [PART_W-1:0] prm_part_q[0:PIPES-1];
-  reg [PIPES*NAK_W-1:0] ans_nak_q;
-  reg [PIPES*NAK_W-1:0] push_nak_q;
-  reg [WBBS-1:0] prm_vec;
-
-  always @(*) begin
-    prm_vec = {WBBS{1'b0}};
-    for (p = 0; p < PIPES; p = p + 1) begin
-      if (prm_ent_q[p]) prm_vec[prm_idx_q[p]] = 1'b1;
-    end
-  end
-
   // commands of the stage-5 requests
   reg [PIPES-1:0] cmd_push;
   reg [PIPES-1:0] cmd_partial;
@@ -300,250 +282,116 @@ module fl_wbb (
   wire [PIPES-1:0] go_drop = cmd_drop & tag_bcmd_fire;
   wire [PIPES-1:0] go_charge = go_push & ~tag_bcmd_mnt;
 
-  // A promise lives on while stage 5 holds. A commit that uses the entry ends it with the
-  // command, and every other commit or leave gives it back.
-  wire [PIPES-1:0] ent_kept = prm_ent_q & ~tag_s5_leave & ~(tag_s5_commit & ~cmd_named);
-  wire [PIPES-1:0] room_kept = prm_room_q & (tag_s5_hold | go_charge);
-  wire [PIPES-1:0] room_freed = prm_room_q & ~tag_s5_hold & ~go_charge;
-
-  reg  [ WBBS-1:0] lock_vec;
-
-  always @(*) begin
-    lock_vec = {WBBS{1'b0}};
-    for (p = 0; p < PIPES; p = p + 1) begin
-      if (ent_kept[p]) lock_vec[prm_idx_q[p]] = 1'b1;
-    end
-  end
-
-  // write-back room taken outside fl_qos: last cycle's charges, which the room does not hold
-  // yet, and the room promises that live on or are charged in this cycle
+  // write-back count events
   reg [PIPES-1:0] inc_q;
   reg [PIPES*PART_W-1:0] inc_part_q;
   reg [PIPES-1:0] dec_q;
   reg [PIPES*PART_W-1:0] dec_part_q;
-
-  function [USED_W-1:0] used_of;
-    input [PART_W-1:0] part;
-    input [PIPES-1:0] inc;
-    input [PIPES*PART_W-1:0] inc_part;
-    input [PIPES-1:0] kept;
-    input [PART_W-1:0] kept_part0;
-    input [PART_W-1:0] kept_part1;
-    begin
-      used_of = {{(USED_W - 1) {1'b0}}, inc[0] & (inc_part[0+:PART_W] == part)} +
-          {{(USED_W - 1) {1'b0}}, inc[1] & (inc_part[PART_W+:PART_W] == part)} +
-          {{(USED_W - 1) {1'b0}}, kept[0] & (kept_part0 == part)} +
-          {{(USED_W - 1) {1'b0}}, kept[1] & (kept_part1 == part)};
-    end
-  endfunction
 
   // the partial-push hold register of each pipe as it will stand next cycle
   wire hold_go0 = hold_valid_q[0] & ~dat_vic_valid;
   wire hold_go1 = hold_valid_q[1] & ~dat_vic_valid & ~hold_valid_q[0];
   wire [PIPES-1:0] hold_busy_next = (hold_valid_q & ~{hold_go1, hold_go0}) | (go_push & cmd_partial);
 
-  // Answers for the request in stage 5 next cycle: the held one when stage 5 holds, the next
-  // candidate otherwise. A held request is judged first, and between two of a kind the pipe
-  // named by prio_q. The other one is judged after its promise. The next candidate's command is
-  // not known yet, so it is refused a held entry and a partial one, which only a copy or a drop
-  // could use.
-  reg prio_q;
-  reg [PIPES-1:0] use_held;
-  reg [PIPES-1:0] line_hit;
-  reg [PIPES-1:0] line_ok;
-  reg [PIPES-1:0] held_mark;
-  reg [PIPES-1:0] ent_new;
-  reg [WBB_W-1:0] ans_idx[0:PIPES-1];
-  reg [PIPES*NAK_W-1:0] ans_nak;
-  reg [PIPES-1:0] room_chg;
-  reg [PART_W-1:0] room_part[0:PIPES-1];
-  reg [PIPES-1:0] room_alone;
-  reg [PIPES-1:0] room_new;
-  reg [PIPES*NAK_W-1:0] push_nak;
-  reg [WBBS-1:0] ans_line;
-  reg [WBBS-1:0] ans_sel;
-  reg [WBBS-1:0] ans_fit;
-  reg [LA_W-1:0] ans_addr;
-  reg [USED_W-1:0] used;
-  reg [1:0] room;
-  reg take_or_drop;
-  reg copy_only;
-  reg other_new;
+  // answers, promises and credits
+  wire [PIPES*WBB_W-1:0] cred_idx_bus;
+  wire [PIPES*WBB_W-1:0] prm_idx_bus;
+  wire [PIPES*PART_W-1:0] prm_part_bus;
+  wire [PIPES*WBB_W-1:0] ans_idx_bus;
+  wire [PIPES*PART_W-1:0] room_part_bus;
+  wire [WBBS*LA_W-1:0] ent_addr_bus;
+  wire [PIPES-1:0] prm_ent_q;
+  wire [PIPES-1:0] prm_room_q;
+  wire [WBBS-1:0] prm_vec;
+  wire [PIPES-1:0] use_held;
+  wire [PIPES-1:0] ent_new;
+  wire [WBBS-1:0] ent_new_vec;
+  wire [PIPES-1:0] room_new;
+  wire [PIPES-1:0] room_kept;
+  wire [PIPES-1:0] room_freed;
+  wire [PIPES-1:0] held_mark;
+  wire [WBB_W-1:0] cred_idx_q[0:PIPES-1];
 
-  always @(*) begin
-    q = 0;
-    other_new = 1'b0;
-    ans_nak = {PIPES * NAK_W{1'b0}};
-    room_new = {PIPES{1'b0}};
-    for (p = 0; p < PIPES; p = p + 1) begin
-      use_held[p] = tag_s5_hold[p];
+  // the bound checkers read the promise and answer state under these names
+  wire [WBB_W-1:0] prm_idx_q[0:PIPES-1];
+  wire [PART_W-1:0] prm_part_q[0:PIPES-1];
+  wire [WBB_W-1:0] ans_idx[0:PIPES-1];
+  wire [PART_W-1:0] room_part[0:PIPES-1];
 
-      // named entry: line checks on the entry as it stands after this cycle
-      ans_idx[p] = use_held[p] ? (prm_ent_q[p] ? prm_idx_q[p] : tag_bcmd_idx[p*WBB_W+:WBB_W]) :
-          tag_cand_bidx[p*WBB_W+:WBB_W];
-      ans_addr = use_held[p] ? tag_bcmd_addr[p*LA_W+:LA_W] : tag_cand_addr[p*LA_W+:LA_W];
-      take_or_drop = use_held[p] ? (cmd_take[p] | cmd_drop[p]) : tag_cand_bhit[p];
-      copy_only = use_held[p] & cmd_copy[p];
-      for (e = 0; e < WBBS; e = e + 1) begin
-        ans_sel[e]  = (ans_idx[p] == e[WBB_W-1:0]) & ent_live_q[e];
-        ans_line[e] = (ent_addr_q[e] == ans_addr);
-      end
-      ans_fit = ans_sel & ~ent_staged & ~ent_fwd_q & ~lock_vec &
-          (ent_full_q | {WBBS{use_held[p] & cmd_drop[p]}}) &
-          (~(ent_hold_q | lk_hold | {WBBS{mnt_hold}}) | {WBBS{copy_only}});
-      line_hit[p] = |(ans_sel & ans_line);
-      line_ok[p] = |(ans_fit & ans_line);
-      held_mark[p] = (use_held[p] | tag_cand_valid[p]) & take_or_drop & mnt_hold & line_hit[p] &
-          ~(use_held[p] & prm_ent_q[p]);
-      if (use_held[p]) begin
-        ent_new[p] = prm_ent_q[p] | (cmd_named[p] & line_ok[p]);
-      end else begin
-        ent_new[p] = tag_cand_valid[p] & tag_cand_bhit[p] & line_ok[p];
-      end
-
-      // write-back room: maintenance is charged to no partition
-      if (use_held[p]) begin
-        room_chg[p]  = cmd_push[p] & ~tag_bcmd_mnt[p];
-        room_part[p] = tag_bcmd_part[p*PART_W+:PART_W];
-      end else begin
-        room_chg[p]  = tag_cand_push[p] & (tag_cand_src[p*MSRC_W+:MSRC_W] != MSRC_MAINT);
-        room_part[p] = tag_cand_part[p*PART_W+:PART_W];
-      end
-      room = qos_wb_room[room_part[p]*2+:2];
-      used = used_of(room_part[p], inc_q, inc_part_q, room_kept, prm_part_q[0], prm_part_q[1]);
-      room_alone[p] = (room > {1'b0, used[0]}) & (used[USED_W-1:1] == 2'd0);
-      if (use_held[p] & prm_room_q[p]) begin
-        push_nak[p*NAK_W+:NAK_W] = NAK_NONE;
-      end else if (!room_chg[p]) begin
-        push_nak[p*NAK_W+:NAK_W] = NAK_NONE;
-      end else if (room == 2'd0) begin
-        push_nak[p*NAK_W+:NAK_W] = NAK_PART;
-      end else begin
-        push_nak[p*NAK_W+:NAK_W] = room_alone[p] ? NAK_NONE : NAK_POOL;
-      end
+  genvar g;
+  generate
+    for (g = 0; g < WBBS; g = g + 1) begin : g_addr
+      assign ent_addr_bus[g*LA_W+:LA_W] = ent_addr_q[g];
     end
-
-    // the pipe after the priority pipe also counts that pipe's new promise
-    for (p = 0; p < PIPES; p = p + 1) begin
-      q = PIPES - 1 - p;
-      if ((use_held[q] & ~use_held[p]) | ((use_held[q] == use_held[p]) & (prio_q != p[0]))) begin
-        if (ent_new[p] && ent_new[q] && !(use_held[p] && prm_ent_q[p]) && (ans_idx[p] == ans_idx[q])) begin
-          ent_new[p] = 1'b0;
-        end
-        other_new = (use_held[q] | tag_cand_valid[q]) & room_chg[q] & ~(use_held[q] & prm_room_q[q]) &
-            (push_nak[q*NAK_W+:NAK_W] == NAK_NONE) & (room_part[q] == room_part[p]);
-        room = qos_wb_room[room_part[p]*2+:2];
-        used = used_of(room_part[p], inc_q, inc_part_q, room_kept, prm_part_q[0], prm_part_q[1]) +
-            {{(USED_W - 1) {1'b0}}, other_new};
-        if (room_chg[p] && !(use_held[p] && prm_room_q[p]) && (push_nak[p*NAK_W+:NAK_W] == NAK_NONE) &&
-            (room <= used[1:0] || used[USED_W-1])) begin
-          push_nak[p*NAK_W+:NAK_W] = NAK_POOL;
-        end
-      end
+    for (g = 0; g < PIPES; g = g + 1) begin : g_pipe
+      assign cred_idx_q[g] = cred_idx_bus[g*WBB_W+:WBB_W];
+      assign prm_idx_q[g] = prm_idx_bus[g*WBB_W+:WBB_W];
+      assign prm_part_q[g] = prm_part_bus[g*PART_W+:PART_W];
+      assign ans_idx[g] = ans_idx_bus[g*WBB_W+:WBB_W];
+      assign room_part[g] = room_part_bus[g*PART_W+:PART_W];
     end
+  endgenerate
 
-    for (p = 0; p < PIPES; p = p + 1) begin
-      ans_nak[p*NAK_W+:NAK_W] = ent_new[p] ? NAK_NONE : NAK_LINE;
-      room_new[p] = (use_held[p] & prm_room_q[p]) | ((use_held[p] | tag_cand_valid[p]) & room_chg[p] &
-          (push_nak[p*NAK_W+:NAK_W] == NAK_NONE));
-    end
-  end
+  fl_wbb_ans #(
+      .BUILD(BUILD)
+  ) u_ans (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tag_cand_valid(tag_cand_valid),
+      .tag_cand_src(tag_cand_src),
+      .tag_cand_addr(tag_cand_addr),
+      .tag_cand_part(tag_cand_part),
+      .tag_cand_push(tag_cand_push),
+      .tag_cand_bhit(tag_cand_bhit),
+      .tag_cand_bidx(tag_cand_bidx),
+      .tag_s5_commit(tag_s5_commit),
+      .tag_s5_leave(tag_s5_leave),
+      .tag_s5_hold(tag_s5_hold),
+      .tag_bcmd_idx(tag_bcmd_idx),
+      .tag_bcmd_addr(tag_bcmd_addr),
+      .tag_bcmd_part(tag_bcmd_part),
+      .tag_bcmd_mnt(tag_bcmd_mnt),
+      .cmd_push(cmd_push),
+      .cmd_take(cmd_take),
+      .cmd_copy(cmd_copy),
+      .cmd_drop(cmd_drop),
+      .cmd_named(cmd_named),
+      .go_push(go_push),
+      .go_charge(go_charge),
+      .hold_busy_next(hold_busy_next),
+      .qos_wb_room(qos_wb_room),
+      .inc_q(inc_q),
+      .inc_part_q(inc_part_q),
+      .mnt_hold(mnt_hold),
+      .ent_occ_q(ent_occ_q),
+      .ent_live_q(ent_live_q),
+      .ent_full_q(ent_full_q),
+      .ent_fwd_q(ent_fwd_q),
+      .ent_hold_q(ent_hold_q),
+      .ent_addr(ent_addr_bus),
+      .ent_staged(ent_staged),
+      .lk_hold(lk_hold),
+      .wbb_ans_nak(wbb_ans_nak),
+      .wbb_push_nak(wbb_push_nak),
+      .wbb_credit_valid(wbb_credit_valid),
+      .wbb_credit_idx(wbb_credit_idx),
+      .cred_idx_bus(cred_idx_bus),
+      .prm_ent_q(prm_ent_q),
+      .prm_idx_bus(prm_idx_bus),
+      .prm_room_q(prm_room_q),
+      .prm_part_bus(prm_part_bus),
+      .prm_vec(prm_vec),
+      .use_held(use_held),
+      .ans_idx_bus(ans_idx_bus),
+      .ent_new(ent_new),
+      .ent_new_vec(ent_new_vec),
+      .room_new(room_new),
+      .room_part_bus(room_part_bus),
+      .room_kept(room_kept),
+      .room_freed(room_freed),
+      .held_mark(held_mark)
+  );
 
-  reg [WBBS-1:0] ent_new_vec;
-
-  always @(*) begin
-    ent_new_vec = {WBBS{1'b0}};
-    for (p = 0; p < PIPES; p = p + 1) begin
-      if (ent_new[p]) ent_new_vec[ans_idx[p]] = 1'b1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prm_ent_q  <= {PIPES{1'b0}};
-      prm_room_q <= {PIPES{1'b0}};
-      ans_nak_q  <= {PIPES * NAK_W{1'b0}};
-      push_nak_q <= {PIPES * NAK_W{1'b0}};
-      for (p = 0; p < PIPES; p = p + 1) begin
-        prm_idx_q[p]  <= {WBB_W{1'b0}};
-        prm_part_q[p] <= {PART_W{1'b0}};
-      end
-    end else begin
-      prm_ent_q  <= ent_new;
-      prm_room_q <= room_new;
-      ans_nak_q  <= ans_nak;
-      push_nak_q <= push_nak;
-      for (p = 0; p < PIPES; p = p + 1) begin
-        if (ent_new[p]) prm_idx_q[p] <= ans_idx[p];
-        if (!(use_held[p] && prm_room_q[p])) prm_part_q[p] <= room_part[p];
-      end
-    end
-  end
-
-  assign wbb_ans_nak  = ans_nak_q;
-  assign wbb_push_nak = push_nak_q;
-
-  // Credits: one free entry is granted to each pipe from the flops, pipe 0 the lowest and pipe 1
-  // the highest. A push spends its pipe's credit, and a single free entry goes by priority. A
-  // pipe whose partial-push hold register is busy next cycle gets none, because its credit must
-  // serve either kind of push.
-  reg [PIPES-1:0] cred_valid_q;
-  reg [WBB_W-1:0] cred_idx_q[0:PIPES-1];
-  (* dont_touch = "true" *) reg [PIPES-1:0] cred_out_valid_q;
-  (* dont_touch = "true" *) reg [PIPES*WBB_W-1:0] cred_out_idx_q;
-  reg [WBBS-1:0] cred_vec;
-  reg [WBBS-1:0] free_vec;
-  reg [WBB_W-1:0] free_lo;
-  reg [WBB_W-1:0] free_hi;
-  reg [PIPES-1:0] cred_need;
-  reg [PIPES-1:0] cred_grant;
-
-  always @(*) begin
-    cred_vec = {WBBS{1'b0}};
-    for (p = 0; p < PIPES; p = p + 1) begin
-      if (cred_valid_q[p]) cred_vec[cred_idx_q[p]] = 1'b1;
-    end
-    free_vec = ~ent_occ_q & ~cred_vec;
-    free_lo  = {WBB_W{1'b0}};
-    free_hi  = {WBB_W{1'b0}};
-    for (e = WBBS - 1; e >= 0; e = e - 1) begin
-      if (free_vec[e]) free_lo = e[WBB_W-1:0];
-    end
-    for (e = 0; e < WBBS; e = e + 1) begin
-      if (free_vec[e]) free_hi = e[WBB_W-1:0];
-    end
-    cred_need  = ~cred_valid_q | go_push;
-    cred_grant = cred_need & ~hold_busy_next & {PIPES{|free_vec}};
-    if (&cred_grant && (free_lo == free_hi)) cred_grant[~prio_q] = 1'b0;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cred_valid_q <= {PIPES{1'b0}};
-      cred_out_valid_q <= {PIPES{1'b0}};
-      cred_out_idx_q <= {PIPES * WBB_W{1'b0}};
-      for (p = 0; p < PIPES; p = p + 1) cred_idx_q[p] <= {WBB_W{1'b0}};
-    end else begin
-      for (p = 0; p < PIPES; p = p + 1) begin
-        if (cred_need[p]) begin
-          cred_valid_q[p] <= cred_grant[p];
-          cred_out_valid_q[p] <= cred_grant[p];
-        end
-      end
-      if (cred_grant[0]) begin
-        cred_idx_q[0] <= free_lo;
-        cred_out_idx_q[0+:WBB_W] <= free_lo;
-      end
-      if (cred_grant[1]) begin
-        cred_idx_q[1] <= free_hi;
-        cred_out_idx_q[WBB_W+:WBB_W] <= free_hi;
-      end
-    end
-  end
-
-  // the ports take copies of the credit and offer flops, which fan out inside the buffer
-  assign wbb_credit_valid = cred_out_valid_q;
-  assign wbb_credit_idx   = cred_out_idx_q;
 
   // a push refused on its partition's room makes that partition's entries urgent
   reg [WBBS-1:0] quota_mark;
@@ -552,7 +400,7 @@ module fl_wbb (
     quota_mark = {WBBS{1'b0}};
     for (p = 0; p < PIPES; p = p + 1) begin
       for (e = 0; e < WBBS; e = e + 1) begin
-        if (cmd_push[p] && !tag_bcmd_mnt[p] && (push_nak_q[p*NAK_W+:NAK_W] == NAK_PART) &&
+        if (cmd_push[p] && !tag_bcmd_mnt[p] && (wbb_push_nak[p*NAK_W+:NAK_W] == NAK_PART) &&
             (ent_part_q[e] == tag_bcmd_part[p*PART_W+:PART_W])) begin
           quota_mark[e] = ent_live_q[e];
         end
@@ -856,9 +704,7 @@ module fl_wbb (
         ent_grace_q[e] <= {GRACE_W{1'b0}};
       end
       hold_valid_q <= {PIPES{1'b0}};
-      prio_q <= 1'b0;
     end else begin
-      prio_q <= ~prio_q;
       ent_occ_q <= occ_next;
       ent_live_q <= live_next;
       ent_snap_q <= snap_next;
