@@ -155,7 +155,8 @@ module fl_err_inject (
             g_slice[s].u_slice.u_dat.g_bank[b].u_bank.u_ram.g_model.ram_mem[row] = value;
           endfunction
 
-          // a fill, a write-back or a read that may correct the row is still to write it
+          // A fill, a write-back, a read that may correct the row or a queued bank entry is still to
+          // use it. A buffered fill keeps the whole bank busy, because its row is known only at the head.
           function bit busy(int row);
             logic [DROW_W-1:0] row_bits = DROW_W'(row);
             bit hit = g_slice[s].u_slice.u_dat.g_bank[b].u_bank.lock_q;
@@ -168,6 +169,15 @@ module fl_err_inject (
                 g_slice[s].u_slice.u_dat.g_bank[b].u_bank.s2_row_q == row_bits;
             hit |= g_slice[s].u_slice.u_dat.g_bank[b].u_bank.fill_valid &&
                 g_slice[s].u_slice.u_dat.g_bank[b].u_bank.fill_row == row_bits;
+            hit |= g_slice[s].u_slice.u_dat.g_bank[b].u_bank.u_queue.fill_count_q != 0;
+            for (int i = 0; i < DOP_SLOTS; i++) begin
+              hit |= g_slice[s].u_slice.u_dat.g_bank[b].u_bank.u_queue.dop_slot_valid_q[i] &&
+                  g_slice[s].u_slice.u_dat.g_bank[b].u_bank.u_queue.dop_slot_row_q[i] == row_bits;
+            end
+            for (int i = 0; i < DRD_SLOTS; i++) begin
+              hit |= g_slice[s].u_slice.u_dat.g_bank[b].u_bank.u_queue.drd_slot_valid_q[i] &&
+                  g_slice[s].u_slice.u_dat.g_bank[b].u_bank.u_queue.drd_slot_row_q[i] == row_bits;
+            end
             return hit;
           endfunction
         endclass
