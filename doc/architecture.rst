@@ -666,11 +666,10 @@ Wake classes and carried events
 A refusal carries a wake class: ``WAKE_MSHR`` for ``fl_msh`` (including the
 stage-4 merge refusal) and ``WAKE_WBB`` for ``fl_wbb`` (including the stage-4
 refusals on a buffer entry). ``msh_free_evt`` is raised in the cycle after an
-MSHR is released. The ``WAKE_WBB`` event is ``wbb_free_evt``, raised in the
-cycle after ``fl_mem`` takes an entry or a TAKE or DROP commits, ORed in
-``fl_slice`` with ``mem_wb_done``, so a request refused on its partition's
-write-back room also wakes when one of the partition's write-backs completes at
-memory. Both owners register their event because it follows late handshakes and
+MSHR is released. The ``WAKE_WBB`` event is ``wbb_free_evt`` (see Write-back
+buffer, Counts and events), ORed in ``fl_slice`` with ``mem_wb_done``, so a
+request refused on its partition's write-back room also wakes when one of the
+partition's write-backs completes at memory. Both owners register their event because it follows late handshakes and
 the commit fire, while the owner's own state changes at once. Every stage
 register keeps the events seen since the request entered stage 2. The answer
 carries ``now`` when an event of its class was seen up to and including the
@@ -728,7 +727,8 @@ and the pipe's bank select is ``b / 2``. Each bank holds one ``fl_ram_1rw`` of
 ``DBANK_ROWS`` rows of eight 72-bit words and performs one array access per
 cycle. A read is checked two cycles after the array access. The syndromes are
 formed from the array output and registered with it, and the next cycle
-corrects the words (``fl_ecc_fix``).
+corrects the words (``fl_ecc_fix``). The queues of a bank, their order against
+the fills and the slot credits are kept in ``fl_dat_bank_queue``.
 
 Bank queues and credits
 -----------------------
@@ -941,7 +941,8 @@ Write-back buffer
 visible to lookups), full, data present, urgent, forward pending, held, charged
 and snapshot, plus the line address, the partition, the target MSHR of a
 forward, the poison mask, a grace count and an age matrix. Data and strobes
-sit in one ``fl_ram_1r1w`` of ``WBBS`` x 576 bits. Lookup is a parallel
+sit in one ``fl_ram_1r1w`` of ``WBBS`` x 576 bits. The answers, the promises
+and the credits are kept in ``fl_wbb_ans``. Lookup is a parallel
 compare over live entries, answered next cycle with hit, index and full.
 The index is the OR of the indices of the matching entries. This is exact
 because a line has at most one live entry: a line that is dirty in the tags has
@@ -1079,9 +1080,16 @@ each ``mem_wb_done``. Both are registered, and a released promise raises
 neither. A TAKE or DROP returns its room one cycle later than the count would.
 
 ``wbb_count`` is the number of occupied entries, registered from the next
-occupancy. Credited entries are free and are not counted. ``wbb_free_evt`` is
-raised in the cycle after ``fl_mem`` takes an entry, a TAKE or DROP commits, or
-a room promise ends without a charged push.
+occupancy. Credited entries are free and are not counted. ``wbb_free_evt``
+leaves a flop and is high in the cycle after any of these events:
+
+* ``fl_mem`` takes the offered write (``wbb_mwr_valid`` and ``mem_mwr_ready``).
+* A TAKE or DROP fires.
+* A room promise ends without a charged push (its stage 5 leaves, or commits
+  without a push).
+
+A named-entry promise that ends without its command raises no event, because
+the entry stays live and is still sent.
 
 
 Memory port
@@ -1544,7 +1552,7 @@ Cycle  Unit            Event
 6      ``fl_tag``      Stage 5, commit
 6      ``fl_dat``      Array output registered
 7      ``fl_axs``      Commit answer arrives, entry marked answered
-7      ``fl_dat``      Check and correct, pushed into the return queue
+7      ``fl_dat``      Check and correct, loaded into the return register
 8      ``fl_axs``      Return passes the empty receive buffer and bypasses
                        into the R register
 9      ``fl_axs``      RVALID with the first beat
@@ -1649,19 +1657,11 @@ pairs are kept in ``syn/fl.sdc``.
 Pair (sender to receiver)                           V     A     Reason
 ==================================================  ====  ====  ==============================================
 ``msh_mcmd_nak``, ``fl_msh`` to ``fl_tag``          1000  1300  Owners' answers to the stage-5 commands
-``wbb_bcmd_nak``, ``fl_wbb`` to ``fl_tag``                      (Commit protocol)
-``dat_dop_ready``, ``fl_dat`` to ``fl_tag``
-``dat_drd_ready``, ``fl_dat`` to ``fl_tag``         1000  1300  Acceptance of the stage-4 bank read, which
-                                                                holds stages 2 to 4
+                                                                (Commit protocol)
 ``tag_mcmd_fire``, ``fl_tag`` to ``fl_msh``         1550  1850  Fire after every owner has answered
-``tag_bcmd_fire``, ``fl_tag`` to ``fl_wbb``
-``tag_dop_fire``, ``fl_tag`` to ``fl_dat``
 ``mem_mrd_ready``, ``fl_mem`` to ``fl_msh``         1150  1450  Ready answering ``msh_mrd_valid``, after the
                                                                 tracker and write intake compare its address
-``dat_fill_ready``, ``fl_dat`` to ``fl_msh``        1400  1700  Ready answering ``msh_fill_valid``
 ``axs_mret_ready``, ``fl_axs`` to ``fl_msh``        1400  1700  Ready answering ``msh_rret_valid``
-``axs_dret_ready``, ``fl_axs`` to ``fl_dat``        1400  1700  Ready answering ``dat_rret_valid``; both
-                                                                returns share the reorder-buffer write port
 ``tag_rd_ready``, ``fl_tag`` to ``fl_axs``          1600  1900  Stage-1 grant answering the slave's offer,
 ``tag_wr_ready``, ``fl_tag`` to ``fl_axs``                      which moves only the offer registers
 ``tag_fupd_ready``, ``fl_tag`` to ``fl_msh``        1800  2100  Ready answering ``msh_fupd_valid``, which
@@ -1670,6 +1670,10 @@ Pair (sender to receiver)                           V     A     Reason
                                                                 cycle, with zero wait states
 ==================================================  ====  ====  ==============================================
 
+``fl_wbb`` and ``fl_dat`` have no pair. Their answers and slot credits to the
+tag pipe leave flops a cycle ahead, and their fills and data returns pass
+receive buffers whose ready comes from a count.
+
 The register read data (``csr_reg_rdata``, ``csr_reg_err``) has no pair, so it
 must leave flops in ``fl_csr``. The decode and read multiplexer start from
 ``top_reg_addr`` at 1,067 ps, so they end at the flops of the setup cycle, and
@@ -1677,19 +1681,19 @@ the access cycle only carries those flops to ``prdata``.
 
 ``fl_dat_bank`` and ``fl_axs_rob`` are laid out in place of their units. They
 take their unit's pairs on ports of the same name, and ``fl_dat_bank`` takes
-times of its own on the ports that ``fl_dat`` joins to the pairs with a bank
-select or a bank multiplexer (50 to 100 ps):
+times of its own on the ports that pass logic of ``fl_dat``. The head of the
+fill buffer reaches a bank through the bank decode, and the results pass the
+bank multiplexer and the queue bypass into the return and victim registers:
 
-==============  =========  =====
-Port            Direction  Time
-==============  =========  =====
-``dop_ready``   output     950
-``drd_ready``   output     950
-``fill_ready``  output     1350
-``dop_go``      input      1900
-``drd_go``      input      1050
-``fill_go``     input      1450
-==============  =========  =====
+=========================================================  =========  =====
+Port                                                       Direction  Time
+=========================================================  =========  =====
+``fill_ready``                                             output     1350
+``fill_valid``, ``fill_row``, ``fill_data``,               input      650
+``fill_poison``
+``ret_valid``, ``ret_rob``, ``ret_data``, ``ret_resp``,    output     1700
+``vic_valid``, ``vic_wbb``, ``vic_data``, ``vic_poison``
+=========================================================  =========  =====
 
 ``make synth`` synthesizes every unit alone under these budgets, the slice
 with its units as blocks, and the flat slice, and checks that both ends of
