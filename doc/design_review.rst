@@ -580,7 +580,10 @@ microarchitecture manual and the change alone.
      - Timing miss
      - Pairs for ``dat_drd_ready``, ``axs_dret_ready``, ``dat_dop_ready`` and
        ``wbb_bcmd_nak``. The free and release events leave flops in their
-       owners' change.
+       owners' change. The registered stage-5 commit later removed all four
+       pairs, because ``fl_wbb`` answers from flops a cycle ahead, the bank
+       queues return slot credits (``dat_dop_credit``, ``dat_drd_credit``) and
+       ``axs_dret_ready`` comes from the count of a receive buffer.
      - ``make synth``
    * - B7
      - The slice ports toward ``fl_top`` were taken as registered at 550 ps,
