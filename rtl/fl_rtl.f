@@ -41,6 +41,7 @@ fl_msh_tgt.v
 fl_msh_ans.v
 fl_msh.v
 fl_wbb_ans.v
+fl_wbb_send.v
 fl_wbb.v
 fl_mem.v
 fl_pfe.v
