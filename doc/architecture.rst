@@ -942,7 +942,8 @@ visible to lookups), full, data present, urgent, forward pending, held, charged
 and snapshot, plus the line address, the partition, the target MSHR of a
 forward, the poison mask, a grace count and an age matrix. Data and strobes
 sit in one ``fl_ram_1r1w`` of ``WBBS`` x 576 bits. The answers, the promises
-and the credits are kept in ``fl_wbb_ans``. Lookup is a parallel
+and the credits are kept in ``fl_wbb_ans``, and the send picker, the RAM, the
+offer register and the forwards in ``fl_wbb_send``. Lookup is a parallel
 compare over live entries, answered next cycle with hit, index and full.
 The index is the OR of the indices of the matching entries. This is exact
 because a line has at most one live entry: a line that is dirty in the tags has
