@@ -30,6 +30,7 @@ fl_tag_s5_ans.v
 fl_tag_s5.v
 fl_tag.v
 fl_dat_fifo.v
+fl_dat_bank_queue.v
 fl_dat_bank.v
 fl_dat.v
 fl_msh_pick.v
@@ -39,6 +40,8 @@ fl_msh_buf.v
 fl_msh_tgt.v
 fl_msh_ans.v
 fl_msh.v
+fl_wbb_ans.v
+fl_wbb_send.v
 fl_wbb.v
 fl_mem.v
 fl_pfe.v

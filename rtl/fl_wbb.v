@@ -157,11 +157,9 @@ module fl_wbb (
   localparam integer ROW_W = DATA_W + STRB_W;
   localparam integer GRACE_W = 3;
   localparam [GRACE_W-1:0] GRACE = 3'd7;
-  localparam integer USED_W = 3;
 
   integer e;
   integer p;
-  integer q;
 
   // entry state: occupied slots, of which live ones are unsent and visible to lookups
   reg [WBBS-1:0] ent_occ_q;
@@ -186,29 +184,14 @@ module fl_wbb (
   reg [DATA_W-1:0] hold_data_q[0:PIPES-1];
   reg [STRB_W-1:0] hold_strb_q[0:PIPES-1];
 
-  // memory write offer, with the row read one cycle ahead of it
-  reg rd_valid_q;
-  reg [WBB_W-1:0] rd_idx_q;
-  reg snd_valid_q;
-  (* dont_touch = "true" *) reg mwr_valid_q;
-  reg [WBB_W-1:0] snd_idx_q;
-  reg [ROW_W-1:0] snd_row_q;
-  reg [LA_W-1:0] snd_addr_q;
-  reg [PART_W-1:0] snd_part_q;
-  reg snd_chg_q;
-  reg snd_snap_q;
-  wire snd_take = snd_valid_q & mem_mwr_ready;
-
-  wire [WBBS-1:0] ent_urg = ent_urg_q | {WBBS{mnt_drain}};
-  reg [WBBS-1:0] ent_staged;
-  reg [WBBS-1:0] ent_read;
-
-  always @(*) begin
-    ent_staged = {WBBS{1'b0}};
-    ent_staged[snd_idx_q] = snd_valid_q;
-    ent_read = {WBBS{1'b0}};
-    ent_read[rd_idx_q] = rd_valid_q;
-  end
+  // offer to memory and forwards, entries staged for memory
+  wire fwd_go;
+  wire [WBB_W-1:0] fwd_pick;
+  wire snd_take;
+  wire snd_load;
+  wire [WBB_W-1:0] snd_idx_q;
+  wire [WBB_W-1:0] rd_idx_q;
+  wire [WBBS-1:0] ent_staged;
 
   // lookups
   reg [PIPES-1:0] lk_hit;
@@ -258,22 +241,6 @@ module fl_wbb (
   assign wbb_blk_idx  = lk_idx_q;
   assign wbb_blk_full = lk_full_q;
 
-  // stage-5 promises: an entry named by a take, copy or drop, and a unit of write-back room
-  reg [PIPES-1:0] prm_ent_q;
-  reg [WBB_W-1:0] prm_idx_q[0:PIPES-1];
-  reg [PIPES-1:0] prm_room_q;
-  reg [PART_W-1:0] prm_part_q[0:PIPES-1];
-  reg [PIPES*NAK_W-1:0] ans_nak_q;
-  reg [PIPES*NAK_W-1:0] push_nak_q;
-  reg [WBBS-1:0] prm_vec;
-
-  always @(*) begin
-    prm_vec = {WBBS{1'b0}};
-    for (p = 0; p < PIPES; p = p + 1) begin
-      if (prm_ent_q[p]) prm_vec[prm_idx_q[p]] = 1'b1;
-    end
-  end
-
   // commands of the stage-5 requests
   reg [PIPES-1:0] cmd_push;
   reg [PIPES-1:0] cmd_partial;
@@ -300,250 +267,115 @@ module fl_wbb (
   wire [PIPES-1:0] go_drop = cmd_drop & tag_bcmd_fire;
   wire [PIPES-1:0] go_charge = go_push & ~tag_bcmd_mnt;
 
-  // A promise lives on while stage 5 holds. A commit that uses the entry ends it with the
-  // command, and every other commit or leave gives it back.
-  wire [PIPES-1:0] ent_kept = prm_ent_q & ~tag_s5_leave & ~(tag_s5_commit & ~cmd_named);
-  wire [PIPES-1:0] room_kept = prm_room_q & (tag_s5_hold | go_charge);
-  wire [PIPES-1:0] room_freed = prm_room_q & ~tag_s5_hold & ~go_charge;
-
-  reg  [ WBBS-1:0] lock_vec;
-
-  always @(*) begin
-    lock_vec = {WBBS{1'b0}};
-    for (p = 0; p < PIPES; p = p + 1) begin
-      if (ent_kept[p]) lock_vec[prm_idx_q[p]] = 1'b1;
-    end
-  end
-
-  // write-back room taken outside fl_qos: last cycle's charges, which the room does not hold
-  // yet, and the room promises that live on or are charged in this cycle
+  // write-back count events
   reg [PIPES-1:0] inc_q;
   reg [PIPES*PART_W-1:0] inc_part_q;
   reg [PIPES-1:0] dec_q;
   reg [PIPES*PART_W-1:0] dec_part_q;
-
-  function [USED_W-1:0] used_of;
-    input [PART_W-1:0] part;
-    input [PIPES-1:0] inc;
-    input [PIPES*PART_W-1:0] inc_part;
-    input [PIPES-1:0] kept;
-    input [PART_W-1:0] kept_part0;
-    input [PART_W-1:0] kept_part1;
-    begin
-      used_of = {{(USED_W - 1) {1'b0}}, inc[0] & (inc_part[0+:PART_W] == part)} +
-          {{(USED_W - 1) {1'b0}}, inc[1] & (inc_part[PART_W+:PART_W] == part)} +
-          {{(USED_W - 1) {1'b0}}, kept[0] & (kept_part0 == part)} +
-          {{(USED_W - 1) {1'b0}}, kept[1] & (kept_part1 == part)};
-    end
-  endfunction
 
   // the partial-push hold register of each pipe as it will stand next cycle
   wire hold_go0 = hold_valid_q[0] & ~dat_vic_valid;
   wire hold_go1 = hold_valid_q[1] & ~dat_vic_valid & ~hold_valid_q[0];
   wire [PIPES-1:0] hold_busy_next = (hold_valid_q & ~{hold_go1, hold_go0}) | (go_push & cmd_partial);
 
-  // Answers for the request in stage 5 next cycle: the held one when stage 5 holds, the next
-  // candidate otherwise. A held request is judged first, and between two of a kind the pipe
-  // named by prio_q. The other one is judged after its promise. The next candidate's command is
-  // not known yet, so it is refused a held entry and a partial one, which only a copy or a drop
-  // could use.
-  reg prio_q;
-  reg [PIPES-1:0] use_held;
-  reg [PIPES-1:0] line_hit;
-  reg [PIPES-1:0] line_ok;
-  reg [PIPES-1:0] held_mark;
-  reg [PIPES-1:0] ent_new;
-  reg [WBB_W-1:0] ans_idx[0:PIPES-1];
-  reg [PIPES*NAK_W-1:0] ans_nak;
-  reg [PIPES-1:0] room_chg;
-  reg [PART_W-1:0] room_part[0:PIPES-1];
-  reg [PIPES-1:0] room_alone;
-  reg [PIPES-1:0] room_new;
-  reg [PIPES*NAK_W-1:0] push_nak;
-  reg [WBBS-1:0] ans_line;
-  reg [WBBS-1:0] ans_sel;
-  reg [WBBS-1:0] ans_fit;
-  reg [LA_W-1:0] ans_addr;
-  reg [USED_W-1:0] used;
-  reg [1:0] room;
-  reg take_or_drop;
-  reg copy_only;
-  reg other_new;
+  // answers, promises and credits
+  wire [PIPES*WBB_W-1:0] cred_idx_bus;
+  wire [PIPES*WBB_W-1:0] prm_idx_bus;
+  wire [PIPES*PART_W-1:0] prm_part_bus;
+  wire [PIPES*WBB_W-1:0] ans_idx_bus;
+  wire [PIPES*PART_W-1:0] room_part_bus;
+  wire [WBBS*LA_W-1:0] ent_addr_bus;
+  wire [PIPES-1:0] prm_ent_q;
+  wire [PIPES-1:0] prm_room_q;
+  wire [WBBS-1:0] prm_vec;
+  wire [PIPES-1:0] use_held;
+  wire [PIPES-1:0] ent_new;
+  wire [WBBS-1:0] ent_new_vec;
+  wire [PIPES-1:0] room_new;
+  wire [PIPES-1:0] room_kept;
+  wire [PIPES-1:0] room_freed;
+  wire [PIPES-1:0] held_mark;
+  wire [WBB_W-1:0] cred_idx_q[0:PIPES-1];
 
-  always @(*) begin
-    q = 0;
-    other_new = 1'b0;
-    ans_nak = {PIPES * NAK_W{1'b0}};
-    room_new = {PIPES{1'b0}};
-    for (p = 0; p < PIPES; p = p + 1) begin
-      use_held[p] = tag_s5_hold[p];
+  // the bound checkers read the promise and answer state under these names
+  wire [WBB_W-1:0] prm_idx_q[0:PIPES-1];
+  wire [PART_W-1:0] prm_part_q[0:PIPES-1];
+  wire [WBB_W-1:0] ans_idx[0:PIPES-1];
+  wire [PART_W-1:0] room_part[0:PIPES-1];
 
-      // named entry: line checks on the entry as it stands after this cycle
-      ans_idx[p] = use_held[p] ? (prm_ent_q[p] ? prm_idx_q[p] : tag_bcmd_idx[p*WBB_W+:WBB_W]) :
-          tag_cand_bidx[p*WBB_W+:WBB_W];
-      ans_addr = use_held[p] ? tag_bcmd_addr[p*LA_W+:LA_W] : tag_cand_addr[p*LA_W+:LA_W];
-      take_or_drop = use_held[p] ? (cmd_take[p] | cmd_drop[p]) : tag_cand_bhit[p];
-      copy_only = use_held[p] & cmd_copy[p];
-      for (e = 0; e < WBBS; e = e + 1) begin
-        ans_sel[e]  = (ans_idx[p] == e[WBB_W-1:0]) & ent_live_q[e];
-        ans_line[e] = (ent_addr_q[e] == ans_addr);
-      end
-      ans_fit = ans_sel & ~ent_staged & ~ent_fwd_q & ~lock_vec &
-          (ent_full_q | {WBBS{use_held[p] & cmd_drop[p]}}) &
-          (~(ent_hold_q | lk_hold | {WBBS{mnt_hold}}) | {WBBS{copy_only}});
-      line_hit[p] = |(ans_sel & ans_line);
-      line_ok[p] = |(ans_fit & ans_line);
-      held_mark[p] = (use_held[p] | tag_cand_valid[p]) & take_or_drop & mnt_hold & line_hit[p] &
-          ~(use_held[p] & prm_ent_q[p]);
-      if (use_held[p]) begin
-        ent_new[p] = prm_ent_q[p] | (cmd_named[p] & line_ok[p]);
-      end else begin
-        ent_new[p] = tag_cand_valid[p] & tag_cand_bhit[p] & line_ok[p];
-      end
-
-      // write-back room: maintenance is charged to no partition
-      if (use_held[p]) begin
-        room_chg[p]  = cmd_push[p] & ~tag_bcmd_mnt[p];
-        room_part[p] = tag_bcmd_part[p*PART_W+:PART_W];
-      end else begin
-        room_chg[p]  = tag_cand_push[p] & (tag_cand_src[p*MSRC_W+:MSRC_W] != MSRC_MAINT);
-        room_part[p] = tag_cand_part[p*PART_W+:PART_W];
-      end
-      room = qos_wb_room[room_part[p]*2+:2];
-      used = used_of(room_part[p], inc_q, inc_part_q, room_kept, prm_part_q[0], prm_part_q[1]);
-      room_alone[p] = (room > {1'b0, used[0]}) & (used[USED_W-1:1] == 2'd0);
-      if (use_held[p] & prm_room_q[p]) begin
-        push_nak[p*NAK_W+:NAK_W] = NAK_NONE;
-      end else if (!room_chg[p]) begin
-        push_nak[p*NAK_W+:NAK_W] = NAK_NONE;
-      end else if (room == 2'd0) begin
-        push_nak[p*NAK_W+:NAK_W] = NAK_PART;
-      end else begin
-        push_nak[p*NAK_W+:NAK_W] = room_alone[p] ? NAK_NONE : NAK_POOL;
-      end
+  genvar g;
+  generate
+    for (g = 0; g < WBBS; g = g + 1) begin : g_addr
+      assign ent_addr_bus[g*LA_W+:LA_W] = ent_addr_q[g];
     end
-
-    // the pipe after the priority pipe also counts that pipe's new promise
-    for (p = 0; p < PIPES; p = p + 1) begin
-      q = PIPES - 1 - p;
-      if ((use_held[q] & ~use_held[p]) | ((use_held[q] == use_held[p]) & (prio_q != p[0]))) begin
-        if (ent_new[p] && ent_new[q] && !(use_held[p] && prm_ent_q[p]) && (ans_idx[p] == ans_idx[q])) begin
-          ent_new[p] = 1'b0;
-        end
-        other_new = (use_held[q] | tag_cand_valid[q]) & room_chg[q] & ~(use_held[q] & prm_room_q[q]) &
-            (push_nak[q*NAK_W+:NAK_W] == NAK_NONE) & (room_part[q] == room_part[p]);
-        room = qos_wb_room[room_part[p]*2+:2];
-        used = used_of(room_part[p], inc_q, inc_part_q, room_kept, prm_part_q[0], prm_part_q[1]) +
-            {{(USED_W - 1) {1'b0}}, other_new};
-        if (room_chg[p] && !(use_held[p] && prm_room_q[p]) && (push_nak[p*NAK_W+:NAK_W] == NAK_NONE) &&
-            (room <= used[1:0] || used[USED_W-1])) begin
-          push_nak[p*NAK_W+:NAK_W] = NAK_POOL;
-        end
-      end
+    for (g = 0; g < PIPES; g = g + 1) begin : g_pipe
+      assign cred_idx_q[g] = cred_idx_bus[g*WBB_W+:WBB_W];
+      assign prm_idx_q[g] = prm_idx_bus[g*WBB_W+:WBB_W];
+      assign prm_part_q[g] = prm_part_bus[g*PART_W+:PART_W];
+      assign ans_idx[g] = ans_idx_bus[g*WBB_W+:WBB_W];
+      assign room_part[g] = room_part_bus[g*PART_W+:PART_W];
     end
+  endgenerate
 
-    for (p = 0; p < PIPES; p = p + 1) begin
-      ans_nak[p*NAK_W+:NAK_W] = ent_new[p] ? NAK_NONE : NAK_LINE;
-      room_new[p] = (use_held[p] & prm_room_q[p]) | ((use_held[p] | tag_cand_valid[p]) & room_chg[p] &
-          (push_nak[p*NAK_W+:NAK_W] == NAK_NONE));
-    end
-  end
-
-  reg [WBBS-1:0] ent_new_vec;
-
-  always @(*) begin
-    ent_new_vec = {WBBS{1'b0}};
-    for (p = 0; p < PIPES; p = p + 1) begin
-      if (ent_new[p]) ent_new_vec[ans_idx[p]] = 1'b1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prm_ent_q  <= {PIPES{1'b0}};
-      prm_room_q <= {PIPES{1'b0}};
-      ans_nak_q  <= {PIPES * NAK_W{1'b0}};
-      push_nak_q <= {PIPES * NAK_W{1'b0}};
-      for (p = 0; p < PIPES; p = p + 1) begin
-        prm_idx_q[p]  <= {WBB_W{1'b0}};
-        prm_part_q[p] <= {PART_W{1'b0}};
-      end
-    end else begin
-      prm_ent_q  <= ent_new;
-      prm_room_q <= room_new;
-      ans_nak_q  <= ans_nak;
-      push_nak_q <= push_nak;
-      for (p = 0; p < PIPES; p = p + 1) begin
-        if (ent_new[p]) prm_idx_q[p] <= ans_idx[p];
-        if (!(use_held[p] && prm_room_q[p])) prm_part_q[p] <= room_part[p];
-      end
-    end
-  end
-
-  assign wbb_ans_nak  = ans_nak_q;
-  assign wbb_push_nak = push_nak_q;
-
-  // Credits: one free entry is granted to each pipe from the flops, pipe 0 the lowest and pipe 1
-  // the highest. A push spends its pipe's credit, and a single free entry goes by priority. A
-  // pipe whose partial-push hold register is busy next cycle gets none, because its credit must
-  // serve either kind of push.
-  reg [PIPES-1:0] cred_valid_q;
-  reg [WBB_W-1:0] cred_idx_q[0:PIPES-1];
-  (* dont_touch = "true" *) reg [PIPES-1:0] cred_out_valid_q;
-  (* dont_touch = "true" *) reg [PIPES*WBB_W-1:0] cred_out_idx_q;
-  reg [WBBS-1:0] cred_vec;
-  reg [WBBS-1:0] free_vec;
-  reg [WBB_W-1:0] free_lo;
-  reg [WBB_W-1:0] free_hi;
-  reg [PIPES-1:0] cred_need;
-  reg [PIPES-1:0] cred_grant;
-
-  always @(*) begin
-    cred_vec = {WBBS{1'b0}};
-    for (p = 0; p < PIPES; p = p + 1) begin
-      if (cred_valid_q[p]) cred_vec[cred_idx_q[p]] = 1'b1;
-    end
-    free_vec = ~ent_occ_q & ~cred_vec;
-    free_lo  = {WBB_W{1'b0}};
-    free_hi  = {WBB_W{1'b0}};
-    for (e = WBBS - 1; e >= 0; e = e - 1) begin
-      if (free_vec[e]) free_lo = e[WBB_W-1:0];
-    end
-    for (e = 0; e < WBBS; e = e + 1) begin
-      if (free_vec[e]) free_hi = e[WBB_W-1:0];
-    end
-    cred_need  = ~cred_valid_q | go_push;
-    cred_grant = cred_need & ~hold_busy_next & {PIPES{|free_vec}};
-    if (&cred_grant && (free_lo == free_hi)) cred_grant[~prio_q] = 1'b0;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cred_valid_q <= {PIPES{1'b0}};
-      cred_out_valid_q <= {PIPES{1'b0}};
-      cred_out_idx_q <= {PIPES * WBB_W{1'b0}};
-      for (p = 0; p < PIPES; p = p + 1) cred_idx_q[p] <= {WBB_W{1'b0}};
-    end else begin
-      for (p = 0; p < PIPES; p = p + 1) begin
-        if (cred_need[p]) begin
-          cred_valid_q[p] <= cred_grant[p];
-          cred_out_valid_q[p] <= cred_grant[p];
-        end
-      end
-      if (cred_grant[0]) begin
-        cred_idx_q[0] <= free_lo;
-        cred_out_idx_q[0+:WBB_W] <= free_lo;
-      end
-      if (cred_grant[1]) begin
-        cred_idx_q[1] <= free_hi;
-        cred_out_idx_q[WBB_W+:WBB_W] <= free_hi;
-      end
-    end
-  end
-
-  // the ports take copies of the credit and offer flops, which fan out inside the buffer
-  assign wbb_credit_valid = cred_out_valid_q;
-  assign wbb_credit_idx   = cred_out_idx_q;
+  fl_wbb_ans #(
+      .BUILD(BUILD)
+  ) u_ans (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tag_cand_valid(tag_cand_valid),
+      .tag_cand_src(tag_cand_src),
+      .tag_cand_addr(tag_cand_addr),
+      .tag_cand_part(tag_cand_part),
+      .tag_cand_push(tag_cand_push),
+      .tag_cand_bhit(tag_cand_bhit),
+      .tag_cand_bidx(tag_cand_bidx),
+      .tag_s5_commit(tag_s5_commit),
+      .tag_s5_leave(tag_s5_leave),
+      .tag_s5_hold(tag_s5_hold),
+      .tag_bcmd_idx(tag_bcmd_idx),
+      .tag_bcmd_addr(tag_bcmd_addr),
+      .tag_bcmd_part(tag_bcmd_part),
+      .tag_bcmd_mnt(tag_bcmd_mnt),
+      .cmd_push(cmd_push),
+      .cmd_take(cmd_take),
+      .cmd_copy(cmd_copy),
+      .cmd_drop(cmd_drop),
+      .cmd_named(cmd_named),
+      .go_push(go_push),
+      .go_charge(go_charge),
+      .hold_busy_next(hold_busy_next),
+      .qos_wb_room(qos_wb_room),
+      .inc_q(inc_q),
+      .inc_part_q(inc_part_q),
+      .mnt_hold(mnt_hold),
+      .ent_occ_q(ent_occ_q),
+      .ent_live_q(ent_live_q),
+      .ent_full_q(ent_full_q),
+      .ent_fwd_q(ent_fwd_q),
+      .ent_hold_q(ent_hold_q),
+      .ent_addr(ent_addr_bus),
+      .ent_staged(ent_staged),
+      .lk_hold(lk_hold),
+      .wbb_ans_nak(wbb_ans_nak),
+      .wbb_push_nak(wbb_push_nak),
+      .wbb_credit_valid(wbb_credit_valid),
+      .wbb_credit_idx(wbb_credit_idx),
+      .cred_idx_bus(cred_idx_bus),
+      .prm_ent_q(prm_ent_q),
+      .prm_idx_bus(prm_idx_bus),
+      .prm_room_q(prm_room_q),
+      .prm_part_bus(prm_part_bus),
+      .prm_vec(prm_vec),
+      .use_held(use_held),
+      .ans_idx_bus(ans_idx_bus),
+      .ent_new(ent_new),
+      .ent_new_vec(ent_new_vec),
+      .room_new(room_new),
+      .room_part_bus(room_part_bus),
+      .room_kept(room_kept),
+      .room_freed(room_freed),
+      .held_mark(held_mark)
+  );
 
   // a push refused on its partition's room makes that partition's entries urgent
   reg [WBBS-1:0] quota_mark;
@@ -552,7 +384,7 @@ module fl_wbb (
     quota_mark = {WBBS{1'b0}};
     for (p = 0; p < PIPES; p = p + 1) begin
       for (e = 0; e < WBBS; e = e + 1) begin
-        if (cmd_push[p] && !tag_bcmd_mnt[p] && (push_nak_q[p*NAK_W+:NAK_W] == NAK_PART) &&
+        if (cmd_push[p] && !tag_bcmd_mnt[p] && (wbb_push_nak[p*NAK_W+:NAK_W] == NAK_PART) &&
             (ent_part_q[e] == tag_bcmd_part[p*PART_W+:PART_W])) begin
           quota_mark[e] = ent_live_q[e];
         end
@@ -570,178 +402,74 @@ module fl_wbb (
     end
   end
 
+  // sending and forwarding
+  wire [WBBS*WBBS-1:0] ent_older_bus;
+  wire [WBBS*PART_W-1:0] ent_part_bus;
+  wire [WBBS*MSHR_W-1:0] ent_mshr_bus;
+  wire [WBBS*ECC_WORDS-1:0] ent_poison_bus;
+
+  generate
+    for (g = 0; g < WBBS; g = g + 1) begin : g_entry
+      assign ent_older_bus[g*WBBS+:WBBS] = ent_older_q[g];
+      assign ent_part_bus[g*PART_W+:PART_W] = ent_part_q[g];
+      assign ent_mshr_bus[g*MSHR_W+:MSHR_W] = ent_mshr_q[g];
+      assign ent_poison_bus[g*ECC_WORDS+:ECC_WORDS] = ent_poison_q[g];
+    end
+  endgenerate
+
   // ram write port: victim data has no ready, partial data waits
   wire ram_wen = dat_vic_valid | hold_valid_q[0] | hold_valid_q[1];
   wire [WBB_W-1:0] ram_waddr = dat_vic_valid ? dat_vic_wbb : hold_go0 ? hold_idx_q[0] : hold_idx_q[1];
   wire [ROW_W-1:0] ram_wdata = dat_vic_valid ? {{STRB_W{1'b1}}, dat_vic_data} :
       hold_go0 ? {hold_strb_q[0], hold_data_q[0]} : {hold_strb_q[1], hold_data_q[1]};
 
-  // The row read last cycle moves into the offer register when that is free, unless its entry
-  // is promised now. Otherwise it is dropped and read again, which keeps one write per cycle
-  // without a second row register. The row and its fields are loaded without the promises of
-  // this cycle, which only the valid flag waits for, to keep the answers off the read address
-  // and the row enables.
-  wire snd_free = ~snd_valid_q | snd_take;
-  wire snd_move = rd_valid_q & snd_free & ~prm_vec[rd_idx_q];
-  wire snd_load = snd_move & ~ent_new_vec[rd_idx_q];
-
-  // ram read port: forwards first, then the row for the memory write offer
-  reg [WBBS-1:0] fwd_cand;
-  reg [WBB_W-1:0] fwd_pick;
-  reg [WBBS-1:0] snd_cand;
-  reg [WBB_W-1:0] pick_kept;
-  reg [WBB_W-1:0] pick_moved;
-
-  function [WBB_W-1:0] oldest_of;
-    input [WBBS-1:0] cand;
-    input [WBBS*WBBS-1:0] older;
-    input [WBBS-1:0] urgent;
-    reg [WBBS-1:0] use_set;
-    reg sel;
-    integer k;
-    integer m;
-    begin
-      use_set   = (|(cand & urgent)) ? (cand & urgent) : cand;
-      oldest_of = {WBB_W{1'b0}};
-      for (k = 0; k < WBBS; k = k + 1) begin
-        sel = use_set[k];
-        for (m = 0; m < WBBS; m = m + 1) begin
-          if (use_set[m] && older[m*WBBS+k]) sel = 1'b0;
-        end
-        if (sel) oldest_of = k[WBB_W-1:0];
-      end
-    end
-  endfunction
-
-  reg [WBBS*WBBS-1:0] older_flat;
-
-  always @(*) begin
-    for (e = 0; e < WBBS; e = e + 1) older_flat[e*WBBS+:WBBS] = ent_older_q[e];
-    fwd_cand = ent_occ_q & ent_fwd_q & ent_dat_q;
-    fwd_pick = {WBB_W{1'b0}};
-    for (e = WBBS - 1; e >= 0; e = e - 1) begin
-      if (fwd_cand[e]) fwd_pick = e[WBB_W-1:0];
-    end
-    snd_cand   = ent_live_q & ent_dat_q & ~ent_fwd_q & ~ent_staged & ~prm_vec;
-    pick_kept  = oldest_of(snd_cand, older_flat, ent_urg);
-    pick_moved = oldest_of(snd_cand & ~ent_read, older_flat, ent_urg);
-  end
-
-  // the two picks differ only in the row read last cycle, which is left out when it moves on
-  wire fwd_go = |fwd_cand;
-  wire snd_any = snd_move ? |(snd_cand & ~ent_read) : |snd_cand;
-  wire snd_read = snd_any & ~fwd_go;
-  wire [WBB_W-1:0] snd_pick = snd_move ? pick_moved : pick_kept;
-  wire ram_ren = fwd_go | snd_read;
-  wire [WBB_W-1:0] ram_raddr = fwd_go ? fwd_pick : snd_pick;
-  wire [ROW_W-1:0] ram_rdata;
-
-  fl_ram_1r1w #(
-      .DEPTH(WBBS),
-      .WIDTH(ROW_W)
-  ) u_data (
-      .clk  (clk),
-      .wen  (ram_wen),
-      .waddr(ram_waddr),
-      .wdata(ram_wdata),
-      .ren  (ram_ren),
-      .raddr(ram_raddr),
-      .rdata(ram_rdata)
+  fl_wbb_send #(
+      .BUILD(BUILD)
+  ) u_send (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mem_mwr_ready(mem_mwr_ready),
+      .mnt_snap(mnt_snap),
+      .mnt_drain(mnt_drain),
+      .ram_wen(ram_wen),
+      .ram_waddr(ram_waddr),
+      .ram_wdata(ram_wdata),
+      .ent_occ_q(ent_occ_q),
+      .ent_live_q(ent_live_q),
+      .ent_dat_q(ent_dat_q),
+      .ent_fwd_q(ent_fwd_q),
+      .ent_urg_q(ent_urg_q),
+      .ent_chg_q(ent_chg_q),
+      .ent_snap_q(ent_snap_q),
+      .ent_older(ent_older_bus),
+      .ent_addr(ent_addr_bus),
+      .ent_part(ent_part_bus),
+      .ent_mshr(ent_mshr_bus),
+      .ent_poison(ent_poison_bus),
+      .prm_vec(prm_vec),
+      .ent_new_vec(ent_new_vec),
+      .wbb_fwd_valid(wbb_fwd_valid),
+      .wbb_fwd_mshr(wbb_fwd_mshr),
+      .wbb_fwd_data(wbb_fwd_data),
+      .wbb_fwd_poison(wbb_fwd_poison),
+      .wbb_mwr_valid(wbb_mwr_valid),
+      .wbb_mwr_addr(wbb_mwr_addr),
+      .wbb_mwr_data(wbb_mwr_data),
+      .wbb_mwr_strb(wbb_mwr_strb),
+      .wbb_mwr_part(wbb_mwr_part),
+      .wbb_mwr_urgent(wbb_mwr_urgent),
+      .wbb_mwr_charged(wbb_mwr_charged),
+      .wbb_mwr_snap(wbb_mwr_snap),
+      .wbb_perr_valid(wbb_perr_valid),
+      .wbb_perr_addr(wbb_perr_addr),
+      .fwd_go(fwd_go),
+      .fwd_pick(fwd_pick),
+      .snd_take(snd_take),
+      .snd_load(snd_load),
+      .snd_idx_q(snd_idx_q),
+      .rd_idx_q(rd_idx_q),
+      .ent_staged(ent_staged)
   );
-
-  // forwarding to an mshr
-  reg fwd_valid_q;
-  reg [MSHR_W-1:0] fwd_mshr_q;
-  reg [ECC_WORDS-1:0] fwd_poison_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fwd_valid_q <= 1'b0;
-    end else begin
-      fwd_valid_q <= fwd_go;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fwd_go) begin
-      fwd_mshr_q   <= ent_mshr_q[fwd_pick];
-      fwd_poison_q <= ent_poison_q[fwd_pick];
-    end
-  end
-
-  assign wbb_fwd_valid  = fwd_valid_q;
-  assign wbb_fwd_mshr   = fwd_mshr_q;
-  assign wbb_fwd_data   = ram_rdata[DATA_W-1:0];
-  assign wbb_fwd_poison = fwd_poison_q;
-
-  // memory write offer holds until taken; a live entry's snapshot flag follows mnt_snap, and a
-  // push never lands on a live entry
-  wire [WBB_W-1:0] snd_idx_next = snd_move ? rd_idx_q : snd_idx_q;
-  wire [ WBBS-1:0] snap_live = mnt_snap ? ent_live_q : ent_snap_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_valid_q  <= 1'b0;
-      rd_idx_q    <= {WBB_W{1'b0}};
-      snd_valid_q <= 1'b0;
-      mwr_valid_q <= 1'b0;
-      snd_idx_q   <= {WBB_W{1'b0}};
-      snd_snap_q  <= 1'b0;
-    end else begin
-      rd_valid_q <= snd_read;
-      if (snd_read) rd_idx_q <= snd_pick;
-      snd_snap_q <= snap_live[snd_idx_next];
-      if (snd_move) snd_idx_q <= rd_idx_q;
-      if (snd_load) snd_valid_q <= 1'b1;
-      else if (snd_take) snd_valid_q <= 1'b0;
-      if (snd_load) mwr_valid_q <= 1'b1;
-      else if (snd_take) mwr_valid_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (snd_move) begin
-      snd_row_q  <= ram_rdata;
-      snd_addr_q <= ent_addr_q[rd_idx_q];
-      snd_part_q <= ent_part_q[rd_idx_q];
-      snd_chg_q  <= ent_chg_q[rd_idx_q];
-    end
-  end
-
-  assign wbb_mwr_valid = mwr_valid_q;
-  assign wbb_mwr_addr  = snd_addr_q;
-  assign wbb_mwr_data  = snd_row_q[DATA_W-1:0];
-  assign wbb_mwr_strb  = snd_row_q[DATA_W+:STRB_W];
-  assign wbb_mwr_part  = snd_part_q;
-
-  // the urgency of the offer, or of any entry behind it, as of the last cycle
-  reg urgent_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) urgent_q <= 1'b0;
-    else urgent_q <= ent_urg[snd_idx_q] | (|(snd_cand & ent_urg));
-  end
-
-  assign wbb_mwr_urgent = urgent_q;
-  assign wbb_mwr_charged = snd_chg_q;
-  assign wbb_mwr_snap = snd_snap_q;
-
-  // poisoned write-back report
-  reg perr_valid_q;
-  reg [LA_W-1:0] perr_addr_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      perr_valid_q <= 1'b0;
-      perr_addr_q  <= {LA_W{1'b0}};
-    end else begin
-      perr_valid_q <= snd_take & (|ent_poison_q[snd_idx_q]);
-      if (snd_take) perr_addr_q <= snd_addr_q;
-    end
-  end
-
-  assign wbb_perr_valid = perr_valid_q;
-  assign wbb_perr_addr  = perr_addr_q;
 
   // A room promise given back raises the free event as a freed entry does, so a request refused
   // on that room is woken. Only committed takes and drops go to fl_qos.
@@ -856,9 +584,7 @@ module fl_wbb (
         ent_grace_q[e] <= {GRACE_W{1'b0}};
       end
       hold_valid_q <= {PIPES{1'b0}};
-      prio_q <= 1'b0;
     end else begin
-      prio_q <= ~prio_q;
       ent_occ_q <= occ_next;
       ent_live_q <= live_next;
       ent_snap_q <= snap_next;

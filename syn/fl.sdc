@@ -30,24 +30,21 @@ set output_min -50
 # output is valid and the time at which the receiver's input arrives, both counted from the edge
 # at the unit's own registers; the receiver's share is the period less its arrival, and the wire
 # gets at least boundary_wire in between
+# the stage-5 status and fires follow the owners' registered answers through the commit decision
+# of fl_tag, which the owners use at the end of the same cycle to pick among their prepared answers
 # fl_top stands for the APB decode on the far side of the slice's register ports; fl_apb drives
 # top_reg_* from the APB inputs (667 ps) in the cycle, so they arrive late, and the read data
 # must leave flops in fl_csr
 set boundary_exceptions {
-  {fl_msh.msh_mcmd_nak fl_tag.msh_mcmd_nak 1000 1300}
-  {fl_wbb.wbb_bcmd_nak fl_tag.wbb_bcmd_nak 1000 1300}
-  {fl_dat.dat_dop_ready fl_tag.dat_dop_ready 1000 1300}
-  {fl_dat.dat_drd_ready fl_tag.dat_drd_ready 1000 1300}
-  {fl_mem.mem_mrd_ready fl_msh.mem_mrd_ready 1150 1450}
-  {fl_tag.tag_mcmd_fire fl_msh.tag_mcmd_fire 1550 1850}
-  {fl_tag.tag_bcmd_fire fl_wbb.tag_bcmd_fire 1550 1850}
-  {fl_tag.tag_dop_fire fl_dat.tag_dop_fire 1550 1850}
-  {fl_dat.dat_fill_ready fl_msh.dat_fill_ready 1400 1700}
-  {fl_axs.axs_mret_ready fl_msh.axs_mret_ready 1400 1700}
-  {fl_axs.axs_dret_ready fl_dat.axs_dret_ready 1400 1700}
-  {fl_tag.tag_rd_ready fl_axs.tag_rd_ready 1600 1900}
-  {fl_tag.tag_wr_ready fl_axs.tag_wr_ready 1600 1900}
-  {fl_tag.tag_fupd_ready fl_msh.tag_fupd_ready 1800 2100}
+  {fl_tag.tag_s5_commit fl_msh.tag_s5_commit 1000 1300}
+  {fl_tag.tag_s5_commit fl_wbb.tag_s5_commit 1000 1300}
+  {fl_tag.tag_s5_leave fl_msh.tag_s5_leave 1000 1300}
+  {fl_tag.tag_s5_leave fl_wbb.tag_s5_leave 1000 1300}
+  {fl_tag.tag_s5_hold fl_msh.tag_s5_hold 1000 1300}
+  {fl_tag.tag_s5_hold fl_wbb.tag_s5_hold 1000 1300}
+  {fl_tag.tag_mcmd_fire fl_msh.tag_mcmd_fire 1000 1300}
+  {fl_tag.tag_bcmd_fire fl_wbb.tag_bcmd_fire 1000 1300}
+  {fl_tag.tag_dop_fire fl_dat.tag_dop_fire 1000 1300}
   {fl_top.top_reg_wr fl_csr.top_reg_wr 767 1067}
   {fl_top.top_reg_rd fl_csr.top_reg_rd 767 1067}
   {fl_top.top_reg_addr fl_csr.top_reg_addr 767 1067}
@@ -58,8 +55,9 @@ set boundary_exceptions {
 # blocks laid out in place of their unit take the unit's rows on ports of the same name, and
 # these times on ports that their unit joins to its own logic: the reorder buffer's times lie
 # between the arrival and required times at its pins in fl_axs synthesized with the block kept
-# apart, and fl_dat's ports carry a gate or a bank select (about 50 ps) or a bank mux and an and
-# (about 100 ps)
+# apart; in fl_dat the fill head reaches the banks through a bank decode (about 100 ps), and the
+# results pass a bank mux and the queue bypass into the return and victim registers (about
+# 520 ps with setup)
 set inner_blocks {fl_axs_rob fl_axs fl_dat_bank fl_dat}
 set inner_ports {
   {fl_axs_rob output rob_free_valid 350}
@@ -84,12 +82,19 @@ set inner_ports {
   {fl_axs_rob input quota_wait 300}
   {fl_axs_rob input quota_wait_next 1300}
   {fl_axs_rob input read_limit 1250}
-  {fl_dat_bank output dop_ready 950}
-  {fl_dat_bank output drd_ready 950}
   {fl_dat_bank output fill_ready 1350}
-  {fl_dat_bank input dop_go 1900}
-  {fl_dat_bank input drd_go 1050}
-  {fl_dat_bank input fill_go 1450}
+  {fl_dat_bank input fill_valid 650}
+  {fl_dat_bank input fill_row 650}
+  {fl_dat_bank input fill_data 650}
+  {fl_dat_bank input fill_poison 650}
+  {fl_dat_bank output ret_valid 1700}
+  {fl_dat_bank output ret_rob 1700}
+  {fl_dat_bank output ret_data 1700}
+  {fl_dat_bank output ret_resp 1700}
+  {fl_dat_bank output vic_valid 1700}
+  {fl_dat_bank output vic_wbb 1700}
+  {fl_dat_bank output vic_data 1700}
+  {fl_dat_bank output vic_poison 1700}
 }
 
 proc design_name {} {
