@@ -914,9 +914,11 @@ the partition's MSHR count only at the end of that next cycle, the commit
 answers add the registered release to a partition room of one, which makes it
 two. A room of zero is not raised, because the partition may hold more than a
 lowered MSHR_MAX. A request that finds a room of zero and a release of its
-partition in the register is answered ``NAK_POOL`` instead, so a demand miss
-waits in stage 5 and is judged again in the next cycle on a count that
-includes the release. A read answer carries the fill's error response, or SLVERR when the forwarded line had poisoned words.
+partition in the register, or in the cycle of the answer, is answered
+``NAK_POOL`` instead, so a demand miss waits in stage 5 and is judged again on
+a count that includes the release. The free count already includes an entry
+freed in the cycle of the answer, so without the second case a partition that
+holds the whole pool would be refused on its quota at every release. A read answer carries the fill's error response, or SLVERR when the forwarded line had poisoned words.
 
 Memory read picker
 ------------------

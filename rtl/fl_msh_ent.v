@@ -534,7 +534,8 @@ module fl_msh_ent (
       end
       base_one = qos_mshr_room[e*2+:2] != 2'd0;
       base_two = qos_mshr_room[e*2+1] | (qos_mshr_room[e*2] & ans_rel_hot[e]);
-      room_firm[e] = (qos_mshr_room[e*2+:2] == 2'd0) & ~ans_rel_hot[e];
+      room_firm[e] = (qos_mshr_room[e*2+:2] == 2'd0) & ~ans_rel_hot[e] &
+          ~(ans_finish & (ans_part == e[PART_W-1:0]));
       room_one[e] = (pend == 3'd0) ? base_one : (pend == 3'd1) & base_two;
       room_two[e] = (pend == 3'd0) & base_two;
       tok_one[e] = (pend_pf == 3'd0) ? (qos_pf_room[e*2+:2] != 2'd0) :

@@ -22,6 +22,7 @@ module fl_msh_chk #(
     msh_alloc_part,
     msh_rel_evt,
     ans_finish,
+    ans_part,
     msh_rret_valid,
     axs_mret_ready,
     msh_rret_rob,
@@ -70,6 +71,8 @@ module fl_msh_chk #(
     ent_part_q,
     prom_q,
     prom_alloc_q,
+    prom_pf_q,
+    prom_part_q,
     prom_rel,
     go_alloc,
     go_merge,
@@ -106,6 +109,7 @@ module fl_msh_chk #(
   input logic [PIPES*PART_W-1:0] msh_alloc_part;
   input logic msh_rel_evt;
   input logic ans_finish;
+  input logic [PART_W-1:0] ans_part;
   input logic msh_rret_valid;
   input logic axs_mret_ready;
   input logic [ROB_W-1:0] msh_rret_rob;
@@ -154,6 +158,8 @@ module fl_msh_chk #(
   input logic [PART_W-1:0] ent_part_q[MSHRS];
   input logic [PIPES-1:0] prom_q;
   input logic [PIPES-1:0] prom_alloc_q;
+  input logic [PIPES-1:0] prom_pf_q;
+  input logic [PIPES*PART_W-1:0] prom_part_q;
   input logic [PIPES-1:0] prom_rel;
   input logic [PIPES-1:0] go_alloc;
   input logic [PIPES-1:0] go_merge;
@@ -212,6 +218,11 @@ module fl_msh_chk #(
     a_prom_merge_live :
     assert property (prom_q[p] && !prom_alloc_q[p] |-> ent_live_q[msh_ans_idx[p*MSHR_W+:MSHR_W]] &&
         !ent_filled_q[msh_ans_idx[p*MSHR_W+:MSHR_W]]);
+    // A demand allocation of a partition whose MSHR is released in the answer cycle waits in
+    // stage 5 for the room instead of being refused on it.
+    a_part_not_released :
+    assert property (msh_ans_nak[p*NAK_W+:NAK_W] == NAK_PART && prom_alloc_q[p] && !prom_pf_q[p] |->
+        !($past(ans_finish) && $past(ans_part) == prom_part_q[p*PART_W+:PART_W]));
     a_prom_hold :
     assert property (prom_q[p] && tag_s5_hold[p] |=> prom_q[p] && $stable(msh_ans_idx[p*MSHR_W+:MSHR_W]));
     a_status_one :
@@ -358,6 +369,7 @@ bind fl_msh fl_msh_chk #(
     .msh_alloc_part(msh_alloc_part),
     .msh_rel_evt(msh_rel_evt),
     .ans_finish(ans_finish),
+    .ans_part(ans_part),
     .msh_rret_valid(msh_rret_valid),
     .axs_mret_ready(axs_mret_ready),
     .msh_rret_rob(msh_rret_rob),
@@ -406,6 +418,8 @@ bind fl_msh fl_msh_chk #(
     .ent_part_q(u_ent.ent_part_q),
     .prom_q(u_ent.prom_q),
     .prom_alloc_q(u_ent.prom_alloc_q),
+    .prom_pf_q(u_ent.prom_pf_q),
+    .prom_part_q(u_ent.prom_part_q),
     .prom_rel(u_ent.prom_rel),
     .go_alloc(go_alloc),
     .go_merge(go_merge),
