@@ -1030,6 +1030,10 @@ which a pipe holds none or spends its credit, so the next credit is seen one
 cycle after the spend. A single free entry wanted by both pipes goes by the
 priority bit. A pipe whose partial-push hold register will be busy in the next
 cycle is given no credit, so that every credit can take either kind of push.
+When no entry is free and one pipe's stage 5 holds a push without a credit, the
+other pipe's credit passes to it in the next cycle, unless that pipe holds or
+fires a push itself. Otherwise the last free entry could stay with an idle pipe
+until some other entry leaves the buffer.
 
 Urgency and holds
 -----------------

@@ -497,6 +497,8 @@ module fl_wbb (
   reg [WBB_W-1:0] free_hi;
   reg [PIPES-1:0] cred_need;
   reg [PIPES-1:0] cred_grant;
+  reg [PIPES-1:0] cred_want;
+  reg [PIPES-1:0] cred_pass;
 
   always @(*) begin
     cred_vec = {WBBS{1'b0}};
@@ -515,6 +517,15 @@ module fl_wbb (
     cred_need  = ~cred_valid_q | go_push;
     cred_grant = cred_need & ~hold_busy_next & {PIPES{|free_vec}};
     if (&cred_grant && (free_lo == free_hi)) cred_grant[~prio_q] = 1'b0;
+
+    // A credit that one pipe does not use passes to the other pipe when that pipe's stage 5
+    // holds a push without one and no entry is free. Otherwise the last free entry could stay
+    // with an idle pipe until some other entry leaves.
+    cred_want = ~cred_valid_q & tag_s5_hold & cmd_push & ~hold_busy_next;
+    for (p = 0; p < PIPES; p = p + 1) begin
+      cred_pass[p] = cred_valid_q[p] & ~(tag_s5_hold[p] & cmd_push[p]) & ~go_push[p] &
+          cred_want[PIPES-1-p] & ~(|free_vec);
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -525,18 +536,24 @@ module fl_wbb (
       for (p = 0; p < PIPES; p = p + 1) cred_idx_q[p] <= {WBB_W{1'b0}};
     end else begin
       for (p = 0; p < PIPES; p = p + 1) begin
-        if (cred_need[p]) begin
-          cred_valid_q[p] <= cred_grant[p];
-          cred_out_valid_q[p] <= cred_grant[p];
+        if (cred_need[p] | cred_pass[p]) begin
+          cred_valid_q[p] <= cred_grant[p] | cred_pass[PIPES-1-p];
+          cred_out_valid_q[p] <= cred_grant[p] | cred_pass[PIPES-1-p];
         end
       end
       if (cred_grant[0]) begin
         cred_idx_q[0] <= free_lo;
         cred_out_idx_q[0+:WBB_W] <= free_lo;
+      end else if (cred_pass[1]) begin
+        cred_idx_q[0] <= cred_idx_q[1];
+        cred_out_idx_q[0+:WBB_W] <= cred_idx_q[1];
       end
       if (cred_grant[1]) begin
         cred_idx_q[1] <= free_hi;
         cred_out_idx_q[WBB_W+:WBB_W] <= free_hi;
+      end else if (cred_pass[0]) begin
+        cred_idx_q[1] <= cred_idx_q[0];
+        cred_out_idx_q[WBB_W+:WBB_W] <= cred_idx_q[0];
       end
     end
   end

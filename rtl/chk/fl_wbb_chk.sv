@@ -10,6 +10,7 @@ module fl_wbb_chk #(
     tag_bcmd_part,
     tag_bcmd_mnt,
     tag_bcmd_fire,
+    tag_s5_hold,
     qos_wb_room,
     wbb_push_nak,
     wbb_wb_inc,
@@ -51,7 +52,8 @@ module fl_wbb_chk #(
     ent_staged,
     snd_load,
     rd_idx_q,
-    lk_hold
+    lk_hold,
+    hold_valid_q
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -65,6 +67,7 @@ module fl_wbb_chk #(
   input logic [PIPES*PART_W-1:0] tag_bcmd_part;
   input logic [PIPES-1:0] tag_bcmd_mnt;
   input logic [PIPES-1:0] tag_bcmd_fire;
+  input logic [PIPES-1:0] tag_s5_hold;
   input logic [PARTS*2-1:0] qos_wb_room;
   input logic [PIPES*NAK_W-1:0] wbb_push_nak;
   input logic [PIPES-1:0] wbb_wb_inc;
@@ -107,6 +110,7 @@ module fl_wbb_chk #(
   input logic snd_load;
   input logic [WBB_W-1:0] rd_idx_q;
   input logic [WBBS-1:0] lk_hold;
+  input logic [PIPES-1:0] hold_valid_q;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -207,6 +211,19 @@ module fl_wbb_chk #(
     assert property (wbb_wb_inc[p] |-> $past(!tag_bcmd_mnt[p] && push && tag_bcmd_fire[p]));
   end
 
+  // a stage 5 that holds a push for want of a credit gets the other pipe's unused one
+  for (genvar p = 0; p < PIPES; p++) begin : g_pass
+    wire [BCMD_W-1:0] op = tag_bcmd_op[p*BCMD_W+:BCMD_W];
+    wire [BCMD_W-1:0] other_op = tag_bcmd_op[(PIPES-1-p)*BCMD_W+:BCMD_W];
+    wire push = tag_bcmd_valid[p] && (op == BCMD_PUSH_VICTIM || op == BCMD_PUSH_PARTIAL);
+    wire other_push = tag_bcmd_valid[PIPES-1-p] &&
+        (other_op == BCMD_PUSH_VICTIM || other_op == BCMD_PUSH_PARTIAL);
+    a_credit_passed :
+    assert property (tag_s5_hold[p] && push && !wbb_credit_valid[p] && !hold_valid_q[p] &&
+        wbb_credit_valid[PIPES-1-p] && !(tag_s5_hold[PIPES-1-p] && other_push) && !tag_bcmd_fire[PIPES-1-p]
+        |=> wbb_credit_valid[p]);
+  end
+
   a_two_credits :
   assert property (&wbb_credit_valid |-> wbb_credit_idx[0+:WBB_W] != wbb_credit_idx[WBB_W+:WBB_W]);
   a_two_promises :
@@ -269,6 +286,7 @@ bind fl_wbb fl_wbb_chk #(
     .tag_bcmd_part(tag_bcmd_part),
     .tag_bcmd_mnt(tag_bcmd_mnt),
     .tag_bcmd_fire(tag_bcmd_fire),
+    .tag_s5_hold(tag_s5_hold),
     .qos_wb_room(qos_wb_room),
     .wbb_push_nak(wbb_push_nak),
     .wbb_wb_inc(wbb_wb_inc),
@@ -310,5 +328,6 @@ bind fl_wbb fl_wbb_chk #(
     .ent_staged(ent_staged),
     .snd_load(snd_load),
     .rd_idx_q(rd_idx_q),
-    .lk_hold(lk_hold)
+    .lk_hold(lk_hold),
+    .hold_valid_q(hold_valid_q)
 );

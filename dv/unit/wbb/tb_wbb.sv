@@ -303,6 +303,7 @@ module tb_wbb;
   int stat_release_evt;
   int stat_cred_refill;
   int stat_cred_wait;
+  int stat_cred_pass;
   int stat_order[2][6];
   bit generate_on;
   bit directed_on;
@@ -399,6 +400,8 @@ module tb_wbb;
       automatic bit cred_need[PIPES];
       automatic bit cred_grant[PIPES];
       automatic bit cred_clash;
+      automatic bit cred_pass[PIPES];
+      automatic int pass_idx[PIPES];
       automatic bit urg_before[WBBS];
       automatic bit grace_busy[WBBS];
       automatic bit hold_new[WBBS];
@@ -628,6 +631,14 @@ module tb_wbb;
         cred_due[p] = !m_cred[p] && !hold_busy[p] && free_lo >= 0 && !(cred_clash && p != m_prio);
         if (!m_cred[p] && free_lo < 0) stat_cred_wait++;
       end
+      // with no entry free, an unused credit moves to a stage 5 that holds a push without one
+      for (int p = 0; p < PIPES; p++) begin
+        automatic int q = PIPES - 1 - p;
+        cred_pass[p] = m_cred[p] && !(tag_s5_hold[p] && push_cmd[p]) && !go_push[p] && free_lo < 0 &&
+            !m_cred[q] && tag_s5_hold[q] && push_cmd[q] && !hold_busy[q];
+        pass_idx[p] = m_cred_idx[p];
+        if (cred_pass[p]) stat_cred_pass++;
+      end
 
       // registered urgency, free event and events
       m_urgent = urgent_of(m_snd_idx);
@@ -789,6 +800,13 @@ module tb_wbb;
       end
       if (cred_grant[0]) m_cred_idx[0] = free_lo;
       if (cred_grant[1]) m_cred_idx[1] = free_hi;
+      for (int p = 0; p < PIPES; p++) begin
+        if (cred_pass[p]) begin
+          m_cred[p] = 0;
+          m_cred[PIPES-1-p] = 1;
+          m_cred_idx[PIPES-1-p] = pass_idx[p];
+        end
+      end
       // the offer's fields follow the row read, and its valid flag waits for this cycle's promises
       if (snd_move) begin
         m_snd_idx = m_rd_idx;
@@ -1497,9 +1515,9 @@ module tb_wbb;
     $display("offer reads moved on by a full offer %0d, cancelled by a promise %0d", stat_read_drop,
              stat_read_cancel);
     if (stat_read_drop < 50 || stat_read_cancel == 0) fail("coverage of the offer read-ahead too low");
-    $display("credits granted on a due cycle %0d, cycles without a free entry %0d", stat_cred_refill,
-             stat_cred_wait);
-    if (stat_cred_refill < 100 || stat_cred_wait < 100) fail("coverage of credits too low");
+    $display("credits granted on a due cycle %0d, cycles without a free entry %0d, credits passed %0d",
+             stat_cred_refill, stat_cred_wait, stat_cred_pass);
+    if (stat_cred_refill < 100 || stat_cred_wait < 100 || stat_cred_pass == 0) fail("coverage of credits too low");
     for (int n = 0; n < 2; n++) begin
       $display(
           "%s orders: commit %0d leave %0d, hold-commit %0d hold-leave %0d, holds-commit %0d holds-leave %0d",
