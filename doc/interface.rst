@@ -406,6 +406,39 @@ answers slowly the wait of a read line request has no bound of its own. Not
 counting the cycles of such waits, a read line request that is next in line for
 its tag pipe enters it within 2,000 cycles.
 
+A lone read is a supported read burst whose AR is accepted while no other burst
+is open, no AW waits, no maintenance operation runs and the scrubber is off.
+Its first line request enters its tag pipe no later than the ninth cycle after
+the AR handshake, unless a commit of that pipe waits or a fill-side update is
+offered to that pipe before then. A waiting commit delays the read by the
+length of its wait and one cycle more, because the owners of MSHRs, write-back
+entries and bank slots answer a cycle ahead. The worst case without such a wait
+is a prefetch probe of the read's set that enters the pipe one cycle before the
+read's line request reaches it:
+
+======  =====================================================================
+Cycle   Event
+======  =====================================================================
+0       AR handshake
+1       The line request is taken into the slave's offer register, and the
+        probe enters the pipe
+2       The line request reaches the tag pipe, and its set is blocked
+2 to 5  The probe passes stages 2 to 5 and commits in cycle 5
+6       The probe's tag row waits in the tag write buffer behind an older row
+        of the same tag bank, which stage 2 reads for a request that entered
+        in cycle 5, and no request enters the pipe
+7       The older row is written, and again no request enters the pipe
+8       The probe's row is written
+9       The line request enters the pipe
+======  =====================================================================
+
+The read is the only demand request, so no other source is granted ahead of
+it, and a lone read finds no stage-4 read of an earlier burst still queued at
+the data banks, because each of those was issued before its burst's last R
+beat. Where the two sets of a pipe lie in different tag banks, as in the formal
+build, no older row can wait in the probe's bank, the probe's row is written in
+cycle 6 and the line request enters the pipe in the seventh cycle.
+
 Hit
 ---
 

@@ -97,11 +97,13 @@ module fl_slice_prop #(
     thr_close,
     thr_div_write,
     thr_div_part,
-    axs_rd_valid,
-    tag_rd_ready,
     rd_arb_ready,
     probe_ready,
-    other_urgent
+    other_urgent,
+    rd_head_valid,
+    rd_grant,
+    s5_hold,
+    fupd_wait
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -115,7 +117,7 @@ module fl_slice_prop #(
   localparam integer RD_DEPTH = 4;
   localparam integer AW_DEPTH = 2;
   localparam integer READY_BOUND = 3;
-  localparam integer GRANT_BOUND = 6;
+  localparam integer GRANT_BOUND = 9;
 
 
   input logic clk;
@@ -214,11 +216,13 @@ module fl_slice_prop #(
   input logic [PARTS-1:0] thr_close;
   input logic thr_div_write;
   input logic [PART_W-1:0] thr_div_part;
-  input logic [PIPES-1:0] axs_rd_valid;
-  input logic [PIPES-1:0] tag_rd_ready;
   input logic [PIPES-1:0] rd_arb_ready;
   input logic [PIPES-1:0] probe_ready;
   input logic [PIPES-1:0] other_urgent;
+  input logic [PIPES-1:0] rd_head_valid;
+  input logic [PIPES-1:0] rd_grant;
+  input logic [PIPES-1:0] s5_hold;
+  input logic [PIPES-1:0] fupd_wait;
 
   // tracked line and ID, taken from undriven nets in the reset cycle; the proof leaves an
   // undriven net free
@@ -413,30 +417,42 @@ module fl_slice_prop #(
     end
   end
 
-  // 6. cycles from the AR handshake of a supported read to the first of its line requests taken
-  // by a pipe
+  // 6. cycles from the AR handshake of a supported read to the stage-1 grant of the first of its
+  // line requests, while stage 5 of its pipe does not hold and no fill-side update waits there
   logic [3:0] reads_open_q;
   logic grant_wait_q;
+  logic grant_pipe_q;
   logic [5:0] grant_age_q;
-  wire read_taken = |(axs_rd_valid & tag_rd_ready);
+  logic [SET_W-1:0] ar_set;
+  fl_set_hash #(
+      .BUILD(BUILD)
+  ) u_ar_hash (
+      .line_addr(s_araddr[PA_W-1:OFF_W]),
+      .set(ar_set)
+  );
+  wire read_taken = |rd_grant;
+  wire grant_busy = grant_pipe_q ? (s5_hold[1] || fupd_wait[1]) : (s5_hold[0] || fupd_wait[0]);
+  wire ar_busy = ar_set[0] ? (s5_hold[1] || fupd_wait[1]) : (s5_hold[0] || fupd_wait[0]);
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reads_open_q <= '0;
       grant_wait_q <= 1'b0;
+      grant_pipe_q <= 1'b0;
       grant_age_q  <= '0;
     end else begin
       reads_open_q <= reads_open_q + 4'(ar_go) - 4'(r_go && s_rlast);
       if (ar_go) begin
-        grant_wait_q <= !unsupported(s_araddr, s_arlen, s_arsize, s_arburst);
+        grant_wait_q <= !unsupported(s_araddr, s_arlen, s_arsize, s_arburst) && !ar_busy;
+        grant_pipe_q <= ar_set[0];
         grant_age_q  <= '0;
-      end else if (read_taken || (r_go && s_rlast)) begin
+      end else if (read_taken || grant_busy || (r_go && s_rlast)) begin
         grant_wait_q <= 1'b0;
       end else if (grant_wait_q && grant_age_q != '1) begin
         grant_age_q <= grant_age_q + 6'd1;
       end
     end
   end
-  wire grant_in_time = !grant_wait_q || grant_age_q < GRANT_BOUND;
+  wire grant_in_time = !grant_wait_q || grant_busy || grant_age_q < GRANT_BOUND;
 
 `ifdef FORMAL
   // reset in the first cycle only
@@ -748,7 +764,7 @@ module fl_slice_prop #(
       for (int p = 0; p < PIPES; p++) ready_miss_q[p] <= '0;
     end else begin
       for (int p = 0; p < PIPES; p++) begin
-        if (!axs_rd_valid[p] || tag_rd_ready[p]) ready_miss_q[p] <= '0;
+        if (!rd_head_valid[p] || rd_grant[p]) ready_miss_q[p] <= '0;
         else if (rd_arb_ready[p] && ready_miss_q[p] != 2'd3)
           ready_miss_q[p] <= ready_miss_q[p] + 2'd1;
       end
@@ -762,9 +778,9 @@ module fl_slice_prop #(
     ready_grant_ok = 1'b1;
     ready_first_ok = 1'b1;
     for (int p = 0; p < PIPES; p++) begin
-      if (rd_arb_ready[p] && !tag_rd_ready[p] && ready_miss_q[p] >= READY_BOUND - 1)
+      if (rd_arb_ready[p] && !rd_grant[p] && ready_miss_q[p] >= READY_BOUND - 1)
         ready_grant_ok = 1'b0;
-      if (rd_arb_ready[p] && !tag_rd_ready[p] && !other_urgent[p]) ready_first_ok = 1'b0;
+      if (rd_arb_ready[p] && !rd_grant[p] && !other_urgent[p]) ready_first_ok = 1'b0;
     end
   end
 
@@ -972,9 +988,11 @@ bind fl_slice fl_slice_prop #(
     .thr_close(u_thr.close_vec),
     .thr_div_write(u_thr.div_write),
     .thr_div_part(u_thr.div_part_q),
-    .axs_rd_valid(axs_rd_valid),
-    .tag_rd_ready(tag_rd_ready),
     .rd_arb_ready({g_pipe[1].u_tag.u_s1.u_arb.arb_ready[0], g_pipe[0].u_tag.u_s1.u_arb.arb_ready[0]}),
     .probe_ready({g_pipe[1].u_tag.u_s1.u_arb.arb_ready[4], g_pipe[0].u_tag.u_s1.u_arb.arb_ready[4]}),
-    .other_urgent({|g_pipe[1].u_tag.u_s1.u_arb.arb_urgent[4:1], |g_pipe[0].u_tag.u_s1.u_arb.arb_urgent[4:1]})
+    .other_urgent({|g_pipe[1].u_tag.u_s1.u_arb.arb_urgent[4:1], |g_pipe[0].u_tag.u_s1.u_arb.arb_urgent[4:1]}),
+    .rd_head_valid({g_pipe[1].u_tag.u_s1.tag_src_valid_s1[0], g_pipe[0].u_tag.u_s1.tag_src_valid_s1[0]}),
+    .rd_grant({g_pipe[1].u_tag.u_s1.tag_grant_s1[0], g_pipe[0].u_tag.u_s1.tag_grant_s1[0]}),
+    .s5_hold(tag_s5_hold),
+    .fupd_wait({g_pipe[1].u_tag.u_s1.tag_fupd_wait, g_pipe[0].u_tag.u_s1.tag_fupd_wait})
 );

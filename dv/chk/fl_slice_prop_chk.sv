@@ -31,9 +31,10 @@ module fl_slice_prop_chk #(
     s_rid,
     s_rresp,
     s_rlast,
-    axs_rd_valid,
-    tag_rd_ready,
     rd_arb_ready,
+    rd_head_valid,
+    rd_grant,
+    fupd_wait,
     mnt_busy,
     scrub_cfg,
     pool_wait,
@@ -103,8 +104,9 @@ module fl_slice_prop_chk #(
   localparam integer ANSWER_LIMIT = 20000;
   // ready cycles of a demand read at its arbiter, against any mix of sources
   localparam integer READY_LIMIT = 32;
-  // cycles from the AR handshake of a read alone in the slice to its first line request at a pipe
-  localparam integer GRANT_BOUND = 6;
+  // cycles from the AR handshake of a read alone in the slice to the stage-1 grant of its first
+  // line request
+  localparam integer GRANT_BOUND = 9;
 
   input logic clk;
   input logic rst_n;
@@ -133,9 +135,10 @@ module fl_slice_prop_chk #(
   input logic [AXI_ID_W-1:0] s_rid;
   input logic [1:0] s_rresp;
   input logic s_rlast;
-  input logic [PIPES-1:0] axs_rd_valid;
-  input logic [PIPES-1:0] tag_rd_ready;
   input logic [PIPES-1:0] rd_arb_ready;
+  input logic [PIPES-1:0] rd_head_valid;
+  input logic [PIPES-1:0] rd_grant;
+  input logic [PIPES-1:0] fupd_wait;
   input logic mnt_busy;
   input logic [REG_W-1:0] scrub_cfg;
   input logic [PIPES-1:0] pool_wait;
@@ -321,9 +324,9 @@ module fl_slice_prop_chk #(
 
       // waits of demand reads at the pipes and of the oldest read at the slave
       for (int p = 0; p < PIPES; p++) begin
-        if (!axs_rd_valid[p] || tag_rd_ready[p]) grant_wait[p*16+:16] <= '0;
+        if (!rd_head_valid[p] || rd_grant[p]) grant_wait[p*16+:16] <= '0;
         else if (!pool_wait[p]) grant_wait[p*16+:16] <= grant_wait[p*16+:16] + 16'd1;
-        if (!axs_rd_valid[p] || tag_rd_ready[p]) ready_wait[p*8+:8] <= '0;
+        if (!rd_head_valid[p] || rd_grant[p]) ready_wait[p*8+:8] <= '0;
         else if (rd_arb_ready[p] && ready_wait[p*8+:8] != 8'hff) ready_wait[p*8+:8] <= ready_wait[p*8+:8] + 8'd1;
       end
       oldest_age <= (read_time.size() == 0) ? 0 : cycle + 1 - read_time[0];
@@ -558,31 +561,44 @@ module fl_slice_prop_chk #(
 
     // 6. a waiting demand read is granted
     a_grant_bound :
-    assert property (axs_rd_valid[p] && !tag_rd_ready[p] |-> grant_wait[p*16+:16] < GRANT_LIMIT)
+    assert property (rd_head_valid[p] && !rd_grant[p] |-> grant_wait[p*16+:16] < GRANT_LIMIT)
     else fail($sformatf("slice %0d pipe %0d: demand read waits %0d cycles", SLICE, p, GRANT_LIMIT));
 
     a_read_ready :
-    assert property (rd_arb_ready[p] && !tag_rd_ready[p] |-> ready_wait[p*8+:8] < READY_LIMIT)
+    assert property (rd_arb_ready[p] && !rd_grant[p] |-> ready_wait[p*8+:8] < READY_LIMIT)
     else fail($sformatf("slice %0d pipe %0d: ready demand read passed over %0d times", SLICE, p, READY_LIMIT));
   end
 
   // 6. a read of this slice that arrives alone, with no other burst, maintenance or scrub until
-  // its first line request is taken, has that request taken within GRANT_BOUND cycles of its AR
+  // its first line request is granted, has that request granted within GRANT_BOUND cycles of its
+  // AR; a stage-5 hold or a fill-side update in its pipe during the wait takes it out of the check
   logic alone_wait;
+  logic alone_pipe;
   int unsigned alone_age;
   int unsigned bursts_open;
+  logic [SET_W-1:0] ar_set;
+  fl_set_hash #(
+      .BUILD(BUILD)
+  ) u_ar_hash (
+      .line_addr(s_araddr[PA_W-1:OFF_W]),
+      .set(ar_set)
+  );
+  wire alone_busy = alone_pipe ? (tag_s5_hold[1] || fupd_wait[1]) : (tag_s5_hold[0] || fupd_wait[0]);
+  wire ar_busy = ar_set[0] ? (tag_s5_hold[1] || fupd_wait[1]) : (tag_s5_hold[0] || fupd_wait[0]);
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alone_wait <= 1'b0;
+      alone_pipe <= 1'b0;
       alone_age <= 0;
       bursts_open <= 0;
     end else begin
       bursts_open <= bursts_open + (ar_go ? 1 : 0) + (aw_go ? 1 : 0) - ((r_go && s_rlast) ? 1 : 0) - (b_go ? 1 : 0);
-      if (ar_go && bursts_open == 0 && !s_awvalid && !mnt_busy && scrub_cfg == '0 &&
+      if (ar_go && bursts_open == 0 && !s_awvalid && !mnt_busy && scrub_cfg == '0 && !ar_busy &&
           !unsupported(s_araddr, s_arlen, s_arsize, s_arburst) && home(s_araddr)) begin
         alone_wait <= 1'b1;
+        alone_pipe <= ar_set[0];
         alone_age  <= 0;
-      end else if (ar_go || aw_go || mnt_busy || |(axs_rd_valid & tag_rd_ready) || (r_go && s_rlast)) begin
+      end else if (ar_go || aw_go || mnt_busy || alone_busy || |rd_grant || (r_go && s_rlast)) begin
         alone_wait <= 1'b0;
       end else if (alone_wait) begin
         alone_age <= alone_age + 1;
@@ -591,8 +607,8 @@ module fl_slice_prop_chk #(
   end
 
   a_read_grant :
-  assert property (alone_wait |-> alone_age < GRANT_BOUND)
-  else fail($sformatf("slice %0d: read alone in the slice not taken by its pipe within %0d cycles", SLICE, GRANT_BOUND));
+  assert property (alone_wait && !alone_busy |-> alone_age < GRANT_BOUND)
+  else fail($sformatf("slice %0d: read alone in the slice not granted by its pipe within %0d cycles", SLICE, GRANT_BOUND));
 
   // one mshr and one write-back entry are never promised or credited to both pipes
   wire both_alloc = s5_valid[0] && s5_valid[1] && tag_mcmd_valid[0] && tag_mcmd_valid[1] &&
@@ -681,9 +697,10 @@ bind fl_slice fl_slice_prop_chk #(
     .s_rid(s_rid),
     .s_rresp(s_rresp),
     .s_rlast(s_rlast),
-    .axs_rd_valid(axs_rd_valid),
-    .tag_rd_ready(tag_rd_ready),
     .rd_arb_ready({g_pipe[1].u_tag.u_s1.u_arb.arb_ready[0], g_pipe[0].u_tag.u_s1.u_arb.arb_ready[0]}),
+    .rd_head_valid({g_pipe[1].u_tag.u_s1.tag_src_valid_s1[0], g_pipe[0].u_tag.u_s1.tag_src_valid_s1[0]}),
+    .rd_grant({g_pipe[1].u_tag.u_s1.tag_grant_s1[0], g_pipe[0].u_tag.u_s1.tag_grant_s1[0]}),
+    .fupd_wait({g_pipe[1].u_tag.u_s1.tag_fupd_wait, g_pipe[0].u_tag.u_s1.tag_fupd_wait}),
     .mnt_busy(mnt_busy),
     .scrub_cfg(csr_scrub_cfg),
     .pool_wait({

@@ -1,6 +1,6 @@
-  // A read alone in the slice has its first line request taken by its pipe within six cycles of the cycle
-  // after its AR handshake (the slice checker's a_read_grant). Partition A's stream is paced to one probe
-  // per token window, so its probes reach the pipe at a steady offset into each window, and a lone read
+  // A read alone in the slice has its first line request granted by its pipe within the slice checker's
+  // bound (a_read_grant). Partition A's stream is paced to one probe per token window, so its probes
+  // reach the pipe at a steady offset into each window, and a lone read
   // of partition B to the set of the next probe is started at an offset that moves by one cycle per
   // window. Some read then arrives just behind the probe of its set. B's lines are cached in ways of
   // its own first, so its reads hit and start no stream that would take A's entry of the stream table.

@@ -4,8 +4,8 @@ module fl_wait_mon #(
 ) (
     clk,
     rst_n,
-    axs_rd_valid,
-    tag_rd_ready,
+    rd_head_valid,
+    rd_grant,
     rd_arb_ready,
     pool_wait,
     tag_mon_valid
@@ -14,8 +14,8 @@ module fl_wait_mon #(
 
   input logic clk;
   input logic rst_n;
-  input logic [PIPES-1:0] axs_rd_valid;
-  input logic [PIPES-1:0] tag_rd_ready;
+  input logic [PIPES-1:0] rd_head_valid;
+  input logic [PIPES-1:0] rd_grant;
   input logic [PIPES-1:0] rd_arb_ready;
   input logic [PIPES-1:0] pool_wait;
   input logic [PIPES-1:0] tag_mon_valid;
@@ -23,11 +23,11 @@ module fl_wait_mon #(
   fl_tb_pkg::read_wait_t open_wait[PIPES];
   bit waiting[PIPES];
 
-  // A wait runs from the first cycle in which a demand read is offered to the pipe and not granted
-  // to the cycle in which it is granted or withdrawn, with the checker's view of each cycle.
+  // A wait runs from the first cycle in which a demand read heads its pipe's receive buffer and is
+  // not granted to the cycle in which it is granted, with the checker's view of each cycle.
   always @(posedge clk) begin
     for (int p = 0; p < PIPES; p++) begin
-      automatic bit held = rst_n === 1'b1 && axs_rd_valid[p] === 1'b1 && tag_rd_ready[p] !== 1'b1;
+      automatic bit held = rst_n === 1'b1 && rd_head_valid[p] === 1'b1 && rd_grant[p] !== 1'b1;
       if (held && !waiting[p]) begin
         open_wait[p] = '{default: 0};
         open_wait[p].slice = SLICE;
@@ -42,7 +42,7 @@ module fl_wait_mon #(
         if (tag_mon_valid[p] === 1'b1) open_wait[p].commits++;
       end else if (waiting[p]) begin
         waiting[p] = 0;
-        open_wait[p].granted = rst_n === 1'b1 && axs_rd_valid[p] === 1'b1;
+        open_wait[p].granted = rst_n === 1'b1 && rd_head_valid[p] === 1'b1;
         if (open_wait[p].cycles > fl_tb_pkg::wait_report) fl_tb_pkg::read_waits.push_back(open_wait[p]);
         if (open_wait[p].cycles > fl_tb_pkg::wait_longest) fl_tb_pkg::wait_longest = open_wait[p].cycles;
       end
@@ -58,8 +58,8 @@ bind fl_slice fl_wait_mon #(
 ) u_wait_mon (
     .clk(clk),
     .rst_n(rst_n),
-    .axs_rd_valid(u_slice_prop_chk.axs_rd_valid),
-    .tag_rd_ready(u_slice_prop_chk.tag_rd_ready),
+    .rd_head_valid(u_slice_prop_chk.rd_head_valid),
+    .rd_grant(u_slice_prop_chk.rd_grant),
     .rd_arb_ready(u_slice_prop_chk.rd_arb_ready),
     .pool_wait(u_slice_prop_chk.pool_wait),
     .tag_mon_valid(u_slice_prop_chk.tag_mon_valid)
