@@ -1559,11 +1559,85 @@ class fl_tests;
   // an automatic associative array from inside a fork.
   addr_t next[int];
 
+  // slice 0's reads and samples of its memory port over the window, for the occupancy report
+  fl_burst occ_reads[$];
+  bit occ_on;
+  longint occ_at_memory;
+  longint occ_samples;
+
+  // Where slice 0's MSHRs spend their time: mean live entries and reads at memory over the window,
+  // and for each read of the window the cycles from its AR to its first commit, from a demand
+  // allocation to the memory AR, from the memory AR to the R handshake and from there to the first
+  // R beat at the slave. Commit records carry the cycle after the commit.
+  task occupancy_report(longint t0, longint t1);
+    real sum[5] = '{default: 0.0};
+    int n[5] = '{default: 0};
+    int outcomes[int];
+    longint first_commit[addr_t];
+    int out_of[addr_t];
+    longint live_sum = 0;
+    int live_n = 0;
+    int live_max = 0;
+    int allocs = 0;
+    string text = "";
+    foreach (env.model.commit_log[i]) begin
+      fl_mon_ev e = env.model.commit_log[i];
+      addr_t la = e.addr & (cfg.pa_mask() >> 6);
+      if (e.slice != 0) continue;
+      if (e.out == MOUT_ALLOC && e.cycle - 1 >= t0 && e.cycle - 1 < t1) allocs++;
+      if (e.src != MSRC_READ || e.out == MOUT_REFUSE || first_commit.exists(la)) continue;
+      first_commit[la] = e.cycle - 1;
+      out_of[la] = e.out;
+    end
+    for (longint c = t0; c < t1; c++)
+      if (fl_tb_pkg::live_count.exists(0) && fl_tb_pkg::live_count[0].exists(c)) begin
+        live_sum += fl_tb_pkg::live_count[0][c];
+        live_n++;
+        if (fl_tb_pkg::live_count[0][c] > live_max) live_max = fl_tb_pkg::live_count[0][c];
+      end
+    foreach (occ_reads[i]) begin
+      fl_burst r = occ_reads[i];
+      addr_t la = r.req_la[0] & (cfg.pa_mask() >> 6);
+      if (!r.done || r.t_addr < t0 || r.t_addr >= t1 - 400 || !first_commit.exists(la)) continue;
+      outcomes[out_of[la]] = outcomes.exists(out_of[la]) ? outcomes[out_of[la]] + 1 : 1;
+      sum[0] += first_commit[la] - r.t_addr;
+      n[0]++;
+      if ((out_of[la] == MOUT_ALLOC || out_of[la] == MOUT_MERGE) && mem_ar_cycle.exists(la) && mem_r_cycle.exists(la) &&
+          mem_r_cycle[la] > mem_ar_cycle[la] && mem_ar_cycle[la] >= r.t_addr - 400) begin
+        if (out_of[la] == MOUT_ALLOC) begin
+          sum[1] += mem_ar_cycle[la] - first_commit[la];
+          n[1]++;
+        end
+        sum[2] += mem_r_cycle[la] - mem_ar_cycle[la];
+        n[2]++;
+        if (r.t_first > mem_r_cycle[la]) begin
+          sum[3] += r.t_first - mem_r_cycle[la];
+          n[3]++;
+        end
+      end
+      sum[4] += r.t_first - r.t_addr;
+      n[4]++;
+    end
+    foreach (outcomes[o]) text = {text, $sformatf(" %s %0d", outcome_name(o), outcomes[o])};
+    $display("  occupancy of slice 0: %.1f live MSHRs on average (at most %0d), %.1f reads at memory on average, %0d allocations in %0d cycles, so an MSHR is held %.1f cycles",
+             real'(live_sum) / real'(live_n > 0 ? live_n : 1), live_max,
+             real'(occ_at_memory) / real'(occ_samples > 0 ? occ_samples : 1), allocs, t1 - t0,
+             real'(live_sum) / real'(allocs > 0 ? allocs : 1));
+    $display("  reads of slice 0 by their first commit:%s; mean cycles AR to commit %.1f, demand allocation to memory AR %.1f, memory AR to R %.1f, memory R to first R beat %.1f, AR to first R beat %.1f",
+             text, sum[0] / (n[0] > 0 ? n[0] : 1), sum[1] / (n[1] > 0 ? n[1] : 1), sum[2] / (n[2] > 0 ? n[2] : 1),
+             sum[3] / (n[3] > 0 ? n[3] : 1), sum[4] / (n[4] > 0 ? n[4] : 1));
+  endtask
+
   task automatic miss_bandwidth_run(int pattern, int window, output real worst);
     longint l0[int];
     longint l1[int];
     longint t0;
     longint t1;
+    start_ar_watch();
+    occ_reads.delete();
+    occ_on = 0;
+    occ_at_memory = 0;
+    occ_samples = 0;
     env.set_memory(100, 100, 100, 1);
     foreach (env.mem[s]) env.mem[s].out_of_order = 0;
     env.set_backpressure(100, 100);
@@ -1575,6 +1649,7 @@ class fl_tests;
         for (int s = 0; s < cfg.slices; s++)
           while (env.mst[s].ar_q.size() < 4) begin
             addr_t a;
+            fl_burst r;
             if (pattern == 0) a = cfg.rand_line(s, 5);
             else begin
               a = next[s];
@@ -1582,21 +1657,40 @@ class fl_tests;
               if (next[s][11:0] == 0)
                 do next[s] += 48'h1000; while (cfg.slice_of(next[s]) != s);
             end
-            void'(env.read(a, 0, 6, INCR, rand_id(cfg.robs), 0));
+            r = env.read(a, 0, 6, INCR, rand_id(cfg.robs), 0);
+            if (s == 0 && occ_on) occ_reads.push_back(r);
           end
+        if (occ_on) begin
+          occ_at_memory += env.mem[0].rd_id.num();
+          occ_samples++;
+        end
         env.tick();
       end
     join_none
     env.tick(1000);
     t0 = cycle;
+    occ_on = 1;
+    env.model.commit_log.delete();
+    env.model.log_commits = 1;
+    fl_tb_pkg::live_count.delete();
+    fl_tb_pkg::log_releases = 1;
     foreach (env.mst[s]) l0[s] = env.mst[s].r_lines;
     env.tick(window);
     t1 = cycle;
     foreach (env.mst[s]) l1[s] = env.mst[s].r_lines;
+    occ_on = 0;
+    fl_tb_pkg::log_releases = 0;
+    env.tick(600);
+    env.model.log_commits = 0;
     load_stop = 1;
     worst = miss_rate_of(l0, l1, t0, t1);
     foreach (env.mem[s])
       $display("  memory %0d: at most %0d reads outstanding", s, env.mem[s].rd_out_max);
+    occupancy_report(t0, t1);
+    env.model.commit_log.delete();
+    fl_tb_pkg::live_count.delete();
+    fl_tb_pkg::releases.delete();
+    occ_reads.delete();
     env.drain(100000);
   endtask
 
