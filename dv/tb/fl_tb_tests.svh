@@ -132,6 +132,8 @@ class fl_tests;
       "mshr_max_one_probe": t_mshr_max_one_probe();
       "token_one_window": t_token_one_window();
       "fill_merge_sweep": t_fill_merge_sweep();
+      "same_line_masters": t_same_line_masters();
+      "quota_one_isolation": t_quota_one_isolation();
       default: env.error($sformatf("unknown test %s", name));
     endcase
     env.finish();

@@ -430,3 +430,356 @@
       env.error($sformatf("fill_merge_sweep: not reached, %0d offsets from %0d to %0d missing or a merge edge outside them",
                           missing, MERGE_SPAN_LO, MERGE_SPAN_HI));
   endtask
+
+  // Two masters, each with a partition and IDs of its own, read and write one small pool of lines in
+  // sets of both parities, so that both tag pipes see same-line requests of either master while a
+  // fill of the line is in flight. Memory answers each read after a random delay and out of order, so
+  // the fill's R handshake falls on every cycle around the second request's commit, also on the cycle
+  // of its registered answer. The model checks every read and the flush compare checks memory.
+  localparam int RACE_LAT_MIN = 8;
+  localparam int RACE_LAT_MAX = 96;
+  localparam int RACE_SPAN_LO = -4;
+  localparam int RACE_SPAN_HI = 6;
+
+  typedef struct {
+    addr_t la;
+    longint ar;
+    longint r;
+  } race_fill_t;
+
+  race_fill_t race_fills[$];
+  addr_t race_ar_line[int];
+  longint race_ar_cycle[int];
+  bit race_stop;
+
+  task race_watch(int s);
+    virtual fl_axi_if vif = env.mem[s].vif;
+    while (!race_stop) begin
+      @(posedge vif.clk);
+      if (vif.rst_n !== 1'b1) continue;
+      if (vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
+        race_ar_line[s * 4096 + int'(vif.arid)] = addr_t'(vif.araddr) >> 6;
+        race_ar_cycle[s * 4096 + int'(vif.arid)] = cycle;
+      end
+      if (vif.rvalid === 1'b1 && vif.rready === 1'b1 && vif.rlast === 1'b1 &&
+          race_ar_line.exists(s * 4096 + int'(vif.rid))) begin
+        race_fill_t f;
+        f.la = race_ar_line[s * 4096 + int'(vif.rid)];
+        f.ar = race_ar_cycle[s * 4096 + int'(vif.rid)];
+        f.r = cycle;
+        race_fills.push_back(f);
+      end
+    end
+  endtask
+
+  // one master's traffic in one slice: single-line reads, partial writes and full writes of the pool
+  task race_master(int s, int master, addr_t pool[$], int depth, int lines);
+    fl_burst out[$];
+    int sent = 0;
+    while (sent < lines) begin
+      for (int i = out.size() - 1; i >= 0; i--) if (out[i].done || out[i].aborted) out.delete(i);
+      if (out.size() < depth) begin
+        addr_t a = pool[$urandom_range(pool.size() - 1)];
+        bit [11:0] id = 12'h6D0 + 12'(16 * master) + 12'($urandom_range(7));
+        int kind = $urandom_range(99);
+        fl_burst b;
+        if (kind < 50) b = env.read(a, 0, 6, INCR, id, master);
+        else begin
+          b = new(1, a, 0, 6, INCR, id, 4'(master));
+          if (kind < 85) begin
+            int hole = $urandom_range(63);
+            b.wstrb[0] = {$urandom, $urandom};
+            b.wstrb[0][hole] = 1'b0;
+          end
+          env.send(b);
+        end
+        b.expect_resp = OKAY;
+        out.push_back(b);
+        sent++;
+        env.tick($urandom_range(3) == 0 ? $urandom_range(12) : 0);
+      end else env.tick();
+    end
+    foreach (out[i]) env.wait_done(out[i], 40000);
+  endtask
+
+  task t_same_line_masters();
+    int lines = (cfg.build == 2) ? 1500 : 1000;
+    int depth = (cfg.robs >= 32) ? 8 : 2;
+    int per_set = cfg.ways + 2;
+    int sets_used = (cfg.sets >= 8) ? 8 : cfg.sets;
+    int seen[2][int];
+    int outcome[2][int][int];
+    int other_master = 0;
+    int merged = 0;
+    int refused = 0;
+    int missing = 0;
+    void'($value$plusargs("lines=%d", lines));
+
+    for (int p = 0; p < 2; p++) env.part_write(p, PREG_WAYS, (32'h1 << cfg.ways) - 1);
+    all_pf_fixed(0);
+    settle();
+    env.set_memory(RACE_LAT_MIN, RACE_LAT_MAX, 90);
+    foreach (env.mem[s]) env.mem[s].out_of_order = 1;
+    env.set_backpressure(90, 90);
+    race_fills.delete();
+    race_ar_line.delete();
+    race_ar_cycle.delete();
+    race_stop = 0;
+    env.model.log_commits = 1;
+    env.model.commit_log.delete();
+    $display("same_line_masters: two masters in partitions 0 and 1, %0d line requests each per slice, %0d outstanding, %0d lines in each of %0d sets per slice, memory at %0d to %0d cycles",
+             lines, depth, per_set, sets_used, RACE_LAT_MIN, RACE_LAT_MAX);
+
+    for (int s = 0; s < cfg.slices; s++) begin
+      addr_t pool[$];
+      int ss = s;
+      for (int k = 0; k < sets_used; k++) begin
+        int st = (k * (cfg.sets / sets_used)) | (k & 1);
+        for (int w = 0; w < per_set; w++) pool.push_back(cfg.line_in_set(s, st, 4));
+      end
+      fork
+        race_watch(ss);
+      join_none
+      fork
+        race_master(ss, 0, pool, depth, lines);
+        race_master(ss, 1, pool, depth, lines);
+      join
+    end
+    env.drain(100000);
+    race_stop = 1;
+    env.tick(2);
+    env.model.log_commits = 0;
+
+    // second requests of a line against each fill of it
+    foreach (env.model.commit_log[i]) begin
+      fl_mon_ev e = env.model.commit_log[i];
+      addr_t la = e.addr & (cfg.pa_mask() >> 6);
+      longint reach = e.cycle - 1;
+      if (e.src != MSRC_READ && e.src != MSRC_WRITE) continue;
+      if (e.out == MOUT_ALLOC || e.out == MOUT_NOALLOC) continue;
+      foreach (race_fills[f]) begin
+        race_fill_t fill = race_fills[f];
+        int off = int'(reach - fill.r);
+        int write = (e.src == MSRC_WRITE);
+        if (fill.la != la || reach <= fill.ar || off < RACE_SPAN_LO || off > RACE_SPAN_HI) continue;
+        seen[write][off] = seen[write].exists(off) ? seen[write][off] + 1 : 1;
+        if (!outcome[write][off].exists(e.out)) outcome[write][off][e.out] = 0;
+        outcome[write][off][e.out]++;
+        if (e.out == MOUT_MERGE) merged++;
+        if (e.out == MOUT_REFUSE) refused++;
+
+        // the allocating commit of this fill
+        for (int j = i - 1; j >= 0; j--) begin
+          fl_mon_ev a = env.model.commit_log[j];
+          if ((a.addr & (cfg.pa_mask() >> 6)) != la || a.out != MOUT_ALLOC || a.cycle - 1 > fill.ar) continue;
+          if (a.part != e.part) other_master++;
+          break;
+        end
+        break;
+      end
+    end
+    env.model.commit_log.delete();
+
+    for (int write = 0; write < 2; write++) begin
+      string row = "";
+      for (int off = RACE_SPAN_LO; off <= RACE_SPAN_HI; off++) begin
+        string text = "";
+        if (!seen[write].exists(off)) begin
+          missing++;
+          text = "-";
+        end else
+          foreach (outcome[write][off][o]) text = {text, (text == "") ? "" : "/", $sformatf("%s:%0d", outcome_name(o), outcome[write][off][o])};
+        row = {row, $sformatf(" %0d=%s", off, text)};
+      end
+      $display("same_line_masters: %s reaching stage 5 at offsets %0d to %0d from the fill's R handshake:%s",
+               write ? "writes" : "reads", RACE_SPAN_LO, RACE_SPAN_HI, row);
+    end
+    $display("same_line_masters: %0d fills, %0d merges and %0d refusals in the span, %0d of the requests from the master that did not allocate",
+             race_fills.size(), merged, refused, other_master);
+    if (missing != 0 || merged == 0 || refused == 0 || other_master == 0)
+      env.error($sformatf("same_line_masters: not reached, %0d offsets from %0d to %0d without a request, %0d merges, %0d refusals, %0d from the other master",
+                          missing, RACE_SPAN_LO, RACE_SPAN_HI, merged, refused, other_master));
+  endtask
+
+  // Partition P holds one MSHR and one write-back (MSHR_MAX 1, WB_MAX 1) in way 0 and keeps that way
+  // dirty in a pool of sets, so nearly every miss of P evicts a dirty line and meets one quota or the
+  // other. Partition Q reads its warm lines in the other ways beside it, as B does for the isolation
+  // target, and its hit rate and mean read latency are compared with its run alone. Every request of
+  // P must be answered and every line of P must reach a commit other than a refusal.
+  localparam int ONE_MEM_MIN = 100;
+  localparam int ONE_MEM_MAX = 200;
+  localparam int ONE_P_OUT = 8;
+  localparam int ONE_Q_OUT = 4;
+  localparam int ONE_POOL = 16;
+
+  int one_p;
+  int one_q;
+  bit one_stop;
+  int one_issued;
+  int one_pool[$];
+  fl_burst one_p_bursts[$];
+
+  task one_p_traffic(int s);
+    fl_burst out[$];
+    while (!one_stop) begin
+      for (int i = out.size() - 1; i >= 0; i--) if (out[i].done || out[i].aborted) out.delete(i);
+      if (out.size() < ONE_P_OUT) begin
+        addr_t a = cfg.line_in_set(s, one_pool[$urandom_range(one_pool.size() - 1)], 3);
+        bit [11:0] id = 12'h240 + 12'(one_issued % 32);
+        fl_burst b;
+        one_issued++;
+        if ($urandom_range(3) != 0) begin
+          int hole = $urandom_range(63);
+          b = new(1, a, 0, 6, INCR, id, 4'(one_p));
+          b.wstrb[0] = {$urandom, $urandom};
+          b.wstrb[0][hole] = 1'b0;
+          env.send(b);
+        end else b = env.read(a, 0, 6, INCR, id, one_p);
+        b.expect_resp = OKAY;
+        out.push_back(b);
+        one_p_bursts.push_back(b);
+        env.tick($urandom_range(4));
+      end else env.tick();
+    end
+  endtask
+
+  task automatic one_q_phase(int s, addr_t warm[$], bit with_p, int reads, output real hit_rate, output real mean_lat,
+                             output longint worst);
+    bit [31:0] h0;
+    bit [31:0] m0;
+    bit [31:0] h1;
+    bit [31:0] m1;
+    longint sum = 0;
+    int done = 0;
+    fl_burst pend[$];
+    worst = 0;
+    cnt(s, one_q, CNT_HIT, h0);
+    cnt(s, one_q, CNT_MISS, m0);
+    one_stop = 0;
+    if (with_p) begin
+      fork
+        one_p_traffic(s);
+      join_none
+      env.tick(2 * ONE_MEM_MAX);
+    end
+    while (done < reads) begin
+      while (pend.size() > 0 && pend[0].done) begin
+        fl_burst b = pend.pop_front();
+        longint lat = b.t_done - b.t_addr;
+        sum += lat;
+        if (lat > worst) worst = lat;
+        done++;
+      end
+      if (pend.size() < ONE_Q_OUT) begin
+        fl_burst r = env.read(warm[$urandom_range(warm.size() - 1)], 0, 6, INCR, 12'h2A0 + 12'($urandom_range(7)), one_q);
+        r.expect_resp = OKAY;
+        pend.push_back(r);
+      end
+      env.tick();
+    end
+    one_stop = 1;
+    foreach (pend[i]) env.wait_done(pend[i]);
+    env.drain(200000);
+    cnt(s, one_q, CNT_HIT, h1);
+    cnt(s, one_q, CNT_MISS, m1);
+    hit_rate = real'(h1 - h0) / real'((h1 - h0) + (m1 - m0) + 1e-9);
+    mean_lat = real'(sum) / real'(done);
+  endtask
+
+  task t_quota_one_isolation();
+    int slices_run = (cfg.slices > 2) ? 2 : cfg.slices;
+    int reads = 4000;
+    void'($value$plusargs("reads=%d", reads));
+    one_p = $urandom_range(cfg.parts - 1);
+    one_q = (one_p + 1 + $urandom_range(cfg.parts - 2)) % cfg.parts;
+    one_issued = 0;
+
+    for (int p = 0; p < cfg.parts; p++)
+      env.part_write(p, PREG_WAYS, (p == one_p) ? 32'h1 : ((32'h1 << cfg.ways) - 2));
+    env.part_write(one_p, PREG_MSHR_MAX, 1);
+    env.part_write(one_p, PREG_WB_MAX, 1);
+    all_pf_fixed(0);
+    settle();
+    env.set_memory(ONE_MEM_MIN, ONE_MEM_MAX, 100);
+    env.set_backpressure(100, 100);
+    $display("quota_one_isolation: partition P %0d at MSHR_MAX 1 and WB_MAX 1 in way 0 with dirty victims, %0d outstanding; partition Q %0d reads its warm lines, %0d outstanding, %0d reads a phase",
+             one_p, ONE_P_OUT, one_q, ONE_Q_OUT, reads);
+
+    for (int s = 0; s < slices_run; s++) begin
+      addr_t warm[$];
+      real solo_hit;
+      real solo_lat;
+      real hit;
+      real lat;
+      longint solo_worst;
+      longint worst;
+      longint committed[addr_t];
+      int p_refused = 0;
+      int p_dirty = 0;
+      int lost = 0;
+
+      // P's pool of sets, each with a dirty line of P in way 0
+      one_pool.delete();
+      while (one_pool.size() < ONE_POOL) begin
+        int st = $urandom_range(cfg.sets - 1);
+        bit taken = 0;
+        foreach (one_pool[i]) if (one_pool[i] == st) taken = 1;
+        if (!taken) one_pool.push_back(st);
+      end
+      foreach (one_pool[i]) begin
+        fl_burst w = env.write(cfg.line_in_set(s, one_pool[i], 3), 0, 6, INCR, 12'h2F0 + 12'(i % 16), one_p);
+        w.expect_resp = OKAY;
+      end
+      env.drain(100000);
+
+      // warm lines of Q
+      warm.delete();
+      for (int k = 0; k < 256; k++) warm.push_back(cfg.rand_line(s, 7));
+      foreach (warm[k]) void'(env.read(warm[k], 0, 6, INCR, 12'h2E0 + 12'(k % 8), one_q));
+      env.drain(100000);
+
+      one_q_phase(s, warm, 0, reads, solo_hit, solo_lat, solo_worst);
+      one_p_bursts.delete();
+      env.model.commit_log.delete();
+      env.model.log_commits = 1;
+      one_q_phase(s, warm, 1, reads, hit, lat, worst);
+      env.model.log_commits = 0;
+
+      foreach (env.model.commit_log[i]) begin
+        fl_mon_ev e = env.model.commit_log[i];
+        if (e.slice != s || e.part != one_p || (e.src != MSRC_READ && e.src != MSRC_WRITE)) continue;
+        if (e.out == MOUT_REFUSE) p_refused++;
+        else begin
+          committed[e.addr & (cfg.pa_mask() >> 6)] = e.cycle;
+          if (e.vvalid && e.vdirty) p_dirty++;
+        end
+      end
+      env.model.commit_log.delete();
+      foreach (one_p_bursts[i]) begin
+        fl_burst b = one_p_bursts[i];
+        if (!b.done) lost++;
+        else if (!committed.exists(b.req_la[0] & (cfg.pa_mask() >> 6))) begin
+          lost++;
+          if (lost <= 10) env.error($sformatf("quota_one_isolation: slice %0d line of P answered without a commit, %s", s, b.describe()));
+        end
+      end
+
+      $display("quota_one_isolation: slice %0d Q alone hit rate %.4f mean latency %.2f slowest %0d; beside P hit rate %.4f (%.1f%% of alone, target 98%%) mean latency %.2f (%s%.1f%%, target at most +15%%) slowest %0d",
+               s, solo_hit, solo_lat, solo_worst, hit, 100.0 * hit / solo_hit, lat, (lat >= solo_lat) ? "+" : "",
+               100.0 * (lat / solo_lat - 1.0), worst);
+      $display("quota_one_isolation: slice %0d P sent %0d requests, %0d commits of P refused, %0d dirty evictions, %0d requests lost",
+               s, one_p_bursts.size(), p_refused, p_dirty, lost);
+      if (hit < 0.98 * solo_hit)
+        env.error($sformatf("quota_one_isolation: slice %0d Q's hit rate fell to %.4f from %.4f alone", s, hit, solo_hit));
+      if (lat > 1.15 * solo_lat)
+        env.error($sformatf("quota_one_isolation: slice %0d Q's mean read latency rose from %.2f to %.2f cycles", s,
+                            solo_lat, lat));
+      if (lost != 0) env.error($sformatf("quota_one_isolation: slice %0d %0d requests of P lost", s, lost));
+      if (p_refused == 0 || p_dirty == 0)
+        env.error($sformatf("quota_one_isolation: slice %0d not reached, %0d refusals and %0d dirty evictions of P", s,
+                            p_refused, p_dirty));
+    end
+    for (int p = 0; p < cfg.parts; p++) env.part_write(p, PREG_WAYS, (32'h1 << cfg.ways) - 1);
+    env.part_write(one_p, PREG_MSHR_MAX, cfg.mshrs);
+    env.part_write(one_p, PREG_WB_MAX, cfg.wbbs + cfg.mwrs);
+  endtask
