@@ -1568,7 +1568,7 @@ class fl_tests;
   longint occ_samples;
 
   // Where slice 0's MSHRs spend their time: mean live entries and reads at memory over the window,
-  // and for each read of the window the cycles from its AR to its first commit, from a demand
+  // the allocations in each span of three cycles, and for each read of the window the cycles from its AR to its first commit, from a demand
   // allocation to the memory AR, from the memory AR to the R handshake and from there to the first
   // R beat at the slave. Commit records carry the cycle after the commit.
   task occupancy_report(longint t0, longint t1);
@@ -1581,12 +1581,18 @@ class fl_tests;
     int live_n = 0;
     int live_max = 0;
     int allocs = 0;
+    int per_cycle[longint];
+    int spans[int];
+    string span_text = "";
     string text = "";
     foreach (env.model.commit_log[i]) begin
       fl_mon_ev e = env.model.commit_log[i];
       addr_t la = e.addr & (cfg.pa_mask() >> 6);
       if (e.slice != 0) continue;
-      if (e.out == MOUT_ALLOC && e.cycle - 1 >= t0 && e.cycle - 1 < t1) allocs++;
+      if (e.out == MOUT_ALLOC && e.cycle - 1 >= t0 && e.cycle - 1 < t1) begin
+        allocs++;
+        per_cycle[e.cycle - 1] = per_cycle.exists(e.cycle - 1) ? per_cycle[e.cycle - 1] + 1 : 1;
+      end
       if (e.src != MSRC_READ || e.out == MOUT_REFUSE || first_commit.exists(la)) continue;
       first_commit[la] = e.cycle - 1;
       out_of[la] = e.out;
@@ -1597,6 +1603,15 @@ class fl_tests;
         live_n++;
         if (fl_tb_pkg::live_count[0][c] > live_max) live_max = fl_tb_pkg::live_count[0][c];
       end
+
+    // allocations in every span of three cycles, which shows a limit on the allocation rate
+    for (longint c = t0; c + 2 < t1; c++) begin
+      int k = 0;
+      for (longint d = c; d < c + 3; d++) if (per_cycle.exists(d)) k += per_cycle[d];
+      spans[k] = spans.exists(k) ? spans[k] + 1 : 1;
+    end
+    foreach (spans[k]) span_text = {span_text, $sformatf(" %0d:%0d", k, spans[k])};
+
     foreach (occ_reads[i]) begin
       fl_burst r = occ_reads[i];
       addr_t la = r.req_la[0] & (cfg.pa_mask() >> 6);
@@ -1625,6 +1640,7 @@ class fl_tests;
              real'(live_sum) / real'(live_n > 0 ? live_n : 1), live_max,
              real'(occ_at_memory) / real'(occ_samples > 0 ? occ_samples : 1), allocs, t1 - t0,
              real'(live_sum) / real'(allocs > 0 ? allocs : 1));
+    $display("  allocations of slice 0 in each span of three cycles (allocations:spans)%s", span_text);
     $display("  reads of slice 0 by their first commit:%s; mean cycles AR to commit %.1f, demand allocation to memory AR %.1f, memory AR to R %.1f, memory R to first R beat %.1f, AR to first R beat %.1f",
              text, sum[0] / (n[0] > 0 ? n[0] : 1), sum[1] / (n[1] > 0 ? n[1] : 1), sum[2] / (n[2] > 0 ? n[2] : 1),
              sum[3] / (n[3] > 0 ? n[3] : 1), sum[4] / (n[4] > 0 ? n[4] : 1));
