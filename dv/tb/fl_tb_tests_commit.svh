@@ -503,10 +503,10 @@
   endtask
 
   task t_same_line_masters();
-    int lines = (cfg.build == 2) ? 1500 : 1000;
+    int lines = 3000;
     int depth = (cfg.robs >= 32) ? 8 : 2;
-    int per_set = cfg.ways + 2;
-    int sets_used = (cfg.sets >= 8) ? 8 : cfg.sets;
+    int per_set = cfg.ways + 4;
+    int sets_used = 4;
     int seen[2][int];
     int outcome[2][int][int];
     int other_master = 0;
@@ -679,7 +679,7 @@
     end
     one_stop = 1;
     foreach (pend[i]) env.wait_done(pend[i]);
-    env.drain(200000);
+    env.drain(40000);
     cnt(s, one_q, CNT_HIT, h1);
     cnt(s, one_q, CNT_MISS, m1);
     hit_rate = real'(h1 - h0) / real'((h1 - h0) + (m1 - m0) + 1e-9);
@@ -730,18 +730,20 @@
         fl_burst w = env.write(cfg.line_in_set(s, one_pool[i], 3), 0, 6, INCR, 12'h2F0 + 12'(i % 16), one_p);
         w.expect_resp = OKAY;
       end
-      env.drain(100000);
+      env.drain(40000);
 
       // warm lines of Q
       warm.delete();
       for (int k = 0; k < 256; k++) warm.push_back(cfg.rand_line(s, 7));
       foreach (warm[k]) void'(env.read(warm[k], 0, 6, INCR, 12'h2E0 + 12'(k % 8), one_q));
-      env.drain(100000);
+      env.drain(40000);
 
+      env.note($sformatf("quota_one_isolation: slice %0d, Q alone", s));
       one_q_phase(s, warm, 0, reads, solo_hit, solo_lat, solo_worst);
       one_p_bursts.delete();
       env.model.commit_log.delete();
       env.model.log_commits = 1;
+      env.note($sformatf("quota_one_isolation: slice %0d, Q beside P", s));
       one_q_phase(s, warm, 1, reads, hit, lat, worst);
       env.model.log_commits = 0;
 
