@@ -611,6 +611,7 @@
   localparam int ONE_P_OUT = 8;
   localparam int ONE_Q_OUT = 4;
   localparam int ONE_POOL = 16;
+  localparam int ONE_STALL = 5000;
 
   int one_p;
   int one_q;
@@ -650,6 +651,7 @@
     bit [31:0] h1;
     bit [31:0] m1;
     longint sum = 0;
+    longint last = cycle;
     int done = 0;
     fl_burst pend[$];
     worst = 0;
@@ -669,6 +671,16 @@
         sum += lat;
         if (lat > worst) worst = lat;
         done++;
+        last = cycle;
+      end
+
+      // a slice that answers nothing is reported once and the phase ends
+      if (cycle - last > ONE_STALL) begin
+        int p_open = 0;
+        foreach (one_p_bursts[i]) if (!one_p_bursts[i].done && !one_p_bursts[i].aborted) p_open++;
+        env.error($sformatf("quota_one_isolation: slice %0d answered no read of Q for %0d cycles, %0d reads of Q and %0d requests of P open, oldest %s",
+                            s, ONE_STALL, pend.size(), p_open, pend[0].describe()));
+        break;
       end
       if (pend.size() < ONE_Q_OUT) begin
         fl_burst r = env.read(warm[$urandom_range(warm.size() - 1)], 0, 6, INCR, 12'h2A0 + 12'($urandom_range(7)), one_q);
@@ -678,8 +690,8 @@
       env.tick();
     end
     one_stop = 1;
-    foreach (pend[i]) env.wait_done(pend[i]);
-    env.drain(40000);
+    foreach (pend[i]) env.wait_done(pend[i], 2000);
+    env.drain(20000);
     cnt(s, one_q, CNT_HIT, h1);
     cnt(s, one_q, CNT_MISS, m1);
     hit_rate = real'(h1 - h0) / real'((h1 - h0) + (m1 - m0) + 1e-9);
