@@ -1682,31 +1682,35 @@ Input hold, output hold       50, -50     Clock-to-output at the fast corner wit
                                           wire; hold of the capturing flop plus skew
 ============================  ==========  ==================================================
 
-Where the protocol needs an answer in the same cycle, the pair of ports has a
-split of its own. The sender's output is valid at V, the receiver's input
-arrives at A, at least 300 ps later, and the receiver keeps 2,222 - A. The
-pairs are kept in ``syn/fl.sdc``.
+Every ready between units is registered. The receiver keeps a two-entry
+buffer (``fl_rx_buf``) whose ready comes from its count and which passes an
+offer straight through when it is empty, or the sender keeps credits that cover
+the loop (the data-bank slots and the write-back credit of the tag pipe). The
+owners of stage 5 answer a cycle ahead from their flops. An output that follows
+an input in the same cycle is allowed only where a pair below gives it a split
+of its own. The sender's output is valid at V, the receiver's input arrives at
+A, at least 300 ps later, and the receiver keeps 2,222 - A. The pairs are kept
+in ``syn/fl.sdc``.
 
 ==================================================  ====  ====  ==============================================
 Pair (sender to receiver)                           V     A     Reason
 ==================================================  ====  ====  ==============================================
-``msh_mcmd_nak``, ``fl_msh`` to ``fl_tag``          1000  1300  Owners' answers to the stage-5 commands
-                                                                (Commit protocol)
-``tag_mcmd_fire``, ``fl_tag`` to ``fl_msh``         1550  1850  Fire after every owner has answered
-``mem_mrd_ready``, ``fl_mem`` to ``fl_msh``         1150  1450  Ready answering ``msh_mrd_valid``, after the
-                                                                tracker and write intake compare its address
-``axs_mret_ready``, ``fl_axs`` to ``fl_msh``        1400  1700  Ready answering ``msh_rret_valid``
-``tag_rd_ready``, ``fl_tag`` to ``fl_axs``          1600  1900  Stage-1 grant answering the slave's offer,
-``tag_wr_ready``, ``fl_tag`` to ``fl_axs``                      which moves only the offer registers
-``tag_fupd_ready``, ``fl_tag`` to ``fl_msh``        1800  2100  Ready answering ``msh_fupd_valid``, which
-                                                                reaches two flops in ``fl_msh``
+``tag_s5_commit``, ``tag_s5_leave``,                1000  1300  Stage-5 status, decided from the owners'
+``tag_s5_hold``, ``fl_tag`` to ``fl_msh`` and                   registered answers in the cycle (Stage-5
+``fl_wbb``                                                      decision). The owners pick among their
+                                                                prepared answers with it.
+``tag_mcmd_fire``, ``fl_tag`` to ``fl_msh``         1000  1300  Fires of the commit, from the same decision
+``tag_bcmd_fire``, ``fl_tag`` to ``fl_wbb``
+``tag_dop_fire``, ``fl_tag`` to ``fl_dat``
 ``top_reg_*``, ``fl_top`` to ``fl_csr``             767   1067  APB access decoded from the APB inputs in the
                                                                 cycle, with zero wait states
 ==================================================  ====  ====  ==============================================
 
-``fl_wbb`` and ``fl_dat`` have no pair. Their answers and slot credits to the
-tag pipe leave flops a cycle ahead, and their fills and data returns pass
-receive buffers whose ready comes from a count.
+The answers themselves (``msh_ans_nak``, ``wbb_ans_nak``, ``wbb_push_nak``,
+``wbb_credit_valid``) leave flops and take the plain budget. The decision in
+``fl_tag`` is a few gates deep, so its outputs are valid well before 1,000 ps,
+and every stage-5 register enable inside ``fl_tag`` comes from the same
+decision.
 
 The register read data (``csr_reg_rdata``, ``csr_reg_err``) has no pair, so it
 must leave flops in ``fl_csr``. The decode and read multiplexer start from
@@ -1714,25 +1718,46 @@ must leave flops in ``fl_csr``. The decode and read multiplexer start from
 the access cycle only carries those flops to ``prdata``.
 
 ``fl_dat_bank`` and ``fl_axs_rob`` are laid out in place of their units. They
-take their unit's pairs on ports of the same name, and ``fl_dat_bank`` takes
-times of its own on the ports that pass logic of ``fl_dat``. The head of the
-fill buffer reaches a bank through the bank decode, and the results pass the
-bank multiplexer and the queue bypass into the return and victim registers:
+take their unit's pairs on ports of the same name, and times of their own on
+the ports that pass logic of their unit. In ``fl_dat`` the head of the fill
+buffer reaches a bank through the bank decode, and the results pass the bank
+multiplexer and the queue bypass into the return and victim registers. The
+times of ``fl_axs_rob`` lie between the arrival and required times at its pins
+in ``fl_axs`` synthesized with the block kept apart:
 
-=========================================================  =========  =====
-Port                                                       Direction  Time
-=========================================================  =========  =====
-``fill_ready``                                             output     1350
-``fill_valid``, ``fill_row``, ``fill_data``,               input      650
-``fill_poison``
-``ret_valid``, ``ret_rob``, ``ret_data``, ``ret_resp``,    output     1700
-``vic_valid``, ``vic_wbb``, ``vic_data``, ``vic_poison``
-=========================================================  =========  =====
+==========================================================  =========  =====
+Port                                                        Direction  Time
+==========================================================  =========  =====
+``fl_dat_bank``: ``fill_ready``                             output     1350
+``fl_dat_bank``: ``fill_valid``, ``fill_row``,              input      650
+``fill_data``, ``fill_poison``
+``fl_dat_bank``: ``ret_*``, ``vic_*``                       output     1700
+``fl_axs_rob``: ``rob_free_valid``                          output     350
+``fl_axs_rob``: ``retry_valid``                             output     400
+``fl_axs_rob``: ``retry_addr``, ``retry_part``,             output     700
+``retry_pipe``
+``fl_axs_rob``: ``rob_quota_part``, ``rob_mshr_part``       output     1200
+``fl_axs_rob``: ``rob_full_kept``                           output     1700
+``fl_axs_rob``: ``rob_full_grown``                          output     1750
+``fl_axs_rob``: ``quota_wait``                              input      300
+``fl_axs_rob``: ``read_limit``                              input      1250
+``fl_axs_rob``: ``retry_fire``, ``quota_wait_next``         input      1300
+``fl_axs_rob``: ``alloc_id``                                input      1350
+``fl_axs_rob``: ``alloc_fire``                              input      1400
+``fl_axs_rob``: ``alloc_last``, ``alloc_part``,             input      1500
+``alloc_pipe``, ``alloc_held``
+``fl_axs_rob``: ``alloc_resp``                              input      1550
+``fl_axs_rob``: ``alloc_addr``                              input      1600
+``fl_axs_rob``: ``alloc_beats``                             input      1700
+==========================================================  =========  =====
 
 ``make synth`` synthesizes every unit alone under these budgets, the slice
 with its units as blocks, and the flat slice, and checks that both ends of
 every net between units take their times from the same pair, or both from the
-plain budget, with at least 300 ps between them. The run with the units as
+plain budget, with at least 300 ps between them. It also lists every
+combinational path from an input port to an output port of each unit and of
+``fl_dat_bank`` and ``fl_axs_rob``, and fails on one whose output has no pair
+or block row. The run with the units as
 blocks gives the slice's slack and the wires between the units, but its unit
 ports carry shares that synthesis guesses from the whole slice, not these
 budgets. The top is synthesized with the slices as boxes, whose pins are not
@@ -1756,11 +1781,21 @@ The RTL differs from the architecture plan in the points below. Items marked
   stream.
 * Answers, events and monitor records appear one cycle after the commit. Free
   events leave their owners one cycle after the entry is freed.
-* Stage 5 also waits for data-bank ready and tag write buffer room. The memory
+* Stage 5 also waits for a data-bank slot and tag write buffer room. The memory
   write tracker is not a stage-5 resource. A full tracker holds the entry in
   the write-back buffer instead.
-* ``NAK_POOL`` is also used for merge-queue room and for a shortage caused by the
-  other pipe's claim in the same cycle.
+* ``NAK_POOL`` is also used for merge-queue room, for a shortage caused by the
+  other pipe's promise in the same cycle and for one caused by promises still
+  outstanding.
+* The plan allows no same-cycle pair between units inside the slice. The
+  stage-5 status and fires still follow the owners' registered answers through
+  the commit decision of ``fl_tag`` in the cycle in which the owners use them,
+  so they keep a pair of 1,000 and 1,300 ps (Timing at unit boundaries). The
+  answers leave flops, the decision is a few gates deep, and no owner logic
+  stands between an answer and the status, so the pair is short.
+* The candidate flags ``tag_cand_alloc`` and ``tag_cand_push`` are taken before
+  stage 4 has chosen a victim, so an owner may promise an entry or room that
+  the request does not take. The promise is given back at the commit or leave.
 * A way stops being busy when its bank write is accepted, before the remaining
   targets are answered.
 * No poison update goes to the tag pipe. Poison lives only in the data check
