@@ -1582,7 +1582,8 @@ Cycle  Unit            Event
 2      ``fl_tag``      Offer passes the empty receive buffer, stage 1 grant
 3      ``fl_tag``      Stage 2, tag bank and replacement-state reads
 4      ``fl_tag``      Stage 3, SECDED and compare
-5      ``fl_tag``      Stage 4, bank read accepted and array accessed
+5      ``fl_tag``      Stage 4, bank read sent on a slot credit, passes the
+                       empty bank queue, array accessed
 6      ``fl_tag``      Stage 5, commit
 6      ``fl_dat``      Array output registered
 7      ``fl_axs``      Commit answer arrives, entry marked answered
@@ -1633,18 +1634,20 @@ c+4+L       Taken into the merge queue
 c+6+L       Fill merged and written to the merge buffer
 c+7+L       Answer engine starts
 c+8+L       Line answered, bank write accepted, MSHR freed
-c+9+L       Free count updated, a waiting stage 5 can allocate the entry,
-            release event to the pipes and ``fl_qos``
-c+10+L      A waiting stage 5 whose partition had no room allocates
+c+9+L       Free count updated, the owner answers a waiting stage 5 and
+            registers the promise, release event to the pipes and ``fl_qos``
+c+10+L      The waiting stage 5 commits on the registered answer and
+            allocates the entry
+c+11+L      A waiting stage 5 whose partition had no room allocates
 ==========  ===========================================================
 
-An MSHR is thus held ``L + 9`` cycles from commit to reuse, one cycle more than
-the planned eight. With ``L = 100`` the 96 MSHRs of the large build sustain
-96 / 109 = 0.88 lines per cycle. When the partition holds its whole
-MSHR_MAX, as a single stream at the reset value does once the pool is full, the
-waiting miss allocates in ``c+10+L`` and the figure is 96 / 110 = 0.87. Each
-extra target adds one cycle. The
-reorder buffer holds 128 line requests.
+An MSHR is thus held ``L + 10`` cycles from commit to reuse, two cycles more
+than the planned eight, one of them for the answer registered a cycle ahead.
+With ``L = 100`` the 96 MSHRs of the large build sustain 96 / 110 = 0.873
+lines per cycle. When the partition holds its whole MSHR_MAX, as a single
+stream at the reset value does once the pool is full, the waiting miss
+allocates in ``c+11+L`` and the figure is 96 / 111 = 0.865. Each extra target
+adds one cycle. The reorder buffer holds 128 line requests.
 
 
 Timing at unit boundaries
