@@ -1633,20 +1633,23 @@ c+3+L       R handshake into the response buffer
 c+4+L       Taken into the merge queue
 c+6+L       Fill merged and written to the merge buffer
 c+7+L       Answer engine starts
-c+8+L       Line answered, bank write accepted, MSHR freed
-c+9+L       Free count updated, the owner answers a waiting stage 5 and
-            registers the promise, release event to the pipes and ``fl_qos``
-c+10+L      The waiting stage 5 commits on the registered answer and
-            allocates the entry
-c+11+L      A waiting stage 5 whose partition had no room allocates
+c+8+L       Line answered, bank write accepted, MSHR freed. The owner's
+            answer to a waiting stage 5 counts the freed entry and is
+            registered with its promise
+c+9+L       The waiting stage 5 commits on that answer and allocates the
+            entry, free count updated, release event to the pipes and
+            ``fl_qos``
+c+10+L      A waiting stage 5 whose partition had no room allocates
 ==========  ===========================================================
 
-An MSHR is thus held ``L + 10`` cycles from commit to reuse, two cycles more
-than the planned eight, one of them for the answer registered a cycle ahead.
-With ``L = 100`` the 96 MSHRs of the large build sustain 96 / 110 = 0.873
-lines per cycle. When the partition holds its whole MSHR_MAX, as a single
-stream at the reset value does once the pool is full, the waiting miss
-allocates in ``c+11+L`` and the figure is 96 / 111 = 0.865. Each extra target
+An MSHR is thus held ``L + 9`` cycles from commit to reuse, one cycle more than
+the planned eight. The answer registered a cycle ahead costs no cycle here,
+because it counts the entry freed in its own cycle. With ``L = 100`` the 96
+MSHRs of the large build sustain 96 / 109 = 0.88 lines per cycle. When the
+partition holds its whole MSHR_MAX, as a single stream at the reset value does
+once the pool is full, the answer in ``c+8+L`` is ``NAK_POOL``, because the
+partition room of ``fl_qos`` shows the release only later, and the waiting miss
+allocates in ``c+10+L``, so the figure is 96 / 110 = 0.87. Each extra target
 adds one cycle. The reorder buffer holds 128 line requests.
 
 
