@@ -14,13 +14,40 @@ module fl_msh_prop #(
     tag_mcmd_from_wbb,
     tag_mcmd_fire,
     tag_mcmd_idx,
-    tag_mcmd_fresh,
-    tag_mchk_idx,
-    tag_mchk_addr,
-    tag_mchk_write,
-    tag_mchk_part,
     tag_mcmd_part,
-    msh_mcmd_nak,
+    tag_s5_commit,
+    tag_s5_leave,
+    tag_s5_hold,
+    tag_cand_valid,
+    tag_cand_src,
+    tag_cand_addr,
+    tag_cand_part,
+    tag_cand_mhit,
+    tag_cand_midx,
+    msh_ans_nak,
+    msh_ans_idx,
+    prom_q,
+    prom_alloc_q,
+    prom_write_q,
+    mrsp_go,
+    mrsp_idx,
+    fwd_go,
+    fwd_idx,
+    mrsp_rx_count,
+    mrsp_rx_head,
+    mrsp_rx_tail,
+    mrsp_rx_slot0,
+    mrsp_rx_slot1,
+    park_valid,
+    park_idx0,
+    park_idx1,
+    park_overflow_w,
+    ent_kind_q,
+    ans_next_kind_q,
+    ans_kind_q,
+    ans_rret_q,
+    ans_wdone_q,
+    ans_cur,
     write_idx,
     tgt_wen,
     msh_mrd_valid,
@@ -53,7 +80,6 @@ module fl_msh_prop #(
     ans_set_q,
     ans_tgt,
     ans_next_valid_q,
-    merge_ok,
     ent_has_read_q,
     ans_next_idx_q,
     ans_next_cnt_q,
@@ -88,14 +114,41 @@ module fl_msh_prop #(
   input logic [PIPES*WDB_W-1:0] tag_mcmd_wdb;
   input logic [PIPES-1:0] tag_mcmd_from_wbb;
   input logic [PIPES*MSHR_W-1:0] tag_mcmd_idx;
-  input logic [PIPES-1:0] tag_mcmd_fresh;
-  input logic [PIPES*MSHR_W-1:0] tag_mchk_idx;
-  input logic [PIPES*LA_W-1:0] tag_mchk_addr;
-  input logic [PIPES-1:0] tag_mchk_write;
-  input logic [PIPES*PART_W-1:0] tag_mchk_part;
   input logic [PIPES*PART_W-1:0] tag_mcmd_part;
+  input logic [PIPES-1:0] tag_s5_commit;
+  input logic [PIPES-1:0] tag_s5_leave;
+  input logic [PIPES-1:0] tag_s5_hold;
+  input logic [PIPES-1:0] tag_cand_valid;
+  input logic [PIPES*MSRC_W-1:0] tag_cand_src;
+  input logic [PIPES*LA_W-1:0] tag_cand_addr;
+  input logic [PIPES*PART_W-1:0] tag_cand_part;
+  input logic [PIPES-1:0] tag_cand_mhit;
+  input logic [PIPES*MSHR_W-1:0] tag_cand_midx;
+  input logic [PIPES*NAK_W-1:0] msh_ans_nak;
+  input logic [PIPES*MSHR_W-1:0] msh_ans_idx;
+  input logic [PIPES-1:0] prom_q;
+  input logic [PIPES-1:0] prom_alloc_q;
+  input logic [PIPES-1:0] prom_write_q;
+  input logic mrsp_go;
+  input logic [MSHR_W-1:0] mrsp_idx;
+  input logic fwd_go;
+  input logic [MSHR_W-1:0] fwd_idx;
+  input logic [1:0] mrsp_rx_count;
+  input logic mrsp_rx_head;
+  input logic mrsp_rx_tail;
+  input logic [MSHR_W-1:0] mrsp_rx_slot0;
+  input logic [MSHR_W-1:0] mrsp_rx_slot1;
+  input logic [1:0] park_valid;
+  input logic [MSHR_W-1:0] park_idx0;
+  input logic [MSHR_W-1:0] park_idx1;
+  input logic park_overflow_w;
+  input logic [TARGETS-1:0] ent_kind_q[MSHRS];
+  input logic [TARGETS-1:0] ans_next_kind_q;
+  input logic [TARGETS-1:0] ans_kind_q;
+  input logic ans_rret_q;
+  input logic ans_wdone_q;
+  input logic [TGT_ENT_W-1:0] ans_cur;
   input logic [PIPES-1:0] tag_mcmd_fire;
-  input logic [PIPES*NAK_W-1:0] msh_mcmd_nak;
   input logic [PIPES*MSHR_W-1:0] write_idx;
   input logic [PIPES-1:0] tgt_wen;
   input logic msh_mrd_valid;
@@ -128,7 +181,6 @@ module fl_msh_prop #(
   input logic [SET_W-1:0] ans_set_q;
   input logic [TLIST_W-1:0] ans_tgt;
   input logic ans_next_valid_q;
-  input logic [PIPES-1:0] merge_ok;
   input logic [MSHRS-1:0] ent_has_read_q;
   input logic [MSHR_W-1:0] ans_next_idx_q;
   input logic [TGT_W:0] ans_next_cnt_q;
@@ -249,8 +301,6 @@ module fl_msh_prop #(
     // the pipe fires only a command every owner accepted
     m_fire_valid :
     assume property (@(posedge clk) !tag_mcmd_fire[p] || tag_mcmd_valid[p]);
-    m_fire_clean :
-    assume property (@(posedge clk) !go[p] || msh_mcmd_nak[p*NAK_W+:NAK_W] == NAK_NONE);
     // a command names a line of the pipe's own sets and its set
     m_pipe_set :
     assume property (@(posedge clk) !tag_mcmd_valid[p] ||
@@ -275,54 +325,105 @@ module fl_msh_prop #(
     m_wdb_free :
     assume property (@(posedge clk) !add_write[p] || !wr_owed_q[tag_mcmd_wdb[p*WDB_W+:WDB_W]]);
   end
-  // the merge re-check is made a cycle ahead: a command that entered stage 5 at the last edge is
-  // the stage-4 request of the last cycle, one that waits is unchanged and did not fire, and
-  // stage 4 never holds the line of stage 5
-  logic [PIPES-1:0] cmd_valid_q;
-  logic [PIPES-1:0] cmd_fire_q;
-  logic [PIPES*MSHR_W-1:0] cmd_idx_q;
-  logic [PIPES*LA_W-1:0] cmd_addr_q;
-  logic [PIPES*TGT_KIND_W-1:0] cmd_tgt_q;
-  logic [PIPES*MSHR_W-1:0] chk_idx_q;
-  logic [PIPES*LA_W-1:0] chk_addr_q;
-  logic [PIPES-1:0] chk_write_q;
-  logic [PIPES*PART_W-1:0] chk_part_q;
-  logic [PIPES*PART_W-1:0] cmd_part_q;
+  // Stage 5 as fl_tag keeps it: the next candidate loads it unless it holds, its command fields
+  // come from the candidate and stay while it holds, exactly one status is raised while it is
+  // valid, and a fire is a commit of a command whose registered answer is a promise.
+  logic [PIPES-1:0] s5_valid_q;
+  logic [PIPES*LA_W-1:0] s5_addr_q;
+  logic [PIPES*PART_W-1:0] s5_part_q;
+  logic [PIPES-1:0] s5_merge_q;
+  logic [PIPES*MSHR_W-1:0] s5_idx_q;
+  logic [PIPES-1:0] s5_pf_q;
+  logic [PIPES-1:0] s5_write_q;
+  logic [PIPES-1:0] s5_cmd_q;
+  logic [PIPES*TGT_KIND_W-1:0] s5_tgt_q;
+  logic [PIPES*ROB_W-1:0] s5_rob_q;
+  logic [PIPES*WDB_W-1:0] s5_wdb_q;
+  logic [PIPES*SET_W-1:0] s5_set_q;
+  logic [PIPES-1:0] s5_wbb_q;
+  logic [PIPES-1:0] s5_hold_q;
 
-  always_ff @(posedge clk) begin
-    cmd_valid_q <= tag_mcmd_valid;
-    cmd_fire_q <= tag_mcmd_fire;
-    cmd_idx_q <= tag_mcmd_idx;
-    cmd_addr_q <= tag_mcmd_addr;
-    cmd_tgt_q <= tag_mcmd_tgt;
-    chk_idx_q <= tag_mchk_idx;
-    chk_addr_q <= tag_mchk_addr;
-    chk_write_q <= tag_mchk_write;
-    chk_part_q <= tag_mchk_part;
-    cmd_part_q <= tag_mcmd_part;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s5_valid_q <= '0;
+      s5_hold_q <= '0;
+    end else begin
+      s5_hold_q <= tag_s5_hold;
+      for (int p = 0; p < PIPES; p++) begin
+        if (!tag_s5_hold[p]) begin
+          s5_valid_q[p] <= tag_cand_valid[p];
+          s5_addr_q[p*LA_W+:LA_W] <= tag_cand_addr[p*LA_W+:LA_W];
+          s5_part_q[p*PART_W+:PART_W] <= tag_cand_part[p*PART_W+:PART_W];
+          s5_merge_q[p] <= tag_cand_mhit[p];
+          s5_idx_q[p*MSHR_W+:MSHR_W] <= tag_cand_midx[p*MSHR_W+:MSHR_W];
+          s5_pf_q[p] <= tag_cand_src[p*MSRC_W+:MSRC_W] == MSRC_PREFETCH;
+          s5_write_q[p] <= tag_cand_src[p*MSRC_W+:MSRC_W] == MSRC_WRITE;
+        end
+        s5_cmd_q[p] <= tag_mcmd_valid[p];
+        s5_tgt_q[p*TGT_KIND_W+:TGT_KIND_W] <= tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W];
+        s5_rob_q[p*ROB_W+:ROB_W] <= tag_mcmd_rob[p*ROB_W+:ROB_W];
+        s5_wdb_q[p*WDB_W+:WDB_W] <= tag_mcmd_wdb[p*WDB_W+:WDB_W];
+        s5_set_q[p*SET_W+:SET_W] <= tag_mcmd_set[p*SET_W+:SET_W];
+        s5_wbb_q[p] <= tag_mcmd_from_wbb[p];
+      end
+    end
   end
 
-  for (genvar p = 0; p < PIPES; p++) begin : g_check
-    wire merge = tag_mcmd_valid[p] && tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_MERGE;
-    m_check_next :
-    assume property (@(posedge clk) !merge || !tag_mcmd_fresh[p] ||
-        (tag_mcmd_idx[p*MSHR_W+:MSHR_W] == chk_idx_q[p*MSHR_W+:MSHR_W] &&
-         tag_mcmd_addr[p*LA_W+:LA_W] == chk_addr_q[p*LA_W+:LA_W] &&
-         (tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_WRITE) == chk_write_q[p] &&
-         !(cmd_valid_q[p] && cmd_addr_q[p*LA_W+:LA_W] == tag_mcmd_addr[p*LA_W+:LA_W])));
-    m_check_hold :
-    assume property (@(posedge clk) !merge || tag_mcmd_fresh[p] ||
-        (cmd_valid_q[p] && !cmd_fire_q[p] && tag_mcmd_idx[p*MSHR_W+:MSHR_W] == cmd_idx_q[p*MSHR_W+:MSHR_W] &&
-         tag_mcmd_addr[p*LA_W+:LA_W] == cmd_addr_q[p*LA_W+:LA_W] &&
-         tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == cmd_tgt_q[p*TGT_KIND_W+:TGT_KIND_W]));
-    // the partition of every command is shown a cycle ahead, as the pipe does
-    m_part_next :
-    assume property (@(posedge clk) !tag_mcmd_valid[p] || !tag_mcmd_fresh[p] ||
-        tag_mcmd_part[p*PART_W+:PART_W] == chk_part_q[p*PART_W+:PART_W]);
-    m_part_hold :
-    assume property (@(posedge clk) !tag_mcmd_valid[p] || tag_mcmd_fresh[p] ||
-        tag_mcmd_part[p*PART_W+:PART_W] == cmd_part_q[p*PART_W+:PART_W]);
+  for (genvar p = 0; p < PIPES; p++) begin : g_stage
+    wire [TGT_KIND_W-1:0] tgt = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W];
+    m_status :
+    assume property (@(posedge clk) disable iff (!rst_n)
+        (tag_s5_commit[p] + tag_s5_leave[p] + tag_s5_hold[p]) == {1'b0, s5_valid_q[p]});
+    m_fire :
+    assume property (@(posedge clk) tag_mcmd_fire[p] == (tag_s5_commit[p] && tag_mcmd_valid[p]));
+    m_fire_promised :
+    assume property (@(posedge clk) disable iff (!rst_n) !tag_mcmd_fire[p] ||
+        msh_ans_nak[p*NAK_W+:NAK_W] == NAK_NONE);
+    m_cmd_empty :
+    assume property (@(posedge clk) disable iff (!rst_n) !tag_mcmd_valid[p] || s5_valid_q[p]);
+    m_cmd_fields :
+    assume property (@(posedge clk) disable iff (!rst_n) !tag_mcmd_valid[p] ||
+        (tag_mcmd_addr[p*LA_W+:LA_W] == s5_addr_q[p*LA_W+:LA_W] &&
+         tag_mcmd_part[p*PART_W+:PART_W] == s5_part_q[p*PART_W+:PART_W] &&
+         (tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_MERGE) == s5_merge_q[p] &&
+         tag_mcmd_idx[p*MSHR_W+:MSHR_W] == s5_idx_q[p*MSHR_W+:MSHR_W] &&
+         tag_mcmd_prefetch[p] == s5_pf_q[p] && (tgt == TGT_WRITE) == s5_write_q[p]));
+    // a held command does not change
+    m_cmd_hold :
+    assume property (@(posedge clk) disable iff (!rst_n) !s5_hold_q[p] ||
+        (tag_mcmd_valid[p] == s5_cmd_q[p] && tgt == s5_tgt_q[p*TGT_KIND_W+:TGT_KIND_W] &&
+         tag_mcmd_rob[p*ROB_W+:ROB_W] == s5_rob_q[p*ROB_W+:ROB_W] &&
+         tag_mcmd_wdb[p*WDB_W+:WDB_W] == s5_wdb_q[p*WDB_W+:WDB_W] &&
+         tag_mcmd_set[p*SET_W+:SET_W] == s5_set_q[p*SET_W+:SET_W] &&
+         tag_mcmd_from_wbb[p] == s5_wbb_q[p]));
+    // the next candidate names a line of the pipe and never the line held in stage 5
+    wire [SET_W-1:0] cand_set;
+
+    fl_set_hash #(
+        .BUILD(BUILD)
+    ) u_cand_hash (
+        .line_addr(tag_cand_addr[p*LA_W+:LA_W]),
+        .set(cand_set)
+    );
+
+    // the stage-5 request is the candidate it loaded, so its line is of the pipe as well
+    wire [SET_W-1:0] s5_set;
+
+    fl_set_hash #(
+        .BUILD(BUILD)
+    ) u_s5_hash (
+        .line_addr(s5_addr_q[p*LA_W+:LA_W]),
+        .set(s5_set)
+    );
+
+    p_stage_line :
+    assert property (@(posedge clk) disable iff (!rst_n) !s5_valid_q[p] || s5_set[0] == p[0]);
+
+    m_cand_line :
+    assume property (@(posedge clk) disable iff (!rst_n) !tag_cand_valid[p] ||
+        (cand_set[0] == p[0] && !(s5_valid_q[p] && s5_addr_q[p*LA_W+:LA_W] == tag_cand_addr[p*LA_W+:LA_W])));
   end
+
   m_rob_pair :
   assume property (@(posedge clk) !(&add_read) || tag_mcmd_rob[0+:ROB_W] != tag_mcmd_rob[ROB_W+:ROB_W]);
   m_wdb_pair :
@@ -398,24 +499,30 @@ module fl_msh_prop #(
   assert property (@(posedge clk) disable iff (!rst_n) !ans_next_valid_q ||
       (ent_ans_rdy_q[ans_next_idx_q] && !(ans_act_q && ans_idx_q == ans_next_idx_q) &&
        ans_next_cnt_q == ent_cnt_q[ans_next_idx_q] && ans_next_set_q == ent_set_q[ans_next_idx_q]));
-  // the merge answer registered a cycle ahead still holds for the entry as it is now
-  logic merge_current;
+  // a merge promise names a live entry of its line that is not filled, with a free target slot and
+  // no read ahead of a write; an allocation promise names a free entry, never one of the other pipe
+  logic prom_ok;
 
   always_comb begin
-    merge_current = 1'b1;
+    prom_ok = !(prom_q[0] && prom_q[1] && msh_ans_idx[0+:MSHR_W] == msh_ans_idx[MSHR_W+:MSHR_W]);
     for (int p = 0; p < PIPES; p++) begin
       logic [MSHR_W-1:0] idx;
-      idx = tag_mcmd_idx[p*MSHR_W+:MSHR_W];
-      if (tag_mcmd_valid[p] && tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_MERGE && merge_ok[p] &&
-          !(idx < MSHRS && ent_live_q[idx] && ent_addr_q[idx] == tag_mcmd_addr[p*LA_W+:LA_W] &&
-            !ent_filled_q[idx] && ent_cnt_q[idx] != TARGETS &&
-            !(tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_WRITE && ent_has_read_q[idx])))
-        merge_current = 1'b0;
+      idx = msh_ans_idx[p*MSHR_W+:MSHR_W];
+      if (prom_q[p] != (msh_ans_nak[p*NAK_W+:NAK_W] == NAK_NONE)) prom_ok = 1'b0;
+      if (prom_q[p] && !s5_valid_q[p]) prom_ok = 1'b0;
+      if (prom_q[p] && !(idx < MSHRS)) prom_ok = 1'b0;
+      if (prom_q[p] && prom_write_q[p] != s5_write_q[p]) prom_ok = 1'b0;
+      if (prom_q[p] && prom_alloc_q[p] && (ent_live_q[idx] || s5_merge_q[p])) prom_ok = 1'b0;
+      if (prom_q[p] && !prom_alloc_q[p] &&
+          !(s5_merge_q[p] && idx == s5_idx_q[p*MSHR_W+:MSHR_W] && ent_live_q[idx] &&
+            ent_addr_q[idx] == s5_addr_q[p*LA_W+:LA_W] && !ent_filled_q[idx] && ent_cnt_q[idx] != TARGETS &&
+            !(s5_write_q[p] && ent_has_read_q[idx])))
+        prom_ok = 1'b0;
     end
   end
 
-  p_merge_current :
-  assert property (@(posedge clk) disable iff (!rst_n) merge_current);
+  p_promises :
+  assert property (@(posedge clk) disable iff (!rst_n) prom_ok);
   p_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) msh_free_cnt == MSHRS - $countones(ent_live_q));
 
@@ -448,6 +555,22 @@ module fl_msh_prop #(
       if (ans_act_q && k < ans_cnt_q && ans_tgt[k*TGT_ENT_W+:TGT_ENT_W] !=
           ent_tgt_q[ans_idx_q][k*TGT_ENT_W+:TGT_ENT_W])
         list_ok = 1'b0;
+    end
+    // the target kinds kept beside the lists, and the answer valids that follow them
+    if (ans_act_q && ans_k_q < ans_cnt_q && ans_cur != ans_tgt[ans_k_q[TGT_W-1:0]*TGT_ENT_W+:TGT_ENT_W])
+      list_ok = 1'b0;
+    if (ans_rret_q != (ans_act_q && ans_k_q != ans_cnt_q && !ans_kind_q[ans_k_q[TGT_W-1:0]])) list_ok = 1'b0;
+    if (ans_wdone_q != (ans_act_q && ans_k_q != ans_cnt_q && ans_kind_q[ans_k_q[TGT_W-1:0]])) list_ok = 1'b0;
+    for (int k = 0; k < TARGETS; k++) begin
+      if (ans_act_q && k < ans_cnt_q && ans_kind_q[k] != ans_tgt[k*TGT_ENT_W+TIDX_W]) list_ok = 1'b0;
+      if (ans_next_valid_q && k < ans_next_cnt_q && ans_next_kind_q[k] != ent_kind_q[ans_next_idx_q][k])
+        list_ok = 1'b0;
+    end
+    for (int m = 0; m < MSHRS; m++) begin
+      for (int k = 0; k < TARGETS; k++) begin
+        if (ent_live_q[m] && k < ent_cnt_q[m] && ent_kind_q[m][k] != ent_tgt_q[m][k*TGT_ENT_W+TIDX_W])
+          list_ok = 1'b0;
+      end
     end
     for (int m = 0; m < MSHRS; m++) begin
       if (ent_live_q[m] && ent_cnt_q[m] > TARGETS) list_ok = 1'b0;
@@ -489,7 +612,8 @@ module fl_msh_prop #(
 
   always_comb begin
     mq_used = mq_wr_ptr_q - mq_retire_ptr_q;
-    fill_ok = mq_used <= MQ_DEPTH && (mq_issue_ptr_q - mq_retire_ptr_q) == {2'b00, mq_w_valid_q} &&
+    // the promised writes keep their queue slots
+    fill_ok = mq_used + (prom_q[0] && prom_write_q[0]) + (prom_q[1] && prom_write_q[1]) <= MQ_DEPTH && (mq_issue_ptr_q - mq_retire_ptr_q) == {2'b00, mq_w_valid_q} &&
         (mq_issue_ptr_q - mq_retire_ptr_q) <= mq_used &&
         (!msh_mrd_valid || (ent_rd_pend_q[msh_mrd_idx] && ent_live_q[msh_mrd_idx]));
     fill_queued = '0;
@@ -515,8 +639,51 @@ module fl_msh_prop #(
     end
   end
 
+  // fills waiting in the receive buffers: each for a live entry not yet filled, owed no more, and
+  // once only over the buffers and the merge queue
+  logic rx_ok;
+  logic [MSHRS-1:0] rx_held;
+
+  always_comb begin
+    rx_ok = 1'b1;
+    rx_held = fill_queued;
+    for (int k = 0; k < 4; k++) begin
+      logic [MSHR_W-1:0] idx;
+      logic valid;
+      case (k)
+        0: begin
+          valid = mrsp_rx_count >= 2'd1;
+          idx = mrsp_rx_head ? mrsp_rx_slot1 : mrsp_rx_slot0;
+        end
+        1: begin
+          valid = mrsp_rx_count == 2'd2;
+          idx = mrsp_rx_head ? mrsp_rx_slot0 : mrsp_rx_slot1;
+        end
+        2: begin
+          valid = park_valid[0];
+          idx = park_idx0;
+        end
+        default: begin
+          valid = park_valid[1];
+          idx = park_idx1;
+        end
+      endcase
+      if (valid) begin
+        if (!(idx < MSHRS) || rx_held[idx] || !ent_live_q[idx] || ent_filled_q[idx] || ent_rd_pend_q[idx] ||
+            mem_owed_q[idx] || fwd_owed_q[idx])
+          rx_ok = 1'b0;
+        rx_held[idx] = 1'b1;
+      end
+    end
+    if (mrsp_rx_count == 2'd3 || mrsp_rx_tail != (mrsp_rx_head ^ mrsp_rx_count[0])) rx_ok = 1'b0;
+  end
+
   p_fill_queue :
   assert property (@(posedge clk) disable iff (!rst_n) fill_ok);
+  p_fill_buffers :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_ok);
+  p_park_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !park_overflow_w);
   p_ready_live :
   assert property (@(posedge clk) disable iff (!rst_n) (ent_ans_rdy_q & ~(ent_live_q & ent_filled_q)) == '0);
 `ifndef FL_LINES
@@ -554,17 +721,44 @@ bind fl_msh fl_msh_prop #(
     .tag_mcmd_prefetch(tag_mcmd_prefetch),
     .tag_mcmd_tgt(tag_mcmd_tgt),
     .tag_mcmd_idx(tag_mcmd_idx),
-    .tag_mcmd_fresh(tag_mcmd_fresh),
-    .tag_mchk_idx(tag_mchk_idx),
-    .tag_mchk_addr(tag_mchk_addr),
-    .tag_mchk_write(tag_mchk_write),
-    .tag_mchk_part(tag_mchk_part),
     .tag_mcmd_part(tag_mcmd_part),
+    .tag_s5_commit(tag_s5_commit),
+    .tag_s5_leave(tag_s5_leave),
+    .tag_s5_hold(tag_s5_hold),
+    .tag_cand_valid(tag_cand_valid),
+    .tag_cand_src(tag_cand_src),
+    .tag_cand_addr(tag_cand_addr),
+    .tag_cand_part(tag_cand_part),
+    .tag_cand_mhit(tag_cand_mhit),
+    .tag_cand_midx(tag_cand_midx),
+    .msh_ans_nak(msh_ans_nak),
+    .msh_ans_idx(msh_ans_idx),
+    .prom_q(u_ent.prom_q),
+    .prom_alloc_q(u_ent.prom_alloc_q),
+    .prom_write_q(u_ent.prom_write_q),
+    .mrsp_go(mrsp_go),
+    .mrsp_idx(mrsp_idx),
+    .fwd_go(fwd_go),
+    .fwd_idx(fwd_idx),
+    .mrsp_rx_count(u_mrsp_rx.count_q),
+    .mrsp_rx_head(u_mrsp_rx.head_q),
+    .mrsp_rx_tail(u_mrsp_rx.tail_q),
+    .mrsp_rx_slot0(u_mrsp_rx.slot_q[0][MRSP_W-1-:MSHR_W]),
+    .mrsp_rx_slot1(u_mrsp_rx.slot_q[1][MRSP_W-1-:MSHR_W]),
+    .park_valid(park_valid_q),
+    .park_idx0(park_idx0),
+    .park_idx1(park_idx1),
+    .park_overflow_w(park_overflow),
+    .ent_kind_q(u_ent.ent_kind_q),
+    .ans_next_kind_q(u_ans.ans_next_kind_q),
+    .ans_kind_q(u_ans.ans_kind_q),
+    .ans_rret_q(u_ans.ans_rret_q),
+    .ans_wdone_q(u_ans.ans_wdone_q),
+    .ans_cur(u_ans.ans_cur),
     .tag_mcmd_rob(tag_mcmd_rob),
     .tag_mcmd_wdb(tag_mcmd_wdb),
     .tag_mcmd_from_wbb(tag_mcmd_from_wbb),
     .tag_mcmd_fire(tag_mcmd_fire),
-    .msh_mcmd_nak(msh_mcmd_nak),
     .write_idx(write_idx),
     .tgt_wen(tgt_wen),
     .msh_mrd_valid(msh_mrd_valid),
@@ -597,7 +791,6 @@ bind fl_msh fl_msh_prop #(
     .ans_set_q(u_ans.ans_set_q),
     .ans_tgt(u_ans.ans_tgt),
     .ans_next_valid_q(u_ans.ans_next_valid_q),
-    .merge_ok(u_ent.merge_ok),
     .ent_has_read_q(u_ent.ent_has_read_q),
     .ans_next_idx_q(u_ans.ans_next_idx_q),
     .ans_next_cnt_q(u_ans.ans_next_cnt_q),
