@@ -239,6 +239,7 @@ module fl_msh (
   wire [PIPES-1:0] cmd_write;
   wire [PIPES*MSHR_W-1:0] write_idx;
   wire mrd_go;
+  wire [MSHR_W-1:0] mrd_go_idx;
   wire [MSHRS-1:0] ent_rd_pend_q;
   wire [MSHRS-1:0] ent_ans_rdy_q;
   wire [MSHRS-1:0] ent_demand;
@@ -270,17 +271,24 @@ module fl_msh (
   wire [MQ_CNT_W-1:0] mq_count;
   wire [PARTS-1:0] ans_rel_hot;
 
-  wire [MQ_CNT_W-1:0] mq_next;
+  wire [MQ_CNT_W-1:0] mq_ahead;
+  wire mq_retire;
   wire [SLOTS-1:0] prom_frozen;
   wire [1:0] prom_writes;
+  wire [PIPES-1:0] ans_merge_on;
+  wire [PIPES*MSHR_W-1:0] ans_merge_idx;
+  wire [DATA_W-1:0] buf_done_line;
+  wire tgt_ren;
+  wire [MSHR_W-1:0] tgt_raddr;
   wire [PART_W-1:0] ans_part;
   wire [SLOTS*TARGETS-1:0] view_kind;
 
   // A memory fill waits in a receive buffer, so msh_mrsp_ready leaves a flop. A fill for an entry
-  // with a merge promise waits until the promise ends, so the promised target is written before
-  // the fill can make the entry ready to answer. A forward has no ready, so one for a frozen entry,
-  // or one that finds no queue room, is parked in one of two slots while other forwards pass it.
-  // Each entry has one fill and at most two entries are frozen, so the slots never overflow.
+  // with a merge promise, or for the entry of a merge answered in this cycle, waits until the
+  // promise ends, so the promised target is written before the fill can make the entry ready to
+  // answer. A forward has no ready, so one for such an entry is parked in one of two slots while
+  // other forwards pass it. Each entry has one fill, at most two entries are held and a forward
+  // always finds queue room, so the slots never overflow.
   wire mrsp_valid;
   wire [MRSP_W-1:0] mrsp_data;
   wire [MSHR_W-1:0] mrsp_idx = mrsp_data[DATA_W+2+:MSHR_W];
@@ -292,14 +300,37 @@ module fl_msh (
   wire [MSHR_W-1:0] park_idx1 = park_data_q[1][FWD_W-1-:MSHR_W];
   wire [FWD_W-1:0] fwd_in = {wbb_fwd_mshr, wbb_fwd_poison, wbb_fwd_data};
 
-  // merge queue room: the writes promised keep their slots, a forward takes one before a memory
-  // fill, and a memory fill needs one more left over
+  // entries held back from their fill in this cycle
+  reg [1:0] park_hold;
+  reg fwd_in_hold;
+  reg mrsp_hold;
+  reg [MSHR_W-1:0] merge_idx;
+  integer p;
+
+  always @(*) begin
+    park_hold = {prom_frozen[park_idx1], prom_frozen[park_idx0]};
+    fwd_in_hold = prom_frozen[wbb_fwd_mshr];
+    mrsp_hold = prom_frozen[mrsp_idx];
+    for (p = 0; p < PIPES; p = p + 1) begin
+      merge_idx = ans_merge_idx[p*MSHR_W+:MSHR_W];
+      if (ans_merge_on[p]) begin
+        park_hold = park_hold | {merge_idx == park_idx1, merge_idx == park_idx0};
+        fwd_in_hold = fwd_in_hold | (merge_idx == wbb_fwd_mshr);
+        mrsp_hold = mrsp_hold | (merge_idx == mrsp_idx);
+      end
+    end
+  end
+
+  // Merge queue room. The promised writes keep their slots, and a forward takes one before a
+  // memory fill, which needs one more left over. The entry that retires in this cycle frees its
+  // slot for a forward at once, which keeps a forward stream from waiting on promised writes.
   wire [MQ_CNT_W+1:0] mq_held = {2'b00, mq_count} + {{MQ_CNT_W{1'b0}}, prom_writes};
-  wire fwd_room = mq_held < MQ_ALL;
-  wire [1:0] park_ready = park_valid_q & {~prom_frozen[park_idx1], ~prom_frozen[park_idx0]};
+  wire [MQ_CNT_W+1:0] mq_left = mq_held - {{(MQ_CNT_W + 1) {1'b0}}, mq_retire};
+  wire fwd_room = mq_left < MQ_ALL;
+  wire [1:0] park_ready = park_valid_q & ~park_hold;
   wire park_go = (|park_ready) & fwd_room;
   wire park_sel = ~park_ready[0];
-  wire fwd_new_go = wbb_fwd_valid & ~park_go & ~prom_frozen[wbb_fwd_mshr] & fwd_room;
+  wire fwd_new_go = wbb_fwd_valid & ~park_go & ~fwd_in_hold & fwd_room;
   wire fwd_new_park = wbb_fwd_valid & ~fwd_new_go;
   wire fwd_go = park_go | fwd_new_go;
   wire [FWD_W-1:0] fwd_data = park_go ? park_data_q[park_sel] : fwd_in;
@@ -323,7 +354,11 @@ module fl_msh (
   end
 
   wire [MQ_CNT_W+1:0] mq_used = mq_held + {{(MQ_CNT_W + 1) {1'b0}}, fwd_go};
-  wire mrsp_go = mrsp_valid & ~prom_frozen[mrsp_idx] & (mq_used < MQ_LIMIT);
+  wire mrsp_go = mrsp_valid & ~mrsp_hold & (mq_used < MQ_LIMIT);
+
+  // the queue as the answers count it: less the retiring entry, with any fill or forward offered
+  assign mq_ahead = mq_count - {{(MQ_CNT_W - 1) {1'b0}}, mq_retire} + {{(MQ_CNT_W - 1) {1'b0}}, mrsp_valid} +
+      {{(MQ_CNT_W - 1) {1'b0}}, wbb_fwd_valid | (|park_valid_q)};
 
   fl_rx_buf #(
       .WIDTH(MRSP_W)
@@ -400,9 +435,11 @@ module fl_msh (
       .msh_alloc_part(msh_alloc_part),
       .msh_alloc_pf(msh_alloc_pf),
       .msh_rel_part(msh_rel_part),
-      .mq_next(mq_next),
+      .mq_ahead(mq_ahead),
       .prom_frozen(prom_frozen),
       .prom_writes(prom_writes),
+      .ans_merge_on(ans_merge_on),
+      .ans_merge_idx(ans_merge_idx),
       .go_alloc(go_alloc),
       .go_merge(go_merge),
       .cmd_write(cmd_write),
@@ -411,7 +448,7 @@ module fl_msh (
       .tgt_wslot(tgt_wslot),
       .tgt_wdata(tgt_wdata),
       .mrd_go(mrd_go),
-      .mrd_idx(msh_mrd_idx),
+      .mrd_idx(mrd_go_idx),
       .mrsp_go(mrsp_go),
       .mrsp_idx(mrsp_idx),
       .mrsp_resp(mrsp_resp),
@@ -460,7 +497,8 @@ module fl_msh (
       .msh_mrd_idx(msh_mrd_idx),
       .msh_mrd_addr(msh_mrd_addr),
       .msh_mrd_demand(msh_mrd_demand),
-      .mrd_go(mrd_go)
+      .mrd_go(mrd_go),
+      .mrd_go_idx(mrd_go_idx)
   );
 
   // fills and writes into the merge buffer
@@ -503,11 +541,12 @@ module fl_msh (
       .buf_push_data(buf_push_data),
       .buf_push_strb(buf_push_strb),
       .buf_count(mq_count),
-      .buf_count_next(mq_next),
       .buf_alloc_valid(go_alloc),
       .buf_alloc_idx(write_idx),
       .buf_done_valid(buf_done_valid),
       .buf_done_idx(buf_done_idx),
+      .buf_done_line(buf_done_line),
+      .buf_retire(mq_retire),
       .buf_rd_busy(buf_rd_busy),
       .buf_ans_ren(buf_ans_ren),
       .buf_ans_raddr(buf_ans_raddr),
@@ -523,8 +562,8 @@ module fl_msh (
       .tgt_widx(write_idx),
       .tgt_wslot(tgt_wslot),
       .tgt_wdata(tgt_wdata),
-      .tgt_ren(ans_start),
-      .tgt_raddr(ans_pick),
+      .tgt_ren(tgt_ren),
+      .tgt_raddr(tgt_raddr),
       .tgt_rdata(tgt_rdata)
   );
 
@@ -551,6 +590,9 @@ module fl_msh (
       .buf_ans_ren(buf_ans_ren),
       .buf_ans_raddr(buf_ans_raddr),
       .buf_ans_rdata(buf_ans_rdata),
+      .buf_done_line(buf_done_line),
+      .tgt_ren(tgt_ren),
+      .tgt_raddr(tgt_raddr),
       .tgt_rdata(tgt_rdata),
       .ans_start(ans_start),
       .ans_pick(ans_pick),

@@ -7,11 +7,12 @@ module fl_msh_buf (
     buf_push_data,
     buf_push_strb,
     buf_count,
-    buf_count_next,
     buf_alloc_valid,
     buf_alloc_idx,
     buf_done_valid,
     buf_done_idx,
+    buf_done_line,
+    buf_retire,
     buf_rd_busy,
     buf_ans_ren,
     buf_ans_raddr,
@@ -38,7 +39,6 @@ module fl_msh_buf (
   input wire [PUSHES*DATA_W-1:0] buf_push_data;
   input wire [PUSHES*STRB_W-1:0] buf_push_strb;
   output wire [MQ_CNT_W-1:0] buf_count;
-  output wire [MQ_CNT_W-1:0] buf_count_next;
 
   // a new allocation starts with an empty byte mask
   input wire [PIPES-1:0] buf_alloc_valid;
@@ -47,6 +47,8 @@ module fl_msh_buf (
   // fill merged and stored
   output wire buf_done_valid;
   output wire [MSHR_W-1:0] buf_done_idx;
+  output wire [DATA_W-1:0] buf_done_line;
+  output wire buf_retire;
 
   // answer reads share the read port and lose to merges
   output wire buf_rd_busy;
@@ -114,8 +116,6 @@ module fl_msh_buf (
       push_total  = push_total + {{(MQ_CNT_W - 1) {1'b0}}, buf_push_valid[i]};
     end
   end
-
-  assign buf_count_next = buf_count + push_total - {{(MQ_CNT_W - 1) {1'b0}}, w_valid_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,6 +203,8 @@ module fl_msh_buf (
 
   assign buf_done_valid = w_valid_q & w_fill;
   assign buf_done_idx   = w_idx;
+  assign buf_done_line  = w_new_data;
+  assign buf_retire     = w_valid_q;
 
   // read port: merges first
   wire ram_ren = (issue_go & issue_old & ~issue_bypass) | buf_ans_ren;

@@ -54,9 +54,11 @@ module fl_msh_ent (
     msh_alloc_part,
     msh_alloc_pf,
     msh_rel_part,
-    mq_next,
+    mq_ahead,
     prom_frozen,
     prom_writes,
+    ans_merge_on,
+    ans_merge_idx,
     go_alloc,
     go_merge,
     cmd_write,
@@ -188,9 +190,11 @@ module fl_msh_ent (
   output wire [PART_W-1:0] msh_rel_part;
 
   // merge queue and fill gating
-  input wire [MQ_CNT_W-1:0] mq_next;
+  input wire [MQ_CNT_W-1:0] mq_ahead;
   output wire [SLOTS-1:0] prom_frozen;
   output wire [1:0] prom_writes;
+  output wire [PIPES-1:0] ans_merge_on;
+  output wire [PIPES*MSHR_W-1:0] ans_merge_idx;
 
   // commands taken
   output wire [PIPES-1:0] go_alloc;
@@ -260,6 +264,7 @@ module fl_msh_ent (
   reg [ECC_WORDS-1:0] ent_poison_q[0:MSHRS-1];
   reg [TARGETS-1:0] ent_kind_q[0:MSHRS-1];
   reg [MSHR_CNT_W-1:0] free_cnt_q;
+  reg [MSHR_CNT_W-1:0] free_cnt_out_q;
   reg prio_q;
 
   // promises and events
@@ -270,9 +275,13 @@ module fl_msh_ent (
   reg [PIPES*PART_W-1:0] prom_part_q;
   reg [PIPES*NAK_W-1:0] ans_nak_q;
   reg [PIPES*MSHR_W-1:0] ans_idx_q;
+  reg [PIPES*MSHR_W-1:0] ans_idx_out_q;
   reg [PIPES-1:0] alloc_evt_q;
   reg [PIPES-1:0] alloc_pf_q;
   reg [PIPES*PART_W-1:0] alloc_part_q;
+  reg [PIPES-1:0] alloc_evt_out_q;
+  reg [PIPES-1:0] alloc_pf_out_q;
+  reg [PIPES*PART_W-1:0] alloc_part_out_q;
   reg wake_evt_q;
   reg [PARTS-1:0] wake_part_q;
   reg [PART_W-1:0] rel_part_q;
@@ -398,7 +407,8 @@ module fl_msh_ent (
   assign msh_mlk_noalloc = lk_noalloc_q;
   assign msh_mlk_busy = lk_busy_q;
 
-  // requests answered this cycle: the held one on a hold without a promise, else the next one
+  // Requests answered this cycle: the held one on a hold without a promise, else the next one.
+  // A merge is answered whether or not the tags hit, because a line whose fill is in flight hits.
   reg [PIPES-1:0] req_valid;
   reg [PIPES-1:0] req_held;
   reg [PIPES-1:0] req_merge;
@@ -412,8 +422,8 @@ module fl_msh_ent (
   always @(*) begin
     for (p = 0; p < PIPES; p = p + 1) begin
       cand_src = tag_cand_src[p*MSRC_W+:MSRC_W];
-      cand_use[p] = tag_cand_valid[p] & tag_cand_miss[p] &
-          ((tag_cand_alloc[p] & ~tag_cand_mhit[p]) | (tag_cand_mhit[p] & (cand_src != MSRC_PREFETCH))) &
+      cand_use[p] = tag_cand_valid[p] &
+          ((tag_cand_miss[p] & tag_cand_alloc[p] & ~tag_cand_mhit[p]) | (tag_cand_mhit[p] & (cand_src != MSRC_PREFETCH))) &
           ((cand_src == MSRC_READ) | (cand_src == MSRC_WRITE) | (cand_src == MSRC_PREFETCH));
       req_held[p] = tag_s5_hold[p];
       if (tag_s5_hold[p]) begin
@@ -441,7 +451,10 @@ module fl_msh_ent (
   wire [PIPES-1:0] prom_rel = prom_q & (tag_s5_leave | (tag_s5_commit & ~tag_mcmd_valid));
   wire [PIPES-1:0] rel_alloc = prom_rel & prom_alloc_q;
 
-  // free list after this cycle's events: pipe 0 takes the lowest free entry, pipe 1 the highest
+  // Free list after this cycle's events: pipe 0 takes the lowest free entry, pipe 1 the highest.
+  // A merge promise holds back its entry's fill only while it stays. In the cycle of its commit
+  // or leave the fill may enter the merge queue behind the merge's own write, so a pipe holds at
+  // most one entry in any cycle, either by a promise that stays or by a merge it answers.
   reg [MSHRS-1:0] avail;
   reg [MSHRS-1:0] frozen;
 
@@ -452,7 +465,7 @@ module fl_msh_ent (
       for (p = 0; p < PIPES; p = p + 1) begin
         if (prom_q[p] && (ans_idx_q[p*MSHR_W+:MSHR_W] == e[MSHR_W-1:0])) begin
           if (prom_alloc_q[p] && !rel_alloc[p]) avail[e] = 1'b0;
-          if (!prom_alloc_q[p]) frozen[e] = 1'b1;
+          if (!prom_alloc_q[p] && prom_keep[p]) frozen[e] = 1'b1;
         end
       end
     end
@@ -543,17 +556,17 @@ module fl_msh_ent (
     end
   end
 
-  // merge queue room for promised writes: the queue at the start of the next cycle and the writes
-  // still promised, with one slot kept for a forward
-  wire [PIPES-1:0] write_stay = prom_keep & prom_write_q;
-  wire [MQ_CNT_W+1:0] mq_base = {2'b00, mq_next} + {{(MQ_CNT_W + 1) {1'b0}}, write_stay[0]} +
-      {{(MQ_CNT_W + 1) {1'b0}}, write_stay[1]};
+  // Merge queue room for promised writes: the queue less the entry retiring now, every write
+  // still promised, and a fill and a forward if either is offered. This bound needs none of this
+  // cycle's takes, so the answers do not wait for them.
+  wire [MQ_CNT_W+1:0] mq_base = {2'b00, mq_ahead} + {{MQ_CNT_W{1'b0}}, prom_writes};
   wire mq_one = mq_base < MQ_LIMIT;
   wire mq_two = mq_base < MQ_LIMIT - 1'b1;
 
-  // the merge check on the entry as it stands after this cycle's fills and merges
   // Per-entry merge checks are kept from flops, so the late index selects one bit. The held and
-  // the next request are checked side by side and chosen by the hold at the end.
+  // the next request are checked side by side and chosen by the hold at the end. A fill of the
+  // entry is held back in a cycle in which a merge into it is answered (ans_merge_*), so this
+  // cycle's fills need no check here.
   reg [SLOTS-1:0] ok_read;
   reg [SLOTS-1:0] ok_write;
   reg [SLOTS-1:0] one_left;
@@ -583,11 +596,9 @@ module fl_msh_ent (
       next_now = go_merge[p] & (write_idx[p*MSHR_W+:MSHR_W] == next_idx) & (cmd_read[p] | cmd_write[p]);
       line_ok_next[p] = (next_write ? ok_write[next_idx] : ok_read[next_idx]) &
           (view_addr[next_idx*LA_W+:LA_W] == tag_cand_addr[p*LA_W+:LA_W]) &
-          ~(mrsp_go & (mrsp_idx == next_idx)) & ~(fwd_go & (fwd_idx == next_idx)) &
           ~(next_now & (one_left[next_idx] | (next_write & cmd_read[p])));
       line_ok_held[p] = (cmd_write[p] ? ok_write[held_idx] : ok_read[held_idx]) &
-          (view_addr[held_idx*LA_W+:LA_W] == tag_mcmd_addr[p*LA_W+:LA_W]) &
-          ~(mrsp_go & (mrsp_idx == held_idx)) & ~(fwd_go & (fwd_idx == held_idx));
+          (view_addr[held_idx*LA_W+:LA_W] == tag_mcmd_addr[p*LA_W+:LA_W]);
       line_ok[p] = tag_s5_hold[p] ? line_ok_held[p] : line_ok_next[p];
     end
   end
@@ -720,8 +731,11 @@ module fl_msh_ent (
     for (g = 0; g < PIPES; g = g + 1) begin : g_prom
       assign ans_load[g] = ~prom_keep[g] & (tag_s5_hold[g] | tag_cand_valid[g]);
       assign prom_new[g] = ans_load[g] & req_valid[g] & (nak[g*NAK_W+:NAK_W] == NAK_NONE);
+      assign ans_merge_on[g] = ans_load[g] & req_valid[g] & req_merge[g];
     end
   endgenerate
+
+  assign ans_merge_idx = req_idx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -732,6 +746,7 @@ module fl_msh_ent (
       prom_part_q <= {PIPES * PART_W{1'b0}};
       ans_nak_q <= {PIPES{NAK_POOL}};
       ans_idx_q <= {PIPES * MSHR_W{1'b0}};
+      ans_idx_out_q <= {PIPES * MSHR_W{1'b0}};
     end else begin
       for (p = 0; p < PIPES; p = p + 1) begin
         if (ans_load[p]) begin
@@ -743,6 +758,8 @@ module fl_msh_ent (
           ans_nak_q[p*NAK_W+:NAK_W] <= nak[p*NAK_W+:NAK_W];
           ans_idx_q[p*MSHR_W+:MSHR_W] <= req_merge[p] ? req_idx[p*MSHR_W+:MSHR_W] :
               free_pick[p*MSHR_W+:MSHR_W];
+          ans_idx_out_q[p*MSHR_W+:MSHR_W] <= req_merge[p] ? req_idx[p*MSHR_W+:MSHR_W] :
+              free_pick[p*MSHR_W+:MSHR_W];
         end else if (!prom_keep[p]) begin
           prom_q[p] <= 1'b0;
           ans_nak_q[p*NAK_W+:NAK_W] <= NAK_POOL;
@@ -752,7 +769,8 @@ module fl_msh_ent (
   end
 
   assign msh_ans_nak = ans_nak_q;
-  assign msh_ans_idx = ans_idx_q;
+  // the output has a register of its own, because ans_idx_q selects every command's entry
+  assign msh_ans_idx = ans_idx_out_q;
   generate
     for (g = 0; g < SLOTS; g = g + 1) begin : g_frozen
       if (g < MSHRS) begin : g_ent
@@ -779,8 +797,9 @@ module fl_msh_ent (
   assign write_idx = ans_idx_q;
 
   // Events leave flops. The allocation events and the release partition go to the counts in
-  // fl_qos and follow committed entries only. The wake events also cover released allocation
-  // promises and partition register writes.
+  // fl_qos and follow committed entries only, with the partition and class of the promise that
+  // the fire took. The wake events also cover released allocation promises and partition
+  // register writes.
   reg [PARTS-1:0] wake_part_d;
 
   always @(*) begin
@@ -797,22 +816,33 @@ module fl_msh_ent (
       alloc_evt_q <= {PIPES{1'b0}};
       alloc_pf_q <= {PIPES{1'b0}};
       alloc_part_q <= {PIPES * PART_W{1'b0}};
+      alloc_evt_out_q <= {PIPES{1'b0}};
+      alloc_pf_out_q <= {PIPES{1'b0}};
+      alloc_part_out_q <= {PIPES * PART_W{1'b0}};
       wake_evt_q <= 1'b0;
       wake_part_q <= {PARTS{1'b0}};
       rel_part_q <= {PART_W{1'b0}};
     end else begin
       alloc_evt_q <= go_alloc;
-      alloc_pf_q <= go_alloc & tag_mcmd_prefetch;
-      alloc_part_q <= tag_mcmd_part;
+      alloc_pf_q <= go_alloc & prom_pf_q;
+      alloc_evt_out_q <= go_alloc;
+      alloc_pf_out_q <= go_alloc & prom_pf_q;
+      for (p = 0; p < PIPES; p = p + 1) begin
+        if (go_alloc[p]) begin
+          alloc_part_q[p*PART_W+:PART_W] <= prom_part_q[p*PART_W+:PART_W];
+          alloc_part_out_q[p*PART_W+:PART_W] <= prom_part_q[p*PART_W+:PART_W];
+        end
+      end
       wake_evt_q <= |wake_part_d;
       wake_part_q <= wake_part_d;
       if (ans_finish) rel_part_q <= ans_part;
     end
   end
 
-  assign msh_alloc_evt = alloc_evt_q;
-  assign msh_alloc_pf = alloc_pf_q;
-  assign msh_alloc_part = alloc_part_q;
+  // the rooms read the event registers, so the outputs have copies of their own
+  assign msh_alloc_evt = alloc_evt_out_q;
+  assign msh_alloc_pf = alloc_pf_out_q;
+  assign msh_alloc_part = alloc_part_out_q;
   assign msh_free_evt = wake_evt_q;
   assign msh_wake_part = wake_part_q;
   assign msh_rel_part = rel_part_q;
@@ -850,7 +880,11 @@ module fl_msh_ent (
   end
 
 
-  assign msh_free_cnt = free_cnt_q;
+  // the answers read free_cnt_q, so the output has a copy of its own
+  wire [MSHR_CNT_W-1:0] free_cnt_next = free_cnt_q - {{(MSHR_CNT_W - 1) {1'b0}}, go_alloc[0]} -
+      {{(MSHR_CNT_W - 1) {1'b0}}, go_alloc[1]} + {{(MSHR_CNT_W - 1) {1'b0}}, ans_finish};
+
+  assign msh_free_cnt = free_cnt_out_q;
 
   // entry updates
   reg [PIPES*TCNT_W-1:0] tgt_slot;
@@ -890,11 +924,12 @@ module fl_msh_ent (
         ent_cnt_q[e] <= {TCNT_W{1'b0}};
       end
       free_cnt_q <= POOL_SIZE;
+      free_cnt_out_q <= POOL_SIZE;
       prio_q <= 1'b0;
     end else begin
       prio_q <= ~prio_q;
-      free_cnt_q <= free_cnt_q - {{(MSHR_CNT_W - 1) {1'b0}}, go_alloc[0]} -
-          {{(MSHR_CNT_W - 1) {1'b0}}, go_alloc[1]} + {{(MSHR_CNT_W - 1) {1'b0}}, ans_finish};
+      free_cnt_q <= free_cnt_next;
+      free_cnt_out_q <= free_cnt_next;
 
       // memory read taken
       if (mrd_go) ent_rd_pend_q[mrd_idx] <= 1'b0;

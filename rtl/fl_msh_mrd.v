@@ -10,7 +10,8 @@ module fl_msh_mrd (
     msh_mrd_idx,
     msh_mrd_addr,
     msh_mrd_demand,
-    mrd_go
+    mrd_go,
+    mrd_go_idx
 );
   parameter integer BUILD = 0;
 
@@ -33,18 +34,22 @@ module fl_msh_mrd (
   output wire [LA_W-1:0] msh_mrd_addr;
   output wire msh_mrd_demand;
   output wire mrd_go;
+  output wire [MSHR_W-1:0] mrd_go_idx;
 
   integer e;
 
   // memory reads: one offer register, the offered entry sits out the next pick
   reg mrd_valid_q;
+  reg mrd_valid_out_q;
   reg [MSHR_W-1:0] mrd_idx_q;
+  reg [MSHR_W-1:0] mrd_idx_out_q;
   reg [LA_W-1:0] mrd_addr_q;
   reg [MSHRS-1:0] mrd_hot_q;
   reg mrd_demand_q;
   reg [MSHRS-1:0] mrd_above;
 
   assign mrd_go = mrd_valid_q & mem_mrd_ready;
+  assign mrd_go_idx = mrd_idx_q;
 
   // the offered entry sits out by its one-hot copy, the rotation starts above its index
   wire [MSHRS-1:0] mrd_cand = ent_rd_pend_q & ~({MSHRS{mrd_valid_q}} & mrd_hot_q);
@@ -100,13 +105,17 @@ module fl_msh_mrd (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mrd_valid_q <= 1'b0;
+      mrd_valid_out_q <= 1'b0;
       mrd_idx_q   <= {MSHR_W{1'b0}};
+      mrd_idx_out_q <= {MSHR_W{1'b0}};
       mrd_hot_q   <= {MSHRS{1'b0}};
       mrd_demand_q <= 1'b0;
     end else begin
       mrd_valid_q <= mrd_any;
+      mrd_valid_out_q <= mrd_any;
       if (mrd_any) begin
         mrd_idx_q <= mrd_pick;
+        mrd_idx_out_q <= mrd_pick;
         mrd_hot_q <= mrd_hot;
         mrd_demand_q <= |(mrd_hot & ent_demand_next);
       end
@@ -117,8 +126,10 @@ module fl_msh_mrd (
     if (mrd_any) mrd_addr_q <= mrd_pick_addr;
   end
 
-  assign msh_mrd_valid = mrd_valid_q;
-  assign msh_mrd_idx = mrd_idx_q;
+  assign msh_mrd_valid = mrd_valid_out_q;
+  // the pick, the rotation and the entry table read mrd_valid_q and mrd_idx_q, so the outputs have
+  // copies of their own
+  assign msh_mrd_idx = mrd_idx_out_q;
   assign msh_mrd_addr = mrd_addr_q;
   // the demand flag of the offered entry as it stands in the cycle of the offer
   assign msh_mrd_demand = mrd_demand_q;

@@ -78,7 +78,9 @@ module fl_msh_chk #(
     fwd_go,
     fwd_idx,
     ent_ans_rdy,
-    park_overflow
+    park_overflow,
+    ans_merge_on,
+    ans_merge_idx
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -163,6 +165,8 @@ module fl_msh_chk #(
   input logic [MSHR_W-1:0] fwd_idx;
   input logic [MSHRS-1:0] ent_ans_rdy;
   input logic park_overflow;
+  input logic [PIPES-1:0] ans_merge_on;
+  input logic [PIPES*MSHR_W-1:0] ans_merge_idx;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -185,12 +189,18 @@ module fl_msh_chk #(
   // promised entries, by pipe
   logic [MSHRS-1:0] prom_hot[PIPES];
   logic [MSHRS-1:0] prom_merge_hot[PIPES];
+  logic [MSHRS-1:0] prom_stay_hot[PIPES];
+  logic [MSHRS-1:0] answer_hot[PIPES];
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
       prom_hot[p] = '0;
       prom_merge_hot[p] = '0;
+      prom_stay_hot[p] = '0;
+      answer_hot[p] = '0;
       if (prom_q[p] && prom_alloc_q[p]) prom_hot[p][msh_ans_idx[p*MSHR_W+:MSHR_W]] = 1'b1;
       if (prom_q[p] && !prom_alloc_q[p]) prom_merge_hot[p][msh_ans_idx[p*MSHR_W+:MSHR_W]] = 1'b1;
+      if (prom_q[p] && !prom_alloc_q[p] && tag_s5_hold[p]) prom_stay_hot[p][msh_ans_idx[p*MSHR_W+:MSHR_W]] = 1'b1;
+      if (ans_merge_on[p]) answer_hot[p][ans_merge_idx[p*MSHR_W+:MSHR_W]] = 1'b1;
     end
   end
 
@@ -248,15 +258,18 @@ module fl_msh_chk #(
     ));
   end
 
-  // a merge-promised entry starts no fill and is not freed
+  // an entry starts no fill while a merge promise into it stays or a merge into it is answered,
+  // and is not freed while the promise stands
   a_frozen_no_fill :
-  assert property (!(mrsp_go && (prom_merge_hot[0][mrsp_idx] || prom_merge_hot[1][mrsp_idx])) &&
-      !(fwd_go && (prom_merge_hot[0][fwd_idx] || prom_merge_hot[1][fwd_idx])));
-  // no merge enters the queue after its entry's fill
+  assert property (!(mrsp_go && (prom_stay_hot[0][mrsp_idx] || prom_stay_hot[1][mrsp_idx])) &&
+      !(fwd_go && (prom_stay_hot[0][fwd_idx] || prom_stay_hot[1][fwd_idx])));
+  a_answer_no_fill :
+  assert property (!(mrsp_go && (answer_hot[0][mrsp_idx] || answer_hot[1][mrsp_idx])) &&
+      !(fwd_go && (answer_hot[0][fwd_idx] || answer_hot[1][fwd_idx])));
+  // no merge enters the queue after its entry's fill; a fill of the commit cycle is queued behind it
   for (genvar p = 0; p < PIPES; p++) begin : g_merge_fill
     a_merge_before_fill :
-    assert property (go_merge[p] |-> !ent_filled_q[write_idx[p*MSHR_W+:MSHR_W]] &&
-        !(mrsp_go && mrsp_idx == write_idx[p*MSHR_W+:MSHR_W]) && !(fwd_go && fwd_idx == write_idx[p*MSHR_W+:MSHR_W]));
+    assert property (go_merge[p] |-> !ent_filled_q[write_idx[p*MSHR_W+:MSHR_W]]);
   end
   a_frozen_no_free :
   assert property (!(ans_finish && (prom_merge_hot[0][ans_idx_q] || prom_merge_hot[1][ans_idx_q])));
@@ -414,5 +427,7 @@ bind fl_msh fl_msh_chk #(
     .fwd_go(fwd_go),
     .fwd_idx(fwd_idx),
     .ent_ans_rdy(ent_ans_rdy_q),
-    .park_overflow(park_overflow)
+    .park_overflow(park_overflow),
+    .ans_merge_on(ans_merge_on),
+    .ans_merge_idx(ans_merge_idx)
 );
