@@ -134,6 +134,9 @@ module tb_msh;
     int holds;
     bit end_leave;
     int held_n;
+    bit tag_miss;
+    bit drop_promise;
+    int kept_n;
   } req_t;
 
   req_t nx[PIPES];
@@ -143,6 +146,19 @@ module tb_msh;
   int d_holds[PIPES];
   bit d_leave[PIPES];
   bit gen_pf_only;
+  // directed controls: forwards instead of memory reads, promises dropped, fills held back
+  bit d_from_wbb;
+  bit d_drop[PIPES];
+  bit rsp_hold;
+  bit drop_first;
+  int dropped_pipe;
+  bit fwd_hold;
+  // the merge of the fill sweep: its first answer and what the model said then
+  int sw_e = -1;
+  int sw_ans_cycle;
+  bit sw_line_ok;
+  bit sw_pending;
+  int stat_skip;
   logic [NAK_W-1:0] d_naks[PIPES][$];
   bit force_hold[PIPES];
 
@@ -156,8 +172,12 @@ module tb_msh;
       if (s5[p].valid) begin
         if (force_hold[p]) tag_s5_hold[p] = 1'b1;
         else if (s5[p].force_commit) begin
-          // directed: hold a given number of cycles, then leave or commit as the answer allows
-          if (s5[p].held_n < s5[p].holds) tag_s5_hold[p] = 1'b1;
+          // directed: hold a given number of cycles, then leave or commit as the answer allows;
+          // the first request told to drop its promise keeps it two cycles and leaves
+          if (s5[p].drop_promise && drop_first && nak == NAK_NONE) begin
+            if (s5[p].kept_n < 2) tag_s5_hold[p] = 1'b1;
+            else tag_s5_leave[p] = 1'b1;
+          end else if (s5[p].held_n < s5[p].holds) tag_s5_hold[p] = 1'b1;
           else if (s5[p].end_leave) tag_s5_leave[p] = 1'b1;
           else if (nak == NAK_NONE) tag_s5_commit[p] = 1'b1;
           else if (nak == NAK_POOL && s5[p].kind != 2) tag_s5_hold[p] = 1'b1;
@@ -534,6 +554,7 @@ module tb_msh;
     bit waiting;
     bit first;
     bit other_claim;
+    bit skip;
   } fact_t;
   fact_t fact[PIPES];
   bit fired_prev[PIPES];
@@ -603,6 +624,11 @@ module tb_msh;
       // answers against the facts they were made on
       for (int p = 0; p < PIPES; p++) begin
         automatic logic [NAK_W-1:0] nak = msh_ans_nak[p*NAK_W+:NAK_W];
+        // a tag hit outside the mshrs and a probe that hit one need no answer and get no promise
+        if (s5[p].valid && fact[p].skip) begin
+          stat_skip++;
+          if (nak == NAK_NONE) fail($sformatf("pipe %0d promise for a request that needs no mshr", p));
+        end
         if (!s5[p].valid || !fact[p].valid) continue;
         stat_nak[nak]++;
         if (fact[p].merge) begin
@@ -638,7 +664,10 @@ module tb_msh;
           end
         end
       end
-      for (int p = 0; p < PIPES; p++) fact[p].valid = 0;
+      for (int p = 0; p < PIPES; p++) begin
+        fact[p].valid = 0;
+        fact[p].skip = 0;
+      end
       for (int p = 0; p < PIPES; p++) if (s5[p].valid && s5[p].force_commit) d_naks[p].push_back(msh_ans_nak[p*NAK_W+:NAK_W]);
 
       // allocation events a cycle after the fire
@@ -692,7 +721,7 @@ module tb_msh;
             due_t r;
             ents[e].rd_pend = 0;
             r.idx = e;
-            r.due = cycle + $urandom_range(4, 40);
+            r.due = rsp_hold ? 1 << 30 : cycle + $urandom_range(4, 40);
             rsp_q.push_back(r);
           end
         end
@@ -751,8 +780,13 @@ module tb_msh;
         if (tag_s5_hold[p]) begin
           stat_hold++;
           s5[p].held_n++;
+          if (prom_v[p]) s5[p].kept_n++;
         end
         if (tag_s5_leave[p]) stat_leave++;
+        if (tag_s5_leave[p] && prom_v[p] && s5[p].drop_promise && drop_first) begin
+          drop_first = 0;
+          dropped_pipe = p;
+        end
         if (prom_v[p]) begin
           if (tag_s5_hold[p]) stay[p] = 1;
           else if (!tag_mcmd_fire[p]) rel[p] = 1;
@@ -807,7 +841,7 @@ module tb_msh;
             if (s5[p].from_wbb) begin
               due_t d;
               d.idx = e;
-              d.due = cycle + 2 + $urandom_range(0, 8);
+              d.due = fwd_hold ? 1 << 30 : cycle + 2 + $urandom_range(0, 8);
               fwd_data[e] = rand_line();
               fwd_poison[e] = ($urandom_range(0, 9) == 0) ? ECC_WORDS'($urandom) : '0;
               fwd_q.push_back(d);
@@ -860,7 +894,8 @@ module tb_msh;
         if (!go) continue;
         if (!ents[e].arrived || ents[e].filled) fail($sformatf("fill of mshr %0d queued twice or early", e));
         for (int p = 0; p < PIPES; p++) begin
-          if (prom_v[p] && !prom_alloc[p] && prom_idx[p] == e) fail($sformatf("fill of frozen mshr %0d queued", e));
+          if (prom_v[p] && !prom_alloc[p] && prom_idx[p] == e && tag_s5_hold[p])
+            fail($sformatf("fill of frozen mshr %0d queued", e));
         end
         ents[e].filled = 1;
         ents[e].fill_cycle = cycle;
@@ -992,6 +1027,7 @@ module tb_msh;
           automatic bit keep = prom_v[p] && tag_s5_hold[p];
           automatic req_t r;
           answered[p] = 0;
+          fact[p].skip = 0;
           hq[p] = 0;
           if (keep) continue;
           if (tag_s5_hold[p]) begin
@@ -1000,9 +1036,10 @@ module tb_msh;
             hq[p] = r.use_cmd;
           end else begin
             r = nx[p];
-            answered[p] = r.valid && !(r.kind == 2 && r.hit);
+            answered[p] = r.valid && !(r.kind == 2 && r.hit) && (r.hit || r.tag_miss);
           end
           fact[p].valid = answered[p];
+          fact[p].skip = r.valid && !answered[p];
           if (!answered[p]) continue;
           fact[p].merge = r.hit;
           fact[p].pf = r.kind == 2;
@@ -1013,6 +1050,11 @@ module tb_msh;
             automatic int e = r.idx;
             fact[p].line_ok = ents[e].live && ents[e].line == r.line && !ents[e].filled &&
                 ents[e].tgts.size() < TARGETS && !(r.kind == 1 && has_read(e));
+            if (r.hit && e == sw_e && sw_ans_cycle < 0) begin
+              sw_ans_cycle = cycle;
+              sw_line_ok = fact[p].line_ok;
+              sw_pending = ents[e].arrived && !ents[e].filled;
+            end
           end
           begin
             automatic int live = 0;
@@ -1101,7 +1143,7 @@ module tb_msh;
         tag_cand_src[p*MSRC_W+:MSRC_W] <= MSRC_W'(src_of(nx[p].kind));
         tag_cand_addr[p*LA_W+:LA_W] <= nx[p].line;
         tag_cand_part[p*PART_W+:PART_W] <= PART_W'(nx[p].part);
-        tag_cand_miss[p] <= 1'b1;
+        tag_cand_miss[p] <= nx[p].tag_miss;
         tag_cand_alloc[p] <= !nx[p].hit;
         wbb_push_nak[p*NAK_W+:NAK_W] <= s5[p].push_part ? NAK_PART : NAK_NONE;
         tag_cand_mhit[p] <= nx[p].hit;
@@ -1259,6 +1301,12 @@ module tb_msh;
                 nx[p].holds = 0;
                 nx[p].end_leave = 0;
                 nx[p].held_n = 0;
+                nx[p].drop_promise = 0;
+                nx[p].kept_n = 0;
+                // a merge mostly hits in the tags, since its line was allocated a way; a request
+                // without a command now and then hits a line no mshr holds
+                nx[p].tag_miss = lk_hit_c[p] ? ($urandom_range(0, 3) == 0) :
+                    (nx[p].use_cmd || $urandom_range(0, 1) == 0);
                 if (rob >= 0) rob_busy[rob] = 1;
                 if (wdb >= 0) wdb_busy[wdb] = 1;
               end
@@ -1331,6 +1379,9 @@ module tb_msh;
     nx[p].holds = d_holds[p];
     nx[p].end_leave = d_leave[p];
     nx[p].held_n = 0;
+    nx[p].tag_miss = !hit;
+    nx[p].drop_promise = 0;
+    nx[p].kept_n = 0;
     if (kind == 0 && tag >= 0) rob_busy[tag] = 1;
     if (kind == 1 && tag >= 0) wdb_busy[tag] = 1;
     do @(negedge clk); while (nx[p].valid || (s5[p].valid && s5[p].line == line));
@@ -1386,7 +1437,7 @@ module tb_msh;
     nx[p].idx = idx;
     nx[p].way = '0;
     nx[p].noalloc = noalloc;
-    nx[p].from_wbb = 0;
+    nx[p].from_wbb = d_from_wbb && !hit;
     nx[p].rob = (kind == 0) ? tag : -1;
     nx[p].wdb = (kind == 1) ? tag : -1;
     nx[p].data = rand_line();
@@ -1397,6 +1448,9 @@ module tb_msh;
     nx[p].holds = holds;
     nx[p].end_leave = leave;
     nx[p].held_n = 0;
+    nx[p].tag_miss = !hit;
+    nx[p].drop_promise = d_drop[p];
+    nx[p].kept_n = 0;
     if (kind == 0 && tag >= 0) rob_busy[tag] = 1;
     if (kind == 1 && tag >= 0) wdb_busy[tag] = 1;
     d_naks[p].delete();
@@ -1406,48 +1460,69 @@ module tb_msh;
     return (kind == 0) ? free_rob() : (kind == 1) ? free_wdb() : -1;
   endfunction
 
-  // The fill of an mshr arrives from two cycles before to two cycles after the cycle in which a
-  // merge into it is answered. A fill taken into the merge queue in or before that cycle refuses
-  // the merge, a later one waits for the commit, and every target is answered once.
+  // The fill of an mshr, from memory or forwarded from the write-back buffer, arrives from three
+  // cycles before to three cycles after the cycle in which a read or write merge into it is
+  // answered. The model decides each outcome: a fill already in the merge queue refuses the
+  // merge, a later one waits for the commit, and every target is answered once.
   task automatic directed_fill_sweep();
     int merged_n = 0;
+    int refused_n = 0;
+    int pending_n = 0;
     directed_on = 1;
     mrd_pct = 100;
     rdy_pct = 100;
     qos_pf_room = '1;
-    for (int kind = 0; kind < 2; kind++) begin
-      for (int off = -2; off <= 2; off++) begin
-        automatic logic [LA_W-1:0] line = lines[0][kind * 5 + off + 2];
-        automatic int e;
-        automatic int k0;
-        automatic int merges;
-        automatic int t0;
-        bit fired;
-        directed_quiet();
-        directed_launch(0, kind, line, 1, 0, 0, 0, tag_for(kind), 0, 0);
-        directed_quiet_pipe(0);
-        e = live_at(line);
-        if (e < 0) begin
-          fail("fill sweep: allocation refused");
-          continue;
+    for (int src = 0; src < 2; src++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        for (int off = -3; off <= 3; off++) begin
+          automatic logic [LA_W-1:0] line = lines[0][(src * 14 + kind * 7 + off + 3) % LINES_PER_PIPE];
+          automatic int e;
+          automatic int k0;
+          automatic int merges;
+          automatic int t0;
+          directed_quiet();
+          rsp_hold = 1;
+          fwd_hold = 1;
+          d_from_wbb = src == 1;
+          directed_launch(0, kind, line, 1, 0, 0, 0, tag_for(kind), 0, 0);
+          d_from_wbb = 0;
+          directed_quiet_pipe(0);
+          e = live_at(line);
+          if (e < 0) begin
+            fail("fill sweep: allocation refused");
+            rsp_hold = 0;
+            fwd_hold = 0;
+            continue;
+          end
+          t0 = cycle;
+          while (ents[e].rd_pend && cycle - t0 < 100) @(negedge clk);
+          @(negedge clk);
+          k0 = cycle;
+          foreach (rsp_q[i]) if (rsp_q[i].idx == e) rsp_q[i].due = k0 + 3 + off;
+          foreach (fwd_q[i]) if (fwd_q[i].idx == e) fwd_q[i].due = k0 + 3 + off;
+          rsp_hold = 0;
+          fwd_hold = 0;
+          repeat (3) @(negedge clk);
+          merges = stat_merge;
+          sw_e = e;
+          sw_ans_cycle = -1;
+          directed_launch(0, kind, line, 1, 1, e, 0, tag_for(kind), 0, 0);
+          directed_quiet();
+          sw_e = -1;
+          if (sw_ans_cycle < 0) fail("fill sweep: the merge was never answered");
+          else if ((stat_merge != merges) != sw_line_ok)
+            fail($sformatf("fill sweep: %s %s merge with the fill %0d cycles from its answer %s, model %s",
+                           src ? "forward" : "memory", kind ? "write" : "read", off,
+                           (stat_merge != merges) ? "merged" : "refused", sw_line_ok ? "merge" : "refuse"));
+          if (stat_merge != merges) merged_n++;
+          else refused_n++;
+          if (sw_line_ok && sw_pending) pending_n++;
         end
-        t0 = cycle;
-        while (ents[e].rd_pend && cycle - t0 < 100) @(negedge clk);
-        foreach (rsp_q[i]) if (rsp_q[i].idx == e) rsp_q[i].due = 1 << 30;
-        @(negedge clk);
-        k0 = cycle;
-        foreach (rsp_q[i]) if (rsp_q[i].idx == e) rsp_q[i].due = k0 + 3 + off;
-        repeat (3) @(negedge clk);
-        merges = stat_merge;
-        directed_launch(0, kind, line, 1, 1, e, 0, tag_for(kind), 0, 0);
-        directed_quiet();
-        if ((stat_merge != merges) != (off >= 1))
-          fail($sformatf("fill sweep: %s merge with the fill %0d cycles from its answer %s",
-                         kind ? "write" : "read", off, (stat_merge != merges) ? "merged" : "refused"));
-        if (stat_merge != merges) merged_n++;
       end
     end
-    $display("fill sweep: %0d of 10 merges taken, fills held by a merge promise %0d", merged_n, frozen_fills);
+    $display("fill sweep: %0d merges taken, %0d refused, %0d with the fill waiting at the answer", merged_n,
+             refused_n, pending_n);
+    if (merged_n < 4 || refused_n < 4 || pending_n < 2) fail("fill sweep: the fills did not span the answers");
     directed_on = 0;
   endtask
 
@@ -1456,26 +1531,122 @@ module tb_msh;
     do @(negedge clk); while ((nx[p].valid || s5[p].valid) && cycle - t0 < WATCHDOG);
   endtask
 
-  // both pipes allocate at once, each holding 0 to 2 cycles and then committing or leaving
+  // Both pipes answer at once, a read on pipe 0 and a write on pipe 1, each an allocation or a
+  // merge into an entry of its own pipe, each holding 0 to 2 cycles and then committing or
+  // leaving. The fill of a merge's entry arrives while the merge is held, so a leave must free
+  // it and a commit must land the target first.
   task automatic directed_orders();
     int n = 0;
     directed_on = 1;
-    for (int a = 0; a < 6; a++) begin
-      for (int b = 0; b < 6; b++) begin
-        automatic int fires0 = fire_cnt[0];
-        automatic int fires1 = fire_cnt[1];
-        directed_quiet();
-        directed_launch(0, 0, lines[0][(a * 6 + b) % LINES_PER_PIPE], 1, 0, 0, 1, free_rob(), a / 2, a % 2);
-        directed_launch(1, 1, lines[1][(a * 6 + b) % LINES_PER_PIPE], 1, 0, 0, 1, free_wdb(), b / 2, b % 2);
-        directed_quiet();
-        if ((fire_cnt[0] != fires0) == (a % 2) || (fire_cnt[1] != fires1) == (b % 2))
-          fail($sformatf("orders: pipe 0 %0d holds %s, pipe 1 %0d holds %s, fired %0d %0d", a / 2,
-                         a % 2 ? "leave" : "commit", b / 2, b % 2 ? "leave" : "commit", fire_cnt[0] - fires0,
-                         fire_cnt[1] - fires1));
-        n++;
+    mrd_pct = 100;
+    rdy_pct = 100;
+    for (int kinds = 0; kinds < 4; kinds++) begin
+      for (int a = 0; a < 6; a++) begin
+        for (int b = 0; b < 6; b++) begin
+          automatic int fires0;
+          automatic int fires1;
+          automatic int idx[PIPES];
+          automatic bit merge[PIPES];
+          automatic logic [LA_W-1:0] line[PIPES];
+          automatic int slot = (kinds * 36 + a * 6 + b) % (LINES_PER_PIPE / 2);
+          merge[0] = kinds[0];
+          merge[1] = kinds[1];
+          directed_quiet();
+          for (int p = 0; p < PIPES; p++) begin
+            line[p] = lines[p][2 * slot + 1];
+            idx[p] = 0;
+            if (!merge[p]) continue;
+            rsp_hold = 1;
+            // the entry takes the kind of the merge, since a write may not merge behind a read
+            directed_launch(p, p, line[p], 1, 0, 0, 0, tag_for(p), 0, 0);
+            directed_quiet_pipe(p);
+            idx[p] = live_at(line[p]);
+            while (idx[p] >= 0 && ents[idx[p]].rd_pend) @(negedge clk);
+          end
+          rsp_hold = 0;
+          if ((merge[0] && idx[0] < 0) || (merge[1] && idx[1] < 0)) begin
+            fail("orders: the entry to merge into was not allocated");
+            continue;
+          end
+          foreach (rsp_q[i]) rsp_q[i].due = cycle + 1 + (a + b) % 3;
+          fires0 = fire_cnt[0];
+          fires1 = fire_cnt[1];
+          directed_launch(0, 0, merge[0] ? line[0] : lines[0][2 * slot], 1, merge[0], idx[0], 1, free_rob(),
+                          a / 2, a % 2);
+          directed_launch(1, 1, merge[1] ? line[1] : lines[1][2 * slot], 1, merge[1], idx[1], 1, free_wdb(),
+                          b / 2, b % 2);
+          directed_quiet();
+          if ((fire_cnt[0] != fires0) == (a % 2) || (fire_cnt[1] != fires1) == (b % 2))
+            fail($sformatf("orders: pipe 0 %s %0d holds %s, pipe 1 %s %0d holds %s, fired %0d %0d",
+                           merge[0] ? "merge" : "alloc", a / 2, a % 2 ? "leave" : "commit",
+                           merge[1] ? "merge" : "alloc", b / 2, b % 2 ? "leave" : "commit",
+                           fire_cnt[0] - fires0, fire_cnt[1] - fires1));
+          n++;
+        end
       end
     end
     $display("orders: %0d pairs of commit, hold and leave", n);
+    directed_on = 0;
+  endtask
+
+  // The pool is full and partition PARTS-1 has MSHR_MAX = 1. Demand reads of that partition wait
+  // in both pipes. One entry is freed, and whichever request is promised it keeps the promise
+  // two cycles and leaves. The other must then be promised the entry and commit.
+  task automatic directed_full_pool();
+    automatic int part = PARTS - 1;
+    automatic int filled_n = 0;
+    automatic int fires[PIPES];
+    automatic int releases;
+    automatic int t0;
+    bit fired;
+    directed_on = 1;
+    mrd_pct = 100;
+    rdy_pct = 100;
+    automatic int fill_max = part_max[0];
+    directed_quiet();
+    part_max[part] = 1;
+    part_max[0] = MSHRS;
+    rsp_hold = 1;
+    for (int i = 0; i < MSHRS; i++) begin
+      automatic int p = i % PIPES;
+      automatic int tag = tag_for(p);
+      if (tag < 0) break;
+      directed_req(p, p, LA_W'(64'h200000 + 2 * i + p), 0, 0, 0, '0, 1, tag, fired);
+      if (fired) filled_n++;
+    end
+    t0 = cycle;
+    while (cycle - t0 < 200 && rsp_q.size() != MSHRS) @(negedge clk);
+    if (live_count() != MSHRS || rsp_q.size() != MSHRS) fail($sformatf("full pool: %0d entries live", live_count()));
+    for (int p = 0; p < PIPES; p++) fires[p] = fire_cnt[p];
+    releases = stat_release;
+    drop_first = 1;
+    dropped_pipe = -1;
+    d_drop[0] = 1;
+    d_drop[1] = 1;
+    directed_launch(0, 0, lines[0][5], part, 0, 0, 1, free_rob(), 0, 0);
+    directed_launch(1, 0, lines[1][5], part, 0, 0, 1, free_rob(), 0, 0);
+    d_drop[0] = 0;
+    d_drop[1] = 0;
+    repeat (6) @(negedge clk);
+    // free one entry
+    rsp_q[0].due = cycle;
+    t0 = cycle;
+    while (cycle - t0 < WATCHDOG && fire_cnt[0] == fires[0] && fire_cnt[1] == fires[1]) @(negedge clk);
+    foreach (rsp_q[i]) rsp_q[i].due = cycle + 1 + i % 5;
+    rsp_hold = 0;
+    directed_quiet();
+    drop_first = 0;
+    if (dropped_pipe < 0) fail("full pool: no request was promised the freed entry");
+    else if (stat_release != releases + 1) fail("full pool: the dropped promise was not released once");
+    else if (fire_cnt[dropped_pipe] != fires[dropped_pipe]) fail("full pool: the request that dropped its promise fired");
+    else if (fire_cnt[1-dropped_pipe] == fires[1-dropped_pipe])
+      fail("full pool: the other request was not promised the released entry");
+    else if (d_naks[1-dropped_pipe][0] != NAK_POOL || d_naks[1-dropped_pipe][d_naks[1-dropped_pipe].size()-1] != NAK_NONE)
+      fail($sformatf("full pool: pipe %0d answers %p", 1 - dropped_pipe, d_naks[1-dropped_pipe]));
+    $display("full pool, MSHR_MAX of one: %0d entries filled, pipe %0d dropped its promise, pipe %0d answered %0d times",
+             filled_n, dropped_pipe, 1 - dropped_pipe, d_naks[1-dropped_pipe].size());
+    part_max[part] = MSHRS;
+    part_max[0] = fill_max;
     directed_on = 0;
   endtask
 
@@ -1621,6 +1792,7 @@ module tb_msh;
       nx[p].valid = 0;
       s5[p].valid = 0;
       force_hold[p] = 0;
+      d_drop[p] = 0;
       fact[p].valid = 0;
       fired_prev[p] = 0;
       fire_cnt[p] = 0;
@@ -1670,6 +1842,7 @@ module tb_msh;
     repeat (4) @(posedge clk);
     directed_fill_sweep();
     directed_orders();
+    directed_full_pool();
     directed_part_max();
     directed_tokens();
     directed_promote();
@@ -1694,6 +1867,7 @@ module tb_msh;
     $display("holds %0d leaves %0d released allocation promises %0d token refusals %0d fills held by a merge promise %0d",
              stat_hold, stat_leave, stat_release, stat_token, frozen_fills);
     $display("allocations waiting a cycle on an uncounted release %0d", stat_soon);
+    $display("requests that needed no answer %0d", stat_skip);
     $display(
         "prefetches raised while their partition waits %0d (%0d with the read unsent), prefetches refused for it %0d",
         stat_wait_raise, stat_wait_promote, stat_wait_pf_nak);
@@ -1704,6 +1878,7 @@ module tb_msh;
         fail("too few prefetches raised while their partition waits");
       if (stat_wait_pf_nak < 10) fail("too few prefetches refused while their partition waits");
       if (stat_mnt_promote < 10) fail("too few prefetch reads raised by maintenance");
+      if (stat_skip < 100) fail("too few requests that needed no answer");
       if (stat_hold < 100 || stat_leave < 100 || stat_release < 100 || stat_token < 10 || frozen_fills < 5)
         fail("too few holds, leaves, released promises, token refusals or held fills");
     end
