@@ -48,6 +48,11 @@ module fl_msh_prop #(
     ans_rret_q,
     ans_wdone_q,
     ans_cur,
+    ans_next_tgt_q,
+    ans_next_row_q,
+    ans_next_hot_q,
+    tgt_rdata0,
+    tgt_rdata1,
     write_idx,
     tgt_wen,
     msh_mrd_valid,
@@ -147,7 +152,12 @@ module fl_msh_prop #(
   input logic [TARGETS-1:0] ans_kind_q;
   input logic ans_rret_q;
   input logic ans_wdone_q;
-  input logic [TGT_ENT_W-1:0] ans_cur;
+  input logic [TIDX_W-1:0] ans_cur;
+  input logic [TLIST_W-1:0] ans_next_tgt_q;
+  input logic ans_next_row_q;
+  input logic [MSHRS-1:0] ans_next_hot_q;
+  input logic [TLIST_W-1:0] tgt_rdata0;
+  input logic [TLIST_W-1:0] tgt_rdata1;
   input logic [PIPES-1:0] tag_mcmd_fire;
   input logic [PIPES*MSHR_W-1:0] write_idx;
   input logic [PIPES-1:0] tgt_wen;
@@ -498,7 +508,8 @@ module fl_msh_prop #(
   p_next_entry :
   assert property (@(posedge clk) disable iff (!rst_n) !ans_next_valid_q ||
       (ent_ans_rdy_q[ans_next_idx_q] && !(ans_act_q && ans_idx_q == ans_next_idx_q) &&
-       ans_next_cnt_q == ent_cnt_q[ans_next_idx_q] && ans_next_set_q == ent_set_q[ans_next_idx_q]));
+       ans_next_cnt_q == ent_cnt_q[ans_next_idx_q] && ans_next_set_q == ent_set_q[ans_next_idx_q] &&
+       ans_next_hot_q == MSHRS'(1) << ans_next_idx_q));
   // a merge promise names a live entry of its line that is not filled, with a free target slot and
   // no read ahead of a write; an allocation promise names a free entry, never one of the other pipe
   logic prom_ok;
@@ -546,6 +557,7 @@ module fl_msh_prop #(
   // every owed target sits in its mshr's list and every listed target not yet answered is owed,
   // which makes the proof inductive
   logic list_ok;
+  logic [TLIST_W-1:0] next_row;
 
   always_comb begin
     list_ok = !ans_act_q || (ent_live_q[ans_idx_q] && ent_filled_q[ans_idx_q] && !ent_ans_rdy_q[ans_idx_q] &&
@@ -557,8 +569,16 @@ module fl_msh_prop #(
         list_ok = 1'b0;
     end
     // the target kinds kept beside the lists, and the answer valids that follow them
-    if (ans_act_q && ans_k_q < ans_cnt_q && ans_cur != ans_tgt[ans_k_q[TGT_W-1:0]*TGT_ENT_W+:TGT_ENT_W])
+    if (ans_act_q && ans_k_q < ans_cnt_q && ans_cur != ans_tgt[ans_k_q[TGT_W-1:0]*TGT_ENT_W+:TIDX_W])
       list_ok = 1'b0;
+    // the next entry's row, in the list ram's read register in the cycle after the pick and kept
+    // from then on
+    next_row = ans_next_row_q ? (ans_next_set_q[0] ? tgt_rdata1 : tgt_rdata0) : ans_next_tgt_q;
+    for (int k = 0; k < TARGETS; k++) begin
+      if (ans_next_valid_q && k < ans_next_cnt_q &&
+          next_row[k*TGT_ENT_W+:TGT_ENT_W] != ent_tgt_q[ans_next_idx_q][k*TGT_ENT_W+:TGT_ENT_W])
+        list_ok = 1'b0;
+    end
     if (ans_rret_q != (ans_act_q && ans_k_q != ans_cnt_q && !ans_kind_q[ans_k_q[TGT_W-1:0]])) list_ok = 1'b0;
     if (ans_wdone_q != (ans_act_q && ans_k_q != ans_cnt_q && ans_kind_q[ans_k_q[TGT_W-1:0]])) list_ok = 1'b0;
     for (int k = 0; k < TARGETS; k++) begin
@@ -612,8 +632,10 @@ module fl_msh_prop #(
 
   always_comb begin
     mq_used = mq_wr_ptr_q - mq_retire_ptr_q;
-    // the promised writes keep their queue slots
-    fill_ok = mq_used + (prom_q[0] && prom_write_q[0]) + (prom_q[1] && prom_write_q[1]) <= MQ_DEPTH && (mq_issue_ptr_q - mq_retire_ptr_q) == {2'b00, mq_w_valid_q} &&
+    // the promised writes keep their queue slots, and a forward finds room once the entry retiring
+    // now has gone
+    fill_ok = mq_used + (prom_q[0] && prom_write_q[0]) + (prom_q[1] && prom_write_q[1]) <=
+        MQ_DEPTH - 1 + mq_w_valid_q && (mq_issue_ptr_q - mq_retire_ptr_q) == {2'b00, mq_w_valid_q} &&
         (mq_issue_ptr_q - mq_retire_ptr_q) <= mq_used &&
         (!msh_mrd_valid || (ent_rd_pend_q[msh_mrd_idx] && ent_live_q[msh_mrd_idx]));
     fill_queued = '0;
@@ -754,7 +776,12 @@ bind fl_msh fl_msh_prop #(
     .ans_kind_q(u_ans.ans_kind_q),
     .ans_rret_q(u_ans.ans_rret_q),
     .ans_wdone_q(u_ans.ans_wdone_q),
-    .ans_cur(u_ans.ans_cur),
+    .ans_cur(u_ans.ans_cur_q),
+    .ans_next_tgt_q(u_ans.ans_next_tgt_q),
+    .ans_next_row_q(u_ans.ans_next_row_q),
+    .ans_next_hot_q(u_ans.ans_next_hot_q),
+    .tgt_rdata0(u_tgt.g_pipe[0].u_list.g_model.ram_rdata_q),
+    .tgt_rdata1(u_tgt.g_pipe[1].u_list.g_model.ram_rdata_q),
     .tag_mcmd_rob(tag_mcmd_rob),
     .tag_mcmd_wdb(tag_mcmd_wdb),
     .tag_mcmd_from_wbb(tag_mcmd_from_wbb),
@@ -789,7 +816,7 @@ bind fl_msh fl_msh_prop #(
     .ans_k_q(u_ans.ans_k_q),
     .ans_cnt_q(u_ans.ans_cnt_q),
     .ans_set_q(u_ans.ans_set_q),
-    .ans_tgt(u_ans.ans_tgt),
+    .ans_tgt(u_ans.ans_tgt_q),
     .ans_next_valid_q(u_ans.ans_next_valid_q),
     .ent_has_read_q(u_ent.ent_has_read_q),
     .ans_next_idx_q(u_ans.ans_next_idx_q),
