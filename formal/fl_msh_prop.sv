@@ -299,45 +299,7 @@ module fl_msh_prop #(
     end
   end
 
-`ifdef FORMAL
-  // reset in the first cycle only
-  logic init_q = 1'b1;
-  always_ff @(posedge clk) init_q <= 1'b0;
-  m_reset :
-  assume property (@(posedge clk) disable iff (1'b0) rst_n == !init_q);
-
-  for (genvar p = 0; p < PIPES; p++) begin : g_env
-    wire [TGT_KIND_W-1:0] tgt = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W];
-    // the pipe fires only a command every owner accepted
-    m_fire_valid :
-    assume property (@(posedge clk) !tag_mcmd_fire[p] || tag_mcmd_valid[p]);
-    // a command names a line of the pipe's own sets and its set
-    m_pipe_set :
-    assume property (@(posedge clk) !tag_mcmd_valid[p] ||
-        (line_set[p*SET_W+:SET_W] == tag_mcmd_set[p*SET_W+:SET_W] && line_set[p*SET_W] == p[0]));
-    // target kinds: a prefetch has none, a merge brings one, the fill of a forward is not a prefetch
-    m_op :
-    assume property (@(posedge clk) !tag_mcmd_valid[p] || tag_mcmd_op[p*MCMD_W+:MCMD_W] <= MCMD_MERGE);
-    m_tgt_kind :
-    assume property (@(posedge clk) !tag_mcmd_valid[p] || (tgt != 2'd3 &&
-        (tag_mcmd_prefetch[p] ? (tgt == TGT_NONE && !tag_mcmd_from_wbb[p] &&
-                                 tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_ALLOC) :
-                                (tgt != TGT_NONE))));
-    m_from_wbb_alloc :
-    assume property (@(posedge clk) !tag_mcmd_valid[p] || !tag_mcmd_from_wbb[p] ||
-        tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_ALLOC);
-    // an allocation is made only after the pipe's own lookup found no mshr of the line
-    m_alloc_new :
-    assume property (@(posedge clk) !go_alloc[p] || !line_held[p]);
-    // the slave reuses a reorder or write-data index only after its answer
-    m_rob_free :
-    assume property (@(posedge clk) !add_read[p] || !rd_owed_q[tag_mcmd_rob[p*ROB_W+:ROB_W]]);
-    m_wdb_free :
-    assume property (@(posedge clk) !add_write[p] || !wr_owed_q[tag_mcmd_wdb[p*WDB_W+:WDB_W]]);
-  end
-  // Stage 5 as fl_tag keeps it: the next candidate loads it unless it holds, its command fields
-  // come from the candidate and stay while it holds, exactly one status is raised while it is
-  // valid, and a fire is a commit of a command whose registered answer is a promise.
+  // stage 5 as the candidates load it, kept for the promise invariant
   logic [PIPES-1:0] s5_valid_q;
   logic [PIPES*LA_W-1:0] s5_addr_q;
   logic [PIPES*PART_W-1:0] s5_part_q;
@@ -379,6 +341,45 @@ module fl_msh_prop #(
     end
   end
 
+`ifdef FORMAL
+  // reset in the first cycle only
+  logic init_q = 1'b1;
+  always_ff @(posedge clk) init_q <= 1'b0;
+  m_reset :
+  assume property (@(posedge clk) disable iff (1'b0) rst_n == !init_q);
+
+  for (genvar p = 0; p < PIPES; p++) begin : g_env
+    wire [TGT_KIND_W-1:0] tgt = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W];
+    // the pipe fires only a command every owner accepted
+    m_fire_valid :
+    assume property (@(posedge clk) !tag_mcmd_fire[p] || tag_mcmd_valid[p]);
+    // a command names a line of the pipe's own sets and its set
+    m_pipe_set :
+    assume property (@(posedge clk) !tag_mcmd_valid[p] ||
+        (line_set[p*SET_W+:SET_W] == tag_mcmd_set[p*SET_W+:SET_W] && line_set[p*SET_W] == p[0]));
+    // target kinds: a prefetch has none, a merge brings one, the fill of a forward is not a prefetch
+    m_op :
+    assume property (@(posedge clk) !tag_mcmd_valid[p] || tag_mcmd_op[p*MCMD_W+:MCMD_W] <= MCMD_MERGE);
+    m_tgt_kind :
+    assume property (@(posedge clk) !tag_mcmd_valid[p] || (tgt != 2'd3 &&
+        (tag_mcmd_prefetch[p] ? (tgt == TGT_NONE && !tag_mcmd_from_wbb[p] &&
+                                 tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_ALLOC) :
+                                (tgt != TGT_NONE))));
+    m_from_wbb_alloc :
+    assume property (@(posedge clk) !tag_mcmd_valid[p] || !tag_mcmd_from_wbb[p] ||
+        tag_mcmd_op[p*MCMD_W+:MCMD_W] == MCMD_ALLOC);
+    // an allocation is made only after the pipe's own lookup found no mshr of the line
+    m_alloc_new :
+    assume property (@(posedge clk) !go_alloc[p] || !line_held[p]);
+    // the slave reuses a reorder or write-data index only after its answer
+    m_rob_free :
+    assume property (@(posedge clk) !add_read[p] || !rd_owed_q[tag_mcmd_rob[p*ROB_W+:ROB_W]]);
+    m_wdb_free :
+    assume property (@(posedge clk) !add_write[p] || !wr_owed_q[tag_mcmd_wdb[p*WDB_W+:WDB_W]]);
+  end
+  // Stage 5 as fl_tag keeps it: the next candidate loads it unless it holds, its command fields
+  // come from the candidate and stay while it holds, exactly one status is raised while it is
+  // valid, and a fire is a commit of a command whose registered answer is a promise.
   for (genvar p = 0; p < PIPES; p++) begin : g_stage
     wire [TGT_KIND_W-1:0] tgt = tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W];
     m_status :
@@ -594,7 +595,10 @@ module fl_msh_prop #(
     end
     for (int m = 0; m < MSHRS; m++) begin
       if (ent_live_q[m] && ent_cnt_q[m] > TARGETS) list_ok = 1'b0;
+`ifdef FORMAL
+      // the unit testbench takes a line's set from its low bits rather than from the hash
       if (ent_live_q[m] && ent_set_q[m] != ent_line_set[m*SET_W+:SET_W]) list_ok = 1'b0;
+`endif
       if (ent_ans_rdy_q[m] && !(ent_live_q[m] && ent_filled_q[m])) list_ok = 1'b0;
     end
     for (int r = 0; r < ROBS; r++) begin
