@@ -850,12 +850,44 @@ arrays of ``MSHRS`` rows of ``TARGETS`` x 8 bits, one per tag pipe, each
 written one slot at a time through the write mask. A line belongs to the pipe
 of ``set[0]``, so a row is written only by the pipe of its entry, and the other
 array's row of that index is never used. The filled flag is set in the cycle
-after the fill or forward enters the merge queue. From then on the stage-5
-re-check refuses a MERGE with ``NAK_LINE``. Answer-ready is raised no earlier
+after the fill or forward enters the merge queue. From then on a merge into the
+entry is answered ``NAK_LINE``. Answer-ready is raised no earlier
 than two cycles later, so no target is written into an entry in or after the
 cycle in which the answer engine starts on it. The checker asserts this
 (``a_tgt_write_idle``) and the unit proof proves it
 (``p_target_write_early``).
+
+Answers
+-------
+
+``fl_msh`` answers a candidate with ``tag_cand_mhit`` as a merge into
+``tag_cand_midx`` whether or not ``tag_cand_miss`` is set, because a line whose
+fill is in flight already hits in the tags. A candidate that missed, has
+``tag_cand_alloc`` and no MSHR hit is answered as an allocation. Any other
+candidate, and a probe that hit an MSHR, gets no promise. A merge is refused
+with ``NAK_LINE`` when the entry no longer holds the line, is filled, has
+``TARGETS`` targets, or when a write would follow a read, and with
+``NAK_POOL`` when a write finds no merge-queue room.
+
+A fill or forward does not enter the merge queue in a cycle in which a merge
+into its entry is answered, nor while a merge promise into the entry stays. It
+waits in the memory receive buffer or in a parking slot, and it may enter in the
+cycle of the commit or leave, behind the merge's own write, which the queue
+takes first. Each pipe therefore holds back at most one entry in a cycle, and
+the answer never depends on the cycle's fills. The merge-queue room of a
+promised write is counted from the queue less the entry retiring in the cycle,
+every write still promised, and one slot each for a memory fill and a forward
+if either is offered.
+
+An allocation promise that ends without its command firing puts the entry back
+on the free list in the same cycle. It raises ``msh_free_evt``, ``msh_wake_evt``
+and the partition's bit of ``msh_wake_part`` in the next cycle, as a freed entry
+does, and no count event. ``msh_alloc_evt``, ``msh_alloc_part`` and
+``msh_alloc_pf`` leave flops one cycle after a fire and take the partition and
+class of the promise that fired. ``msh_rel_evt``, ``msh_rel_part`` and
+``msh_rel_pf`` follow freed entries only. A promise made for a conservative
+``tag_cand_alloc``, such as a write that pushes to the write-back buffer
+instead, is therefore never counted against the partition in ``fl_qos``.
 
 The commit priority bit resets to pipe 0. Pipe 0 is judged alone in the first
 cycle after reset, pipe 1 in the second, and so on. The unit test checks this
@@ -879,31 +911,45 @@ two-stage merge pipeline on one ``fl_ram_1r1w`` row per MSHR (512 data bits and
 a 64-bit byte mask). The first stage reads the old row when a write has already
 merged into that MSHR, or takes it from the previous merge. The second stage
 writes the merged row. A write overrides older bytes and a fill fills only the
-bytes no write has set. A fill raises answer-ready for its MSHR. A forward
-always finds room, a memory fill is taken while fewer than three entries are
-used, and a pipe write needs the room left after both.
+bytes no write has set. A fill raises answer-ready for its MSHR. Promised writes
+count as used. The entry that retires in a cycle frees its slot for a forward
+in that cycle, so a forward always finds room. A memory fill is taken while
+fewer than three entries are used, and a pipe write is promised only the room
+left after both. A forward for an entry held back by a merge waits in one of
+two parking slots while other forwards pass it. At most two entries are held
+back and each has one forward, so the slots never overflow (``p_park_room`` of
+the unit proof).
 
 Answer engine
 -------------
 
 One MSHR is answered at a time, chosen round-robin among the answer-ready
 entries. The pick is made one cycle ahead into a next-entry register, which
-holds the index and the entry's fields, so a start copies flops into flops and
-the late readies only enable it. The register is loaded when it is empty or its
-entry starts, from the entries ready in that cycle other than its own, rotating
-upward from the index it last held. When no other entry is ready, it takes the
-entry whose fill finishes merging in that cycle, so the pick costs no cycle on
-a miss. The fields of an answer-ready entry no longer change: the response and
-poison are written when the fill enters the merge queue, at least two cycles
-earlier, and no target is written after that. The engine starts only in a cycle
-in which the merge buffer's read port is free of merges, and in that cycle it
-reads the merged line and the target-list rows of both pipes at the register's
-index. In the next cycle it uses the row of the entry's pipe (stored
-``set[0]``) and the line directly and keeps copies of both for the later
-cycles, so the first answer comes one cycle after the start as with a list in
-flops. The target count is copied from the entry table at the start. The engine
-answers the targets in order: a read target on ``msh_rret`` with valid/ready, a
-write target on ``msh_wdone`` in one cycle. In parallel it presents the bank
+holds the index, the entry's fields, its target row and its merged line, so a
+start copies flops into flops and the late readies only enable it. The register
+is loaded when it is empty or its entry starts, from the entries ready in that
+cycle other than its own, rotating upward from the index it last held. When no
+other entry is ready, it takes the entry whose fill finishes merging in that
+cycle together with the merged line from the merge stage, so the pick costs no
+cycle on a miss. Otherwise the line is read from the merge buffer in the cycle
+of the pick, or in a later cycle when merges hold the read port, and kept when
+it returns. The target-list rows of both pipes are read with every pick, and
+the row of the entry's pipe (stored ``set[0]``) is kept. The fields of an
+answer-ready entry no longer change: the response and poison are written when
+the fill enters the merge queue, at least two cycles earlier, and no target is
+written after that.
+
+The engine starts when the register holds its line or the read of the line
+returns in that cycle. The first answer comes one cycle after the start. The
+target count is copied from the entry table at the start. The engine answers
+the targets in order: a read target on ``msh_rret`` with valid/ready, a write
+target on ``msh_wdone`` in one cycle. Every output of the engine leaves a
+register: the line, the current target, the responses and the valids of
+``msh_rret`` and ``msh_wdone``, the bank write, the fill-side update and the
+error report. Outputs that the owner also reads itself (``msh_ans_idx``,
+``msh_free_cnt``, ``msh_mrd_valid``, ``msh_mrd_idx`` and the allocation
+events) have registers of their own, and no input reaches an output in the
+cycle. In parallel it presents the bank
 write, or after a fill error the fill-side update to the pipe of the set. The
 MSHR is freed in the cycle in which the last target is answered and the bank
 write has been accepted, and one cycle after an update was accepted, so that
