@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Generates, compiles and runs the Murphi protocol models. Fails on any error
 # found, on a compile error, or on a run that passes the time limit.
-# usage: model/run.sh [run ...]   (no name runs every model)
+# usage: model/run.sh [run ...]   (no name runs every model but line_pipe_pipes)
 # MODEL_THREADS checker threads (0 takes every hardware thread), MODEL_TIME_LIMIT seconds per run
 set -euo pipefail
 
@@ -59,9 +59,27 @@ run_model line_msg_clean "$here/fl_line_msg.m" \
   's/^( *MNT_ON:) *false;/\1 true;/' \
   's/^( *MNT_INVAL:) *true;/\1 false;/'
 run_model line_pipe "$here/fl_line_pipe.m"
-# three lines so that a miss can find the MSHR pool empty; the liveness pass
-# of this size runs past the limit, so only safety and deadlock are checked
+run_model line_pipe_writes "$here/fl_line_pipe.m" \
+  's/^( *MAX_WRITES:) *1;/\1 2;/' \
+  's/^( *PROBES:) *true;/\1 false;/' \
+  's/^( *TOKENS:) *true;/\1 false;/'
+# set-B hits that keep the bank busy, for the forced drain; no liveness pass
+run_model line_pipe_drain "$here/fl_line_pipe.m" \
+  's/^( *OTHER_SET_HITS:) *false;/\1 true;/' \
+  's/^( *PROBES:) *true;/\1 false;/' \
+  's/^( *TOKENS:) *true;/\1 false;/' \
+  '/^liveness/,$d'
+# three lines so that a miss can find the MSHR pool empty; no liveness pass
 run_model line_pipe_pool "$here/fl_line_pipe.m" \
   's/^( *NUM_LINES:) *2;/\1 3;/' \
-  's/^( *MAX_WRITES:) *2;/\1 1;/' \
+  's/^( *WRITES:) *true;/\1 false;/' \
+  's/^( *BANK_SLOTS:) *true;/\1 false;/' \
+  's/^( *WB_ROOM:) *true;/\1 false;/' \
   '/^liveness/,$d'
+# the second pipe's MSHR candidates; over the limit on two cores, so only when named
+if [ "${#wanted[@]}" -gt 0 ]; then
+  run_model line_pipe_pipes "$here/fl_line_pipe.m" \
+    's/^( *OTHER_PIPE:) *false;/\1 true;/' \
+    's/^( *WRITES:) *true;/\1 false;/' \
+    '/^liveness/,$d'
+fi
