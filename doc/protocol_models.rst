@@ -6,13 +6,14 @@ buffer and the memory write tracker are checked in two Murphi models before
 the RTL of those units is written. ``model/fl_line_msg.m`` describes the
 protocol at message level, one atomic step per lookup-to-commit pass.
 ``model/fl_line_pipe.m`` describes one tag pipe cycle by cycle, with the stage
-registers, the tag write buffer and the stalls and bypasses of the
-architecture. ``model/run.sh`` generates each model with rumur, compiles the
-checker with ``cc -O2 -mcx16`` and runs it under a 300 s limit. It fails on
-any error, on an unproved liveness property, on a cover that is never reached
-and on a run past the limit. ``MODEL_THREADS`` sets the checker's threads
-(every hardware thread by default), and run names given as arguments select
-those runs. ``make model`` calls it, outside CI.
+registers, the tag write buffer, the owners' answers registered for stage 5,
+their promises and the pipe's credits. ``model/run.sh`` generates each model
+with rumur, compiles the checker with ``cc -O2 -mcx16`` and runs it under a
+300 s limit. It fails on any error, on an unproved liveness property, on a
+cover that is never reached and on a run past the limit. ``MODEL_THREADS``
+sets the checker's threads (every hardware thread by default),
+``MODEL_TIME_LIMIT`` the limit, and run names given as arguments select those
+runs. ``make model`` calls it, outside CI.
 
 Both models check the same properties:
 
@@ -137,39 +138,105 @@ Contents and sizes (``fl_line_pipe.m``):
    * - Stage registers
      - stages 2 to 5, each with its stage-2 lookup (matching MSHR, buffer
        entry) and the free events seen since
+   * - Stage-5 registers
+     - the stage-4 decision, whether it pushes to the write-back buffer, and
+       the owners' registered answers (MSHR answer with its entry, answer on
+       the named buffer entry, write-back room answer)
    * - Tag write buffer
      - 2 entries with age
    * - MSHRs
      - 2, quota 1 for partition 0 and 2 for partition 1, probe reservation 1
    * - Write-back buffer
-     - 1 entry, sent to memory at any time
+     - 1 entry and its credit, regranted one clock after the entry is free
+   * - Write-back room
+     - 1 per partition, taken by a push and returned by the B of its memory
+       write
+   * - Bank queue
+     - 1 slot for stage-5 data operations, returned at any time after its fire
+   * - Prefetch tokens
+     - 1 for partition 1, reloaded at any time after it is spent
+   * - Other pipe
+     - one MSHR candidate per clock, of partition 0, partition 1 or a probe,
+       for a line of another set (``line_pipe_pipes`` only)
    * - Writes per line
-     - 2
+     - 1 (2 in ``line_pipe_writes``)
 
 One rule is one clock. Its argument is the stage-1 arbitration result (a
 slot, a set-B hit, a fill-side update, a probe, or nothing), so every
-arbitration order is explored. Within the clock, stage 5 acts first (commit,
-refusal or wait), then fills write the bank, answer their targets and release
-the MSHR, then the tag write buffer ages and drains its oldest entry if stage
-2 did not read the bank, and then the pipe advances unless stage 5 waits.
-Stage 1 blocks set A while set A is in stages 2 to 5 or in the tag write
-buffer, and issues a bubble when an entry is two cycles old or blocks the
-request at stage 1. Arrivals, memory answers (good or error) and buffer sends
-happen between clocks.
+arbitration order is explored. Within the clock, fills write the bank, answer
+their targets and release the MSHR, unless a merge promise freezes the MSHR.
+Stage 5 then commits, holds or leaves, and the other pipe's stage 5 does the
+same. The tag write buffer ages and drains its oldest entry if stage 2 did not
+read the bank, and the pipe advances unless stage 5 holds. Stage 1 blocks set A
+while set A is in stages 2 to 5 or in the tag write buffer, and issues a bubble
+when an entry is two cycles old or blocks the request at stage 1. At the end of
+the clock the owners register their answers, for a held stage 5 first and then
+for the request that has just entered stage 5, on their state after the
+clock's own events. Between two answers of one kind the pipe judged first is a
+rule argument. Arrivals, memory answers (good or error), buffer sends, write
+B responses, bank slot returns and token reloads happen between clocks.
 
-Stage 5 re-reads the MSHR match and the buffer entry and refuses on any
-difference from the stage-2 lookup. A refusal wakes its slot at once when the
-matching free event was seen since stage 2, and otherwise parks it until the
-next such event. A pool shortage holds stage 5 and the pipe, and is refused
-with an immediate retry when a fill-side update is waiting. The tag write
-buffer has no room check, and the model asserts that it never overflows.
+Stage 5 decides from the stage-4 decision, the registered answers and the
+credits alone. A refusal cause (``NAK_PART`` or ``NAK_LINE`` of the MSHR
+answer, ``NAK_LINE`` on the named entry, ``NAK_PART`` on the write-back room)
+refuses at once, even when another answer asks for a wait. An MSHR
+``NAK_POOL`` or a missing write-back credit holds stage 5, and is refused with
+an immediate retry when a fill-side update is waiting. A missing bank slot
+holds stage 5 and is never refused. A probe goes back or is dropped on any
+refusal and holds only for the credit or the bank slot. A refusal wakes its
+slot at once when the matching free event was seen since stage 2, and
+otherwise parks it until the next such event.
+
+A promise stands from the answer until its request commits or leaves. A
+promised MSHR is off the free list and counts against its partition's quota,
+and for a probe against the partition's token. An MSHR with a merge promise
+starts no fill, sends no fill-side update and is not freed. A buffer entry
+named by a promise is not sent to memory. An allocation or room promise that
+ends unused raises the free event of its owner.
+
+Besides the properties that both models check, the pipeline model checks:
+
+* an entry promised to stage 5 is free, and never promised to both pipes
+* no partition holds and is promised more MSHRs than its quota
+* an MSHR with a merge promise stays live for its line and starts no
+  fill-side update
+* a buffer entry named by a promise stays live for its line
+* no prefetch token is promised twice
+* every parked request has a free event to come (an MSHR in use or promised,
+  a buffer entry, a memory write in flight, or a room promise)
+* at each commit: a fired MSHR command holds a promise, a push has a credit and
+  room, a data operation has a bank slot, and a probe has a token
+
+The model runs in five configurations:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Changes from the file
+     - Passes
+   * - ``line_pipe``
+     - none
+     - invariants, deadlock, liveness
+   * - ``line_pipe_writes``
+     - two writes per line, no probes
+     - invariants, deadlock, liveness
+   * - ``line_pipe_drain``
+     - set-B hits, no probes
+     - invariants, deadlock
+   * - ``line_pipe_pool``
+     - three lines in set A, reads only
+     - invariants, deadlock, liveness
+   * - ``line_pipe_pipes``
+     - the other pipe, reads only
+     - invariants, deadlock
 
 With two lines and two MSHRs every miss finds the MSHR of its line to merge
 with or be refused by, so the pool is never empty when a request needs an
-MSHR. ``run.sh`` therefore also runs ``line_pipe_pool``, with three lines in
-set A and one write per line, where a miss can wait in stage 5 for the pool.
-Its liveness pass does not finish in 300 s (14.9 million states), so that run
-checks the invariants and deadlock only.
+MSHR. ``line_pipe_pool`` has three lines, where a miss can wait in stage 5 for
+the pool while a probe and the other slot hold both MSHRs. ``line_pipe_pipes``
+passes the time limit on two cores, so ``run.sh`` runs it only when it is
+named.
 
 Cuts
 ----
@@ -177,13 +244,12 @@ Cuts
 These are left out of both models, and are covered by other checks or stated
 as a gap:
 
-* the second tag pipe and the round-robin between pipes for a freed MSHR
 * retained lines, adoption and retained release
 * tag ECC, data ECC and poison (poison lives only in the data check bits, so
   it changes no tag state that these models track)
 * merge-slot limits (eight targets never fill with two slots)
-* prefetch tokens, the 32-cycle aging of stage-1 arbitration (every order is
-  explored instead) and fl_pfe's stream table
+* the 32-cycle aging of stage-1 arbitration (every order is explored instead)
+  and fl_pfe's stream table
 * the data-bank port, fill-versus-pipe bank priority and the victim read
   before a fill write (a victim's data is taken at its commit)
 * the read reorder buffer and the B ordering of bursts (one line request per
@@ -196,20 +262,48 @@ as a gap:
   such a line beside the entry is not modelled. The tag decision unit proof
   covers its refusal, which is keyed ahead of the merge.
 * in the pipeline model the write tracker and memory ordering (a buffer entry
-  is written to memory atomically), full-line writes, no-allocate full writes
-  and partition 1's empty mask
-* liveness at the three-line size (``line_pipe_pool``)
+  is written to memory atomically, one memory write is in flight at a time),
+  full-line writes, no-allocate full writes and partition 1's empty mask
 * the message model takes a lookup and its commit in one step, so it cannot
   lose a free event between them (the pipeline model checks that)
+
+The pipeline model also leaves out these parts of the registered commit:
+
+* the second pipe's own stage 5 beyond its MSHR answers. Its lines never
+  meet set A, it pushes nothing and merges nothing, and it never holds for a
+  credit. It runs only in ``line_pipe_pipes``.
+* the lag of the partition counts in ``fl_qos``. The model's answers count
+  MSHRs and write-back room exactly, which is what the answer reaches by
+  adding the allocations not yet counted and the registered release. The
+  ``NAK_POOL`` that a room of zero with a registered release gets, and the
+  write-back room's ``NAK_POOL`` (units charged in the cycle before, promises
+  of the other pipe), never arise.
+* the quota wait (``axs_quota_wait`` and the MSHR owner's waiting mark after a
+  ``NAK_PART`` leave), and the stage-5 drop of a probe of a waiting partition
+* merge-queue room (``NAK_POOL`` on a merge) and targets full
+* the stage-4 read queue. A read hit is checked at stage 5, so the wait of a
+  stage-5 bank operation or MSHR command behind a queued read of its set,
+  and the blocking of stage 1 on such a read, are not modelled.
+* the stale check of the partition controls and the maintenance range of a
+  probe
+* tag write buffer room. Set blocking keeps the buffer empty when a request of
+  set A reaches stage 5, which the model asserts, so no commit waits for room.
+* the difference between a probe sent back and a probe dropped, which the
+  model does not retry
+* liveness in ``line_pipe_drain`` and ``line_pipe_pipes``, and writes beside
+  the empty pool of ``line_pipe_pool`` (3 lines with one write each and no
+  bank slot or room passed 3.5 million states, a queue of 286,000 still
+  growing, in 527 s on one thread)
 
 Results
 -------
 
-Measured with rumur 2025.02.02 by ``model/run.sh``. The 8-thread times are
-from two runs on an 8-thread machine. The 2-thread times are from two runs
-each with ``MODEL_THREADS=2`` on a shared machine under load. Times include
-the liveness pass and grow about in proportion on fewer threads, so
-``line_pipe`` can pass the limit on a two-core machine.
+Measured with rumur 2025.02.02 by ``model/run.sh``. The 2-thread times of the
+pipeline runs are from one ``make model`` run with ``MODEL_THREADS=2`` on a
+two-core machine, which took 15.5 minutes for all seven runs. The 1-thread
+times are from single runs of the same configurations. The 8-thread times of
+the message model are from two runs on an 8-thread machine. Times include the
+liveness pass where the run has one.
 
 .. list-table::
    :header-rows: 1
@@ -219,31 +313,49 @@ the liveness pass and grow about in proportion on fewer threads, so
      - Rules fired
      - Time, 8 threads
      - Time, 2 threads
+     - Time, 1 thread
    * - line_msg
      - 2,801,980
      - 12,581,166
      - 48 to 56 s
      - 151 to 177 s
+     - not run
    * - line_msg_maint
      - 2,958,052
      - 13,317,808
      - 53 to 63 s
      - 160 to 166 s
+     - not run
    * - line_msg_clean
      - 2,984,440
      - 13,528,652
      - not run
-     - 163 to 167 s
+     - 163 to 169 s
+     - not run
    * - line_pipe
-     - 7,943,110
-     - 42,041,580
-     - 183 to 196 s
+     - 1,199,129
+     - 6,468,787
      - not run
-   * - line_pipe_pool (no liveness pass)
-     - 14,957,484
-     - 82,723,680
-     - 92 to 149 s
+     - 105 s
+     - 183 s
+   * - line_pipe_writes
+     - 1,860,738
+     - 6,288,058
      - not run
+     - 146 s
+     - 290 s
+   * - line_pipe_drain (no liveness pass)
+     - 2,039,220
+     - 9,125,788
+     - not run
+     - 107 s
+     - 247 s
+   * - line_pipe_pool
+     - 42,876
+     - 191,414
+     - not run
+     - 3 s
+     - 7 s
 
 A variant of ``line_msg_maint`` that chooses the walk kind at each start,
 clean or clean-invalidate, passed once with 4,428,588 states and 20,387,440
@@ -253,7 +365,12 @@ two kinds run apart.
 The first version of the pipeline model, with probes to both lines and a
 partition chosen per request, did not finish its liveness pass in 300 s
 (14.7 million states). It was cut to one probe line and a fixed partition
-per slot.
+per slot. Before the registered commit, ``line_pipe`` held two writes per
+line, set-B hits and probes in one run of 7,943,110 states (183 to 196 s on
+8 threads), and ``line_pipe_pool`` had writes (14,957,484 states without
+liveness). With the answers and promises added, the same sizes passed
+8.4 million states in 387 s on two threads with the queue still full, so the
+features were split over the runs above.
 
 Coverage of the review findings
 -------------------------------
@@ -268,14 +385,15 @@ Coverage of the review findings
    * - R2 ownership transfer and tracker hold
      - message model
    * - R3 stage-5 re-check and carried free events
-     - pipeline model
+     - pipeline model (the owners' answers and promises in place of the
+       re-check)
    * - R4 urgent partial entry
      - message model
    * - R8 forced drain of the tag write buffer
      - pipeline model
    * - R9 stage-5 wait, refused for a fill-side update
-     - pipeline model (``line_pipe_pool`` for the MSHR pool, both models for
-       buffer room)
+     - pipeline model (``line_pipe_pool`` for the MSHR pool, ``line_pipe``
+       for the write-back credit), message model for buffer room
    * - S1 ownership only on allocation, copy on no-allocate read, refusal of a
        no-allocate write
      - message model
@@ -287,6 +405,9 @@ Coverage of the review findings
      - message model
    * - H1 write hit refused beside a clean's buffered write-back
      - message model (``line_msg_clean``)
+   * - Registered stage-5 commit: answers a cycle ahead, promises, the frozen
+       fill, credits, causes ahead of waits, a held stage 5 answered first
+     - pipeline model (``line_pipe_pipes`` for two pipes)
 
 Protocol faults found
 ---------------------
@@ -389,7 +510,10 @@ Deliberate test faults
 ----------------------
 
 Each key rule was broken on a scratch copy of a model to show that a property
-fails. The copies are not kept.
+fails. The copies are not kept. The pipeline model's switches ``CARRY_EVENTS``,
+``FREEZE_MERGE``, ``RELEASE_EVENT`` and ``HIT_MERGE_ANSWER`` break a rule when
+set to false. Two of them pass, and the table gives the reason. A pipeline row
+that names no run in brackets uses ``line_pipe``.
 
 .. list-table::
    :header-rows: 1
@@ -404,9 +528,9 @@ fails. The copies are not kept.
      - Two partial writes of partition 0 to line 1 arrive and the younger
        commits first.
    * - R1: no same-line issue block
-     - pipeline
-     - write order assertion, 879 states
-     - Slot 0's partial write to line 0 arrives after slot 1's, issues first
+     - pipeline (writes)
+     - write order assertion, 257 states
+     - Slot 1's partial write to line 0 arrives after slot 0's, issues first
        and commits first.
    * - R2/S1: ownership fill keeps the entry
      - message
@@ -462,26 +586,36 @@ fails. The copies are not kept.
      - read of an undefined way version, 1,413 states
      - A read finds the way of a line whose prefetch fill is in flight and
        hits before the data is there.
-   * - R3: no stage-5 re-check
-     - pipeline
-     - read of a freed buffer entry, 96,837 states
-     - A read of line 1 sees at stage 2 the buffer entry of line 1's dirty
-       victim, memory takes the entry before the read reaches stage 5, and
-       the commit uses the stale lookup.
    * - R3: refusal does not carry the free event
      - pipeline
-     - liveness, 3,919,840 states
-     - A request refused in stage 5 for an MSHR released while it was in
-       stages 2 to 4 parks until the next release, and none comes.
+     - every parked request has a wake event, 3,925 states
+     - A probe's MSHR of line 1 fills and is freed while slot 0's read of
+       line 1 is in stage 3. The read is answered ``NAK_LINE`` in stage 5 and
+       parks with no MSHR left to free.
+   * - A merge promise does not freeze the fill
+     - pipeline
+     - merge into an MSHR that no longer holds the line, 3,933 states
+     - A probe allocates line 1, and slot 0's read of line 1 hits the way in
+       flight and is promised a merge. Memory answers, and the fill answers
+       its targets and frees the MSHR in the cycle in which the read commits.
+   * - A released promise raises no free event
+     - pipeline
+     - no error, 1,199,129 states
+     - A shortage caused by a promise is answered ``NAK_POOL``, a wait, so
+       no request parks on a promised entry.
+   * - A tag hit on a line in flight is not answered, as ``fl_msh`` does
+     - pipeline
+     - no error, 1,156,701 states
+     - Stage 5 finds ``NAK_POOL`` and holds one cycle, and the held request
+       is answered. The cost is one pipe cycle per such merge.
    * - R9: stage-5 wait not refused for a fill-side update
      - pipeline (pool)
-     - deadlock, 583,661 states
+     - deadlock, 18,651 states
      - A probe and a no-allocate read hold both MSHRs, both fills fail, and a
-       third read waits in stage 5 for an MSHR while the two fill-side
+       read of slot 1 waits in stage 5 for an MSHR while the two fill-side
        updates that would free them cannot enter the pipe.
    * - R8: no forced drain
-     - pipeline
-     - tag write starved, 5,087 states
-     - Slot 0's write miss leaves its tag write in the buffer, set-B hits
-       keep stage 2 on bank 0 so that it never drains, and slot 1's request
-       to set A stays blocked at stage 1.
+     - pipeline (drain)
+     - tag write starved, 15,963 states
+     - Slot 0's read miss leaves its tag write in the buffer, and set-B hits
+       keep stage 2 on bank 0 so that it never drains.
