@@ -234,9 +234,7 @@ The model runs in five configurations:
 With two lines and two MSHRs every miss finds the MSHR of its line to merge
 with or be refused by, so the pool is never empty when a request needs an
 MSHR. ``line_pipe_pool`` has three lines, where a miss can wait in stage 5 for
-the pool while a probe and the other slot hold both MSHRs. ``line_pipe_pipes``
-passes the time limit on two cores, so ``run.sh`` runs it only when it is
-named.
+the pool while a probe and the other slot hold both MSHRs.
 
 Cuts
 ----
@@ -290,20 +288,23 @@ The pipeline model also leaves out these parts of the registered commit:
   set A reaches stage 5, which the model asserts, so no commit waits for room.
 * the difference between a probe sent back and a probe dropped, which the
   model does not retry
-* liveness in ``line_pipe_drain`` and ``line_pipe_pipes``, and writes beside
-  the empty pool of ``line_pipe_pool`` (3 lines with one write each and no
-  bank slot or room passed 3.5 million states, a queue of 286,000 still
-  growing, in 527 s on one thread)
+* liveness in ``line_pipe_drain`` and ``line_pipe_pipes``. With its liveness
+  pass, ``line_pipe_pipes`` passed once in 215 s on two threads, too close to
+  the limit for ``make model``.
+* writes beside the empty pool of ``line_pipe_pool``. Three lines with one
+  write each, without the bank slot and the room, passed 3.5 million states in
+  527 s on one thread with 286,000 states still queued.
 
 Results
 -------
 
 Measured with rumur 2025.02.02 by ``model/run.sh``. The 2-thread times of the
 pipeline runs are from one ``make model`` run with ``MODEL_THREADS=2`` on a
-two-core machine, which took 15.5 minutes for all seven runs. The 1-thread
-times are from single runs of the same configurations. The 8-thread times of
-the message model are from two runs on an 8-thread machine. Times include the
-liveness pass where the run has one.
+two-core machine, which took 15.5 minutes for the seven other runs, and from a
+run of ``line_pipe_pipes`` alone. The 1-thread times are from single runs of
+the same configurations. The 8-thread times of the message model are from two
+runs on an 8-thread machine. Times include the liveness pass where the run has
+one.
 
 .. list-table::
    :header-rows: 1
@@ -356,6 +357,12 @@ liveness pass where the run has one.
      - not run
      - 3 s
      - 7 s
+   * - line_pipe_pipes (no liveness pass)
+     - 429,132
+     - 11,568,626
+     - not run
+     - 139 s
+     - not run
 
 A variant of ``line_msg_maint`` that chooses the walk kind at each start,
 clean or clean-invalidate, passed once with 4,428,588 states and 20,387,440
@@ -407,7 +414,7 @@ Coverage of the review findings
      - message model (``line_msg_clean``)
    * - Registered stage-5 commit: answers a cycle ahead, promises, the frozen
        fill, credits, causes ahead of waits, a held stage 5 answered first
-     - pipeline model (``line_pipe_pipes`` for two pipes)
+     - pipeline model (``line_pipe_pipes`` for the MSHR answers of two pipes)
 
 Protocol faults found
 ---------------------

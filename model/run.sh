@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Generates, compiles and runs the Murphi protocol models. Fails on any error
 # found, on a compile error, or on a run that passes the time limit.
-# usage: model/run.sh [run ...]   (no name runs every model but line_pipe_pipes)
+# usage: model/run.sh [run ...]   (no name runs every model)
 # MODEL_THREADS checker threads (0 takes every hardware thread), MODEL_TIME_LIMIT seconds per run
 set -euo pipefail
 
@@ -76,10 +76,8 @@ run_model line_pipe_pool "$here/fl_line_pipe.m" \
   's/^( *BANK_SLOTS:) *true;/\1 false;/' \
   's/^( *WB_ROOM:) *true;/\1 false;/' \
   '/^liveness/,$d'
-# the second pipe's MSHR candidates; over the limit on two cores, so only when named
-if [ "${#wanted[@]}" -gt 0 ]; then
-  run_model line_pipe_pipes "$here/fl_line_pipe.m" \
-    's/^( *OTHER_PIPE:) *false;/\1 true;/' \
-    's/^( *WRITES:) *true;/\1 false;/' \
-    '/^liveness/,$d'
-fi
+# the second pipe's MSHR candidates; no liveness pass
+run_model line_pipe_pipes "$here/fl_line_pipe.m" \
+  's/^( *OTHER_PIPE:) *false;/\1 true;/' \
+  's/^( *WRITES:) *true;/\1 false;/' \
+  '/^liveness/,$d'
