@@ -298,10 +298,10 @@ The pipeline model also leaves out these parts of the registered commit:
 Results
 -------
 
-Measured with rumur 2025.02.02 by ``model/run.sh``. The 2-thread times of the
-pipeline runs are from one ``make model`` run with ``MODEL_THREADS=2`` on a
-two-core machine, which took 15.5 minutes for the seven other runs, and from a
-run of ``line_pipe_pipes`` alone. The 1-thread times are from single runs of
+Measured with rumur 2025.02.02 by ``model/run.sh``. The 2-thread times are
+from two ``make model`` runs with ``MODEL_THREADS=2`` on a two-core machine.
+The second, with all eight runs, took 14.5 minutes. The first had no
+``line_pipe_pipes``, which ran alone instead. The 1-thread times are from single runs of
 the same configurations. The 8-thread times of the message model are from two
 runs on an 8-thread machine. Times include the liveness pass where the run has
 one.
@@ -319,49 +319,49 @@ one.
      - 2,801,980
      - 12,581,166
      - 48 to 56 s
-     - 151 to 177 s
+     - 143 to 177 s
      - not run
    * - line_msg_maint
      - 2,958,052
      - 13,317,808
      - 53 to 63 s
-     - 160 to 166 s
+     - 134 to 166 s
      - not run
    * - line_msg_clean
      - 2,984,440
      - 13,528,652
      - not run
-     - 163 to 169 s
+     - 122 to 169 s
      - not run
    * - line_pipe
      - 1,199,129
      - 6,468,787
      - not run
-     - 105 s
+     - 99 to 105 s
      - 183 s
    * - line_pipe_writes
      - 1,860,738
      - 6,288,058
      - not run
-     - 146 s
+     - 125 to 146 s
      - 290 s
    * - line_pipe_drain (no liveness pass)
      - 2,039,220
      - 9,125,788
      - not run
-     - 107 s
+     - 85 to 107 s
      - 247 s
    * - line_pipe_pool
      - 42,876
      - 191,414
      - not run
-     - 3 s
+     - 2 to 3 s
      - 7 s
    * - line_pipe_pipes (no liveness pass)
      - 429,132
      - 11,568,626
      - not run
-     - 139 s
+     - 93 to 139 s
      - not run
 
 A variant of ``line_msg_maint`` that chooses the walk kind at each start,
