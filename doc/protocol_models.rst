@@ -299,12 +299,13 @@ Results
 -------
 
 Measured with rumur 2025.02.02 by ``model/run.sh``. The 2-thread times are
-from two ``make model`` runs with ``MODEL_THREADS=2`` on a two-core machine.
-The second, with all eight runs, took 14.5 minutes. The first had no
-``line_pipe_pipes``, which ran alone instead. The 1-thread times are from single runs of
-the same configurations. The 8-thread times of the message model are from two
-runs on an 8-thread machine. Times include the liveness pass where the run has
-one.
+from two ``make model`` runs with ``MODEL_THREADS=2`` on a two-core machine,
+and for the message model also from two earlier runs. The second ``make
+model`` run, with all eight runs, took 14.5 minutes. The first had no
+``line_pipe_pipes``, which ran alone instead. The 1-thread times are from
+single runs of the same configurations. The 8-thread times of the message
+model are from two runs on an 8-thread machine. Times include the liveness
+pass where the run has one.
 
 .. list-table::
    :header-rows: 1
