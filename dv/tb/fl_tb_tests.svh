@@ -38,6 +38,7 @@ class fl_tests;
       "line_collisions", "line_collisions_deep": return 2000000;
       "pf_token_share", "probe_release_drop": return 400000;
       "mshr_max_one_probe", "token_one_window", "fill_merge_sweep": return 400000;
+      "same_line_masters": return 600000;
       "quota_wait_isolation": return 600000;
       default: return 200000;
     endcase

@@ -503,7 +503,7 @@
   endtask
 
   task t_same_line_masters();
-    int lines = 3000;
+    int lines = (cfg.build == 2) ? 8000 : 3000;
     int depth = (cfg.robs >= 32) ? 8 : 2;
     int per_set = cfg.ways + 4;
     int sets_used = 4;
@@ -677,9 +677,22 @@
       // a slice that answers nothing is reported once and the phase ends
       if (cycle - last > ONE_STALL) begin
         int p_open = 0;
+        int recent = 0;
+        int shown = 0;
         foreach (one_p_bursts[i]) if (!one_p_bursts[i].done && !one_p_bursts[i].aborted) p_open++;
         env.error($sformatf("quota_one_isolation: slice %0d answered no read of Q for %0d cycles, %0d reads of Q and %0d requests of P open, oldest %s",
                             s, ONE_STALL, pend.size(), p_open, pend[0].describe()));
+
+        // the slice's last commit records, and how many came during the stall
+        foreach (env.model.commit_log[i]) if (env.model.commit_log[i].slice == s && env.model.commit_log[i].cycle > last) recent++;
+        env.note($sformatf("quota_one_isolation: slice %0d, %0d commit records since cycle %0d, the last ones:", s, recent, last));
+        for (int i = env.model.commit_log.size() - 1; i >= 0 && shown < 8; i--) begin
+          fl_mon_ev e = env.model.commit_log[i];
+          if (e.slice != s) continue;
+          env.note($sformatf("  cycle %0d pipe %0d %s of partition %0d line 0x%0h set %0d: %s, victim valid %0b dirty %0b", e.cycle,
+                             e.pipe, source_name(e.src), e.part, e.addr, e.set, outcome_name(e.out), e.vvalid, e.vdirty));
+          shown++;
+        end
         break;
       end
       if (pend.size() < ONE_Q_OUT) begin
