@@ -62,7 +62,17 @@ so that the owners' answers no longer reach the enables of stages 2 to 4. Its
 questions on what the parking slot carries, on the slot's valid bit and on the
 reset of the new flags were answered in the change and showed no fault. The
 reviews of these four changes worked from the specification, the
-microarchitecture manual and the change alone.
+microarchitecture manual and the change alone. Rows R11 to R15 come from the
+review of the plan's change that makes stage 5 decide from registered owner
+answers, and rows C1 to C8 from the review of its detailed design, which worked
+from the specification and the change alone. Its questions on the order in
+which a held stage 5 and the next candidate are judged, on whether both bank
+queues pass a request through when empty, on the fate of a probe for each
+cause, on the candidate's valid bit while stage 4 holds, on credits while the
+partial-push register is busy and on the precedence of refusals over waits
+were answered in the specification and showed no fault. Rows D1 to D3 were
+found by top-level tests of the built change, and row D4 by the pipeline
+model.
 
 .. list-table::
    :header-rows: 1
@@ -950,3 +960,176 @@ microarchitecture manual and the change alone.
      - The stage-4, parked and held addresses are compared apart into flops,
        and the registered load of stage 5 selects among the results.
      - make synth-unit UNIT=fl_tag (large build)
+   * - R11
+     - MSHR 12 waits for line L. In c0 the owner promises a partial write W a
+       merge slot, and in c1 the fill of MSHR 12 starts and reads the merge
+       buffer while stage 5 fires W's merge. W is lost but completes OKAY
+       (with a read target instead, the target is never answered).
+     - Data corruption, hang
+     - A promise freezes what it promised. An MSHR with a merge promise
+       outstanding starts no fill and frees nothing until the promised request
+       commits or leaves, and the fill waits in the owner's input buffer.
+     - The MSHR unit test (fills and forwards swept from three cycles before
+       to three after the merge answer, for read and write merges),
+       ``fill_merge_sweep``, ``same_line_masters``, checker assertions
+       ``a_answer_no_fill`` and ``a_frozen_no_fill``
+   * - R12
+     - X leaves stage 5 refused by the write-back buffer while ``fl_msh`` had
+       promised it MSHR 7. Seeing only that X did not commit, ``fl_msh`` keeps
+       the promise, and Y, which follows X into stage 5, uses MSHR 7 for a line
+       that already has an MSHR (or MSHR 7 leaks).
+     - One MSHR per line broken, leak
+     - ``fl_tag`` tells every owner whether each pipe's stage 5 commits, holds
+       or leaves (``tag_s5_commit``, ``tag_s5_hold``, ``tag_s5_leave``), and a
+       promise is released on leave.
+     - The MSHR and write-back unit tests (commit, hold and leave in every
+       order), the MSHR unit proofs (``make formal``, one MSHR per line and
+       the answers)
+   * - R13
+     - Partition 2 has MSHR_MAX = 1. A probe of partition 2 is promised the
+       MSHR while a demand of partition 2 in the other pipe is refused on the
+       quota. The probe is dropped and the promise returned, and no free event
+       ever wakes the demand.
+     - Hang
+     - A promise released without a commit raises the wake event of the pool
+       and of its partition, and an MSHR_MAX, PF_TOKENS or ENTRIES write raises
+       its partition's.
+     - ``mshr_max_one_probe``, the MSHR unit test (full pool with MSHR_MAX of
+       one)
+   * - R14
+     - One free write-back entry. Pipe 0's stage-4 victim may be dirty and pipe
+       1 has a dirty victim, so a registered answer would depend on the victim
+       choice, the dirty bit, the wire and the pipe grant in one cycle. The
+       same holds for the victim read's bank queue slot.
+     - Timing miss
+     - Needs known only after victim selection are per-pipe credits granted
+       ahead by ``fl_wbb`` and by each bank queue. Stage 5 spends its credit
+       only when it needs it and waits as for a pool without one.
+     - ``make synth-unit`` of ``fl_tag``, ``fl_wbb`` and ``fl_dat`` (small
+       build), the write-back and data unit tests (credit spend and refill
+       under backpressure)
+   * - R15
+     - One prefetch token is left in partition 3's window, and probes of
+       partition 3 in both pipes check the same registered count and both
+       commit: nine prefetches in 64 cycles against a limit of eight.
+     - Isolation limit broken
+     - Tokens are reserved with a probe's MSHR promise by the owner that
+       answers both pipes together, and returned when the probe leaves
+       without committing.
+     - ``token_one_window``, whose model spends tokens in commit order
+   * - C1
+     - A stage-4 read hit of set S waits in its bank's read queue. A later
+       write to S commits in stage 5, and its bank write in the other queue of
+       the bank is served first, so the read returns the new data (a fill into
+       the way can overtake the read the same way).
+     - Data corruption
+     - Stage 1 grants no request of a set while a stage-4 read of it is queued
+       in a bank (``tag_drd_wait_*``), and a bank serves its two queues in
+       issue order.
+     - Checker assertion ``a_read_not_passed``, the tag unit test with the
+       stage-1 block switched off as a check, the data unit test (issue order)
+   * - C2
+     - Partition 2 has room for one MSHR. The owner promises it in c-1 and the
+       allocation reaches the count of ``fl_qos`` two cycles after the commit,
+       so in c the owner sees the room again and promises it to another
+       request, and the partition exceeds MSHR_MAX.
+     - Rule broken (quota)
+     - An answer subtracts from the room the promises that stay and the
+       allocation events not yet counted.
+     - Checker assertion ``a_alloc_room``, the MSHR unit test, ``quota_wait``,
+       ``mshr_max_one_probe``
+   * - C3
+     - A promise given back without a commit raised the release event to
+       ``fl_qos``, which lowered the partition's count for an entry it had
+       never counted.
+     - Rule broken (quota)
+     - A released promise and a write of MSHR_MAX, PF_TOKENS or ENTRIES raise
+       only the wake events (``msh_wake_evt``, ``msh_wake_part``), which
+       replace the release partition at the slave. The count events follow
+       committed entries only.
+     - The slave's unit test (several partitions woken at once, a line refused
+       on MSHR_MAX retried only on a wake of its own partition), the
+       partition-control unit test
+   * - C4
+     - Both pipes present misses of partition 2, which has one unit of
+       write-back room, and pipe 0's victim will be clean. Without a flag the
+       owners cannot tell which candidates may allocate or push, and a
+       refusal on room caused only by a promise sends a demand round the
+       quota wait although the partition has room.
+     - Performance, isolation
+     - Candidate flags ``tag_cand_alloc`` and ``tag_cand_push``. A shortage
+       caused by promises still outstanding answers ``NAK_POOL``, a wait.
+     - The tag unit test (answers for commands stage 5 does not present
+       neither hold nor refuse it), the write-back unit test (push flag)
+   * - C5
+     - The owner answers a merge into MSHR 5 in c-1 while the fill of MSHR 5 is
+       taken into the merge queue in the same cycle, so the merge commits in c
+       into an entry whose line is already merged.
+     - Data corruption, hang
+     - A fill or forward does not enter the merge queue in a cycle in which a
+       merge into its entry is answered, or while such a promise stands. It
+       enters in the commit or leave cycle, behind the merge's write.
+     - The MSHR unit test (fill and forward sweep), checker assertions
+       ``a_answer_no_fill`` and ``a_frozen_no_fill``
+   * - C6
+     - A demand of partition 1 refused ``NAK_PART`` leaves stage 5 in c, and
+       ``axs_quota_wait`` of partition 1 shows from c+3. A probe of partition 1
+       answered in between allocates the MSHR that the demand waits for.
+     - Rule broken (quota wait)
+     - ``fl_msh`` counts the partition as waiting from the leave of a demand
+       that it or ``fl_wbb`` refused ``NAK_PART`` until the wait shows.
+     - ``quota_wait``, ``mshr_max_one_probe``
+   * - C7
+     - The MSHR occupancy budget assumed a same-cycle answer. With the answer
+       registered a waiting stage 5 could commit a cycle later, which leaves
+       the stream target a thin margin.
+     - Target miss (performance)
+     - The budget is counted through the RTL (Budgets, MSHR occupancy). The
+       answer of the freeing cycle counts the freed entry, so reuse stays at
+       L + 9 cycles and L + 10 at a full partition.
+     - ``perf_stream`` and ``perf_miss_random`` (large build)
+   * - C8
+     - The pair table, the constraints and the list of deviations still gave
+       the same-cycle answers of the old commit.
+     - Rule broken (documentation)
+     - Rewritten. The stage-5 status and fires keep one pair of 1,000 and
+       1,300 ps, and every other ready is registered.
+     - ``make synth-unit`` of ``fl_tag``, ``fl_msh``, ``fl_wbb`` and
+       ``fl_dat``, the budget check of ``make synth``
+   * - D1
+     - In ``review_r4`` a partition holds the whole pool. At every release the
+       free count already counts the freed entry but the partition room does
+       not, so the owner answers ``NAK_PART``. The partition's reads go round
+       the quota wait, and its probes take the freed entries.
+     - Performance, rule broken (demand before prefetch)
+     - A demand allocation of a partition whose entry is freed in the answer
+       cycle is answered ``NAK_POOL`` and waits in stage 5.
+     - ``review_r4``, checker assertion ``a_part_not_released``
+   * - D2
+     - In ``review_p3`` the two-entry write-back buffer of the formal build
+       holds one entry that memory cannot take. The only free entry is
+       credited to pipe 1, which has nothing to push, while pipe 0's push
+       waits in stage 5 for 2,000 cycles.
+     - Hang (ended only by unrelated traffic)
+     - When no entry is free, an unused credit passes to a pipe whose stage 5
+       holds a push without one.
+     - ``review_p3``, checker assertion ``a_credit_passed``, the write-back
+       unit test
+   * - D3
+     - The receive buffer of stage 1 takes every offer at once, so
+       ``a_read_grant`` and ``p_read_grant``, which counted from that
+       handshake, saw no blocking, and ``read_grant_probe`` never reached its
+       case.
+     - Verification
+     - The grant bound is derived from the structure and stated once in the
+       interface specification (nine cycles from the AR handshake), and the
+       checks count from the head of the read buffer.
+     - ``read_grant_probe``, ``a_read_grant``, ``p_read_grant`` (``make
+       formal``)
+   * - D4
+     - A read hits a way whose fill is in flight, so ``tag_cand_miss`` is low,
+       and ``fl_msh`` answered only candidates that missed, so the merge
+       waited one cycle in stage 5 (or was refused beside a fill-side update).
+     - Performance
+     - ``fl_msh`` answers a merge whether or not the tags hit.
+     - The MSHR unit test (merges with ``tag_cand_miss`` low)
