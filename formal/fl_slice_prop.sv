@@ -83,11 +83,26 @@ module fl_slice_prop #(
     tag_mcmd_valid,
     tag_mcmd_op,
     tag_mcmd_addr,
+    tag_mcmd_fire,
+    tag_mcmd_tgt,
+    tag_mcmd_rob,
+    tag_mcmd_wdb,
+    msh_write_idx,
+    msh_rret_valid,
+    axs_mret_ready,
+    msh_rret_rob,
+    msh_wdone_valid,
+    msh_wdone_wdb,
+    msh_ans_finish,
+    msh_ans_idx,
     wbb_live,
     wbb_addr,
     trk_valid,
     trk_addr,
+    mwr_valid,
+    mwr_addr,
     tag_ram_row,
+    rs_ram_row,
     twb_valid,
     twb_older,
     twb_set,
@@ -99,7 +114,9 @@ module fl_slice_prop #(
     thr_div_part,
     axs_rd_valid,
     tag_rd_ready,
+    rd_arb_valid,
     rd_arb_ready,
+    rd_arb_grant,
     probe_ready,
     other_urgent
 );
@@ -200,11 +217,26 @@ module fl_slice_prop #(
   input logic [PIPES-1:0] tag_mcmd_valid;
   input logic [PIPES*MCMD_W-1:0] tag_mcmd_op;
   input logic [PIPES*LA_W-1:0] tag_mcmd_addr;
+  input logic [PIPES-1:0] tag_mcmd_fire;
+  input logic [PIPES*TGT_KIND_W-1:0] tag_mcmd_tgt;
+  input logic [PIPES*ROB_W-1:0] tag_mcmd_rob;
+  input logic [PIPES*WDB_W-1:0] tag_mcmd_wdb;
+  input logic [PIPES*MSHR_W-1:0] msh_write_idx;
+  input logic msh_rret_valid;
+  input logic axs_mret_ready;
+  input logic [ROB_W-1:0] msh_rret_rob;
+  input logic msh_wdone_valid;
+  input logic [WDB_W-1:0] msh_wdone_wdb;
+  input logic msh_ans_finish;
+  input logic [MSHR_W-1:0] msh_ans_idx;
   input logic [WBBS-1:0] wbb_live;
   input logic [LA_W-1:0] wbb_addr[WBBS];
   input logic [MWRS-1:0] trk_valid;
   input logic [MWRS*LA_W-1:0] trk_addr;
+  input logic [1:0] mwr_valid;
+  input logic [LA_W-1:0] mwr_addr[2];
   input logic [ROW_W-1:0] tag_ram_row[SETS];
+  input logic [RROW_W-1:0] rs_ram_row[SETS];
   input logic [PIPES*2-1:0] twb_valid;
   input logic [PIPES-1:0] twb_older;
   input logic [SET_W-1:0] twb_set[PIPES*2];
@@ -216,7 +248,9 @@ module fl_slice_prop #(
   input logic [PART_W-1:0] thr_div_part;
   input logic [PIPES-1:0] axs_rd_valid;
   input logic [PIPES-1:0] tag_rd_ready;
+  input logic [PIPES-1:0] rd_arb_valid;
   input logic [PIPES-1:0] rd_arb_ready;
+  input logic [PIPES-1:0] rd_arb_grant;
   input logic [PIPES-1:0] probe_ready;
   input logic [PIPES-1:0] other_urgent;
 
@@ -512,6 +546,11 @@ module fl_slice_prop #(
 `else
     as_reg_idle : assume (!top_reg_wr);
 `endif
+`ifdef FL_QUOTA
+    // MSHR_MAX stays at the value of 1 that the script gives both partitions at reset
+    as_quota_kept : assume (!top_reg_wr || (top_reg_addr[15:8] >> PART_W) != (FL_PART_BASE[15:8] >> PART_W) ||
+                            top_reg_addr[7:0] != FL_PART_MSHR_MAX[7:0]);
+`endif
   end
 
 `ifdef FL_PROGRESS
@@ -604,6 +643,62 @@ module fl_slice_prop #(
     end
   end
 
+  // 1. targets merged into an MSHR and owed an answer, with the MSHR of each
+  logic [ROBS-1:0] rd_owed_q;
+  logic [WDBS-1:0] wr_owed_q;
+  logic [MSHR_W-1:0] rd_mshr_q[ROBS];
+  logic [MSHR_W-1:0] wr_mshr_q[WDBS];
+  wire rd_answer = msh_rret_valid && axs_mret_ready;
+  wire wr_answer = msh_wdone_valid;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_owed_q <= '0;
+      wr_owed_q <= '0;
+      for (int r = 0; r < ROBS; r++) rd_mshr_q[r] <= '0;
+      for (int w = 0; w < WDBS; w++) wr_mshr_q[w] <= '0;
+    end else begin
+      if (rd_answer) rd_owed_q[msh_rret_rob] <= 1'b0;
+      if (wr_answer) wr_owed_q[msh_wdone_wdb] <= 1'b0;
+      for (int p = 0; p < PIPES; p++) begin
+        if (tag_mcmd_fire[p] && tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_READ) begin
+          rd_owed_q[tag_mcmd_rob[p*ROB_W+:ROB_W]] <= 1'b1;
+          rd_mshr_q[tag_mcmd_rob[p*ROB_W+:ROB_W]] <= msh_write_idx[p*MSHR_W+:MSHR_W];
+        end
+        if (tag_mcmd_fire[p] && tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_WRITE) begin
+          wr_owed_q[tag_mcmd_wdb[p*WDB_W+:WDB_W]] <= 1'b1;
+          wr_mshr_q[tag_mcmd_wdb[p*WDB_W+:WDB_W]] <= msh_write_idx[p*MSHR_W+:MSHR_W];
+        end
+      end
+    end
+  end
+
+  // a target merged again while owed, an answer not owed, or an owed target left behind when
+  // its MSHR is released
+  logic target_twice;
+  logic target_lost;
+  always_comb begin
+    target_twice = (rd_answer && !rd_owed_q[msh_rret_rob]) || (wr_answer && !wr_owed_q[msh_wdone_wdb]);
+    for (int p = 0; p < PIPES; p++) begin
+      if (tag_mcmd_fire[p] && tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_READ &&
+          rd_owed_q[tag_mcmd_rob[p*ROB_W+:ROB_W]])
+        target_twice = 1'b1;
+      if (tag_mcmd_fire[p] && tag_mcmd_tgt[p*TGT_KIND_W+:TGT_KIND_W] == TGT_WRITE &&
+          wr_owed_q[tag_mcmd_wdb[p*WDB_W+:WDB_W]])
+        target_twice = 1'b1;
+    end
+    target_lost = 1'b0;
+    for (int r = 0; r < ROBS; r++) begin
+      if (msh_ans_finish && rd_owed_q[r] && rd_mshr_q[r] == msh_ans_idx &&
+          !(rd_answer && msh_rret_rob == r[ROB_W-1:0]))
+        target_lost = 1'b1;
+    end
+    for (int w = 0; w < WDBS; w++) begin
+      if (msh_ans_finish && wr_owed_q[w] && wr_mshr_q[w] == msh_ans_idx &&
+          !(wr_answer && msh_wdone_wdb == w[WDB_W-1:0]))
+        target_lost = 1'b1;
+    end
+  end
+
   // 3. dirty copies of the tracked line
   logic [SET_W-1:0] line_set;
   fl_set_hash #(
@@ -652,6 +747,29 @@ module fl_slice_prop #(
     end
   end
 
+  // 3. the tracked line's newest data, once dirty, stays held until memory answers its write
+  logic line_held;
+  logic line_held_q;
+  logic line_written_q;
+  always_comb begin
+    line_held = dirty_copies != 0 || tracked_writes != 0;
+    for (int e = 0; e < 2; e++) begin
+      if (mwr_valid[e] && mwr_addr[e] == line) line_held = 1'b1;
+    end
+    line_held = line_held && &tag_init_done;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_held_q <= 1'b0;
+      line_written_q <= 1'b0;
+    end else begin
+      line_held_q <= line_held;
+      line_written_q <= m_bvalid && m_bid < MWRS && trk_valid[m_bid[MWR_W-1:0]] &&
+          trk_addr[m_bid[MWR_W-1:0]*LA_W+:LA_W] == line;
+    end
+  end
+
   // 3. a write never hits a line that a live write-back entry holds
   logic write_hit_beside_entry;
   always_comb begin
@@ -666,11 +784,14 @@ module fl_slice_prop #(
     end
   end
 
-  // 4. victims, against the mask and the retained bits of the commit cycle
+  // 4. victims, against the retained bits of the commit cycle and the mask of the cycle before,
+  // which is the one that stage 5 checks
   logic [PARTS*WAYS-1:0] mask_q;
+  logic [PARTS*WAYS-1:0] commit_mask_q;
   logic [SETS*WAYS-1:0] retained_q;
   always_ff @(posedge clk) begin
     mask_q <= qos_way_mask;
+    commit_mask_q <= mask_q;
     for (int s = 0; s < SETS; s++) begin
       logic [ROW_W-1:0] row;
       row = tag_row(s[SET_W-1:0]);
@@ -693,7 +814,7 @@ module fl_slice_prop #(
       way = int'(tag_mon_way[p*WAY_W+:WAY_W]);
       set = int'(tag_mon_set[p*SET_W+:SET_W]);
       if (tag_mon_valid[p] && (out == MOUT_ALLOC || out == MOUT_FULLWRITE)) begin
-        if (!mask_q[part*WAYS+way]) victim_in_mask = 1'b0;
+        if (!commit_mask_q[part*WAYS+way]) victim_in_mask = 1'b0;
         if (retained_q[set*WAYS+way]) victim_free = 1'b0;
       end
     end
@@ -741,14 +862,15 @@ module fl_slice_prop #(
     end
   end
 
-  // 6. ready cycles, in which the read is valid, its set is not blocked and the pipe may grant
+  // 6. ready cycles of the read buffer's head, in which it is valid, its set is not blocked and
+  // the pipe may grant
   logic [1:0] ready_miss_q[PIPES];
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < PIPES; p++) ready_miss_q[p] <= '0;
     end else begin
       for (int p = 0; p < PIPES; p++) begin
-        if (!axs_rd_valid[p] || tag_rd_ready[p]) ready_miss_q[p] <= '0;
+        if (!rd_arb_valid[p] || rd_arb_grant[p]) ready_miss_q[p] <= '0;
         else if (rd_arb_ready[p] && ready_miss_q[p] != 2'd3)
           ready_miss_q[p] <= ready_miss_q[p] + 2'd1;
       end
@@ -762,15 +884,14 @@ module fl_slice_prop #(
     ready_grant_ok = 1'b1;
     ready_first_ok = 1'b1;
     for (int p = 0; p < PIPES; p++) begin
-      if (rd_arb_ready[p] && !tag_rd_ready[p] && ready_miss_q[p] >= READY_BOUND - 1)
+      if (rd_arb_ready[p] && !rd_arb_grant[p] && ready_miss_q[p] >= READY_BOUND - 1)
         ready_grant_ok = 1'b0;
-      if (rd_arb_ready[p] && !tag_rd_ready[p] && !other_urgent[p]) ready_first_ok = 1'b0;
+      if (rd_arb_ready[p] && !rd_arb_grant[p] && !other_urgent[p]) ready_first_ok = 1'b0;
     end
   end
 
-`ifdef FL_REACH
-  // lines pushed to the write-back buffer as an evicted victim and by a range clean, and
-  // whether every read so far committed as a miss
+  // round-trip events: lines pushed to the write-back buffer as an evicted victim and by a
+  // range clean, and whether every read so far committed as a miss
   logic read_missed_q;
   logic read_hit_q;
   logic victim_seen_q;
@@ -811,7 +932,12 @@ module fl_slice_prop #(
   wire line_from_buffer = |(tag_bcmd_fire & {tag_bcmd_op[BCMD_W+:BCMD_W] == BCMD_TAKE,
                                             tag_bcmd_op[0+:BCMD_W] == BCMD_TAKE});
   wire range_clean_written = aw_taken && clean_seen_q && aw_line == clean_line_q;
+  wire write_merged = |(tag_mon_valid & {
+    tag_mon_src[MSRC_W+:MSRC_W] == MSRC_WRITE && tag_mon_out[MOUT_W+:MOUT_W] == MOUT_MERGE,
+    tag_mon_src[0+:MSRC_W] == MSRC_WRITE && tag_mon_out[0+:MOUT_W] == MOUT_MERGE
+  });
 
+`ifdef FL_REACH
   // each event as an assertion that it never occurs, so that its counterexample gives the
   // first cycle at which the event can occur
   always_comb begin
@@ -820,6 +946,63 @@ module fl_slice_prop #(
       reach_victim_written : assert (!victim_written);
       reach_line_from_buffer : assert (!line_from_buffer);
       reach_range_clean_written : assert (!range_clean_written);
+      reach_write_merged : assert (!write_merged);
+    end
+  end
+`endif
+
+  // consistent idle cache: every tag entry with its own check bits, every replacement-state
+  // row with even parity, and the valid tags of a set distinct
+  logic [SETS*WAYS-1:0] entry_coded;
+  for (genvar s = 0; s < SETS; s++) begin : g_set_code
+    for (genvar w = 0; w < WAYS; w++) begin : g_way_code
+      logic [TCHK_W-1:0] check;
+      fl_ecc_enc #(
+          .DW(TENT_W),
+          .CW(TCHK_W)
+      ) u_enc (
+          .data(tag_ram_row[s][w*TCODE_W+:TENT_W]),
+          .poison(1'b0),
+          .check(check)
+      );
+      assign entry_coded[s*WAYS+w] = check == tag_ram_row[s][w*TCODE_W+TENT_W+:TCHK_W];
+    end
+  end
+
+  logic arrays_consistent;
+  always_comb begin
+    arrays_consistent = &entry_coded;
+    for (int s = 0; s < SETS; s++) begin
+      if (^rs_ram_row[s]) arrays_consistent = 1'b0;
+      for (int w = 0; w < WAYS; w++) begin
+        for (int v = w + 1; v < WAYS; v++) begin
+          logic [TENT_W-1:0] first, second;
+          first = tag_ram_row[s][w*TCODE_W+:TENT_W];
+          second = tag_ram_row[s][v*TCODE_W+:TENT_W];
+          if (first[TP_VALID] && second[TP_VALID] && first[TAG_W-1:0] == second[TAG_W-1:0])
+            arrays_consistent = 1'b0;
+        end
+      end
+    end
+  end
+
+  // idle: tags initialized, the tag write buffers drained, and no MSHR, write-back entry,
+  // memory write or tracker entry live
+  wire cache_idle = &tag_init_done && !(|twb_valid) && !(|msh_live) && !(|wbb_live) &&
+      !(|mwr_valid) && !(|trk_valid);
+
+`ifdef FL_FILLED
+  // the filled start: the arrays hold any consistent idle contents in the reset cycle, which
+  // no write changes, and the script sets the init-done flags' reset values
+  always_comb as_filled : assume (!init_q || arrays_consistent);
+
+  always_comb begin
+    if (rst_n) begin
+      c_victim_written : cover (victim_written);
+      c_line_from_buffer : cover (line_from_buffer);
+      c_range_clean_written : cover (range_clean_written);
+      c_read_miss_data : cover (read_miss_data);
+      c_write_merged : cover (write_merged);
     end
   end
 `endif
@@ -833,10 +1016,14 @@ module fl_slice_prop #(
       p_b_asked : assert (b_asked);
       p_one_mshr_per_line : assert (!two_mshrs);
       p_free_count : assert (msh_free_cnt == MSHRS - live_count);
+      p_target_once : assert (!target_twice);
+      p_target_kept : assert (!target_lost);
       p_alloc_new : assert (!alloc_held);
       p_cmd_own_set : assert (!cmd_off_pipe);
       p_one_dirty_copy : assert (!(&tag_init_done) || dirty_copies <= 3'd1);
       p_one_tracked_write : assert (tracked_writes <= 2'd1);
+      p_dirty_kept : assert (!line_held_q || line_held || line_written_q);
+      p_idle_consistent : assert (!cache_idle || arrays_consistent);
       p_write_hit_refused : assert (!write_hit_beside_entry);
       p_r_order : assert (r_order_ok && r_last_ok);
       p_b_order : assert (b_order_ok);
@@ -943,15 +1130,35 @@ bind fl_slice fl_slice_prop #(
     .tag_mcmd_valid(tag_mcmd_valid),
     .tag_mcmd_op(tag_mcmd_op),
     .tag_mcmd_addr(tag_mcmd_addr),
+    .tag_mcmd_fire(tag_mcmd_fire),
+    .tag_mcmd_tgt(tag_mcmd_tgt),
+    .tag_mcmd_rob(tag_mcmd_rob),
+    .tag_mcmd_wdb(tag_mcmd_wdb),
+    .msh_write_idx(u_msh.write_idx),
+    .msh_rret_valid(msh_rret_valid),
+    .axs_mret_ready(axs_mret_ready),
+    .msh_rret_rob(msh_rret_rob),
+    .msh_wdone_valid(msh_wdone_valid),
+    .msh_wdone_wdb(msh_wdone_wdb),
+    .msh_ans_finish(u_msh.ans_finish),
+    .msh_ans_idx(u_msh.u_ans.ans_idx_q),
     .wbb_live(u_wbb.ent_live_q),
     .wbb_addr(u_wbb.ent_addr_q),
     .trk_valid(u_mem.trk_valid_q),
     .trk_addr(u_mem.trk_addr_q),
+    .mwr_valid(u_mem.in_valid_q),
+    .mwr_addr(u_mem.in_addr_q),
     .tag_ram_row('{
       g_pipe[0].u_tag.g_bank[0].u_ram.g_model.ram_mem[0],
       g_pipe[1].u_tag.g_bank[0].u_ram.g_model.ram_mem[0],
       g_pipe[0].u_tag.g_bank[1].u_ram.g_model.ram_mem[0],
       g_pipe[1].u_tag.g_bank[1].u_ram.g_model.ram_mem[0]
+    }),
+    .rs_ram_row('{
+      g_pipe[0].u_tag.u_rstate.g_model.ram_mem[0],
+      g_pipe[1].u_tag.u_rstate.g_model.ram_mem[0],
+      g_pipe[0].u_tag.u_rstate.g_model.ram_mem[1],
+      g_pipe[1].u_tag.u_rstate.g_model.ram_mem[1]
     }),
     .twb_valid({g_pipe[1].u_tag.u_twb.twb_valid_q, g_pipe[0].u_tag.u_twb.twb_valid_q}),
     .twb_older({g_pipe[1].u_tag.u_twb.twb_older_q, g_pipe[0].u_tag.u_twb.twb_older_q}),
@@ -974,7 +1181,9 @@ bind fl_slice fl_slice_prop #(
     .thr_div_part(u_thr.div_part_q),
     .axs_rd_valid(axs_rd_valid),
     .tag_rd_ready(tag_rd_ready),
+    .rd_arb_valid({g_pipe[1].u_tag.u_s1.u_arb.arb_valid[0], g_pipe[0].u_tag.u_s1.u_arb.arb_valid[0]}),
     .rd_arb_ready({g_pipe[1].u_tag.u_s1.u_arb.arb_ready[0], g_pipe[0].u_tag.u_s1.u_arb.arb_ready[0]}),
+    .rd_arb_grant({g_pipe[1].u_tag.u_s1.u_arb.arb_grant[0], g_pipe[0].u_tag.u_s1.u_arb.arb_grant[0]}),
     .probe_ready({g_pipe[1].u_tag.u_s1.u_arb.arb_ready[4], g_pipe[0].u_tag.u_s1.u_arb.arb_ready[4]}),
     .other_urgent({|g_pipe[1].u_tag.u_s1.u_arb.arb_urgent[4:1], |g_pipe[0].u_tag.u_s1.u_arb.arb_urgent[4:1]})
 );

@@ -1,7 +1,8 @@
 #!/bin/sh
-# runs every proof in this folder, side by side, and fails unless each one ends PASS
+# runs every proof in this folder, side by side, and fails unless each one ends PASS (REACHED
+# for a reach task)
 # usage: formal/run.sh [proof ...]   (a proof is <file> or <file>:<task>, by default those of fl_*.sby)
-#        formal/run.sh --file file.sby      (every proof of one file)
+#        formal/run.sh --file file.sby ...  (every proof of the files)
 # FORMAL_OUT work folder, FORMAL_JOBS proofs at once (all cores), FORMAL_LIMIT seconds per proof
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -57,9 +58,23 @@ run_one() {
   engine=$(task_line engines '' "$name.sby" "$task")
   mode=$(task_line options 'mode ' "$name.sby" "$task")
   depth=$(task_line options 'depth ' "$name.sby" "$task")
+  expect=$(task_line options 'expect ' "$name.sby" "$task")
+
+  # a reach task asserts that its event never occurs, so only a counterexample within the depth
+  # counts, and its frame is the first cycle of the event
+  if [ "$expect" = fail ]; then
+    case $status in
+      FAIL) status=REACHED ;;
+      PASS) status=UNREACHED ;;
+    esac
+    frame=$(sed -n 's/.*was asserted in frame \([0-9]*\).*/\1/p' "$dir/logfile.txt" 2> /dev/null | head -n 1)
+    mode=reach
+    depth="$depth${frame:+, cycle $frame}"
+  fi
   case $mode:$engine in
     bmc:*) method="BMC, depth $depth" ;;
     cover:*) method="cover, depth $depth" ;;
+    reach:*) method="reach, depth $depth" ;;
     *:smtbmc*) method="k-induction, depth $depth" ;;
     *) method=$engine ;;
   esac
@@ -68,8 +83,11 @@ run_one() {
 }
 
 if [ "$1" = --file ]; then
-  [ -f "$2" ] || { echo "formal: no proof file $2"; exit 1; }
-  set -- $(list_proofs "$2")
+  shift
+  for file; do
+    [ -f "$file" ] || { echo "formal: no proof file $file"; exit 1; }
+  done
+  set -- $(list_proofs "$@")
 fi
 
 if [ "$1" = --one ]; then
@@ -97,7 +115,10 @@ for proof in $proofs; do
   result=$out/${name}${task:+_$task}.result
   if [ -f "$result" ]; then
     cat "$result" >> "$summary"
-    [ "$(awk '{print $1}' "$result")" = PASS ] || failed=1
+    case $(awk '{print $1}' "$result") in
+      PASS | REACHED) ;;
+      *) failed=1 ;;
+    esac
   else
     printf '%-8s %-20s\n' ERROR "$proof" >> "$summary"
     failed=1
