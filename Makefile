@@ -413,11 +413,15 @@ gls-reset: $(GLS_OUT)/reset.f
 formal:
 	@FORMAL_OUT=$(OUT)/formal formal/run.sh $(FORMAL_PROOFS)
 
-# slice proofs too long for the CI run, with their own time limit
+# slice proofs too long for the CI run, with their own time limit, then the deliberate test bugs
+# of formal/faults.tsv, each of which must fail its proof
 FORMAL_DEEP_LIMIT ?= 5400
 formal-deep:
-	@FORMAL_OUT=$(OUT)/formal-deep FORMAL_LIMIT=$(FORMAL_DEEP_LIMIT) formal/run.sh \
-	  $(if $(FORMAL_PROOFS),$(FORMAL_PROOFS),--file slice_deep.sby)
+	@status=0; \
+	FORMAL_OUT=$(OUT)/formal-deep FORMAL_LIMIT=$(FORMAL_DEEP_LIMIT) formal/run.sh \
+	  $(if $(FORMAL_PROOFS),$(FORMAL_PROOFS),--file slice_deep.sby slice_filled.sby) || status=1; \
+	$(if $(FORMAL_PROOFS),,FORMAL_OUT=$(OUT)/formal-faults FORMAL_LIMIT=$(FORMAL_DEEP_LIMIT) formal/faults.sh || status=1;) \
+	exit $$status
 
 clean:
 	rm -rf $(OUT)

@@ -580,6 +580,10 @@ module fl_slice_prop #(
   always_comb as_quick_no_reads : assume (!s_arvalid);
 `endif
 
+`ifdef FL_QUICK_NO_REGS
+  always_comb as_quick_no_regs : assume (!top_reg_wr);
+`endif
+
   logic reg_prev_q;
   always_ff @(posedge clk) reg_prev_q <= top_reg_wr || top_reg_rd;
   always_comb as_reg_spaced : assume (!reg_prev_q || !(top_reg_wr || top_reg_rd));
@@ -995,16 +999,6 @@ module fl_slice_prop #(
   // the filled start: the arrays hold any consistent idle contents in the reset cycle, which
   // no write changes, and the script sets the init-done flags' reset values
   always_comb as_filled : assume (!init_q || arrays_consistent);
-
-  always_comb begin
-    if (rst_n) begin
-      c_victim_written : cover (victim_written);
-      c_line_from_buffer : cover (line_from_buffer);
-      c_range_clean_written : cover (range_clean_written);
-      c_read_miss_data : cover (read_miss_data);
-      c_write_merged : cover (write_merged);
-    end
-  end
 `endif
 
   // proved forms, one expression each

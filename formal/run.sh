@@ -28,13 +28,18 @@ list_proofs() {
   done
 }
 
-# value of a per-task option or engine line: "task: value" first, then "~other: value",
-# then a line without a task
+# value of a per-task option or engine line: "task: value" first, then "tag: value" for a tag of
+# the task, then "~other: value", then a line without a task
 task_line() {
   section=$1 key=$2 file=$3 task=$4
   sed -n "/^\[$section\]/,/^\[/p" "$file" | grep -v '^\[' | grep -v '^ *$' > "$out/.lines.$$"
   line=
   [ -n "$task" ] && line=$(sed -n "s/^$task: *$key//p" "$out/.lines.$$" | head -n 1)
+  if [ -z "$line" ] && [ -n "$task" ]; then
+    for tag in $(sed -n '/^\[tasks\]/,/^\[/p' "$file" | awk -v t="$task" '$1 == t {$1 = ""; print}'); do
+      [ -z "$line" ] && line=$(sed -n "s/^$tag: *$key//p" "$out/.lines.$$" | head -n 1)
+    done
+  fi
   [ -z "$line" ] && [ -n "$task" ] &&
     line=$(grep '^~' "$out/.lines.$$" | grep -v "^~$task:" | sed -n "s/^~[a-z_]*: *$key//p" | head -n 1)
   [ -z "$line" ] && line=$(grep -v '^~*[a-z_]*:' "$out/.lines.$$" | sed -n "s/^$key//p" | head -n 1)
