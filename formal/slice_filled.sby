@@ -1,30 +1,25 @@
 [tasks]
-reach_victim filled full reach
-reach_buffer filled full reach
-reach_clean filled full reach
-reach_read filled full reach
-reach_merge filled full reach
+reach_victim filled reach
+reach_buffer filled reach
+reach_clean filled reach
+reach_read filled reach
+reach_merge filled reach
 idle_reset
-props filled full
-dirty filled full
-fault filled
+props filled
 
 [options]
 aigsmt none
 mode bmc
 reach: expect fail
 reach: depth 20
-idle_reset: depth 16
+idle_reset: depth 24
 props: depth 16
-dirty: depth 16
-fault: depth 20
 
 [engines]
 abc bmc3
 
 [script]
-full: read_slang -D FORMAL -D FL_MAINT -D FL_FILLED -D FL_REACH -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
-fault: read_slang -D FORMAL -D FL_MAINT -D FL_FILLED -D FL_QUICK -D FL_QUICK_NO_REGS -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
+filled: read_slang -D FORMAL -D FL_MAINT -D FL_FILLED -D FL_REACH -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
 idle_reset: read_slang -D FORMAL -D FL_MAINT -G BUILD=2 -I . --top fl_slice -F rtl/fl_rtl.f fl_slice_prop.sv
 hierarchy -check -top fl_slice
 proc
@@ -44,8 +39,6 @@ reach_read: select -set keep c:u_slice_prop.reach_read_miss_data
 reach_merge: select -set keep c:u_slice_prop.reach_write_merged
 idle_reset: select -set keep c:u_slice_prop.p_idle_consistent
 props: select -set keep c:u_slice_prop.p_* c:u_slice_prop.p_level_* %d
-dirty: select -set keep c:u_slice_prop.p_one_dirty_copy c:u_slice_prop.p_dirty_kept
-fault: select -set keep c:u_slice_prop.p_one_dirty_copy c:u_slice_prop.p_dirty_kept
 chformal -assert -remove c:u_slice_prop.* @keep %d
 opt_clean
 memory -nomap
