@@ -1,7 +1,8 @@
 #!/bin/sh
-# runs every proof in this folder, side by side, and fails unless each one ends PASS
+# runs every proof in this folder, side by side, and fails unless each one ends PASS (REACHED
+# for a reach task)
 # usage: formal/run.sh [proof ...]   (a proof is <file> or <file>:<task>, by default those of fl_*.sby)
-#        formal/run.sh --file file.sby      (every proof of one file)
+#        formal/run.sh --file file.sby ...  (every proof of the files)
 # FORMAL_OUT work folder, FORMAL_JOBS proofs at once (all cores), FORMAL_LIMIT seconds per proof
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -27,13 +28,18 @@ list_proofs() {
   done
 }
 
-# value of a per-task option or engine line: "task: value" first, then "~other: value",
-# then a line without a task
+# value of a per-task option or engine line: "task: value" first, then "tag: value" for a tag of
+# the task, then "~other: value", then a line without a task
 task_line() {
   section=$1 key=$2 file=$3 task=$4
   sed -n "/^\[$section\]/,/^\[/p" "$file" | grep -v '^\[' | grep -v '^ *$' > "$out/.lines.$$"
   line=
   [ -n "$task" ] && line=$(sed -n "s/^$task: *$key//p" "$out/.lines.$$" | head -n 1)
+  if [ -z "$line" ] && [ -n "$task" ]; then
+    for tag in $(sed -n '/^\[tasks\]/,/^\[/p' "$file" | awk -v t="$task" '$1 == t {$1 = ""; print}'); do
+      [ -z "$line" ] && line=$(sed -n "s/^$tag: *$key//p" "$out/.lines.$$" | head -n 1)
+    done
+  fi
   [ -z "$line" ] && [ -n "$task" ] &&
     line=$(grep '^~' "$out/.lines.$$" | grep -v "^~$task:" | sed -n "s/^~[a-z_]*: *$key//p" | head -n 1)
   [ -z "$line" ] && line=$(grep -v '^~*[a-z_]*:' "$out/.lines.$$" | sed -n "s/^$key//p" | head -n 1)
@@ -57,9 +63,23 @@ run_one() {
   engine=$(task_line engines '' "$name.sby" "$task")
   mode=$(task_line options 'mode ' "$name.sby" "$task")
   depth=$(task_line options 'depth ' "$name.sby" "$task")
+  expect=$(task_line options 'expect ' "$name.sby" "$task")
+
+  # a reach task asserts that its event never occurs, so only a counterexample within the depth
+  # counts, and its frame is the first cycle of the event
+  if [ "$expect" = fail ]; then
+    case $status in
+      FAIL) status=REACHED ;;
+      PASS) status=UNREACHED ;;
+    esac
+    frame=$(sed -n 's/.*was asserted in frame \([0-9]*\).*/\1/p' "$dir/logfile.txt" 2> /dev/null | head -n 1)
+    mode=reach
+    depth="$depth${frame:+, cycle $frame}"
+  fi
   case $mode:$engine in
     bmc:*) method="BMC, depth $depth" ;;
     cover:*) method="cover, depth $depth" ;;
+    reach:*) method="reach, depth $depth" ;;
     *:smtbmc*) method="k-induction, depth $depth" ;;
     *) method=$engine ;;
   esac
@@ -68,8 +88,11 @@ run_one() {
 }
 
 if [ "$1" = --file ]; then
-  [ -f "$2" ] || { echo "formal: no proof file $2"; exit 1; }
-  set -- $(list_proofs "$2")
+  shift
+  for file; do
+    [ -f "$file" ] || { echo "formal: no proof file $file"; exit 1; }
+  done
+  set -- $(list_proofs "$@")
 fi
 
 if [ "$1" = --one ]; then
@@ -97,7 +120,10 @@ for proof in $proofs; do
   result=$out/${name}${task:+_$task}.result
   if [ -f "$result" ]; then
     cat "$result" >> "$summary"
-    [ "$(awk '{print $1}' "$result")" = PASS ] || failed=1
+    case $(awk '{print $1}' "$result") in
+      PASS | REACHED) ;;
+      *) failed=1 ;;
+    esac
   else
     printf '%-8s %-20s\n' ERROR "$proof" >> "$summary"
     failed=1
