@@ -21,7 +21,7 @@ tag rtl/fl_tag*.v tag
 dat rtl/fl_dat*.v dat
 mem rtl/fl_mem.v mem
 msh rtl/fl_msh*.v msh
-wbb rtl/fl_wbb.v wbb
+wbb rtl/fl_wbb*.v wbb
 lib rtl/lib/*.v lib
 qos rtl/fl_qos.v qos
 thr rtl/fl_thr.v thr
