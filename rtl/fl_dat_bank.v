@@ -147,9 +147,9 @@ module fl_dat_bank (
   reg [DATA_W-1:0] s2_raw_q;
   reg [ECC_WORDS*CHECK_W-1:0] s2_syndrome_q;
 
-  // queues and ordering
+  // queues, ordering and issue
+  wire bank_open = ~lock_q & ~wb_valid_q & (rcw_cnt_q == {RCW_CNT_W{1'b0}});
   wire dop_valid;
-  wire dop_clear;
   wire [DROW_W-1:0] op_row;
   wire op_rd;
   wire op_wr;
@@ -157,12 +157,9 @@ module fl_dat_bank (
   wire [DATA_W-1:0] op_data;
   wire [STRB_W-1:0] op_strb;
   wire [LA_W-1:0] op_addr;
-  wire drd_valid;
-  wire drd_clear;
   wire [DROW_W-1:0] rd_row;
   wire [ROB_W-1:0] rd_rob;
   wire [LA_W-1:0] rd_addr;
-  wire fill_block;
   wire [DOP_SLOTS-1:0] dop_slot_valid_q;
   wire [DRD_SLOTS-1:0] drd_slot_valid_q;
   wire fill_go;
@@ -174,8 +171,16 @@ module fl_dat_bank (
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
+      .bank_open(bank_open),
+      .ret_room(ret_room),
+      .vic_room(vic_room),
+      .turn(turn),
+      .peer_drd_want(peer_drd_want),
+      .peer_vic_want(peer_vic_want),
+      .fill_valid(fill_valid),
       .fill_arrive(fill_arrive),
       .fill_row(fill_row),
+      .fill_ready(fill_ready),
       .fill_go(fill_go),
       .dop_arrive(dop_arrive),
       .dop_row(dop_row),
@@ -192,7 +197,6 @@ module fl_dat_bank (
       .drd_addr(drd_addr),
       .drd_go(drd_go),
       .dop_valid(dop_valid),
-      .dop_clear(dop_clear),
       .op_row(op_row),
       .op_rd(op_rd),
       .op_wr(op_wr),
@@ -200,12 +204,9 @@ module fl_dat_bank (
       .op_data(op_data),
       .op_strb(op_strb),
       .op_addr(op_addr),
-      .drd_valid(drd_valid),
-      .drd_clear(drd_clear),
       .rd_row(rd_row),
       .rd_rob(rd_rob),
       .rd_addr(rd_addr),
-      .fill_block(fill_block),
       .dop_slot_valid_q(dop_slot_valid_q),
       .drd_slot_valid_q(drd_slot_valid_q),
       .drd_pend(drd_pend),
@@ -215,21 +216,11 @@ module fl_dat_bank (
   );
 
   // arbitration: write-back, locked read-correct-write, fill, then the older pipe operation
-  // A victim read and a read hit also need room in the pipe's victim or return queue, and take
-  // turns with the other bank of the pipe, because each queue takes one entry per cycle.
-  wire bank_open = ~lock_q & ~wb_valid_q & (rcw_cnt_q == {RCW_CNT_W{1'b0}});
   wire rcw_issue = ~lock_q & ~wb_valid_q & (rcw_cnt_q != {RCW_CNT_W{1'b0}});
   wire dop_full = &op_strb;
   wire dop_partial = op_wr & ~dop_full;
   wire dop_read = op_rd | dop_partial;
   wire dop_write = op_wr & dop_full & ~op_rd;
-
-  assign fill_ready = bank_open & ~fill_block;
-  assign fill_go = fill_valid & fill_ready;
-  wire vic_slot = vic_room & (turn | ~peer_vic_want);
-  wire ret_slot = ret_room & (turn | ~peer_drd_want);
-  assign dop_go = dop_valid & dop_clear & bank_open & ~fill_go & (~op_rd | vic_slot);
-  assign drd_go = drd_valid & drd_clear & bank_open & ~fill_go & ~dop_go & ret_slot;
 
   wire ram_we = wb_valid_q | fill_go | (dop_go & dop_write);
   wire ram_rd = rcw_issue | (dop_go & dop_read) | drd_go;

@@ -1,8 +1,16 @@
 module fl_dat_bank_queue (
     clk,
     rst_n,
+    bank_open,
+    ret_room,
+    vic_room,
+    turn,
+    peer_drd_want,
+    peer_vic_want,
+    fill_valid,
     fill_arrive,
     fill_row,
+    fill_ready,
     fill_go,
     dop_arrive,
     dop_row,
@@ -19,7 +27,6 @@ module fl_dat_bank_queue (
     drd_addr,
     drd_go,
     dop_valid,
-    dop_clear,
     op_row,
     op_rd,
     op_wr,
@@ -27,12 +34,9 @@ module fl_dat_bank_queue (
     op_data,
     op_strb,
     op_addr,
-    drd_valid,
-    drd_clear,
     rd_row,
     rd_rob,
     rd_addr,
-    fill_block,
     dop_slot_valid_q,
     drd_slot_valid_q,
     drd_pend,
@@ -56,10 +60,20 @@ module fl_dat_bank_queue (
   input wire clk;
   input wire rst_n;
 
-  // fills taken into the fill buffer, the head's row and its issue
+  // bank state and the pipe's queue room, shared with the other bank of the pipe
+  input wire bank_open;
+  input wire ret_room;
+  input wire vic_room;
+  input wire turn;
+  input wire peer_drd_want;
+  input wire peer_vic_want;
+
+  // fill at the head of the fill buffer, and fills taken into the buffer for this bank
+  input wire fill_valid;
   input wire fill_arrive;
   input wire [DROW_W-1:0] fill_row;
-  input wire fill_go;
+  output wire fill_ready;
+  output wire fill_go;
 
   // stage-5 operations
   input wire dop_arrive;
@@ -70,18 +84,17 @@ module fl_dat_bank_queue (
   input wire [DATA_W-1:0] dop_data;
   input wire [STRB_W-1:0] dop_strb;
   input wire [LA_W-1:0] dop_addr;
-  input wire dop_go;
+  output wire dop_go;
 
   // stage-4 read hits
   input wire drd_arrive;
   input wire [DROW_W-1:0] drd_row;
   input wire [ROB_W-1:0] drd_rob;
   input wire [LA_W-1:0] drd_addr;
-  input wire drd_go;
+  output wire drd_go;
 
   // candidates: the queue head, or the arriving operation when the queue is empty
   output wire dop_valid;
-  output wire dop_clear;
   output wire [DROW_W-1:0] op_row;
   output wire op_rd;
   output wire op_wr;
@@ -89,12 +102,9 @@ module fl_dat_bank_queue (
   output wire [DATA_W-1:0] op_data;
   output wire [STRB_W-1:0] op_strb;
   output wire [LA_W-1:0] op_addr;
-  output wire drd_valid;
-  output wire drd_clear;
   output wire [DROW_W-1:0] rd_row;
   output wire [ROB_W-1:0] rd_rob;
   output wire [LA_W-1:0] rd_addr;
-  output reg fill_block;
 
   // queue state, pending flags for the other bank and slot credits
   output reg [DOP_SLOTS-1:0] dop_slot_valid_q;
@@ -135,6 +145,9 @@ module fl_dat_bank_queue (
   reg drd_credit_q;
 
   // candidates
+  wire drd_valid;
+  wire dop_clear;
+  wire drd_clear;
   wire dop_queued = |dop_slot_valid_q;
   wire drd_queued = |drd_slot_valid_q;
   wire [DROW_W-1:0] dop_head_row = dop_slot_row_q[dop_head_q];
@@ -152,6 +165,8 @@ module fl_dat_bank_queue (
   assign rd_row = drd_queued ? drd_head_row : drd_row;
   assign rd_rob = drd_queued ? drd_slot_rob_q[drd_head_q] : drd_rob;
   assign rd_addr = drd_queued ? drd_slot_addr_q[drd_head_q] : drd_addr;
+
+  reg fill_block;
 
   // ordering within the bank
   // Stage-5 operations and stage-4 reads issue in the order in which they arrived, and each waits
@@ -179,6 +194,17 @@ module fl_dat_bank_queue (
   assign drd_clear = drd_queued ?
       (drd_slot_fills_q[drd_head_q] == {FILLS_W{1'b0}}) & ~|drd_slot_wait_q[drd_head_q] :
       fills_clear & ~dop_queued & ~dop_arrive;
+
+  // issue: fill, then the older pipe operation
+  // A victim read and a read hit also need room in the pipe's victim or return queue, and take
+  // turns with the other bank of the pipe, because each queue takes one entry per cycle.
+  wire vic_slot = vic_room & (turn | ~peer_vic_want);
+  wire ret_slot = ret_room & (turn | ~peer_drd_want);
+
+  assign fill_ready = bank_open & ~fill_block;
+  assign fill_go = fill_valid & fill_ready;
+  assign dop_go = dop_valid & dop_clear & bank_open & ~fill_go & (~op_rd | vic_slot);
+  assign drd_go = drd_valid & drd_clear & bank_open & ~fill_go & ~dop_go & ret_slot;
 
   assign drd_pend   = drd_pend_q;
   assign vic_pend   = vic_pend_q;
