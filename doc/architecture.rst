@@ -728,7 +728,8 @@ and the pipe's bank select is ``b / 2``. Each bank holds one ``fl_ram_1rw`` of
 cycle. A read is checked two cycles after the array access. The syndromes are
 formed from the array output and registered with it, and the next cycle
 corrects the words (``fl_ecc_fix``). The queues of a bank, their order against
-the fills and the slot credits are kept in ``fl_dat_bank_queue``.
+the fills, the issue of fills and queued operations and the slot credits are kept
+in ``fl_dat_bank_queue``.
 
 Bank queues and credits
 -----------------------
