@@ -1761,9 +1761,8 @@ Pair (sender to receiver)                           V     A     Reason
 
 The answers themselves (``msh_ans_nak``, ``wbb_ans_nak``, ``wbb_push_nak``,
 ``wbb_credit_valid``) leave flops and take the plain budget. The decision in
-``fl_tag`` is a few gates deep, so its outputs are valid well before 1,000 ps,
-and every stage-5 register enable inside ``fl_tag`` comes from the same
-decision.
+``fl_tag`` is a few gates deep, and the stage-5 register enables inside
+``fl_tag`` come from the same decision.
 
 The register read data (``csr_reg_rdata``, ``csr_reg_err``) has no pair, so it
 must leave flops in ``fl_csr``. The decode and read multiplexer start from
