@@ -152,8 +152,8 @@ module fl_msh (
   output wire [PIPES*MSHR_W-1:0] msh_ans_idx;
 
   // partition quotas
-  input wire [PARTS*2-1:0] qos_mshr_room;
-  input wire [PARTS*2-1:0] qos_pf_room;
+  input wire [PARTS*ROOM_W-1:0] qos_mshr_room;
+  input wire [PARTS*ROOM_W-1:0] qos_pf_room;
   input wire [PARTS-1:0] qos_free_part;
   input wire [PARTS-1:0] axs_quota_wait;
   input wire [PARTS-1:0] axs_mshr_wait;

@@ -175,8 +175,8 @@ module fl_msh_ent (
   output wire [PIPES*MSHR_W-1:0] msh_ans_idx;
 
   // partition quotas and events
-  input wire [PARTS*2-1:0] qos_mshr_room;
-  input wire [PARTS*2-1:0] qos_pf_room;
+  input wire [PARTS*ROOM_W-1:0] qos_mshr_room;
+  input wire [PARTS*ROOM_W-1:0] qos_pf_room;
   input wire [PARTS-1:0] qos_free_part;
   input wire [PARTS-1:0] axs_quota_wait;
   input wire [PARTS-1:0] ans_rel_hot;
@@ -518,42 +518,43 @@ module fl_msh_ent (
 
   // Partition rooms and tokens lag every allocation by its event register and the count in
   // fl_qos, so a room is reduced by the promises that stay and the events not yet counted. The
-  // count also lags a release by a cycle. A room of one becomes two with that release, but a room
-  // of zero may stay zero when the partition is above a lowered MSHR_MAX, so such a request waits
-  // a cycle for the count instead of being refused now.
+  // count also lags a release by a cycle, so that release raises a room of one or more by one. A
+  // room of zero may stay zero when the partition is above a lowered MSHR_MAX, so such a request
+  // waits a cycle for the count instead of being refused now.
   reg [PARTS-1:0] room_one;
   reg [PARTS-1:0] room_two;
   reg [PARTS-1:0] room_firm;
   reg [PARTS-1:0] tok_one;
   reg [PARTS-1:0] tok_two;
-  reg [2:0] pend;
-  reg [2:0] pend_pf;
-  reg base_one;
-  reg base_two;
+  reg [ROOM_W:0] pend;
+  reg [ROOM_W:0] pend_pf;
+  reg [ROOM_W-1:0] room_raw;
+  reg [ROOM_W:0] room_now;
+  reg [ROOM_W:0] tok_now;
 
   always @(*) begin
     for (e = 0; e < PARTS; e = e + 1) begin
-      pend = 3'd0;
-      pend_pf = 3'd0;
+      pend = {(ROOM_W + 1) {1'b0}};
+      pend_pf = {(ROOM_W + 1) {1'b0}};
       for (p = 0; p < PIPES; p = p + 1) begin
         if (alloc_evt_q[p] && (alloc_part_q[p*PART_W+:PART_W] == e[PART_W-1:0])) begin
-          pend = pend + 3'd1;
-          if (alloc_pf_q[p]) pend_pf = pend_pf + 3'd1;
+          pend = pend + {{ROOM_W{1'b0}}, 1'b1};
+          if (alloc_pf_q[p]) pend_pf = pend_pf + {{ROOM_W{1'b0}}, 1'b1};
         end
         if (prom_alloc[p] && !rel_alloc[p] && (prom_part_q[p*PART_W+:PART_W] == e[PART_W-1:0])) begin
-          pend = pend + 3'd1;
-          if (prom_pf_q[p]) pend_pf = pend_pf + 3'd1;
+          pend = pend + {{ROOM_W{1'b0}}, 1'b1};
+          if (prom_pf_q[p]) pend_pf = pend_pf + {{ROOM_W{1'b0}}, 1'b1};
         end
       end
-      base_one = qos_mshr_room[e*2+:2] != 2'd0;
-      base_two = qos_mshr_room[e*2+1] | (qos_mshr_room[e*2] & ans_rel_hot[e]);
-      room_firm[e] = (qos_mshr_room[e*2+:2] == 2'd0) & ~ans_rel_hot[e] &
+      room_raw = qos_mshr_room[e*ROOM_W+:ROOM_W];
+      room_now = {1'b0, room_raw} + {{ROOM_W{1'b0}}, ans_rel_hot[e] & (room_raw != {ROOM_W{1'b0}})};
+      tok_now = {1'b0, qos_pf_room[e*ROOM_W+:ROOM_W]};
+      room_firm[e] = (room_raw == {ROOM_W{1'b0}}) & ~ans_rel_hot[e] &
           ~(ans_finish & (ans_part == e[PART_W-1:0]));
-      room_one[e] = (pend == 3'd0) ? base_one : (pend == 3'd1) & base_two;
-      room_two[e] = (pend == 3'd0) & base_two;
-      tok_one[e] = (pend_pf == 3'd0) ? (qos_pf_room[e*2+:2] != 2'd0) :
-          (pend_pf == 3'd1) & qos_pf_room[e*2+1];
-      tok_two[e] = (pend_pf == 3'd0) & qos_pf_room[e*2+1];
+      room_one[e] = room_now > pend;
+      room_two[e] = room_now > pend + {{ROOM_W{1'b0}}, 1'b1};
+      tok_one[e] = tok_now > pend_pf;
+      tok_two[e] = tok_now > pend_pf + {{ROOM_W{1'b0}}, 1'b1};
     end
   end
 

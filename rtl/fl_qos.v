@@ -68,9 +68,9 @@ module fl_qos (
   output wire [PIPES*16-1:0] qos_lfsr;
   input wire [PIPES-1:0] tag_lfsr_step;
 
-  // quota rooms, min(room, 2) per partition
-  output wire [PARTS*2-1:0] qos_mshr_room;
-  output wire [PARTS*2-1:0] qos_pf_room;
+  // quota rooms per partition, mshr and tokens up to ROOM_TOP, write-back up to 2
+  output wire [PARTS*ROOM_W-1:0] qos_mshr_room;
+  output wire [PARTS*ROOM_W-1:0] qos_pf_room;
   output wire [PARTS*2-1:0] qos_wb_room;
   output wire [PARTS-1:0] qos_pf_token;
 
@@ -130,6 +130,9 @@ module fl_qos (
   localparam integer HELD_W = MSHR_MAX_W + 1;
   localparam integer WBC_W = WB_MAX_W + 1;
   localparam [HELD_W-1:0] MSHRS_CAP = MSHRS[HELD_W-1:0];
+  localparam [HELD_W-1:0] HELD_ROOM_TOP = ROOM_TOP[HELD_W-1:0];
+  localparam [TOK_N_W-1:0] TOK_ROOM_TOP = ROOM_TOP[TOK_N_W-1:0];
+  localparam [ROOM_W-1:0] MSHR_ROOM_RESET = (MSHRS > ROOM_TOP) ? ROOM_TOP[ROOM_W-1:0] : MSHRS[ROOM_W-1:0];
 
   genvar p;
   genvar q;
@@ -248,22 +251,22 @@ module fl_qos (
       wire [HELD_W:0] held_sum = held_up - {{HELD_W{1'b0}}, rel_hit && held_up != {(HELD_W + 1) {1'b0}}};
 
       wire [HELD_W-1:0] held_next = (held_sum > {1'b0, MSHRS_CAP}) ? MSHRS_CAP : held_sum[HELD_W-1:0];
-      reg [1:0] mshr_room_q;
+      wire [HELD_W-1:0] mshr_left = (held_next >= mshr_limit) ? {HELD_W{1'b0}} : mshr_limit - held_next;
+      reg [ROOM_W-1:0] mshr_room_q;
 
       // rooms are registered from the next count, so an event moves them in the next cycle
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           held_q <= {HELD_W{1'b0}};
-          mshr_room_q <= 2'd2;
+          mshr_room_q <= MSHR_ROOM_RESET;
         end else begin
           held_q <= held_next;
-          mshr_room_q <= (held_next >= mshr_limit) ? 2'd0 :
-              ((held_next + {{(HELD_W - 1) {1'b0}}, 1'b1}) == mshr_limit) ? 2'd1 : 2'd2;
+          mshr_room_q <= (mshr_left > HELD_ROOM_TOP) ? ROOM_TOP[ROOM_W-1:0] : mshr_left[ROOM_W-1:0];
         end
       end
 
       assign held_flat[p*HELD_W+:HELD_W] = held_q;
-      assign qos_mshr_room[p*2+:2] = mshr_room_q;
+      assign qos_mshr_room[p*ROOM_W+:ROOM_W] = mshr_room_q;
 
       // prefetch token windows; a changed register restarts them in the cycle it is first seen
       wire [TOK_N_W-1:0] tok_n = tok_reg[TOK_N_LSB+:TOK_N_W];
@@ -280,7 +283,7 @@ module fl_qos (
           tokens_now - {{(TOK_N_W - 2) {1'b0}}, pf_alloc_count} : {TOK_N_W{1'b0}};
 
       wire [TOK_N_W-1:0] tokens_next = win_end ? tok_n : tokens_left;
-      reg [1:0] pf_room_q;
+      reg [ROOM_W-1:0] pf_room_q;
       reg pf_token_q;
 
       // the token outputs follow the next count, so a restart by a register change reaches
@@ -290,18 +293,18 @@ module fl_qos (
           tok_seen_q <= TOK_RESET;
           win_q <= {TOK_P_W{1'b0}};
           tokens_q <= TOK_N_RESET;
-          pf_room_q <= 2'd2;
+          pf_room_q <= (TOK_N_RESET > TOK_ROOM_TOP) ? ROOM_TOP[ROOM_W-1:0] : TOK_N_RESET[ROOM_W-1:0];
           pf_token_q <= 1'b1;
         end else begin
           tok_seen_q <= tok_reg;
           win_q <= win_end ? {TOK_P_W{1'b0}} : win_pos + {{(TOK_P_W - 1) {1'b0}}, 1'b1};
           tokens_q <= tokens_next;
-          pf_room_q <= (tokens_next > {{(TOK_N_W - 2) {1'b0}}, 2'd2}) ? 2'd2 : tokens_next[1:0];
+          pf_room_q <= (tokens_next > TOK_ROOM_TOP) ? ROOM_TOP[ROOM_W-1:0] : tokens_next[ROOM_W-1:0];
           pf_token_q <= tokens_next != {TOK_N_W{1'b0}};
         end
       end
 
-      assign qos_pf_room[p*2+:2] = pf_room_q;
+      assign qos_pf_room[p*ROOM_W+:ROOM_W] = pf_room_q;
       assign qos_pf_token[p] = pf_token_q;
 
       // free event of a register change, seen a cycle after the new value arrives like the rooms

@@ -368,8 +368,8 @@ module fl_slice (
   wire [2:0] dat_err_ue_cnt;
   wire [ERR_W-1:0] dat_err_code;
   wire [LA_W-1:0] dat_err_info;
-  wire [PARTS*2-1:0] qos_mshr_room;
-  wire [PARTS*2-1:0] qos_pf_room;
+  wire [PARTS*ROOM_W-1:0] qos_mshr_room;
+  wire [PARTS*ROOM_W-1:0] qos_pf_room;
   wire [PIPES-1:0] msh_alloc_evt;
   wire [PIPES*PART_W-1:0] msh_alloc_part;
   wire [PIPES-1:0] msh_alloc_pf;

@@ -152,7 +152,7 @@ module fl_msh_chk #(
   input logic prio_q;
   input logic [2:0] mq_count;
   input logic [PARTS-1:0] axs_quota_wait;
-  input logic [PARTS*2-1:0] qos_mshr_room;
+  input logic [PARTS*ROOM_W-1:0] qos_mshr_room;
   input logic [PART_W-1:0] msh_rel_part;
   input logic [PARTS-1:0] axs_mshr_wait;
   input logic [MSHRS-1:0] ent_pf_q;

@@ -5,6 +5,7 @@ module fl_qos_chk #(
 ) (
     clk,
     rst_n,
+    csr_part_mshr_max,
     csr_part_pf_tokens,
     msh_alloc_evt,
     msh_alloc_part,
@@ -42,6 +43,7 @@ module fl_qos_chk #(
 
   input logic clk;
   input logic rst_n;
+  input logic [PARTS*REG_W-1:0] csr_part_mshr_max;
   input logic [PARTS*REG_W-1:0] csr_part_pf_tokens;
   input logic [PIPES-1:0] msh_alloc_evt;
   input logic [PIPES*PART_W-1:0] msh_alloc_part;
@@ -59,8 +61,8 @@ module fl_qos_chk #(
   input logic [PIPES-1:0] tag_ev_evict;
   input logic [PIPES*PART_W-1:0] tag_ev_vpart;
   input logic [PIPES-1:0] tag_ev_inval;
-  input logic [PARTS*2-1:0] qos_mshr_room;
-  input logic [PARTS*2-1:0] qos_pf_room;
+  input logic [PARTS*ROOM_W-1:0] qos_mshr_room;
+  input logic [PARTS*ROOM_W-1:0] qos_pf_room;
   input logic [PARTS*2-1:0] qos_wb_room;
   input logic [PARTS-1:0] qos_pf_token;
   input logic [PIPES*16-1:0] qos_lfsr;
@@ -73,6 +75,24 @@ module fl_qos_chk #(
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // mshr limits of the last cycle, which the rooms were registered against
+  int   limit_q[PARTS];
+  logic limit_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_seen_q <= 1'b0;
+      for (int p = 0; p < PARTS; p++) limit_q[p] <= MSHRS;
+    end else begin
+      limit_seen_q <= 1'b1;
+      for (int p = 0; p < PARTS; p++) begin
+        int field;
+        field = int'(csr_part_mshr_max[p*REG_W+:7]);
+        limit_q[p] <= (field == 0) ? 1 : (field > MSHRS) ? MSHRS : field;
+      end
+    end
+  end
 
   // counters stay in range and no event takes one below zero
   int occ_up[PARTS];
@@ -88,6 +108,7 @@ module fl_qos_chk #(
     for (int p = 0; p < PARTS; p++) begin
       int up_mshr, down_mshr, up_wb, down_wb, up_occ, down_occ;
       int tokens;
+      int mshr_left;
       up_mshr = 0;
       up_wb = 0;
       down_wb = 0;
@@ -115,8 +136,13 @@ module fl_qos_chk #(
       occ_down[p] = down_occ;
       // the token outputs are registered from the count, before a restart of this cycle
       tokens = int'(kept_flat[p*TOK_N_W+:TOK_N_W]);
-      if (qos_mshr_room[p*2+:2] == 2'd3 || qos_wb_room[p*2+:2] == 2'd3) bad_room = 1'b1;
-      if (int'(qos_pf_room[p*2+:2]) != ((tokens > 2) ? 2 : tokens) || qos_pf_token[p] != (tokens != 0))
+      mshr_left = limit_q[p] - int'(held_flat[p*HELD_W+:HELD_W]);
+      if (mshr_left < 0) mshr_left = 0;
+      if (limit_seen_q && int'(qos_mshr_room[p*ROOM_W+:ROOM_W]) != ((mshr_left > ROOM_TOP) ? ROOM_TOP : mshr_left))
+        bad_room = 1'b1;
+      if (qos_wb_room[p*2+:2] == 2'd3) bad_room = 1'b1;
+      if (int'(qos_pf_room[p*ROOM_W+:ROOM_W]) != ((tokens > ROOM_TOP) ? ROOM_TOP : tokens) ||
+          qos_pf_token[p] != (tokens != 0))
         bad_room = 1'b1;
     end
   end
@@ -168,6 +194,7 @@ bind fl_qos fl_qos_chk #(
 ) u_fl_qos_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .csr_part_mshr_max(csr_part_mshr_max),
     .csr_part_pf_tokens(csr_part_pf_tokens),
     .msh_alloc_evt(msh_alloc_evt),
     .msh_alloc_part(msh_alloc_part),

@@ -47,6 +47,9 @@ localparam integer MWRS = (BUILD == FL_FORMAL) ? 2 : 32;
 localparam integer MWR_W = $clog2(MWRS);
 localparam integer STREAMS = (BUILD == FL_FORMAL) ? 2 : 32;
 localparam integer STREAM_W = $clog2(STREAMS);
+// partition mshr and token rooms, saturating at ROOM_TOP
+localparam integer ROOM_W = 3;
+localparam integer ROOM_TOP = (1 << ROOM_W) - 1;
 // data-bank queue slots of each pipe and bank, counted as credits in the tag pipe
 localparam integer DOP_SLOTS = 2;
 localparam integer DRD_SLOTS = 2;
