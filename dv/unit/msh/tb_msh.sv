@@ -62,8 +62,8 @@ module tb_msh;
   logic [PIPES*MSHR_W-1:0] tag_cand_midx;
   logic [PIPES*NAK_W-1:0] msh_ans_nak;
   logic [PIPES*MSHR_W-1:0] msh_ans_idx;
-  logic [PARTS*2-1:0] qos_mshr_room;
-  logic [PARTS*2-1:0] qos_pf_room;
+  logic [PARTS*ROOM_W-1:0] qos_mshr_room;
+  logic [PARTS*ROOM_W-1:0] qos_pf_room;
   logic [PARTS-1:0] qos_free_part;
   logic [PARTS-1:0] msh_wake_part;
   logic [PARTS-1:0] axs_quota_wait;
@@ -146,6 +146,7 @@ module tb_msh;
   int d_holds[PIPES];
   bit d_leave[PIPES];
   bit gen_pf_only;
+  bit gen_one_part;
   // directed controls: forwards instead of memory reads, promises dropped, fills held back
   bit d_from_wbb;
   bit d_drop[PIPES];
@@ -395,16 +396,16 @@ module tb_msh;
     return !ents[e].noalloc && (!ents[e].written || ents[e].written_late);
   endfunction
 
-  // the quota count lags the release by a cycle; the owner adds it to a room of one, and a room
-  // of zero waits a cycle for the count, since the partition may be above a lowered MSHR_MAX
+  // the quota count lags the release by a cycle; the owner adds it to a room of one or more, and
+  // a room of zero waits a cycle for the count, since the partition may be above a lowered MSHR_MAX
   function automatic int room_now(int part);
-    automatic int room = qos_mshr_room[part*2+:2];
-    if (msh_rel_evt && msh_rel_part == part && room == 1) room++;
+    automatic int room = qos_mshr_room[part*ROOM_W+:ROOM_W];
+    if (msh_rel_evt && msh_rel_part == part && room != 0) room++;
     return room;
   endfunction
 
   function automatic bit room_soon(int part);
-    return msh_rel_evt && msh_rel_part == part && qos_mshr_room[part*2+:2] == 0;
+    return msh_rel_evt && msh_rel_part == part && qos_mshr_room[part*ROOM_W+:ROOM_W] == 0;
   endfunction
 
   function automatic bit ent_done(int e);
@@ -463,6 +464,7 @@ module tb_msh;
   int stat_mnt_promote;
   int stat_contest;
   int stat_soon;
+  int stat_deep;
   int stat_wait_promote;
   int stat_wait_raise;
   int stat_wait_pf_nak;
@@ -527,7 +529,7 @@ module tb_msh;
 
   function automatic int room_of(int part);
     int r = part_max[part] - held[part];
-    return (r > 2) ? 2 : (r < 0) ? 0 : r;
+    return (r > ROOM_TOP) ? ROOM_TOP : (r < 0) ? 0 : r;
   endfunction
 
   // checks and model updates at each edge, on the values the dut shows before it
@@ -657,6 +659,7 @@ module tb_msh;
           if (nak == NAK_TOKEN) stat_token++;
           if (nak == NAK_PART && pf && fact[p].waiting && room) stat_wait_pf_nak++;
           if (nak == NAK_POOL && pool && !room && !fact[p].firm) stat_soon++;
+          if (nak == NAK_NONE && fact[p].pend >= 2) stat_deep++;
           if (nak == NAK_POOL && all_ok && !fact[p].wr) begin
             if (fact[p].first) fail($sformatf("pipe %0d NAK_POOL with room while judged first", p));
             else if (!fact[p].other_claim) fail($sformatf("pipe %0d NAK_POOL with room", p));
@@ -1059,14 +1062,14 @@ module tb_msh;
           begin
             automatic int live = 0;
             automatic int stays = 0;
-            automatic int raw = qos_mshr_room[r.part*2+:2];
+            automatic int raw = qos_mshr_room[r.part*ROOM_W+:ROOM_W];
             automatic bit rel_now = msh_rel_evt && msh_rel_part == r.part;
             for (int e = 0; e < MSHRS; e++) live += ents[e].live;
             for (int q = 0; q < PIPES; q++) if (stay[q] && prom_alloc[q]) stays++;
             fact[p].free_after = MSHRS - live - stays;
-            fact[p].room = (raw == 0) ? 0 : (raw == 1 && rel_now) ? 2 : raw;
+            fact[p].room = (raw != 0 && rel_now) ? raw + 1 : raw;
             fact[p].firm = raw == 0 && !rel_now;
-            fact[p].tokens = qos_pf_room[r.part*2+:2];
+            fact[p].tokens = qos_pf_room[r.part*ROOM_W+:ROOM_W];
             fact[p].waiting = axs_quota_wait[r.part] || soon_now[r.part];
             fact[p].pend = 0;
             fact[p].pend_pf = 0;
@@ -1170,15 +1173,15 @@ module tb_msh;
     end else begin
       // quotas from the model counts, and now and then a partition whose demand lines wait
       for (int q = 0; q < PARTS; q++) begin
-        qos_mshr_room[q*2+:2] <= 2'(room_of(q));
+        qos_mshr_room[q*ROOM_W+:ROOM_W] <= ROOM_W'(room_of(q));
         if (tok_model_on) begin
           if (tok_win[q] >= tok_p[q] - 1) begin
             tok_win[q] = 0;
             tok_left[q] = tok_n[q];
           end else tok_win[q]++;
-          qos_pf_room[q*2+:2] <= 2'((tok_left[q] > 2) ? 2 : tok_left[q]);
+          qos_pf_room[q*ROOM_W+:ROOM_W] <= ROOM_W'((tok_left[q] > ROOM_TOP) ? ROOM_TOP : tok_left[q]);
         end else if ($urandom_range(0, 63) == 0 && !directed_on)
-          qos_pf_room[q*2+:2] <= 2'($urandom_range(0, 2));
+          qos_pf_room[q*ROOM_W+:ROOM_W] <= ROOM_W'($urandom_range(0, ROOM_TOP));
         qos_free_part[q] <= $urandom_range(0, 999) < qos_free_pct;
         // a wait on the write-back quota alone raises no prefetch
         if (!generate_on || directed_on) begin
@@ -1228,7 +1231,7 @@ module tb_msh;
               // the older request of the pipe never holds the line of a younger one's lookup
               if (!(s5[p].valid && s5[p].line == gen_line[p])) begin
                 gen_kind[p] = gen_pf_only ? 2 : (r < 45) ? 0 : (r < 80) ? 1 : 2;
-                gen_part[p] = gen_pf_only ? PARTS - 1 : $urandom_range(0, PARTS - 1);
+                gen_part[p] = gen_pf_only ? PARTS - 1 : gen_one_part ? 1 : $urandom_range(0, PARTS - 1);
                 tag_mlk_valid[p] <= 1'b1;
                 tag_mlk_addr[p*LA_W+:LA_W] <= gen_line[p];
                 tag_mlk_set[p*SET_W+:SET_W] <= set_of(gen_line[p]);
@@ -1241,7 +1244,7 @@ module tb_msh;
             lk_idx_c[p] = msh_mlk_idx[p*MSHR_W+:MSHR_W];
             lk_filling_c[p] = msh_mlk_filling[p];
             lk_busy_c[p] = msh_mlk_busy[p*WAYS+:WAYS];
-            gen_delay[p] = ($urandom_range(0, 1) == 0) ? 1 : $urandom_range(1, 9);
+            gen_delay[p] = ($urandom_range(0, 1) == 0 || gen_one_part) ? 1 : $urandom_range(1, 9);
             gen_state[p] = G_WAIT;
           end
           G_WAIT: begin
@@ -1784,6 +1787,7 @@ module tb_msh;
     tag_fupd_ready = '0;
     tok_model_on = 0;
     gen_pf_only = 0;
+    gen_one_part = 0;
     qos_free_pct = 3;
     free_due = 0;
     free_part_due = '0;
@@ -1824,7 +1828,11 @@ module tb_msh;
     err_pct = 0;
     rdy_pct = 100;
     mrd_pct = 100;
-    repeat (RUN_CYCLES / 3) @(posedge clk);
+    repeat (RUN_CYCLES / 4) @(posedge clk);
+    // one partition with a high quota on both pipes, so several of its allocations are uncounted
+    gen_one_part = 1;
+    repeat (RUN_CYCLES / 12) @(posedge clk);
+    gen_one_part = 0;
     generate_on   = 0;
 
     // drain
@@ -1867,6 +1875,7 @@ module tb_msh;
     $display("holds %0d leaves %0d released allocation promises %0d token refusals %0d fills held by a merge promise %0d",
              stat_hold, stat_leave, stat_release, stat_token, frozen_fills);
     $display("allocations waiting a cycle on an uncounted release %0d", stat_soon);
+    $display("allocations promised behind two or more uncounted ones %0d", stat_deep);
     $display("requests that needed no answer %0d", stat_skip);
     $display(
         "prefetches raised while their partition waits %0d (%0d with the read unsent), prefetches refused for it %0d",
@@ -1874,6 +1883,7 @@ module tb_msh;
     // the traffic is sized for the small build; the others run the same checks without the counts
     if (BUILD == FL_SMALL) begin
       if (stat_contest < 10) fail("too few allocations waiting on the other pipe's claim");
+      if (stat_deep < 10) fail("too few allocations promised behind two or more uncounted ones");
       if (stat_wait_raise < 10 || stat_wait_promote < 2)
         fail("too few prefetches raised while their partition waits");
       if (stat_wait_pf_nak < 10) fail("too few prefetches refused while their partition waits");

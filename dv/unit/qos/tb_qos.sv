@@ -32,8 +32,8 @@ module tb_qos;
   logic [PARTS-1:0] qos_pf_near;
   logic [PIPES*16-1:0] qos_lfsr;
   logic [PIPES-1:0] tag_lfsr_step;
-  logic [PARTS*2-1:0] qos_mshr_room;
-  logic [PARTS*2-1:0] qos_pf_room;
+  logic [PARTS*ROOM_W-1:0] qos_mshr_room;
+  logic [PARTS*ROOM_W-1:0] qos_pf_room;
   logic [PARTS*2-1:0] qos_wb_room;
   logic [PARTS-1:0] qos_pf_token;
   logic [PIPES-1:0] msh_alloc_evt;
@@ -124,6 +124,11 @@ module tb_qos;
 
   function automatic int min2(int value);
     return (value < 0) ? 0 : (value > 2) ? 2 : value;
+  endfunction
+
+  // mshr and token rooms saturate at ROOM_TOP, the write-back room at 2
+  function automatic int room_cap(int value);
+    return (value < 0) ? 0 : (value > ROOM_TOP) ? ROOM_TOP : value;
   endfunction
 
   // the specification's lfsr: x^16 + x^14 + x^13 + x^11 + 1, shifting toward the msb
@@ -233,22 +238,22 @@ module tb_qos;
           fail($sformatf("part %0d quota", p));
         if (qos_ret_mode[p*2+:2] != ((mode == 3) ? 2 : mode)) fail($sformatf("part %0d mode", p));
         if (qos_pf_near[p] != prev_pf[p][8]) fail($sformatf("part %0d near", p));
-        if (qos_mshr_room[p*2+:2] != min2(prev_mshr_limit[p] - held[p]))
+        if (qos_mshr_room[p*ROOM_W+:ROOM_W] != room_cap(prev_mshr_limit[p] - held[p]))
           fail($sformatf(
                "part %0d mshr room %0d, held %0d of %0d",
                p,
-               qos_mshr_room[p*2+:2],
+               qos_mshr_room[p*ROOM_W+:ROOM_W],
                held[p],
                prev_mshr_limit[p]
                ));
         if (qos_wb_room[p*2+:2] != min2(prev_wb_limit[p] - wb[p]))
           fail($sformatf(
                "part %0d wb room %0d, %0d of %0d", p, qos_wb_room[p*2+:2], wb[p], prev_wb_limit[p]));
-        if (qos_pf_room[p*2+:2] != min2(kept) || qos_pf_token[p] != (kept > 0))
+        if (qos_pf_room[p*ROOM_W+:ROOM_W] != room_cap(kept) || qos_pf_token[p] != (kept > 0))
           fail($sformatf(
                "part %0d pf room %0d token %0d, expected tokens %0d",
                p,
-               qos_pf_room[p*2+:2],
+               qos_pf_room[p*ROOM_W+:ROOM_W],
                qos_pf_token[p],
                kept
                ));
@@ -461,7 +466,7 @@ module tb_qos;
     for (int n = 0; n < 200; n++) begin
       @(negedge clk);
       quiet_inputs();
-      if (qos_pf_room[1:0] != 0 && held[0] < MSHRS - 2) begin
+      if (qos_pf_room[0+:ROOM_W] != 0 && held[0] < MSHRS - 2) begin
         msh_alloc_evt[0] = 1'b1;
         msh_alloc_pf[0] = 1'b1;
         msh_alloc_part[0+:PART_W] = 0;
