@@ -894,6 +894,17 @@ with ``NAK_LINE`` when the entry no longer holds the line, is filled, has
 ``TARGETS`` targets, or when a write would follow a read, and with
 ``NAK_POOL`` when a write finds no merge-queue room.
 
+An allocation is judged against the partition's MSHR room and, for a probe,
+its token room. The count in ``fl_qos`` sees an allocation two cycles after
+its commit, so the room is reduced by the registered allocation events of the
+partition and by its allocation promises that stay or fire in the cycle, up to
+four in all. The request needs one unit of what is left, and the pipe judged
+after the other pipe's claim in the same partition needs two. A shortage caused
+only by that claim is answered ``NAK_POOL``. A room that is not zero but is
+used up by events and promises is answered ``NAK_POOL`` as well, so the request
+waits in stage 5 for the count. A room of zero is treated as described for
+releases below.
+
 A fill or forward does not enter the merge queue in a cycle in which a merge
 into its entry is answered, nor while a merge promise into the entry stays. It
 waits in the memory receive buffer or in a parking slot, and it may enter in the
@@ -982,10 +993,10 @@ write has been accepted, and one cycle after an update was accepted, so that
 bit change at the end of that cycle, and ``msh_free_evt``, ``msh_rel_evt`` and
 ``msh_rel_part`` follow from flops in the next one. Because ``fl_qos`` lowers
 the partition's MSHR count only at the end of that next cycle, the commit
-answers add the registered release to a partition room of one, which makes it
-two. A room of zero is not raised, because the partition may hold more than a
-lowered MSHR_MAX. A request that finds a room of zero and a release of its
-partition in the register, or in the cycle of the answer, is answered
+answers add the registered release to a partition room of one or more, which
+raises it by one. A room of zero is not raised, because the partition may hold
+more than a lowered MSHR_MAX. A request that finds a room of zero and a release
+of its partition in the register, or in the cycle of the answer, is answered
 ``NAK_POOL`` instead, so a demand miss waits in stage 5 and is judged again on
 a count that includes the release. The free count already includes an entry
 freed in the cycle of the answer, so without the second case a partition that
@@ -1243,9 +1254,20 @@ does. A register write reaches them one cycle after the register copy in
 ``fl_csr``, that is in the second cycle after the write's transfer, and commits
 from then on use the new values. The stage-5 stale check of the way mask,
 retention quota and NEAR bit covers the cycles in between. Way masks, retention quota and mode (3 read as 2) and the NEAR bit
-go to the tag pipes. MSHR, token and write-back rooms go to ``fl_msh`` and
-``fl_wbb`` per partition as 0, 1 or 2: ``min(limit - count, 2)`` for MSHRs and
-write-backs, ``min(tokens, 2)`` for tokens. The MSHR count rises with
+go to the tag pipes. The rooms go to ``fl_msh`` and ``fl_wbb`` per partition:
+
+===================  ========  =============================
+Room                 Width     Value
+===================  ========  =============================
+``qos_mshr_room``    ROOM_W    ``min(limit - count, 7)``
+``qos_pf_room``      ROOM_W    ``min(tokens, 7)``
+``qos_wb_room``      2         ``min(limit - count, 2)``
+===================  ========  =============================
+
+ROOM_W is 3 in every build. An MSHR room must cover two allocation events that
+the count has not seen, two promises that stay and the two answers of a cycle,
+so one partition can allocate on both pipes in every cycle. A room below 0 reads
+as 0. The MSHR count rises with
 ``msh_alloc_evt`` (demand and prefetch) and falls with ``msh_rel_evt``, against
 MSHR_MAX (0 as 1, above MSHRS as MSHRS). The write-back count rises with
 ``wbb_wb_inc`` and falls with ``wbb_wb_dec`` and ``mem_wb_done``, against
