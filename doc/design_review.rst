@@ -948,8 +948,9 @@ model.
        with a release of the same partition in the register is answered
        ``NAK_POOL``, so the request waits one cycle and is judged on the count
        that includes the release.
-     - Checker assertion ``a_alloc_room``, the msh unit test (MSHR_MAX
-       lowered under a full pool), test perf_stream (large build)
+     - The msh unit test (MSHR_MAX lowered under a full pool), test
+       perf_stream (large build). The checker assertion ``a_alloc_room`` that
+       also covered it was written for the same-cycle answer and left with it.
    * - K2
      - The range flag of a waiting probe was loaded through a select by the
        stage-5 hold, which synthesis moved in front of one comparator shared
@@ -1036,8 +1037,10 @@ model.
      - Rule broken (quota)
      - An answer subtracts from the room the promises that stay and the
        allocation events not yet counted.
-     - Checker assertion ``a_alloc_room``, the MSHR unit test, ``quota_wait``,
-       ``mshr_max_one_probe``
+     - The MSHR unit test (one partition on both pipes, promises judged
+       against the model's room while two allocations are uncounted),
+       checker assertion ``a_rooms`` (the room against MSHR_MAX),
+       ``quota_wait``, ``mshr_max_one_probe``
    * - C3
      - A promise given back without a commit raised the release event to
        ``fl_qos``, which lowered the partition's count for an entry it had
