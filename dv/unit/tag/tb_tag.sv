@@ -1349,6 +1349,186 @@ module tb_tag;
     return line_of(TAG_W'(tag), s);
   endfunction
 
+  // next-candidate model
+  // requests leave stage 2 and load stage 5 in one order, so the candidate is always the oldest
+  // request past stage 2 that has not loaded stage 5
+  typedef struct {
+    logic [MSRC_W-1:0] src;
+    logic [LA_W-1:0] addr;
+    logic [PART_W-1:0] part;
+    bit mhit;
+    int midx;
+    bit bhit;
+    int bidx;
+    bit bfull;
+    bit miss;
+  } cand_t;
+  cand_t cand_model[$];
+  typedef struct {
+    logic [MSRC_W-1:0] src;
+    logic [LA_W-1:0] addr;
+    logic [PART_W-1:0] part;
+  } accepted_t;
+  accepted_t accepted[MSRC_FILLUPD+1][$];
+  cand_t cand_loaded[$];
+  int n_cand_checked;
+  int n_cand_park;
+  int n_cand_park_mhit;
+
+  function automatic void check_cand(cand_t c);
+    string what = $sformatf("candidate %h", tag_cand_addr);
+    if (tag_cand_src != c.src) fail($sformatf("%s: source %0d, model %0d", what, tag_cand_src, c.src));
+    if (tag_cand_addr != c.addr) fail($sformatf("%s: model line %h", what, c.addr));
+    if (c.src != MSRC_FILLUPD && tag_cand_part != c.part)
+      fail($sformatf("%s: partition %0d, model %0d", what, tag_cand_part, c.part));
+    if (tag_cand_mhit != c.mhit) fail($sformatf("%s: mshr hit %0d, model %0d", what, tag_cand_mhit, c.mhit));
+    if (c.mhit && int'(tag_cand_midx) != c.midx)
+      fail($sformatf("%s: mshr %0d, model %0d", what, tag_cand_midx, c.midx));
+    if (tag_cand_bhit != c.bhit) fail($sformatf("%s: buffer hit %0d, model %0d", what, tag_cand_bhit, c.bhit));
+    if (c.bhit && (int'(tag_cand_bidx) != c.bidx || tag_cand_bfull != c.bfull))
+      fail($sformatf("%s: buffer entry %0d full %0d, model %0d full %0d", what, tag_cand_bidx,
+                     tag_cand_bfull, c.bidx, c.bfull));
+    if (tag_cand_alloc != (c.src inside {MSRC_READ, MSRC_WRITE, MSRC_PREFETCH}))
+      fail({what, ": alloc flag does not follow the source"});
+    if (tag_cand_push != (tag_cand_miss && tag_cand_alloc)) fail({what, ": push flag is not miss and alloc"});
+    n_cand_checked++;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_model.delete();
+      cand_loaded.delete();
+      foreach (accepted[q]) accepted[q].delete();
+    end else begin
+      if (tag_cand_valid) begin
+        if (cand_model.size() == 0) fail($sformatf("candidate %h with no request past stage 2", tag_cand_addr));
+        else check_cand(cand_model[0]);
+        if (tag_s5_hold && dut.tag_park_valid_q) n_cand_park++;
+        if (tag_s5_hold && dut.tag_park_valid_q && tag_cand_mhit) n_cand_park_mhit++;
+        if (!tag_s5_hold && cand_model.size() > 0) begin
+          automatic cand_t c = cand_model.pop_front();
+          c.miss = tag_cand_miss;
+          cand_loaded.push_back(c);
+        end
+      end
+
+      // requests accepted by the receive buffers, in order per source
+      if (axs_rd_valid && tag_rd_ready) accepted[MSRC_READ].push_back('{MSRC_READ, axs_rd_addr, axs_rd_part});
+      if (axs_wr_valid && tag_wr_ready) accepted[MSRC_WRITE].push_back('{MSRC_WRITE, axs_wr_addr, axs_wr_part});
+      if (pfe_prb_valid && tag_prb_ready)
+        accepted[MSRC_PREFETCH].push_back('{MSRC_PREFETCH, pfe_prb_addr, pfe_prb_part});
+      if (mnt_req_valid && tag_mreq_ready) accepted[MSRC_MAINT].push_back('{MSRC_MAINT, mnt_req_addr, mnt_req_part});
+      if (msh_fupd_valid && tag_fupd_ready)
+        accepted[MSRC_FILLUPD].push_back('{MSRC_FILLUPD, msh_fupd_addr, PART_W'(0)});
+
+      // the request leaving stage 2 is a buffer head of its line; the stage-2 source is read
+      // only to choose when the heads of two sources hold the same line
+      if (dut.tag_valid_s2 && dut.tag_adv) begin
+        automatic cand_t c;
+        automatic int m = tag_mlk_valid ? mshr_find(tag_mlk_addr) : -1;
+        automatic int e = tag_mlk_valid ? wbe_find(tag_mlk_addr) : -1;
+        automatic int from = -1;
+        automatic int heads = 0;
+        if (!tag_mlk_valid) begin
+          from = MSRC_FILLUPD;
+          heads = 1;
+        end else begin
+          for (int q = MSRC_READ; q <= MSRC_MAINT; q++) begin
+            if (accepted[q].size() > 0 && accepted[q][0].addr == tag_mlk_addr) begin
+              heads++;
+              if (from < 0 || q == dut.tag_req_s2[0+:MSRC_W]) from = q;
+            end
+          end
+        end
+        if (heads == 0 || accepted[from].size() == 0) begin
+          fail($sformatf("line %h left stage 2 and heads no receive buffer", tag_mlk_addr));
+          from = MSRC_FILLUPD;
+          c.addr = tag_mlk_addr;
+          c.part = '0;
+        end else begin
+          automatic accepted_t r = accepted[from].pop_front();
+          c.addr = r.addr;
+          c.part = r.part;
+        end
+        c.src = MSRC_W'(from);
+        c.mhit = (m >= 0);
+        c.midx = m;
+        c.bhit = (e >= 0);
+        c.bidx = e;
+        c.bfull = (e >= 0) ? wbe[e].full : 1'b0;
+        c.miss = 1'b0;
+        cand_model.push_back(c);
+      end
+
+      // the tag miss flag against the outcome of the same request
+      if (tag_mon_valid && cand_loaded.size() > 0) begin
+        automatic cand_t c = cand_loaded.pop_front();
+        if (tag_mon_out == MOUT_HIT && c.miss)
+          fail($sformatf("candidate %h showed a tag miss and hit", c.addr));
+        if (tag_mon_out inside {MOUT_ALLOC, MOUT_NOALLOC, MOUT_FULLWRITE} && !c.miss)
+          fail($sformatf("candidate %h showed a tag hit and missed", c.addr));
+      end
+    end
+  end
+
+  // mshr commands carry the request the testbench sent
+  int n_mcmd_write;
+  always @(posedge clk) begin
+    if (rst_n && tag_mcmd_fire && tag_mcmd_tgt == TGT_WRITE) begin
+      automatic req_t r = wr_pending[tag_mcmd_wdb];
+      n_mcmd_write++;
+      if (tag_mcmd_addr != r.addr || int'(tag_mcmd_part) != r.part)
+        fail($sformatf("write command for %h, slot %0d sent %h", tag_mcmd_addr, tag_mcmd_wdb, r.addr));
+      if (tag_mcmd_data != wdb_data[tag_mcmd_wdb]) fail($sformatf("write command for %h with other data", r.addr));
+      if (tag_mcmd_strb != wdb_strb[tag_mcmd_wdb])
+        fail($sformatf("write command for %h with strobes %h, sent %h", r.addr, tag_mcmd_strb,
+                       wdb_strb[tag_mcmd_wdb]));
+      if (tag_mcmd_prefetch) fail($sformatf("write command for %h marked prefetch", r.addr));
+    end
+    if (rst_n && tag_mcmd_fire && tag_mcmd_tgt == TGT_READ) begin
+      automatic req_t r = rd_pending[tag_mcmd_rob];
+      if (tag_mcmd_addr != r.addr || int'(tag_mcmd_part) != r.part)
+        fail($sformatf("read command for %h, entry %0d sent %h", tag_mcmd_addr, tag_mcmd_rob, r.addr));
+    end
+  end
+
+  // outcomes per line for the directed tests
+  int mon_log[logic [LA_W-1:0]][$];
+  always @(posedge clk) if (rst_n && tag_mon_valid) mon_log[tag_mon_addr].push_back(int'(tag_mon_out));
+
+  task automatic wait_held(logic [LA_W-1:0] a, string what);
+    automatic int n = 0;
+    while (!(dut.tag_valid_s5 && tag_s5_hold && dut.tag_req_s5[MSRC_W+:LA_W] == a) && n < 2000) begin
+      @(posedge clk);
+      n++;
+    end
+    if (n >= 2000) fail({what, ": never held in stage 5"});
+  endtask
+
+  // the first outcome of a line, then the outcome it finally commits with
+  task automatic expect_outs(logic [LA_W-1:0] a, string what, int first, int last);
+    if (!mon_log.exists(a) || mon_log[a].size() == 0) begin
+      fail({what, ": no monitor record"});
+      return;
+    end
+    if (mon_log[a][0] != first) fail($sformatf("%s: first outcome %0d, rule %0d", what, mon_log[a][0], first));
+    if (mon_log[a][$] != last) fail($sformatf("%s: final outcome %0d, rule %0d", what, mon_log[a][$], last));
+    if (first == last && mon_log[a].size() != 1)
+      fail($sformatf("%s: %0d records, the rule commits it at once", what, mon_log[a].size()));
+  endtask
+
+  // every way of a set valid and dirty, so a miss there pushes its victim
+  task automatic make_dirty(logic [SET_W-1:0] s, int p, int base);
+    for (int k = 0; k < 4 * WAYS; k++) begin
+      automatic bit all = 1;
+      for (int w = 0; w < WAYS; w++) if (!(ref_way[s][w].valid && ref_way[s][w].dirty)) all = 0;
+      if (all) return;
+      wr(addr_in(s, base + k), p, 1);
+      quiesce();
+    end
+    fail($sformatf("set %h not made dirty", s));
+  endtask
+
   // cycle watchdog
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -1986,6 +2166,116 @@ module tb_tag;
     quiesce();
     wait_fills();
 
+    // partition controls changed while a request waits in stage 5
+    begin
+      automatic logic [SET_W-1:0] sm = test_set(2);
+      automatic logic [SET_W-1:0] sd = test_set(3);
+      automatic logic [LA_W-1:0] a;
+      automatic int now0;
+      automatic int back0;
+      automatic int park0;
+
+      // no-allocate miss across a way-mask change
+      a = addr_in(sm, 6700);
+      now0 = n_now;
+      cfg_mask[2] = '0;
+      force_mnak = NAK_POOL;
+      force_mnak_cycles = 100000;
+      rd(a, 2);
+      wait_held(a, "no-allocate miss");
+      repeat (3) @(posedge clk);
+      cfg_mask[2] = '1;
+      repeat (6) @(posedge clk);
+      force_mnak_cycles = 0;
+      quiesce();
+      wait_fills();
+      expect_outs(a, "no-allocate miss across a mask change", MOUT_REFUSE, MOUT_ALLOC);
+      if (n_now == now0) fail("refusal of a stale no-allocate miss does not retry at once");
+
+      // merge across a way-mask change is left alone
+      a = addr_in(sm, 6701);
+      fill_lat_min = 300;
+      fill_lat_max = 300;
+      rd(a, 2);
+      quiesce();
+      if (mshr_find(a) < 0) fail("merge test: no mshr for the first read");
+      // the merge waits in the parking slot behind a held miss before it reaches stage 5
+      park0 = n_cand_park_mhit;
+      force_mnak = NAK_POOL;
+      force_mnak_cycles = 100000;
+      rd(addr_in(test_set(0), 6702), 2);
+      wait_held(addr_in(test_set(0), 6702), "miss ahead of the merge");
+      rd(a, 2);
+      repeat (12) @(posedge clk);
+      cfg_mask[2] = '0;
+      cfg_mask[2][0] = 1'b1;
+      wait_held(a, "merge");
+      repeat (6) @(posedge clk);
+      force_mnak_cycles = 0;
+      quiesce();
+      cfg_mask[2] = '1;
+      fill_lat_min = 4;
+      fill_lat_max = 20;
+      wait_fills();
+      if (n_cand_park_mhit == park0) fail("merge never shown as a parked candidate");
+      expect_outs(addr_in(test_set(0), 6702), "miss ahead of the merge", MOUT_REFUSE, MOUT_ALLOC);
+      if (mon_log[a].size() != 2 || mon_log[a][1] != MOUT_MERGE)
+        fail($sformatf("merge across a mask change: outcomes %p, rule commits the merge", mon_log[a]));
+
+      make_dirty(sd, 1, 6710);
+
+      // full-line write across a retention-quota change, waiting on the push room
+      a = addr_in(sd, 6750);
+      pnak_pool_pct = 100;
+      wr(a, 2, 1);
+      wait_held(a, "full-line write");
+      repeat (3) @(posedge clk);
+      cfg_quota[2] = 1;
+      repeat (6) @(posedge clk);
+      pnak_pool_pct = 0;
+      quiesce();
+      wait_fills();
+      cfg_quota[2] = 0;
+      expect_outs(a, "full-line write across a quota change", MOUT_REFUSE, MOUT_FULLWRITE);
+
+      // allocating read across a near-bit change, waiting on the push room
+      make_dirty(sd, 1, 6760);
+      a = addr_in(sd, 6751);
+      pnak_pool_pct = 100;
+      rd(a, 2);
+      wait_held(a, "allocating read");
+      repeat (3) @(posedge clk);
+      cfg_near[2] = !cfg_near[2];
+      repeat (6) @(posedge clk);
+      pnak_pool_pct = 0;
+      quiesce();
+      wait_fills();
+      cfg_near[2] = !cfg_near[2];
+      expect_outs(a, "allocating read across a near change", MOUT_REFUSE, MOUT_ALLOC);
+
+      // probe across a near-bit change, waiting on the write-back credit
+      // the write first spends the credit already granted, or the probe would not wait
+      make_dirty(sd, 1, 6770);
+      wbb_credit_pct = 0;
+      wr(addr_in(sd, 6752), 1, 1);
+      quiesce();
+      back0 = n_prb_back;
+      a = addr_in(sd, 6753);
+      prb(a, 2);
+      wait_held(a, "probe");
+      repeat (3) @(posedge clk);
+      cfg_near[2] = !cfg_near[2];
+      repeat (6) @(posedge clk);
+      wbb_credit_pct = 90;
+      quiesce();
+      wait_fills();
+      cfg_near[2] = !cfg_near[2];
+      if (n_prb_back == back0) fail("probe across a near change was not sent back");
+      expect_outs(a, "probe across a near change", MOUT_REFUSE, MOUT_ALLOC);
+    end
+    quiesce();
+    wait_fills();
+
     $display(
         "checked %0d commits: hit %0d alloc %0d noalloc %0d merge %0d refuse %0d error %0d drop %0d fullwrite %0d",
         n_checked, n_out[MOUT_HIT], n_out[MOUT_ALLOC], n_out[MOUT_NOALLOC], n_out[MOUT_MERGE],
@@ -1993,6 +2283,9 @@ module tb_tag;
     if (n_out[MOUT_HIT] == 0 || n_out[MOUT_ALLOC] == 0 || n_out[MOUT_FULLWRITE] == 0)
       fail("outcome not exercised");
     $display("data reads %0d, prefetch triggers %0d", n_drd, n_trig);
+    $display("candidates checked %0d, %0d behind a held stage 5, write commands %0d", n_cand_checked,
+             n_cand_park, n_mcmd_write);
+    if (n_cand_park == 0 || n_mcmd_write == 0) fail("no candidate behind a held stage 5 or no write command");
     if (n_drd == 0) fail("no data reads");
     if (n_trig == 0) fail("no prefetch triggers");
     // every owner's answer seen to commit and to leave stage 5, at once and after a hold
