@@ -380,6 +380,8 @@ module fl_tag_s5_reg (
     end
   end
 
+  // A stage-4 request that parks is already in the register, loaded from stage 4's next values
+  // in the cycle before, so the register holds it.
   always @(posedge clk) begin
     if (tag_park_next && tag_park_valid_q) begin
       tag_cand_src   <= tag_park_req_q[R_SRC+:MSRC_W];
@@ -391,17 +393,7 @@ module fl_tag_s5_reg (
       tag_cand_bhit  <= tag_pay_park[P_WHIT];
       tag_cand_bidx  <= tag_pay_park[P_WIDX+:WBB_W];
       tag_cand_bfull <= tag_pay_park[P_WFULL];
-    end else if (tag_park_next) begin
-      tag_cand_src   <= tag_src_s4;
-      tag_cand_addr  <= tag_req_s4[R_ADDR+:LA_W];
-      tag_cand_part  <= tag_req_s4[R_PART+:PART_W];
-      tag_cand_miss  <= tag_miss_s4;
-      tag_cand_mhit  <= tag_mhit_s4;
-      tag_cand_midx  <= tag_midx_s4;
-      tag_cand_bhit  <= tag_whit_s4;
-      tag_cand_bidx  <= tag_widx_s4;
-      tag_cand_bfull <= tag_wfull_s4;
-    end else begin
+    end else if (!tag_park_next) begin
       tag_cand_src   <= tag_next_req_s4[R_SRC+:MSRC_W];
       tag_cand_addr  <= tag_next_req_s4[R_ADDR+:LA_W];
       tag_cand_part  <= tag_next_req_s4[R_PART+:PART_W];
