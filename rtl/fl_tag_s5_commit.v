@@ -125,7 +125,8 @@ module fl_tag_s5_commit (
   // data-bank slots per bank select, spent by a fire and returned by a credit pulse
   reg [SLOT_CNT_W-1:0] tag_dop_slots_q[0:1];
   wire tag_dop_bank_s5 = tag_req_s5[R_SET+1];
-  wire [1:0] tag_dop_spend = {tag_dop_fire & tag_dop_bank_s5, tag_dop_fire & ~tag_dop_bank_s5};
+  wire tag_dop_take = tag_dv_s5 & tag_effect_s5;
+  wire [1:0] tag_dop_spend = {tag_dop_take & tag_dop_bank_s5, tag_dop_take & ~tag_dop_bank_s5};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,14 +285,49 @@ module fl_tag_s5_commit (
 
   assign tag_leave_s5  = tag_all_ok | tag_refuse_now | tag_drop_now;
 
+  // status and fires toward the owners
+  // These are a copy of the decision of their own, apart from the enables of the stage-5
+  // registers, so that no buffer tree stands between an answer and a port. Everything but the
+  // answers is folded from stage-5 flops first, and dont_touch keeps synthesis from joining the
+  // copy with the enables.
+  wire tag_out_ready = tag_valid_s5 & tag_base_ok & ~tag_qwait_s5;
+  wire tag_out_take = tag_out_ready & ~tag_refuse_s5 & ~tag_pay_s5[P_RETRY];
+  wire tag_out_quit = tag_out_ready & (tag_refuse_s5 | tag_pay_s5[P_RETRY]);
+  wire tag_out_early = tag_valid_s5 & ((tag_demand_s5 & tag_stale_s5) |
+      (tag_is_prb_s5 & (tag_stale_s5 | tag_rng_s5 | tag_qwait_s5)));
+  wire tag_out_dm = tag_valid_s5 & (tag_demand_s5 | tag_is_mnt_s5);
+  wire tag_out_prb = tag_valid_s5 & tag_is_prb_s5;
+
+  // answer decode
+  wire tag_ans_ok = (~tag_mv_s5 | (msh_ans_nak == NAK_NONE)) &
+      (~tag_need_push | ((wbb_push_nak == NAK_NONE) & wbb_credit_valid)) &
+      (~tag_need_entry | (wbb_ans_nak == NAK_NONE));
+  wire tag_ans_soft = (tag_mv_s5 & ((msh_ans_nak == NAK_PART) | (msh_ans_nak == NAK_LINE) |
+      (msh_ans_nak == NAK_TOKEN))) |
+      (tag_need_push & ((wbb_push_nak == NAK_PART) | (wbb_push_nak == NAK_LINE))) |
+      (tag_need_entry & ((wbb_ans_nak == NAK_PART) | (wbb_ans_nak == NAK_LINE)));
+  wire tag_ans_pool = (tag_mv_s5 & (msh_ans_nak == NAK_POOL)) |
+      (tag_need_push & (wbb_push_nak == NAK_POOL)) | (tag_need_entry & (wbb_ans_nak == NAK_POOL));
+  wire tag_ans_credit = tag_need_push & (wbb_push_nak == NAK_NONE) & ~wbb_credit_valid;
+  wire tag_ans_gone = (tag_out_dm & (tag_ans_soft | (msh_fupd_valid & (tag_ans_pool | tag_ans_credit)))) |
+      (tag_out_prb & (tag_ans_soft | tag_ans_pool));
+
+  (* dont_touch = "true" *) wire tag_out_commit = tag_out_take & tag_ans_ok;
+  (* dont_touch = "true" *) wire tag_out_leave = (tag_out_quit & tag_ans_ok) | tag_out_early | tag_ans_gone;
+  (* dont_touch = "true" *) wire tag_out_hold = tag_valid_s5 & ~tag_out_early & ~(tag_out_ready & tag_ans_ok) &
+      ~tag_ans_gone;
+  (* dont_touch = "true" *) wire tag_out_mfire = tag_mv_s5 & tag_out_take & tag_ans_ok;
+  (* dont_touch = "true" *) wire tag_out_bfire = tag_bv_s5 & tag_out_take & tag_ans_ok;
+  (* dont_touch = "true" *) wire tag_out_dfire = tag_dv_s5 & tag_out_take & tag_ans_ok;
+
   // A request refused or retried in stage 4 leaves without a commit. Its commands were cleared
   // in stage 4, so no promise stands for it.
-  assign tag_s5_commit = tag_effect_s5;
-  assign tag_s5_leave  = tag_valid_s5 & tag_leave_s5 & ~tag_effect_s5;
-  assign tag_s5_hold   = tag_valid_s5 & ~tag_leave_s5;
+  assign tag_s5_commit = tag_out_commit;
+  assign tag_s5_leave  = tag_out_leave;
+  assign tag_s5_hold   = tag_out_hold;
 
-  assign tag_mcmd_fire = tag_mv_s5 & tag_effect_s5;
-  assign tag_bcmd_fire = tag_bv_s5 & tag_effect_s5;
-  assign tag_dop_fire  = tag_dv_s5 & tag_effect_s5;
+  assign tag_mcmd_fire = tag_out_mfire;
+  assign tag_bcmd_fire = tag_out_bfire;
+  assign tag_dop_fire  = tag_out_dfire;
 
 endmodule
