@@ -298,24 +298,38 @@ module fl_tag_s5_commit (
   wire tag_out_dm = tag_valid_s5 & (tag_demand_s5 | tag_is_mnt_s5);
   wire tag_out_prb = tag_valid_s5 & tag_is_prb_s5;
 
-  // answer decode
-  wire tag_ans_ok = (~tag_mv_s5 | (msh_ans_nak == NAK_NONE)) &
-      (~tag_need_push | ((wbb_push_nak == NAK_NONE) & wbb_credit_valid)) &
-      (~tag_need_entry | (wbb_ans_nak == NAK_NONE));
-  wire tag_ans_soft = (tag_mv_s5 & ((msh_ans_nak == NAK_PART) | (msh_ans_nak == NAK_LINE) |
-      (msh_ans_nak == NAK_TOKEN))) |
-      (tag_need_push & ((wbb_push_nak == NAK_PART) | (wbb_push_nak == NAK_LINE))) |
-      (tag_need_entry & ((wbb_ans_nak == NAK_PART) | (wbb_ans_nak == NAK_LINE)));
-  wire tag_ans_pool = (tag_mv_s5 & (msh_ans_nak == NAK_POOL)) |
-      (tag_need_push & (wbb_push_nak == NAK_POOL)) | (tag_need_entry & (wbb_ans_nak == NAK_POOL));
-  wire tag_ans_credit = tag_need_push & (wbb_push_nak == NAK_NONE) & ~wbb_credit_valid;
-  wire tag_ans_gone = (tag_out_dm & (tag_ans_soft | (msh_fupd_valid & (tag_ans_pool | tag_ans_credit)))) |
-      (tag_out_prb & (tag_ans_soft | tag_ans_pool));
+  wire tag_out_mdm = tag_out_dm & tag_mv_s5;
+  wire tag_out_mprb = tag_out_prb & tag_mv_s5;
+  wire tag_out_pdm = tag_out_dm & tag_need_push;
+  wire tag_out_pprb = tag_out_prb & tag_need_push;
+  wire tag_out_adm = tag_out_dm & tag_need_entry;
+  wire tag_out_aprb = tag_out_prb & tag_need_entry;
+
+  // answer decode, one owner answer each
+  (* dont_touch = "true" *) wire tag_ok_msh = ~tag_mv_s5 | (msh_ans_nak == NAK_NONE);
+  (* dont_touch = "true" *) wire tag_ok_push =
+      ~tag_need_push | ((wbb_push_nak == NAK_NONE) & wbb_credit_valid);
+  (* dont_touch = "true" *) wire tag_ok_entry = ~tag_need_entry | (wbb_ans_nak == NAK_NONE);
+  (* dont_touch = "true" *) wire tag_gone_msh =
+      (tag_out_mdm & ((msh_ans_nak == NAK_PART) | (msh_ans_nak == NAK_LINE) | (msh_ans_nak == NAK_TOKEN) |
+      (msh_fupd_valid & (msh_ans_nak == NAK_POOL)))) |
+      (tag_out_mprb & ((msh_ans_nak == NAK_POOL) | (msh_ans_nak == NAK_PART) | (msh_ans_nak == NAK_LINE) |
+      (msh_ans_nak == NAK_TOKEN)));
+  (* dont_touch = "true" *) wire tag_gone_push =
+      (tag_out_pdm & ((wbb_push_nak == NAK_PART) | (wbb_push_nak == NAK_LINE) |
+      (msh_fupd_valid & ((wbb_push_nak == NAK_POOL) | ((wbb_push_nak == NAK_NONE) & ~wbb_credit_valid))))) |
+      (tag_out_pprb & ((wbb_push_nak == NAK_POOL) | (wbb_push_nak == NAK_PART) | (wbb_push_nak == NAK_LINE)));
+  (* dont_touch = "true" *) wire tag_gone_entry =
+      (tag_out_adm & ((wbb_ans_nak == NAK_PART) | (wbb_ans_nak == NAK_LINE) |
+      (msh_fupd_valid & (wbb_ans_nak == NAK_POOL)))) |
+      (tag_out_aprb & ((wbb_ans_nak == NAK_POOL) | (wbb_ans_nak == NAK_PART) | (wbb_ans_nak == NAK_LINE)));
+  wire tag_ans_ok = tag_ok_msh & tag_ok_push & tag_ok_entry;
+  wire tag_ans_gone = tag_gone_msh | tag_gone_push | tag_gone_entry;
 
   (* dont_touch = "true" *) wire tag_out_commit = tag_out_take & tag_ans_ok;
   (* dont_touch = "true" *) wire tag_out_leave = (tag_out_quit & tag_ans_ok) | tag_out_early | tag_ans_gone;
-  (* dont_touch = "true" *) wire tag_out_hold = tag_valid_s5 & ~tag_out_early & ~(tag_out_ready & tag_ans_ok) &
-      ~tag_ans_gone;
+  (* dont_touch = "true" *) wire tag_out_hold =
+      tag_valid_s5 & ~tag_out_early & ~(tag_out_ready & tag_ans_ok) & ~tag_ans_gone;
   (* dont_touch = "true" *) wire tag_out_mfire = tag_mv_s5 & tag_out_take & tag_ans_ok;
   (* dont_touch = "true" *) wire tag_out_bfire = tag_bv_s5 & tag_out_take & tag_ans_ok;
   (* dont_touch = "true" *) wire tag_out_dfire = tag_dv_s5 & tag_out_take & tag_ans_ok;
