@@ -306,10 +306,9 @@ module fl_tag_s5_commit (
   wire tag_out_aprb = tag_out_prb & tag_need_entry;
 
   // answer decode, one owner answer each
-  (* dont_touch = "true" *) wire tag_ok_msh = ~tag_mv_s5 | (msh_ans_nak == NAK_NONE);
-  (* dont_touch = "true" *) wire tag_ok_push =
-      ~tag_need_push | ((wbb_push_nak == NAK_NONE) & wbb_credit_valid);
-  (* dont_touch = "true" *) wire tag_ok_entry = ~tag_need_entry | (wbb_ans_nak == NAK_NONE);
+  wire tag_ok_msh = ~tag_mv_s5 | (msh_ans_nak == NAK_NONE);
+  wire tag_ok_push = ~tag_need_push | ((wbb_push_nak == NAK_NONE) & wbb_credit_valid);
+  wire tag_ok_entry = ~tag_need_entry | (wbb_ans_nak == NAK_NONE);
   (* dont_touch = "true" *) wire tag_gone_msh =
       (tag_out_mdm & ((msh_ans_nak == NAK_PART) | (msh_ans_nak == NAK_LINE) | (msh_ans_nak == NAK_TOKEN) |
       (msh_fupd_valid & (msh_ans_nak == NAK_POOL)))) |
