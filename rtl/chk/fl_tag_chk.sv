@@ -98,8 +98,13 @@ module fl_tag_chk #(
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [7:0] drd_pend_valid,
     input logic [255:0] drd_pend_set,
-    input logic [15:0] s5_set
+    input logic [15:0] s5_set,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic s5_effect,
+    input logic s5_leave_any,
+    input logic s5_mv,
+    input logic s5_bv,
+    input logic s5_dv
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -277,6 +282,14 @@ module fl_tag_chk #(
   a_read_not_passed :
   assert property ((tag_dop_fire || tag_mcmd_fire) |-> !drd_pend_match);
 
+  // the status and fires toward the owners are a copy of the decision that enables stage 5
+  a_status_copy :
+  assert property (s5_valid |-> tag_s5_commit == s5_effect && tag_s5_hold == !s5_leave_any &&
+      tag_s5_leave == (s5_leave_any && !s5_effect));
+  a_fire_copy :
+  assert property (tag_mcmd_fire == (s5_mv && s5_effect) && tag_bcmd_fire == (s5_bv && s5_effect) &&
+      tag_dop_fire == (s5_dv && s5_effect));
+
   // a promoting maintenance step leaves in the cycle of its promotion
   a_promote_leaves :
   assert property (tag_mcmd_promote |-> tag_s5_leave);
@@ -378,5 +391,10 @@ bind fl_tag fl_tag_chk #(
     .adv(tag_adv),
     .drd_pend_valid(8'(tag_drd_pend_valid)),
     .drd_pend_set(256'(tag_drd_pend_set)),
-    .s5_set(16'(tag_req_s5[R_SET+:SET_W]))
+    .s5_set(16'(tag_req_s5[R_SET+:SET_W])),
+    .s5_effect(u_s5.u_commit.tag_effect_s5),
+    .s5_leave_any(u_s5.u_commit.tag_leave_s5),
+    .s5_mv(u_s5.tag_mv_s5),
+    .s5_bv(u_s5.tag_bv_s5),
+    .s5_dv(u_s5.tag_dv_s5)
 );
