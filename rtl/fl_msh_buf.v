@@ -117,6 +117,12 @@ module fl_msh_buf (
     end
   end
 
+  // the bypass select is loaded at every edge and read only through outputs qualified by
+  // w_valid_q, so it needs no reset
+  always @(posedge clk) begin
+    w_bypass_q <= issue_bypass;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mq_wr_ptr_q <= {MQ_CNT_W{1'b0}};
@@ -124,7 +130,6 @@ module fl_msh_buf (
       mq_retire_ptr_q <= {MQ_CNT_W{1'b0}};
       w_valid_q <= 1'b0;
       w_old_q <= 1'b0;
-      w_bypass_q <= 1'b0;
       w_fill_q <= 1'b0;
       w_idx_q <= {MSHR_W{1'b0}};
     end else begin
@@ -133,7 +138,6 @@ module fl_msh_buf (
       if (w_valid_q) mq_retire_ptr_q <= mq_retire_ptr_q + 1'b1;
       w_valid_q <= issue_go;
       w_old_q <= issue_old;
-      w_bypass_q <= issue_bypass;
       if (issue_go) begin
         w_fill_q <= mq_fill_q[issue_slot];
         w_idx_q  <= issue_idx;
