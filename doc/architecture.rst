@@ -651,7 +651,8 @@ the maintenance range and ``axs_quota_wait`` into flops (``tag_stale_*_q``,
 them. A change of a control in cycle c is seen by the commits from c+1 on. The retention mode is
 registered in the same way, and the adoption test applies the LFSR step of a
 commit in the cycle before, which ``fl_qos`` takes one cycle late from the
-registered ``tag_lfsr_step``. The data-bank slot counters, the tag write buffer
+registered ``tag_lfsr_step``. That step is left out when ``qos_lfsr_loaded``
+shows a seed load in the cycle before (see Partition controls). The data-bank slot counters, the tag write buffer
 room and ``tag_fupd_wait`` are flops as well. Only the owners' registered
 answers (``msh_ans_nak``, ``wbb_ans_nak``, ``wbb_push_nak``,
 ``wbb_credit_valid``) reach ``tag_s5_commit``, ``tag_s5_leave``,
@@ -1289,7 +1290,11 @@ The adoption LFSRs are 16-bit Fibonacci LFSRs with taps 16, 14, 13 and 11,
 reset to 0xACE1 and 0x1D2B and stepped by ``tag_lfsr_step`` of their pipe. A
 write to LFSR_SEED loads them with the load strobe of ``fl_csr``, so the new
 state is in place from the second cycle after the write's transfer, like the
-other controls. A read set up in the cycle between returns the seeds from
+other controls. A commit in the cycle of the load strobe was tested
+against the old state, so its step belongs before the load. That step reaches
+``fl_qos`` in the first cycle of the new state and is dropped there, and the
+registered load strobe (``qos_lfsr_loaded``) keeps stage 5 from applying it as
+well. A read set up in the cycle between returns the seeds from
 ``fl_csr``'s own copy while the load strobe is high, so every read after the
 write sees the new state. A zero seed loads 1. MAINT_STATUS.WB_ERR is masked
 in that cycle after a MAINT_CMD write like DONE, because ``fl_mnt`` clears its

@@ -15,6 +15,7 @@ module fl_qos (
     qos_ret_mode,
     qos_pf_near,
     qos_lfsr,
+    qos_lfsr_loaded,
     tag_lfsr_step,
     qos_mshr_room,
     qos_pf_room,
@@ -66,6 +67,7 @@ module fl_qos (
   output wire [PARTS*2-1:0] qos_ret_mode;
   output wire [PARTS-1:0] qos_pf_near;
   output wire [PIPES*16-1:0] qos_lfsr;
+  output wire qos_lfsr_loaded;
   input wire [PIPES-1:0] tag_lfsr_step;
 
   // quota rooms per partition, mshr and tokens up to ROOM_TOP, write-back up to 2
@@ -147,6 +149,18 @@ module fl_qos (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // adoption lfsrs, one per pipe
+  // A step arrives a cycle after its commit. The step of a commit made in the cycle of the load
+  // strobe belongs before the load, so it is dropped, and the tag pipe drops it from its own view
+  // through qos_lfsr_loaded.
+  reg lfsr_loaded_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lfsr_loaded_q <= 1'b0;
+    else lfsr_loaded_q <= csr_lfsr_load;
+  end
+
+  assign qos_lfsr_loaded = lfsr_loaded_q;
+
   generate
     for (q = 0; q < PIPES; q = q + 1) begin : g_lfsr
       wire [SEED_W-1:0] seed_field = csr_lfsr_seed[q*SEED_W+:SEED_W];
@@ -157,7 +171,7 @@ module fl_qos (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) lfsr_q <= (q == 0) ? SEED0_RESET : SEED1_RESET;
         else if (csr_lfsr_load) lfsr_q <= seed_load;
-        else if (tag_lfsr_step[q]) lfsr_q <= {lfsr_q[14:0], lfsr_feedback};
+        else if (tag_lfsr_step[q] & ~lfsr_loaded_q) lfsr_q <= {lfsr_q[14:0], lfsr_feedback};
       end
 
       assign qos_lfsr[q*16+:16] = lfsr_q;

@@ -316,6 +316,7 @@ module fl_slice (
   wire [PARTS*2-1:0] qos_ret_mode;
   wire [PARTS-1:0] qos_pf_near;
   wire [PIPES*16-1:0] qos_lfsr;
+  wire qos_lfsr_loaded;
   wire [PIPES-1:0] tag_lfsr_step;
   wire [PIPES-1:0] tag_ev_valid;
   wire [PIPES*PART_W-1:0] tag_ev_part;
@@ -755,6 +756,7 @@ module fl_slice (
           .qos_pf_near(qos_pf_near),
           .axs_quota_wait(axs_quota_wait),
           .qos_lfsr(qos_lfsr[pipe*16+:16]),
+          .qos_lfsr_loaded(qos_lfsr_loaded),
           .tag_lfsr_step(tag_lfsr_step[pipe]),
           .tag_ev_valid(tag_ev_valid[pipe]),
           .tag_ev_part(tag_ev_part[pipe*PART_W+:PART_W]),
@@ -1093,6 +1095,7 @@ module fl_slice (
       .qos_ret_mode(qos_ret_mode),
       .qos_pf_near(qos_pf_near),
       .qos_lfsr(qos_lfsr),
+      .qos_lfsr_loaded(qos_lfsr_loaded),
       .tag_lfsr_step(tag_lfsr_step),
       .qos_mshr_room(qos_mshr_room),
       .qos_pf_room(qos_pf_room),

@@ -148,6 +148,7 @@ module fl_tag (
     qos_pf_near,
     axs_quota_wait,
     qos_lfsr,
+    qos_lfsr_loaded,
     tag_lfsr_step,
     tag_ev_valid,
     tag_ev_part,
@@ -388,6 +389,7 @@ module fl_tag (
   input wire [PARTS-1:0] qos_pf_near;
   input wire [PARTS-1:0] axs_quota_wait;
   input wire [15:0] qos_lfsr;
+  input wire qos_lfsr_loaded;
   output wire tag_lfsr_step;
 
   // commit events
@@ -1017,6 +1019,7 @@ module fl_tag (
       .tag_qos_mode_q(tag_qos_mode_q),
       .axs_quota_wait(axs_quota_wait),
       .qos_lfsr(qos_lfsr),
+      .qos_lfsr_loaded(qos_lfsr_loaded),
       .tag_lfsr_step(tag_lfsr_step),
       .tag_twb_room(tag_twb_room),
       .tag_twb_push(tag_twb_push),

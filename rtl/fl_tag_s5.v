@@ -84,6 +84,7 @@ module fl_tag_s5 (
     tag_qos_mode_q,
     axs_quota_wait,
     qos_lfsr,
+    qos_lfsr_loaded,
     tag_lfsr_step,
     tag_twb_room,
     tag_twb_push,
@@ -300,6 +301,7 @@ module fl_tag_s5 (
   input wire [PARTS*2-1:0] tag_qos_mode_q;
   input wire [PARTS-1:0] axs_quota_wait;
   input wire [15:0] qos_lfsr;
+  input wire qos_lfsr_loaded;
   output wire tag_lfsr_step;
 
   // tag write buffer and replacement-state write
@@ -627,6 +629,7 @@ module fl_tag_s5 (
       .tag_effect_s5(tag_effect_s5),
       .tag_qos_mode_q(tag_qos_mode_q),
       .qos_lfsr(qos_lfsr),
+      .qos_lfsr_loaded(qos_lfsr_loaded),
       .tag_lfsr_step(tag_lfsr_step),
       .tag_adopt(tag_adopt),
       .tag_twb_push(tag_twb_push),

@@ -6,6 +6,7 @@ module fl_tag_s5_row (
     tag_effect_s5,
     tag_qos_mode_q,
     qos_lfsr,
+    qos_lfsr_loaded,
     tag_lfsr_step,
     tag_adopt,
     tag_twb_push,
@@ -42,6 +43,7 @@ module fl_tag_s5_row (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [15:0] qos_lfsr;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire qos_lfsr_loaded;
   output wire tag_lfsr_step;
   output wire tag_adopt;
 
@@ -58,9 +60,9 @@ module fl_tag_s5_row (
   wire [RS_BITS-1:0] tag_rs_new_s5 = tag_pay_s5[P_RSNEW+:RS_BITS];
 
   // Adoption uses the lfsr as it stands at commit. The step leaves a flop, so fl_qos moves one
-  // cycle late, and a step still on its way is applied here.
+  // cycle late, and a step still on its way is applied here unless a seed load has replaced it.
   reg tag_lfsr_step_q;
-  wire [15:0] tag_lfsr_now = tag_lfsr_step_q ?
+  wire [15:0] tag_lfsr_now = (tag_lfsr_step_q & ~qos_lfsr_loaded) ?
       {qos_lfsr[14:0], qos_lfsr[LFSR_T0] ^ qos_lfsr[LFSR_T1] ^ qos_lfsr[LFSR_T2] ^ qos_lfsr[LFSR_T3]} :
       qos_lfsr;
   wire [1:0] tag_lfsr_next = {

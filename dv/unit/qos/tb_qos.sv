@@ -150,6 +150,7 @@ module tb_qos;
   int pf_allocs;
   int lfsr_steps;
   int lfsr_loads;
+  logic lfsr_loaded;
 
   function automatic int mshr_limit(int p);
     int value = field(csr_part_mshr_max[p*REG_W+:REG_W], 0, 7);
@@ -298,8 +299,10 @@ module tb_qos;
       for (int q = 0; q < PIPES; q++) begin
         logic [15:0] seed = csr_lfsr_seed[q*16+:16];
         if (csr_lfsr_load) lfsr[q] = (seed == 0) ? 16'h0001 : seed;
-        else if (tag_lfsr_step[q]) lfsr[q] = lfsr_advance(lfsr[q]);
+        else if (tag_lfsr_step[q] && !lfsr_loaded) lfsr[q] = lfsr_advance(lfsr[q]);
       end
+      // a step arriving in the cycle after the strobe is from a commit before the load
+      lfsr_loaded = csr_lfsr_load;
       if (csr_lfsr_load) lfsr_loads++;
       lfsr_steps += $countones(tag_lfsr_step);
       take_registers();
@@ -443,6 +446,7 @@ module tb_qos;
     csr_lfsr_seed = 32'h1D2B_ACE1;
     lfsr[0] = 16'hACE1;
     lfsr[1] = 16'h1D2B;
+    lfsr_loaded = 1'b0;
     quiet_inputs();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
