@@ -547,9 +547,33 @@ module fl_slice_prop_chk #(
     else fail($sformatf("slice %0d pipe %0d: mshr command fired on a refused answer", SLICE, p));
 
     // the promised entry is the one the allocation takes, and a merge goes into its promised entry
+    // taken into flops at the fire and checked a cycle later, because an index given by $past
+    // in a delayed consequent is not read the same way by every simulator
+    logic alloc_fire_q;
+    logic alloc_free_q;
+    logic [MSHR_W-1:0] alloc_idx_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        alloc_fire_q <= 1'b0;
+        alloc_free_q <= 1'b0;
+        alloc_idx_q  <= '0;
+      end else begin
+        alloc_fire_q <= tag_mcmd_fire[p] && mop == MCMD_ALLOC;
+        alloc_free_q <= !msh_live[ans_idx];
+        alloc_idx_q  <= ans_idx;
+      end
+    end
+
     a_s5_alloc_promised :
-    assert property (tag_mcmd_fire[p] && mop == MCMD_ALLOC |-> !msh_live[ans_idx] ##1 msh_live[$past(ans_idx)])
-    else fail($sformatf("slice %0d pipe %0d: allocation did not take its promised mshr", SLICE, p));
+    assert property (alloc_fire_q |-> alloc_free_q && msh_live[alloc_idx_q])
+    else
+      fail($sformatf(
+           "slice %0d pipe %0d: allocation did not take its promised mshr %0d (free at the fire %0b)",
+           SLICE,
+           p,
+           alloc_idx_q,
+           alloc_free_q
+           ));
 
     a_s5_merge_promised :
     assert property (tag_mcmd_fire[p] && mop == MCMD_MERGE |-> ans_idx == tag_mcmd_idx[p*MSHR_W+:MSHR_W])
