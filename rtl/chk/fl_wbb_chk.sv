@@ -182,14 +182,25 @@ module fl_wbb_chk #(
     a_push_credit :
     assert property (push && tag_bcmd_fire[p] |-> wbb_credit_valid[p] &&
         wbb_push_nak[p*NAK_W+:NAK_W] == NAK_NONE && (prm_room_q[p] || tag_bcmd_mnt[p]));
+    // taken into flops at the push and checked a cycle later, because an index given by $past
+    // in a delayed consequent is not read the same way by every simulator
+    logic push_fire_q;
+    logic [WBB_W-1:0] push_slot_q;
+    logic [LA_W-1:0] push_addr_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        push_fire_q <= 1'b0;
+        push_slot_q <= '0;
+        push_addr_q <= '0;
+      end else begin
+        push_fire_q <= push && tag_bcmd_fire[p];
+        push_slot_q <= credit;
+        push_addr_q <= tag_bcmd_addr[p*LA_W+:LA_W];
+      end
+    end
+
     a_push_slot :
-    assert property (push && tag_bcmd_fire[p] |=> ent_live_q[$past(
-        credit
-    )] && ent_addr_q[$past(
-        credit
-    )] == $past(
-        tag_bcmd_addr[p*LA_W+:LA_W]
-    ));
+    assert property (push_fire_q |-> ent_live_q[push_slot_q] && ent_addr_q[push_slot_q] == push_addr_q);
 
     // a take, copy or drop uses its promise, and a promise for a take or drop needs an unheld entry
     a_named_promised :
