@@ -71,8 +71,9 @@ queues pass a request through when empty, on the fate of a probe for each
 cause, on the candidate's valid bit while stage 4 holds, on credits while the
 partial-push register is busy and on the precedence of refusals over waits
 were answered in the specification and showed no fault. Rows D1 to D3 were
-found by top-level tests of the built change, and row D4 by the pipeline
-model.
+found by top-level tests of the built change, row D4 by the pipeline model,
+row D5 by the performance tests of the large build, row D6 by
+``random_config_b`` after the fix of D5, and row D7 by the coverage runs.
 
 .. list-table::
    :header-rows: 1
@@ -1136,3 +1137,37 @@ model.
      - Performance
      - ``fl_msh`` answers a merge whether or not the tags hit.
      - The MSHR unit test (merges with ``tag_cand_miss`` low)
+   * - D5
+     - A single partition streams misses. ``fl_qos`` reports its MSHR room
+       saturated at 2, and the owner subtracts the allocations not yet
+       counted and the promises that stay, up to four, so the partition is
+       answered yes at most twice in three cycles: 0.667 lines per cycle in
+       ``perf_stream`` and ``perf_miss_random`` against 0.85 and 0.75, with
+       72 of the 96 MSHRs live.
+     - Target miss (performance)
+     - The MSHR and token rooms are 3 bits wide and saturate at 7, and the
+       answer subtracts the pending units from the wider room.
+     - ``perf_stream`` and ``perf_miss_random`` (large build), the MSHR unit
+       test (one partition on both pipes) and the partition-control unit test
+       (room against MSHR_MAX)
+   * - D6
+     - An adoption candidate commits in the cycle of the LFSR_SEED load
+       strobe. It is tested against the old state, but its step reaches
+       ``fl_qos`` after the load and is applied to the new seed, both there and
+       in stage 5, so every later adoption of the pipe runs one step ahead.
+     - Rule broken (adoption sequence)
+     - ``fl_qos`` drops a step that arrives in the cycle after a load and
+       registers the load strobe (``qos_lfsr_loaded``), which keeps stage 5
+       from applying that step.
+     - ``random_config_b``, ``random_config_c``, the partition-control unit
+       test
+   * - D7
+     - The slice checker's ``a_s5_alloc_promised`` and the write-back
+       checker's ``a_push_slot`` indexed an array with ``$past`` inside a
+       delayed consequent, which the coverage build's simulator evaluates
+       differently, so both fired on correct allocations and pushes there.
+     - Verification
+     - The fire and its index are taken into flops at the fire and checked a
+       cycle later against them.
+     - ``make coverage`` (the coverage runs of ``maintenance``,
+       ``line_collisions`` and ``scrub_errors``)
