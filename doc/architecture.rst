@@ -621,7 +621,8 @@ prefetcher. A probe that lacks a write-back credit, a data-bank slot or tag writ
 room waits in stage 5, as a demand request does. A probe short of any other
 resource is dropped. ``NAK_PART`` for a probe means its partition is at
 MSHR_MAX, or that its partition's lines wait on the quota, and the probe is
-dropped. Stage 5 also drops a probe that allocates while ``axs_quota_wait`` of
+dropped, also when its partition controls have changed since stage 4. Stage 5
+also drops a probe that allocates while ``axs_quota_wait`` of
 its partition is set in the cycle before the commit, because a probe held in
 stage 5 keeps the MSHR that ``fl_msh`` promised it before the wait began.
 

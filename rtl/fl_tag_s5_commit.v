@@ -262,7 +262,7 @@ module fl_tag_s5_commit (
   // The cause comes from the owner. A probe refused for a token or for the pool goes back to the
   // prefetcher, and one refused for any other cause is dropped.
   wire tag_m_part = tag_m_soft & (msh_ans_nak == NAK_PART);
-  assign tag_prb_back = tag_is_prb_s5 & ~tag_all_ok & ~tag_rng_s5 & ~tag_qwait_s5 &
+  assign tag_prb_back = tag_is_prb_s5 & ~tag_all_ok & ~tag_rng_s5 & ~tag_qwait_s5 & ~tag_m_part &
       (tag_m_pool | tag_m_token | tag_stale_s5);
 
   // a demand or maintenance request waiting for a pool or credit gives way to a fill-side

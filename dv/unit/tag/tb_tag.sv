@@ -167,6 +167,7 @@ module tb_tag;
   logic [PARTS-1:0] qos_pf_near;
   logic [PARTS-1:0] axs_quota_wait;
   logic [15:0] qos_lfsr;
+  logic qos_lfsr_loaded = 1'b0;
   logic tag_lfsr_step;
   logic tag_ev_valid;
   logic [PART_W-1:0] tag_ev_part;
