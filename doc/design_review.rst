@@ -73,7 +73,8 @@ partial-push register is busy and on the precedence of refusals over waits
 were answered in the specification and showed no fault. Rows D1 to D3 were
 found by top-level tests of the built change, row D4 by the pipeline model,
 row D5 by the performance tests of the large build, row D6 by
-``random_config_b`` after the fix of D5, and row D7 by the coverage runs.
+``random_config_b`` after the fix of D5, and rows D7 and D8 by the coverage
+runs.
 
 .. list-table::
    :header-rows: 1
@@ -1171,3 +1172,15 @@ row D5 by the performance tests of the large build, row D6 by
        cycle later against them.
      - ``make coverage`` (the coverage runs of ``maintenance``,
        ``line_collisions`` and ``scrub_errors``)
+   * - D8
+     - A probe is answered ``NAK_PART`` while its partition's controls have
+       changed since stage 4. Stage 5 sent it back to the prefetcher for the
+       changed controls, although a probe of a partition at its MSHR_MAX or in
+       a quota wait is to be dropped, and the tag checker's
+       ``a_prb_part_dropped`` fired in the coverage run of
+       ``random_config_a``.
+     - Rule broken (quota wait)
+     - A probe refused ``NAK_PART`` is dropped, also when its controls
+       changed.
+     - Checker assertion ``a_prb_part_dropped``, ``make coverage``
+       (``random_config_a``)
