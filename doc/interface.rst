@@ -707,7 +707,9 @@ Token windows
 
 Each partition has a token count in every slice. Its windows are fixed spans of
 P cycles (P = 0 acts as 1) counted from the first cycle after reset, so window
-``k`` covers cycles ``k*P`` to ``k*P + P - 1``. At the start of every window
+``k`` covers cycles ``k*P`` to ``k*P + P - 1``. Cycle 0 is the cycle that
+begins with the second rising edge of ``clk`` after ``rst_n`` rises, when the
+synchronized reset releases. At the start of every window
 the token count is set to N, and unused tokens are not carried over. A write that
 changes PF_TOKENS restarts the partition's windows in the cycle after the write,
 with the token count set to the new N. A write of the value already held
@@ -957,6 +959,9 @@ PF_ACC (values above 100 taken as 100), the level rises one step when
 ``U * 100 >= THRESHOLD * I`` and falls one step otherwise, within 0 to 5. With
 no prefetch issued (``I = 0``) the test holds, so the level rises.
 
+Under the fixed and accuracy policies a close loads ``raw`` into THR_RAW and
+leaves ``prev`` and ``max`` unchanged.
+
 Computation order and timing
 ----------------------------
 
@@ -1041,6 +1046,8 @@ requests meet on one line or one resource.
        invalidate or clean-invalidate, no line of the range is valid unless a
        demand request to it, or a prefetch of a stream started by a later
        trigger, committed after the operation started.
+       With no other read waiting and ARREADY high, the memory read of a
+       prefetch that commits in cycle c has its AR handshake in cycle c+3.
    * - Maintenance and demand traffic on one line
      - Each maintenance step and each demand request takes effect at its own
        commit, in either order. A line written after a clean has passed it may
@@ -1251,7 +1258,8 @@ or the events a data bank gathered while its previous record waited), which
 ERR_COUNT counts as all its events and ERR_INFO captures as one. A record that
 arrives while VALID is set, or a second record in the capturing cycle, sets
 ERR_INFO.OVERFLOW. When several events arrive in one cycle, the one
-with the highest type code is captured.
+with the highest type code is captured. TYPE, WAY, SET and ERR_ADDR keep the
+last captured event until the next capture.
 
 ====  ===============  ======  ===================================================
 Code  Event            Class   Captured location
@@ -1289,7 +1297,8 @@ lanes whose PSTRB bit is 0 are not written. A write to a command or W1C
 register acts on the bytes written. Bits 1:0 of PADDR are ignored.
 
 An access to an unmapped address reads 0, writes nothing and is answered
-PSLVERR. Writes to read-only registers and read-only fields are ignored without
+PSLVERR. Every address that no table lists, inside a window or outside, is
+unmapped. Writes to read-only registers and read-only fields are ignored without
 an error. Reserved bits read 0. The address space is:
 
 =================  ==========================================================
@@ -1486,7 +1495,10 @@ Reset
 =====
 
 ``rst_n`` is asserted asynchronously and its release is synchronized to ``clk``
-in two stages. While the block is in reset every output is 0. Reset clears every
+in two stages. While the block is in reset every output is 0, except the
+constant outputs of the memory port, which keep their values, and its address,
+ID, data and strobe outputs, which are not specified while their valid is low.
+Reset clears every
 queue, MSHR, buffer, counter and throttle state, returns every register to its
 reset value and makes every line invalid. Cached data is discarded, dirty lines included. Transactions in flight
 on either AXI port are abandoned, so the masters and the memory network must be
@@ -1583,12 +1595,14 @@ target of 450 MHz.
    * - Read hit latency, AR handshake to first RVALID
      - At most 10 cycles
    * - Random demand misses, memory latency 100 cycles, one line per cycle
-       accepted
+       accepted: read misses of random lines with clean or invalid victims,
+       prefetch off (PF fixed at level 0)
      - At least 0.75 lines per cycle per slice
    * - Sequential stream at level 5, same memory
      - At least 0.85 lines per cycle per slice
    * - Isolation: B's working set fits its ways, A streams at level 5 in
-       disjoint ways
+       disjoint ways. A sends the reads of its stream back to back within its
+       ENTRIES, with IDs of its own. Latency is counted as for the hit latency
      - B keeps at least 98% of its solo hit rate and its mean read latency
        rises at most 15%
 
