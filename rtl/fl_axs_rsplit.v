@@ -313,11 +313,15 @@ module fl_axs_rsplit (
   assign split_take = split_fire && (sel_err || sel_held || (!retry_go && rd_accept));
   wire [SLOTS-1:0] slot_done = split_grant & run_fits & {SLOTS{split_take}};
 
+  // a retry alone at the port counts as its partition's turn, or its partition would take the
+  // port twice in a row whenever the last split was of another partition
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       split_last_q <= {PART_W{1'b0}};
     end else if (split_take) begin
       split_last_q <= sel_part;
+    end else if (retry_fire) begin
+      split_last_q <= retry_part;
     end
   end
 
