@@ -860,6 +860,20 @@ of its own row. A victim read is thus always done before the fill of its way,
 and a read hit that the tags allowed after a fill's acceptance reads the filled
 line. A fill that waits holds the buffer, and the fills behind it wait as well.
 
+A stage-4 read that arrives while both queues of its bank are empty goes into
+the array ahead of a fill when that fill is the only one of its bank still
+waiting and is for another row, because such a fill cannot change what the
+read returns. A fill is passed at most once in a row, so a stream of reads
+cannot hold it back. The fill's ready does not depend on the stage-5 fire,
+which reaches ``fl_dat`` too late for it, so the read also goes ahead of a
+stage-5 operation fired to the bank in the same cycle. This is the one case in
+which a read issues before an older pipe operation. Stage 1 grants no set that
+is in stages 2 to 5, so that operation belongs to another set and row, and it
+waits in its queue behind the fill. A stage-5 operation for the read's own row
+would hold the read as well, and the bank would then stay unused for that
+cycle. The bank checker accepts no other read ahead of an older fill or
+operation.
+
 A victim read needs a free entry in its pipe's victim queue and a read hit one
 in the return queue. Each of those queues takes one entry per cycle, so when
 both banks of a pipe have such a read ready, they take turns on a bit that

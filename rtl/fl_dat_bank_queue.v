@@ -188,12 +188,26 @@ module fl_dat_bank_queue (
   end
 
   wire fills_clear = (fill_count_q == {FILLS_W{1'b0}}) & ~fill_arrive;
+
+  // A read hit that finds both queues empty goes ahead of the one waiting fill of its bank when
+  // the fill is for another row, because that fill cannot change what the read returns. The fill
+  // then goes next, so a stream of reads never holds it for more than one cycle.
+  // The stage-5 fire comes too late for the fill's ready, so the pass is decided without it and
+  // the read also goes ahead of a stage-5 operation fired in the same cycle. The tag pipe sends
+  // that operation for another set, and one for the read's own row holds the read as well, which
+  // leaves that cycle of the bank unused.
+  reg fill_passed_q;
+  wire fill_one = fill_arrive ? (fill_count_q == {FILLS_W{1'b0}}) :
+      (fill_count_q == {{(FILLS_W - 1) {1'b0}}, 1'b1});
+  wire drd_pass = drd_arrive & ~drd_queued & ~dop_queued & fill_one & fill_valid &
+      (fill_row != drd_row) & ~fill_passed_q;
+  wire dop_on_read_row = dop_arrive & (dop_row == drd_row);
   assign dop_clear = dop_queued ?
       (dop_slot_fills_q[dop_head_q] == {FILLS_W{1'b0}}) & ~|dop_slot_wait_q[dop_head_q] :
       fills_clear & ~drd_queued;
   assign drd_clear = drd_queued ?
       (drd_slot_fills_q[drd_head_q] == {FILLS_W{1'b0}}) & ~|drd_slot_wait_q[drd_head_q] :
-      fills_clear & ~dop_queued & ~dop_arrive;
+      (drd_pass & ~dop_on_read_row) | (fills_clear & ~dop_queued & ~dop_arrive);
 
   // issue: fill, then the older pipe operation
   // A victim read and a read hit also need room in the pipe's victim or return queue, and take
@@ -201,7 +215,9 @@ module fl_dat_bank_queue (
   wire vic_slot = vic_room & (turn | ~peer_vic_want);
   wire ret_slot = ret_room & (turn | ~peer_drd_want);
 
-  assign fill_ready = bank_open & ~fill_block;
+  wire drd_passes = drd_pass & bank_open & ret_slot;
+
+  assign fill_ready = bank_open & ~fill_block & ~drd_passes;
   assign fill_go = fill_valid & fill_ready;
   assign dop_go = dop_valid & dop_clear & bank_open & ~fill_go & (~op_rd | vic_slot);
   assign drd_go = drd_valid & drd_clear & bank_open & ~fill_go & ~dop_go & ret_slot;
@@ -260,6 +276,7 @@ module fl_dat_bank_queue (
       drd_head_q <= {DRD_PTR_W{1'b0}};
       drd_tail_q <= {DRD_PTR_W{1'b0}};
       fill_count_q <= {FILLS_W{1'b0}};
+      fill_passed_q <= 1'b0;
       dop_credit_q <= 1'b0;
       drd_credit_q <= 1'b0;
       for (i = 0; i < DOP_SLOTS; i = i + 1) begin
@@ -272,6 +289,7 @@ module fl_dat_bank_queue (
       end
     end else begin
       fill_count_q <= fill_count_next;
+      fill_passed_q <= drd_passes;
       vic_pend_q   <= vic_pend_next;
       drd_pend_q   <= drd_pend_next;
       dop_credit_q <= dop_go;

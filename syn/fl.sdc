@@ -55,9 +55,11 @@ set boundary_exceptions {
 # blocks laid out in place of their unit take the unit's rows on ports of the same name, and
 # these times on ports that their unit joins to its own logic: the reorder buffer's times lie
 # between the arrival and required times at its pins in fl_axs synthesized with the block kept
-# apart; in fl_dat the fill head reaches the banks through a bank decode (about 100 ps), and the
-# results pass a bank mux and the queue bypass into the return and victim registers (about
-# 520 ps with setup)
+# apart; in fl_dat the fill head, the fill taken in and the stage-4 read reach the banks through
+# a bank decode (about 100 ps), the read's row and the turn come straight from a port or a flop,
+# the other bank's want adds an OR to the decode, and the return room adds a credit sum to the
+# banks' registered flight flags; the results pass a bank mux and the queue bypass into the
+# return and victim registers (about 520 ps with setup)
 set inner_blocks {fl_axs_rob fl_axs fl_dat_bank fl_dat}
 set inner_ports {
   {fl_axs_rob output rob_free_valid 350}
@@ -87,6 +89,12 @@ set inner_ports {
   {fl_dat_bank input fill_row 650}
   {fl_dat_bank input fill_data 650}
   {fl_dat_bank input fill_poison 650}
+  {fl_dat_bank input fill_arrive 650}
+  {fl_dat_bank input drd_arrive 650}
+  {fl_dat_bank input drd_row 600}
+  {fl_dat_bank input turn 550}
+  {fl_dat_bank input peer_drd_want 700}
+  {fl_dat_bank input ret_room 700}
   {fl_dat_bank output ret_valid 1700}
   {fl_dat_bank output ret_rob 1700}
   {fl_dat_bank output ret_data 1700}

@@ -100,6 +100,7 @@ module fl_dat_bank_chk (
     input logic clk,
     input logic rst_n,
     input logic fill_go,
+    input logic fill_valid,
     input logic fill_arrive,
     input logic [63:0] fill_row,
     input logic dop_go,
@@ -179,11 +180,22 @@ module fl_dat_bank_chk (
   a_drd_credit :
   assert property (drd_credit == $past(drd_go));
 
+  c_read_passes_fill :
+  cover property (drd_go && drd_slot_valid_q == 0 && fill_valid && !fill_go);
+  c_read_passes_fill_and_dop :
+  cover property (drd_go && drd_slot_valid_q == 0 && fill_valid && !fill_go && dop_arrive);
+
   // Shadow model of the arrivals in order, with their cycle, and of the fills taken into the fill
   // buffer. Pipe operations of both queues issue in arrival order and never pass an older fill,
   // and a fill never passes an older entry of its row. A fill counts as older than a pipe
   // operation of its own cycle, and a stage-5 operation as older than a read of its own cycle.
+  // The one exception is the pass: a read that arrives to empty queues may go ahead of the one
+  // fill of its bank, for another row, and of a stage-5 operation of its own cycle, which must be
+  // of another row as well. A fill is never passed in two cycles in a row.
   int cycle;
+  bit pass_ok;
+  bit passes;
+  bit passed_last;
   int dop_cycle[$];
   logic [63:0] dop_rows[$];
   logic dop_vic[$];
@@ -197,6 +209,7 @@ module fl_dat_bank_chk (
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle = 0;
+      passed_last = 0;
       dop_cycle.delete();
       dop_rows.delete();
       dop_vic.delete();
@@ -205,6 +218,7 @@ module fl_dat_bank_chk (
       fill_cycle.delete();
     end else begin
       cycle++;
+      passes = 0;
       if (fill_arrive) fill_cycle.push_back(cycle);
       if (dop_arrive) begin
         dop_cycle.push_back(cycle);
@@ -250,15 +264,20 @@ module fl_dat_bank_chk (
         a_drd_known : assert (drd_rows.size() != 0);
         a_drd_order : assert (drd_rows[0] == rd_row);
         drd_issue_cycle = drd_cycle[0];
+        pass_ok = !passed_last && drd_issue_cycle == cycle && drd_rows.size() == 1 && fill_cycle.size() == 1 &&
+            fill_valid && fill_row != rd_row &&
+            (dop_rows.size() == 0 || (dop_rows.size() == 1 && dop_cycle[0] == cycle && dop_rows[0] != rd_row));
         foreach (fill_cycle[i]) begin
-          a_fill_before_drd : assert (fill_cycle[i] > drd_issue_cycle);
+          a_fill_before_drd : assert (fill_cycle[i] > drd_issue_cycle || pass_ok);
+          if (fill_cycle[i] <= drd_issue_cycle) passes = 1;
         end
         foreach (dop_rows[i]) begin
-          a_dop_before_read : assert (dop_cycle[i] > drd_issue_cycle);
+          a_dop_before_read : assert (dop_cycle[i] > drd_issue_cycle || (pass_ok && passes));
         end
         void'(drd_cycle.pop_front());
         void'(drd_rows.pop_front());
       end
+      passed_last = passes;
     end
   end
 endmodule
@@ -301,6 +320,7 @@ bind fl_dat_bank fl_dat_bank_chk u_fl_dat_bank_chk (
     .clk(clk),
     .rst_n(rst_n),
     .fill_go(fill_go),
+    .fill_valid(fill_valid),
     .fill_arrive(fill_arrive),
     .fill_row(64'(fill_row)),
     .dop_go(dop_go),

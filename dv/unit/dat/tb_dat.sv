@@ -122,6 +122,7 @@ module tb_dat;
   int dop_free[PIPES][2];
   int drd_free[PIPES][2];
   int n_pass;
+  int n_fill_passed;
   int n_pulse;
 
   int cycle;
@@ -231,6 +232,16 @@ module tb_dat;
     endcase
   endfunction
 
+  // a read hit that arrives to empty queues goes into the array while a fill of the bank waits
+  function automatic logic fill_passed(int b);
+    case (b)
+      0: return dut.g_bank[0].u_bank.drd_go && dut.g_bank[0].u_bank.drd_slot_valid_q == 0 && dut.g_bank[0].u_bank.fill_valid && !dut.g_bank[0].u_bank.fill_go;
+      1: return dut.g_bank[1].u_bank.drd_go && dut.g_bank[1].u_bank.drd_slot_valid_q == 0 && dut.g_bank[1].u_bank.fill_valid && !dut.g_bank[1].u_bank.fill_go;
+      2: return dut.g_bank[2].u_bank.drd_go && dut.g_bank[2].u_bank.drd_slot_valid_q == 0 && dut.g_bank[2].u_bank.fill_valid && !dut.g_bank[2].u_bank.fill_go;
+      default: return dut.g_bank[3].u_bank.drd_go && dut.g_bank[3].u_bank.drd_slot_valid_q == 0 && dut.g_bank[3].u_bank.fill_valid && !dut.g_bank[3].u_bank.fill_go;
+    endcase
+  endfunction
+
   // flips bits of one word; one bit leaves it correctable, two make it uncorrectable
   function automatic void inject(int b, int r, int w, int flips);
     int first;
@@ -311,6 +322,8 @@ module tb_dat;
           exp_ret_cycle[x] = cycle;
         end
       end
+
+      for (int b = 0; b < BANKS; b++) if (fill_passed(b)) n_fill_passed++;
 
       // slot credits: a fire spends one, a pulse returns one
       for (int p = 0; p < PIPES; p++) begin
@@ -862,12 +875,13 @@ module tb_dat;
 
     if (n_ce_log == 0 || n_ue_log == 0) fail("no error logs seen");
     if (n_pass == 0) fail("no read hit met an idle bank");
+    if (n_fill_passed == 0) fail("no read hit passed a waiting fill");
     check_credits_home();
     if (n_ce_cnt < n_ce_log || n_ue_cnt < n_ue_log) fail("fewer events counted than logged");
     $display(
-        "returns %0d victims %0d injections %0d ce logs %0d ue logs %0d counted %0d/%0d merged %0d max latency %0d pass-through %0d credits %0d",
+        "returns %0d victims %0d injections %0d ce logs %0d ue logs %0d counted %0d/%0d merged %0d max latency %0d pass-through %0d fills passed %0d credits %0d",
         n_ret, n_vic, n_inject, n_ce_log, n_ue_log, n_ce_cnt, n_ue_cnt, n_merged, max_latency,
-        n_pass, n_pulse);
+        n_pass, n_fill_passed, n_pulse);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
