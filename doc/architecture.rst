@@ -121,7 +121,9 @@ The read splitter holds up to ``SPLIT_BURSTS`` accepted ARs in slots. A slot
 waits until every older slot of the same ARID has finished splitting. Among the
 slots that may split, partitions take turns: the partition that follows the
 last one served wins, and slots of one partition are served round-robin, one
-line request per cycle. Misrouted and unsupported bursts are answered from one
+line request per cycle. A retry that takes the port in a cycle without a split
+counts as its partition's turn, so a partition cannot take the port twice in a
+row by a retry and a split while another partition's line waits. Misrouted and unsupported bursts are answered from one
 reorder-buffer entry covering the whole burst, without a line request. Both
 splitters answer SLVERR for an INCR burst that crosses 4 KiB and for a WRAP
 whose start is not aligned to the beat size.
@@ -203,7 +205,8 @@ Quota wait
 A refusal answer carries ``tag_rans_quota`` or ``tag_wans_quota`` when stage 5
 refused a demand line because ``fl_msh`` or ``fl_wbb`` answered ``NAK_PART``,
 which for a demand request means that the partition's MSHR room or write-back
-room is zero. The answer's wake class tells the two apart (``WAKE_MSHR`` for
+room is zero, or because the line gave way on its partition's MSHR room (see
+Stage-5 decision). The answer's wake class tells the two apart (``WAKE_MSHR`` for
 the MSHR quota, ``WAKE_WBB`` for the write-back quota, both when both refused).
 The slave then sets the line's mark (``ent_mark`` in the reorder buffer,
 ``sl_mark`` in the write line slots). A later refusal for any cause leaves the
@@ -615,6 +618,16 @@ before any new candidate of either pipe, and two waiting stage 5s cannot each
 hold a unit that the other needs, because the senior one is answered first on
 every unit in every cycle until it commits or leaves.
 
+Beside each pipe's answer, ``fl_msh`` registers ``msh_ans_room``. It is set
+when an allocation is answered ``NAK_POOL`` on the partition's MSHR room alone,
+either because a room that is not zero is used up by uncounted allocation
+events and promises, or because the other pipe's claim in the same partition
+took its last unit. It is clear when the pool, the demand reservation or the
+merge-queue room is short as well, and for every other answer. A room of zero
+that waits for a release in flight leaves it clear, because the partition is
+then below its MSHR_MAX and the release's wake can pass before a marked line
+parks in the slave.
+
 Credits
 -------
 
@@ -656,6 +669,7 @@ Cause                                           Demand           Probe       Mai
 No write-back credit                            Wait in stage 5  Wait        Wait in stage 5
 No data-bank slot or tag write room             Wait in stage 5  Wait        Wait in stage 5
 Pool or credit wait, fill-side update waiting   Refused          (as above)  Retry
+MSHR room short, other partition behind         Quota refusal    (as above)  (as above)
 ``NAK_PART`` or ``NAK_LINE``                    Refused          Dropped     Retry
 ``NAK_TOKEN``                                   (none)           Back        (none)
 ``NAK_TOKEN``, probe without a candidate way    (none)           Back        (none)
@@ -678,6 +692,23 @@ dropped, also when its partition controls have changed since stage 4. Stage 5
 also drops a probe that allocates while ``axs_quota_wait`` of
 its partition is set in the cycle before the commit, because the answer it
 commits on was made a cycle earlier, possibly before the wait began.
+
+A demand request answered ``NAK_POOL`` with ``msh_ans_room`` is refused instead
+of waiting when a demand request of another partition is in the parking slot or
+in stages 2 to 4. Its partition then holds MSHR_MAX misses once the counts catch
+up, so the refusal is made as for ``NAK_PART``: the MSHR wake class and the
+quota bit are set, the slave marks the line, and the partition's quota wait
+begins. This keeps one partition at its MSHR_MAX from holding another
+partition's hits, while the marked line is still retried ahead of its
+partition's newer lines. A ``NAK_POOL`` without ``msh_ans_room`` (the pool, the demand
+reservation, the merge-queue room or a room of zero that waits for a release)
+waits in stage 5 as the table gives, and takes the next freed MSHR first. The partitions behind stage 5 are decoded from the
+stage registers, so the owners' registered answers remain the only inputs of
+the cycle. ``fl_msh`` counts the partition as waiting from such a leave, as it
+does for a ``NAK_PART`` leave, to keep its probes from allocating before
+``axs_quota_wait`` shows the wait. ``fl_tag_chk`` asserts that every quota
+refusal has one of these causes (``a_quota_cause``) and that a room answer with
+another partition behind leaves at once (``a_room_yield``).
 
 A demand or maintenance request without its write-back credit waits as for a
 pool and, like one, is refused (or retried) with ``WAKE_WBB`` and ``now`` when
@@ -976,7 +1007,8 @@ after the other pipe's claim in the same partition needs two. A shortage caused
 only by that claim is answered ``NAK_POOL``, or ``NAK_TOKEN`` when the claim
 takes a probe's last token. A room that is not zero but is
 used up by events and promises is answered ``NAK_POOL`` as well, so the request
-waits in stage 5 for the count. A room of zero is treated as described for
+waits in stage 5 for the count, unless a demand request of another partition is
+behind it (see Stage-5 decision). A room of zero is treated as described for
 releases below.
 
 A fill or forward does not enter the merge queue in a cycle in which a merge

@@ -42,6 +42,7 @@ module fl_msh (
     tag_cand_midx,
     wbb_push_nak,
     msh_ans_nak,
+    msh_ans_room,
     msh_ans_idx,
     qos_mshr_room,
     qos_pf_room,
@@ -149,6 +150,7 @@ module fl_msh (
   input wire [PIPES*MSHR_W-1:0] tag_cand_midx;
   input wire [PIPES*NAK_W-1:0] wbb_push_nak;
   output wire [PIPES*NAK_W-1:0] msh_ans_nak;
+  output wire [PIPES-1:0] msh_ans_room;
   output wire [PIPES*MSHR_W-1:0] msh_ans_idx;
 
   // partition quotas
@@ -420,6 +422,7 @@ module fl_msh (
       .tag_cand_midx(tag_cand_midx),
       .wbb_push_nak(wbb_push_nak),
       .msh_ans_nak(msh_ans_nak),
+      .msh_ans_room(msh_ans_room),
       .msh_ans_idx(msh_ans_idx),
       .qos_mshr_room(qos_mshr_room),
       .qos_pf_room(qos_pf_room),

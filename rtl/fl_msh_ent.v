@@ -40,6 +40,7 @@ module fl_msh_ent (
     tag_cand_midx,
     wbb_push_nak,
     msh_ans_nak,
+    msh_ans_room,
     msh_ans_idx,
     qos_mshr_room,
     qos_pf_room,
@@ -171,6 +172,7 @@ module fl_msh_ent (
   input wire [PIPES*MSHR_W-1:0] tag_cand_midx;
   input wire [PIPES*NAK_W-1:0] wbb_push_nak;
   output wire [PIPES*NAK_W-1:0] msh_ans_nak;
+  output wire [PIPES-1:0] msh_ans_room;
   output wire [PIPES*MSHR_W-1:0] msh_ans_idx;
 
   // partition quotas and events
@@ -272,6 +274,7 @@ module fl_msh_ent (
   reg [PIPES-1:0] prom_write_q;
   reg [PIPES*PART_W-1:0] prom_part_q;
   reg [PIPES*NAK_W-1:0] ans_nak_q;
+  reg [PIPES-1:0] ans_room_q;
   reg [PIPES*MSHR_W-1:0] ans_idx_q;
   reg [PIPES*MSHR_W-1:0] ans_idx_out_q;
   reg [PIPES-1:0] alloc_evt_q;
@@ -516,6 +519,7 @@ module fl_msh_ent (
   reg [PARTS-1:0] room_one;
   reg [PARTS-1:0] room_two;
   reg [PARTS-1:0] room_firm;
+  reg [PARTS-1:0] room_used;
   reg [PARTS-1:0] tok_one;
   reg [PARTS-1:0] tok_two;
   reg [ROOM_W:0] pend;
@@ -543,6 +547,7 @@ module fl_msh_ent (
       tok_now = {1'b0, qos_pf_room[e*ROOM_W+:ROOM_W]};
       room_firm[e] = (room_raw == {ROOM_W{1'b0}}) & ~ans_rel_hot[e] &
           ~(ans_finish & (ans_part == e[PART_W-1:0]));
+      room_used[e] = room_raw != {ROOM_W{1'b0}};
       room_one[e] = room_now > pend;
       room_two[e] = room_now > pend + {{ROOM_W{1'b0}}, 1'b1};
       tok_one[e] = tok_now > pend_pf;
@@ -610,7 +615,8 @@ module fl_msh_ent (
       for (p = 0; p < PIPES; p = p + 1) begin
         if (tag_s5_leave[p] && tag_mcmd_valid[p] && !tag_mcmd_prefetch[p] &&
             (tag_mcmd_part[p*PART_W+:PART_W] == e[PART_W-1:0]) &&
-            ((ans_nak_q[p*NAK_W+:NAK_W] == NAK_PART) || (wbb_push_nak[p*NAK_W+:NAK_W] == NAK_PART))) begin
+            ((ans_nak_q[p*NAK_W+:NAK_W] == NAK_PART) || ans_room_q[p] ||
+            (wbb_push_nak[p*NAK_W+:NAK_W] == NAK_PART))) begin
           quota_soon[e] = 1'b1;
         end
       end
@@ -645,6 +651,7 @@ module fl_msh_ent (
   reg [PIPES-1:0] sel_one;
   reg [PIPES-1:0] sel_two;
   reg [PIPES-1:0] sel_firm;
+  reg [PIPES-1:0] sel_used;
   reg [PIPES-1:0] sel_tok_one;
   reg [PIPES-1:0] sel_tok_two;
   reg [PIPES-1:0] sel_wait;
@@ -653,6 +660,9 @@ module fl_msh_ent (
   reg [PIPES*NAK_W-1:0] nak_alone;
   reg [PIPES*NAK_W-1:0] nak_shared;
   reg [PIPES*NAK_W-1:0] nak;
+  reg [PIPES-1:0] room_alone;
+  reg [PIPES-1:0] room_shared;
+  reg [PIPES-1:0] room;
   reg [PIPES-1:0] claim_alloc;
   reg [PIPES-1:0] claim_write;
   reg first;
@@ -668,6 +678,7 @@ module fl_msh_ent (
       sel_one[p] = |(part_hot[p*PARTS+:PARTS] & room_one);
       sel_two[p] = |(part_hot[p*PARTS+:PARTS] & room_two);
       sel_firm[p] = |(part_hot[p*PARTS+:PARTS] & room_firm);
+      sel_used[p] = |(part_hot[p*PARTS+:PARTS] & room_used);
       sel_tok_one[p] = |(part_hot[p*PARTS+:PARTS] & tok_one);
       sel_tok_two[p] = |(part_hot[p*PARTS+:PARTS] & tok_two);
       sel_wait[p] = |(part_hot[p*PARTS+:PARTS] & quota_wait);
@@ -695,6 +706,10 @@ module fl_msh_ent (
       end else begin
         nak_alone[p*NAK_W+:NAK_W] = NAK_NONE;
       end
+      // The room cause leaves out a room of zero that waits for a release, because the partition is
+      // then below its MSHR_MAX and the release's wake may pass before a marked line parks.
+      room_alone[p] = ~req_merge[p] & ~(req_pf[p] & (sel_wait[p] | ~sel_tok_one[p])) & pool_ok[p] & ~sel_one[p] &
+          sel_used[p] & ~(req_write[p] & ~mq_one);
       claim_alloc[p] = req_valid[p] & ~req_merge[p] & (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE);
       claim_write[p] = req_valid[p] & req_write[p] & (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE);
     end
@@ -705,6 +720,7 @@ module fl_msh_ent (
       take_room = claim_alloc[PIPES-1-p] & same_part;
       take_tok = take_room & req_pf[PIPES-1-p];
       nak_shared[p*NAK_W+:NAK_W] = nak_alone[p*NAK_W+:NAK_W];
+      room_shared[p] = room_alone[p];
       if (nak_alone[p*NAK_W+:NAK_W] == NAK_NONE) begin
         if (!req_merge[p] && req_pf[p] && take_tok && !sel_tok_two[p]) begin
           nak_shared[p*NAK_W+:NAK_W] = NAK_TOKEN;
@@ -712,12 +728,15 @@ module fl_msh_ent (
             (!req_merge[p] && take_room && !sel_two[p]) ||
             (req_write[p] && claim_write[PIPES-1-p] && !mq_two)) begin
           nak_shared[p*NAK_W+:NAK_W] = NAK_POOL;
+          room_shared[p] = take_room & ~sel_two[p] & ~(claim_alloc[PIPES-1-p] & ~pool_ok_shared[p]) &
+              ~(req_write[p] & (~mq_one | (claim_write[PIPES-1-p] & ~mq_two)));
         end
       end
     end
 
     for (p = 0; p < PIPES; p = p + 1) begin
       nak[p*NAK_W+:NAK_W] = (first == p[0]) ? nak_alone[p*NAK_W+:NAK_W] : nak_shared[p*NAK_W+:NAK_W];
+      room[p] = req_valid[p] & ((first == p[0]) ? room_alone[p] : room_shared[p]);
       if (!req_valid[p]) nak[p*NAK_W+:NAK_W] = NAK_POOL;
     end
   end
@@ -743,6 +762,7 @@ module fl_msh_ent (
       prom_write_q <= {PIPES{1'b0}};
       prom_part_q <= {PIPES * PART_W{1'b0}};
       ans_nak_q <= {PIPES{NAK_POOL}};
+      ans_room_q <= {PIPES{1'b0}};
       ans_idx_q <= {PIPES * MSHR_W{1'b0}};
       ans_idx_out_q <= {PIPES * MSHR_W{1'b0}};
     end else begin
@@ -754,6 +774,7 @@ module fl_msh_ent (
           prom_write_q[p] <= req_write[p];
           prom_part_q[p*PART_W+:PART_W] <= req_part[p*PART_W+:PART_W];
           ans_nak_q[p*NAK_W+:NAK_W] <= nak[p*NAK_W+:NAK_W];
+          ans_room_q[p] <= room[p];
           ans_idx_q[p*MSHR_W+:MSHR_W] <= req_merge[p] ? req_idx[p*MSHR_W+:MSHR_W] :
               free_pick[p*MSHR_W+:MSHR_W];
           ans_idx_out_q[p*MSHR_W+:MSHR_W] <= req_merge[p] ? req_idx[p*MSHR_W+:MSHR_W] :
@@ -761,12 +782,14 @@ module fl_msh_ent (
         end else begin
           prom_q[p] <= 1'b0;
           ans_nak_q[p*NAK_W+:NAK_W] <= NAK_POOL;
+          ans_room_q[p] <= 1'b0;
         end
       end
     end
   end
 
   assign msh_ans_nak = ans_nak_q;
+  assign msh_ans_room = ans_room_q;
   // the output has a register of its own, because ans_idx_q selects every command's entry
   assign msh_ans_idx = ans_idx_out_q;
   assign prom_writes = {1'b0, prom_q[0] & prom_write_q[0]} + {1'b0, prom_q[1] & prom_write_q[1]};

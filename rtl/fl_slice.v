@@ -278,6 +278,7 @@ module fl_slice (
   wire [PIPES-1:0] tag_mcmd_from_wbb;
   wire [PIPES-1:0] tag_mcmd_fire;
   wire [PIPES*NAK_W-1:0] msh_ans_nak;
+  wire [PIPES-1:0] msh_ans_room;
   wire [PIPES*MSHR_W-1:0] msh_ans_idx;
   wire [PIPES-1:0] tag_blk_valid;
   wire [PIPES*LA_W-1:0] tag_blk_addr;
@@ -701,6 +702,7 @@ module fl_slice (
           .tag_mcmd_from_wbb(tag_mcmd_from_wbb[pipe]),
           .tag_mcmd_fire(tag_mcmd_fire[pipe]),
           .msh_ans_nak(msh_ans_nak[pipe*NAK_W+:NAK_W]),
+          .msh_ans_room(msh_ans_room[pipe]),
           .tag_blk_valid(tag_blk_valid[pipe]),
           .tag_blk_mnt(tag_blk_mnt[pipe]),
           .tag_bcmd_mnt(tag_bcmd_mnt[pipe]),
@@ -890,6 +892,7 @@ module fl_slice (
       .tag_cand_midx(tag_cand_midx),
       .wbb_push_nak(wbb_push_nak),
       .msh_ans_nak(msh_ans_nak),
+      .msh_ans_room(msh_ans_room),
       .msh_ans_idx(msh_ans_idx),
       .qos_mshr_room(qos_mshr_room),
       .qos_pf_room(qos_pf_room),

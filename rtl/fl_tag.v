@@ -107,6 +107,7 @@ module fl_tag (
     tag_cand_bidx,
     tag_cand_bfull,
     msh_ans_nak,
+    msh_ans_room,
     tag_blk_valid,
     tag_blk_addr,
     tag_blk_mnt,
@@ -338,6 +339,7 @@ module fl_tag (
 
   // registered mshr answer for the request in stage 5
   input wire [NAK_W-1:0] msh_ans_nak;
+  input wire msh_ans_room;
 
   // write-back buffer lookup, answered one cycle later
   output wire tag_blk_valid;
@@ -931,12 +933,28 @@ module fl_tag (
 
   // stage 5: commit, answers, events and the monitor
 
+  // partitions with a demand request behind stage 5
+  reg [PARTS-1:0] tag_part_behind;
+  always @(*) begin
+    tag_part_behind = {PARTS{1'b0}};
+    if (tag_valid_s2 && (tag_req_s2[R_SRC+:MSRC_W] == MSRC_READ || tag_req_s2[R_SRC+:MSRC_W] == MSRC_WRITE))
+      tag_part_behind[tag_req_s2[R_PART+:PART_W]] = 1'b1;
+    if (tag_valid_s3 && (tag_req_s3[R_SRC+:MSRC_W] == MSRC_READ || tag_req_s3[R_SRC+:MSRC_W] == MSRC_WRITE))
+      tag_part_behind[tag_req_s3[R_PART+:PART_W]] = 1'b1;
+    if (tag_valid_s4 && (tag_req_s4[R_SRC+:MSRC_W] == MSRC_READ || tag_req_s4[R_SRC+:MSRC_W] == MSRC_WRITE))
+      tag_part_behind[tag_req_s4[R_PART+:PART_W]] = 1'b1;
+    if (tag_park_valid_q &&
+        (tag_park_req_q[R_SRC+:MSRC_W] == MSRC_READ || tag_park_req_q[R_SRC+:MSRC_W] == MSRC_WRITE))
+      tag_part_behind[tag_park_req_q[R_PART+:PART_W]] = 1'b1;
+  end
+
   fl_tag_s5 #(
       .BUILD(BUILD)
   ) u_s5 (
       .clk(clk),
       .rst_n(rst_n),
       .tag_hold_s5(tag_hold_s5),
+      .tag_part_behind(tag_part_behind),
       .tag_adv(tag_adv),
       .tag_park_valid_q(tag_park_valid_q),
       .tag_park_req_q(tag_park_req_q),
@@ -1060,6 +1078,7 @@ module fl_tag (
       .tag_mcmd_fire(tag_mcmd_fire),
       .tag_mcmd_promote(tag_mcmd_promote),
       .msh_ans_nak(msh_ans_nak),
+      .msh_ans_room(msh_ans_room),
       .tag_bcmd_valid(tag_bcmd_valid),
       .tag_bcmd_op(tag_bcmd_op),
       .tag_bcmd_idx(tag_bcmd_idx),

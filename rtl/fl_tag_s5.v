@@ -4,6 +4,7 @@ module fl_tag_s5 (
     tag_hold_s5,
     tag_adv,
     tag_park_valid_q,
+    tag_part_behind,
     tag_park_req_q,
     tag_valid_s4,
     tag_valid_s5,
@@ -125,6 +126,7 @@ module fl_tag_s5 (
     tag_mcmd_fire,
     tag_mcmd_promote,
     msh_ans_nak,
+    msh_ans_room,
     tag_bcmd_valid,
     tag_bcmd_op,
     tag_bcmd_idx,
@@ -217,6 +219,7 @@ module fl_tag_s5 (
   input wire tag_hold_s5;
   input wire tag_adv;
   input wire tag_park_valid_q;
+  input wire [PARTS-1:0] tag_part_behind;
   input wire tag_valid_s4;
   input wire tag_valid_s5;
   input wire [REQ_W-1:0] tag_req_s5;
@@ -348,6 +351,7 @@ module fl_tag_s5 (
   output wire tag_mcmd_fire;
   output wire tag_mcmd_promote;
   input wire [NAK_W-1:0] msh_ans_nak;
+  input wire msh_ans_room;
 
   // write-back buffer command
   output wire tag_bcmd_valid;
@@ -572,6 +576,7 @@ module fl_tag_s5 (
       .rst_n(rst_n),
       .tag_hold_s5(tag_hold_s5),
       .tag_park_valid_q(tag_park_valid_q),
+      .tag_part_behind(tag_part_behind),
       .tag_park_req_q(tag_park_req_q),
       .tag_valid_s4(tag_valid_s4),
       .tag_req_s4(tag_req_s4),
@@ -595,6 +600,7 @@ module fl_tag_s5 (
       .msh_fupd_valid(msh_fupd_valid),
       .tag_twb_room(tag_twb_room),
       .msh_ans_nak(msh_ans_nak),
+      .msh_ans_room(msh_ans_room),
       .wbb_ans_nak(wbb_ans_nak),
       .wbb_push_nak(wbb_push_nak),
       .wbb_credit_valid(wbb_credit_valid),

@@ -3,6 +3,7 @@ module fl_tag_s5_commit (
     rst_n,
     tag_hold_s5,
     tag_park_valid_q,
+    tag_part_behind,
     tag_park_req_q,
     tag_valid_s4,
     tag_req_s4,
@@ -26,6 +27,7 @@ module fl_tag_s5_commit (
     msh_fupd_valid,
     tag_twb_room,
     msh_ans_nak,
+    msh_ans_room,
     wbb_ans_nak,
     wbb_push_nak,
     wbb_credit_valid,
@@ -58,6 +60,7 @@ module fl_tag_s5_commit (
   input wire rst_n;
   input wire tag_hold_s5;
   input wire tag_park_valid_q;
+  input wire [PARTS-1:0] tag_part_behind;
   // the checks read the source, line and partition of each record
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [REQ_W-1:0] tag_park_req_q;
@@ -88,6 +91,7 @@ module fl_tag_s5_commit (
 
   // owners' registered answers and credits
   input wire [NAK_W-1:0] msh_ans_nak;
+  input wire msh_ans_room;
   input wire [NAK_W-1:0] wbb_ans_nak;
   input wire [NAK_W-1:0] wbb_push_nak;
   input wire wbb_credit_valid;
@@ -161,7 +165,15 @@ module fl_tag_s5_commit (
   wire tag_d_ok = ~tag_dv_s5 | tag_dop_slot;
   wire tag_t_ok = ~tag_tag_we_s5 | tag_twb_room;
 
-  wire tag_m_soft = (tag_mv_s5 & ((msh_ans_nak == NAK_PART) | (msh_ans_nak == NAK_LINE))) | tag_m_token;
+  // A demand request answered NAK_POOL on its partition's MSHR room leaves as a quota refusal
+  // when a demand request of another partition is in the parking slot or stages 2 to 4, so one
+  // partition at its MSHR_MAX cannot hold another one's hits. Any other NAK_POOL still waits.
+  wire [PARTS-1:0] tag_part_own = {{(PARTS - 1) {1'b0}}, 1'b1} << tag_part_s5;
+  wire tag_part_other = |(tag_part_behind & ~tag_part_own);
+  wire tag_m_yield = tag_demand_s5 & tag_mv_s5 & tag_part_other & (msh_ans_nak == NAK_POOL) & msh_ans_room;
+
+  wire tag_m_soft = (tag_mv_s5 & ((msh_ans_nak == NAK_PART) | (msh_ans_nak == NAK_LINE))) | tag_m_token |
+      tag_m_yield;
   wire tag_b_soft = (tag_need_push & ((wbb_push_nak == NAK_PART) | (wbb_push_nak == NAK_LINE))) |
       (tag_need_entry & ((wbb_ans_nak == NAK_PART) | (wbb_ans_nak == NAK_LINE)));
   wire tag_m_pool = tag_mv_s5 & (msh_ans_nak == NAK_POOL);
@@ -268,7 +280,7 @@ module fl_tag_s5_commit (
 
   // The cause comes from the owner. A probe refused for a token or for the pool goes back to the
   // prefetcher, and one refused for any other cause is dropped.
-  wire tag_m_part = tag_m_soft & (msh_ans_nak == NAK_PART);
+  wire tag_m_part = (tag_m_soft & (msh_ans_nak == NAK_PART)) | tag_m_yield;
   assign tag_prb_back = tag_is_prb_s5 & ~tag_all_ok & ~tag_rng_s5 & ~tag_qwait_s5 & ~tag_m_part &
       (tag_m_pool | tag_m_token | tag_stale_s5);
 
@@ -306,6 +318,7 @@ module fl_tag_s5_commit (
   wire tag_out_prb = tag_valid_s5 & tag_is_prb_s5;
 
   wire tag_out_mdm = tag_out_dm & tag_mv_s5;
+  wire tag_out_ydm = tag_valid_s5 & tag_demand_s5 & tag_mv_s5 & tag_part_other & msh_ans_room;
   wire tag_out_mprb = tag_out_prb & tag_mv_s5;
   wire tag_out_pdm = tag_out_dm & tag_need_push;
   wire tag_out_pprb = tag_out_prb & tag_need_push;
@@ -319,7 +332,7 @@ module fl_tag_s5_commit (
   wire tag_ok_entry = ~tag_need_entry | (wbb_ans_nak == NAK_NONE);
   (* dont_touch = "true" *) wire tag_gone_msh =
       (tag_out_mdm & ((msh_ans_nak == NAK_PART) | (msh_ans_nak == NAK_LINE) | (msh_ans_nak == NAK_TOKEN) |
-      (msh_fupd_valid & (msh_ans_nak == NAK_POOL)))) |
+      (msh_fupd_valid & (msh_ans_nak == NAK_POOL)))) | (tag_out_ydm & (msh_ans_nak == NAK_POOL)) |
       (tag_out_mprb & ((msh_ans_nak == NAK_POOL) | (msh_ans_nak == NAK_PART) | (msh_ans_nak == NAK_LINE) |
       (msh_ans_nak == NAK_TOKEN))) | (tag_out_bprb & (msh_ans_nak == NAK_TOKEN));
   (* dont_touch = "true" *) wire tag_gone_push =

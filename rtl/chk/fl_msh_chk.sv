@@ -15,6 +15,7 @@ module fl_msh_chk #(
     tag_s5_leave,
     tag_s5_hold,
     msh_ans_nak,
+    msh_ans_room,
     msh_ans_idx,
     msh_free_cnt,
     msh_free_evt,
@@ -107,6 +108,7 @@ module fl_msh_chk #(
   input logic [PIPES-1:0] tag_s5_leave;
   input logic [PIPES-1:0] tag_s5_hold;
   input logic [PIPES*NAK_W-1:0] msh_ans_nak;
+  input logic [PIPES-1:0] msh_ans_room;
   input logic [PIPES*MSHR_W-1:0] msh_ans_idx;
   input logic [MSHR_CNT_W-1:0] msh_free_cnt;
   input logic msh_free_evt;
@@ -230,6 +232,9 @@ module fl_msh_chk #(
   for (genvar p = 0; p < PIPES; p++) begin : g_prom
     a_prom_nak :
     assert property (prom_q[p] == (msh_ans_nak[p*NAK_W+:NAK_W] == NAK_NONE));
+    // the room cause marks only a pool answer to an allocation
+    a_room_pool :
+    assert property (msh_ans_room[p] |-> msh_ans_nak[p*NAK_W+:NAK_W] == NAK_POOL && prom_alloc_q[p]);
     a_prom_alloc_free :
     assert property (prom_q[p] && prom_alloc_q[p] |-> !ent_live_q[msh_ans_idx[p*MSHR_W+:MSHR_W]]);
     a_prom_merge_live :
@@ -414,6 +419,7 @@ bind fl_msh fl_msh_chk #(
     .tag_s5_leave(tag_s5_leave),
     .tag_s5_hold(tag_s5_hold),
     .msh_ans_nak(msh_ans_nak),
+    .msh_ans_room(msh_ans_room),
     .msh_ans_idx(msh_ans_idx),
     .msh_free_cnt(msh_free_cnt),
     .msh_free_evt(msh_free_evt),

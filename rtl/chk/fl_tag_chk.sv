@@ -43,6 +43,7 @@ module fl_tag_chk #(
     input logic tag_mcmd_valid,
     input logic tag_mcmd_fire,
     input logic [2:0] msh_ans_nak,
+    input logic msh_ans_room,
     input logic tag_bcmd_valid,
     input logic tag_bcmd_fire,
     input logic tag_bcmd_push,
@@ -106,7 +107,13 @@ module fl_tag_chk #(
     input logic s5_leave_any,
     input logic s5_mv,
     input logic s5_bv,
-    input logic s5_dv
+    input logic s5_dv,
+    input logic s5_demand,
+    input logic s5_quota,
+    input logic s5_push_part,
+    input logic [3:0] behind_valid,
+    input logic [4*16-1:0] behind_src,
+    input logic [4*16-1:0] behind_part
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -297,6 +304,28 @@ module fl_tag_chk #(
   assert property (tag_mcmd_fire == (s5_mv && s5_effect) && tag_bcmd_fire == (s5_bv && s5_effect) &&
       tag_dop_fire == (s5_dv && s5_effect));
 
+  // A quota refusal comes from a partition answer of either owner, or from a pool answer on the
+  // partition's room with a demand request of another partition in stages 2 to 4 or parked. That
+  // room answer leaves stage 5 at once, and every other pool answer of a demand request waits.
+  logic other_behind;
+  always_comb begin
+    other_behind = 1'b0;
+    for (int i = 0; i < 4; i++)
+      if (behind_valid[i] && (behind_src[i*16+:16] == MSRC_READ || behind_src[i*16+:16] == MSRC_WRITE) &&
+          behind_part[i*16+:16] != s5_part)
+        other_behind = 1'b1;
+  end
+  wire room_yield = s5_valid && s5_demand && tag_mcmd_valid && msh_ans_nak == NAK_POOL && msh_ans_room &&
+      other_behind;
+  a_quota_cause :
+  assert property (s5_quota |-> (tag_mcmd_valid && msh_ans_nak == NAK_PART) || s5_push_part || room_yield);
+  a_room_yield :
+  assert property (room_yield |-> tag_s5_leave && s5_quota);
+  a_pool_no_quota :
+  assert property (s5_quota && tag_mcmd_valid && msh_ans_nak == NAK_POOL && !s5_push_part |-> msh_ans_room);
+  c_room_yield :
+  cover property (room_yield);
+
   // a promoting maintenance step leaves in the cycle of its promotion
   a_promote_leaves :
   assert property (tag_mcmd_promote |-> tag_s5_leave);
@@ -337,6 +366,7 @@ bind fl_tag fl_tag_chk #(
     .tag_mcmd_valid(tag_mcmd_valid),
     .tag_mcmd_fire(tag_mcmd_fire),
     .msh_ans_nak(msh_ans_nak),
+    .msh_ans_room(msh_ans_room),
     .tag_bcmd_valid(tag_bcmd_valid),
     .tag_bcmd_fire(tag_bcmd_fire),
     .tag_bcmd_push(tag_bcmd_op == BCMD_PUSH_VICTIM || tag_bcmd_op == BCMD_PUSH_PARTIAL),
@@ -407,5 +437,21 @@ bind fl_tag fl_tag_chk #(
     .s5_leave_any(u_s5.u_commit.tag_leave_s5),
     .s5_mv(u_s5.tag_mv_s5),
     .s5_bv(u_s5.tag_bv_s5),
-    .s5_dv(u_s5.tag_dv_s5)
+    .s5_dv(u_s5.tag_dv_s5),
+    .s5_demand(u_s5.u_commit.tag_demand_s5),
+    .s5_quota(tag_valid_s5 && u_s5.u_commit.tag_quota_out),
+    .s5_push_part(u_s5.u_commit.tag_b_part),
+    .behind_valid({tag_valid_s2, tag_valid_s3, tag_valid_s4, tag_park_valid_q}),
+    .behind_src({
+      16'(tag_req_s2[R_SRC+:MSRC_W]),
+      16'(tag_req_s3[R_SRC+:MSRC_W]),
+      16'(tag_req_s4[R_SRC+:MSRC_W]),
+      16'(tag_park_req_q[R_SRC+:MSRC_W])
+    }),
+    .behind_part({
+      16'(tag_req_s2[R_PART+:PART_W]),
+      16'(tag_req_s3[R_PART+:PART_W]),
+      16'(tag_req_s4[R_PART+:PART_W]),
+      16'(tag_park_req_q[R_PART+:PART_W])
+    })
 );

@@ -64,6 +64,7 @@ module tb_msh;
   logic [PIPES-1:0] tag_cand_mhit;
   logic [PIPES*MSHR_W-1:0] tag_cand_midx;
   logic [PIPES*NAK_W-1:0] msh_ans_nak;
+  logic [PIPES-1:0] msh_ans_room;
   logic [PIPES*MSHR_W-1:0] msh_ans_idx;
   logic [PARTS*ROOM_W-1:0] qos_mshr_room;
   logic [PARTS*ROOM_W-1:0] qos_pf_room;
@@ -243,6 +244,7 @@ module tb_msh;
       .tag_cand_mhit(tag_cand_mhit),
       .tag_cand_midx(tag_cand_midx),
       .msh_ans_nak(msh_ans_nak),
+      .msh_ans_room(msh_ans_room),
       .msh_ans_idx(msh_ans_idx),
       .qos_mshr_room(qos_mshr_room),
       .qos_pf_room(qos_pf_room),
@@ -467,6 +469,8 @@ module tb_msh;
   int stat_mnt_promote;
   int stat_contest;
   int stat_soon;
+  int stat_room_alone;
+  int stat_room_shared;
   int stat_deep;
   int stat_wait_promote;
   int stat_wait_raise;
@@ -564,6 +568,7 @@ module tb_msh;
     bit waiting;
     bit first;
     bit other_claim;
+    int other_part;
     bit skip;
   } fact_t;
   fact_t fact[PIPES];
@@ -641,6 +646,8 @@ module tb_msh;
           stat_skip++;
           if (nak == NAK_NONE) fail($sformatf("pipe %0d promise for a request that needs no mshr", p));
         end
+        if (msh_ans_room[p] && !(s5[p].valid && fact[p].valid && !fact[p].merge && nak == NAK_POOL))
+          fail($sformatf("pipe %0d room cause on answer %0d", p, nak));
         if (!s5[p].valid || !fact[p].valid) continue;
         if (nak > NAK_TOKEN) begin
           fail($sformatf("pipe %0d answer %0d is no answer code", p, nak));
@@ -686,6 +693,27 @@ module tb_msh;
           if (nak == NAK_PART && pf && fact[p].waiting && room) stat_wait_pf_nak++;
           if (nak == NAK_POOL && pool && !room && !fact[p].firm) stat_soon++;
           if (nak == NAK_NONE && fact[p].pend >= 2) stat_deep++;
+          // The room cause marks exactly the pool answers given on the partition's room, alone or
+          // after the other pipe claimed the same partition. A write may lose it to a merge queue
+          // that the model does not keep, and a probe's token row stands ahead of the shared room.
+          begin
+            automatic int o = 1 - p;
+            automatic bit claim = fact[o].valid && !fact[o].merge && msh_ans_nak[o*NAK_W+:NAK_W] == NAK_NONE;
+            automatic bit pool_shared = pf ? fact[p].free_after > MSHR_RSV + 1 : fact[p].free_after > 1;
+            automatic bit room_alone = nak == NAK_POOL && pool && !room && fact[p].room != 0 &&
+                !(pf && (fact[p].waiting || !tok));
+            automatic bit room_shared = !fact[p].first && claim && fact[p].other_part == fact[p].part && all_ok &&
+                fact[p].room - fact[p].pend < 2 && pool_shared;
+            automatic bit exact = !fact[p].wr && !(pf && room_shared);
+            if (msh_ans_room[p] && !(room_alone || room_shared))
+              fail($sformatf("pipe %0d room cause without a short room: answer %0d free %0d room %0d-%0d", p, nak,
+                             fact[p].free_after, fact[p].room, fact[p].pend));
+            if (exact && !msh_ans_room[p] && (room_alone || room_shared))
+              fail($sformatf("pipe %0d pool answer on a short room without the room cause: free %0d room %0d-%0d",
+                             p, fact[p].free_after, fact[p].room, fact[p].pend));
+            if (msh_ans_room[p] && room_alone) stat_room_alone++;
+            if (msh_ans_room[p] && room_shared && !room_alone) stat_room_shared++;
+          end
           if (nak == NAK_POOL && all_ok && !fact[p].wr) begin
             if (fact[p].first) fail($sformatf("pipe %0d NAK_POOL with room while judged first", p));
             else if (!fact[p].other_claim) fail($sformatf("pipe %0d NAK_POOL with room", p));
@@ -809,7 +837,7 @@ module tb_msh;
         for (int q = 0; q < PARTS; q++) mark[q] = 0;
         for (int p = 0; p < PIPES; p++) begin
           if (s5[p].valid && tag_s5_leave[p] && tag_mcmd_valid[p] && s5[p].kind != 2 &&
-              (msh_ans_nak[p*NAK_W+:NAK_W] == NAK_PART || s5[p].push_part))
+              (msh_ans_nak[p*NAK_W+:NAK_W] == NAK_PART || msh_ans_room[p] || s5[p].push_part))
             mark[s5[p].part] = 1;
         end
         for (int q = 0; q < PARTS; q++) begin
@@ -1134,6 +1162,7 @@ module tb_msh;
         for (int p = 0; p < PIPES; p++) begin
           fact[p].first = p == first_pipe;
           fact[p].other_claim = answered[1-p];
+          fact[p].other_part = answered[1-p] ? fact[1-p].part : -1;
         end
       end
 
@@ -1937,6 +1966,8 @@ module tb_msh;
     $display("holds %0d leaves %0d released allocation promises %0d token refusals %0d fills held by a merge promise %0d",
              stat_hold, stat_leave, stat_release, stat_token, frozen_fills);
     $display("allocations waiting a cycle on an uncounted release %0d", stat_soon);
+    $display("pool answers on the partition's room %0d alone, %0d after the other pipe's claim", stat_room_alone,
+             stat_room_shared);
     $display("allocations promised behind two or more uncounted ones %0d", stat_deep);
     $display("requests that needed no answer %0d", stat_skip);
     $display(
@@ -1945,6 +1976,7 @@ module tb_msh;
     // the traffic is sized for the small build; the others run the same checks without the counts
     if (BUILD == FL_SMALL) begin
       if (stat_contest < 10) fail("too few allocations waiting on the other pipe's claim");
+      if (stat_room_alone < 10 || stat_room_shared < 10) fail("too few pool answers on the partition's room");
       if (stat_deep < 10) fail("too few allocations promised behind two or more uncounted ones");
       if (stat_wait_raise < 10 || stat_wait_promote < 2)
         fail("too few prefetches raised while their partition waits");

@@ -124,6 +124,7 @@ module tb_tag;
   logic tag_mcmd_fire;
   logic tag_mcmd_promote;
   logic [NAK_W-1:0] msh_ans_nak;
+  logic msh_ans_room;
   logic [MSHR_W-1:0] msh_ans_idx;
   logic tag_blk_valid;
   logic [LA_W-1:0] tag_blk_addr;
@@ -311,6 +312,7 @@ module tb_tag;
   int fill_lat_max = 20;
   int force_mnak;
   int force_mnak_cycles;
+  bit force_mroom;
   int force_bnak;
   int force_bnak_cycles;
   bit saw_nak;
@@ -427,11 +429,14 @@ module tb_tag;
     int m;
     if (kind == ANS_NONE) begin
       msh_ans_nak <= NAK_NONE;
+      msh_ans_room <= 1'b0;
       return;
     end
     if (keep) return;
+    msh_ans_room <= 1'b0;
     if (force_mnak_cycles > 0) begin
       msh_ans_nak <= NAK_W'(force_mnak);
+      msh_ans_room <= force_mroom && force_mnak == NAK_POOL;
     end else if ($urandom_range(99) < mnak_pool_pct) begin
       msh_ans_nak <= NAK_POOL;
     end else if (kind == ANS_MERGE) begin
@@ -507,6 +512,7 @@ module tb_tag;
       msh_free_evt <= 1'b0;
       wbb_free_evt <= 1'b0;
       msh_ans_nak <= NAK_NONE;
+      msh_ans_room <= 1'b0;
       msh_ans_idx <= '0;
       wbb_ans_nak <= NAK_NONE;
       wbb_push_nak <= NAK_NONE;
@@ -621,6 +627,7 @@ module tb_tag;
         pans_room = 1'b0;
         pans_kept = 1'b0;
         msh_ans_nak <= NAK_NONE;
+        msh_ans_room <= 1'b0;
         wbb_ans_nak <= NAK_NONE;
         wbb_push_nak <= NAK_NONE;
       end
@@ -2273,6 +2280,40 @@ module tb_tag;
       cfg_near[2] = !cfg_near[2];
       if (n_prb_back == back0) fail("probe across a near change was not sent back");
       expect_outs(a, "probe across a near change", MOUT_REFUSE, MOUT_ALLOC);
+    end
+
+    // A pool answer on the partition's room waits while only its own partition follows, and
+    // leaves as a quota refusal with the MSHR wake when another partition's demand request is
+    // parked behind it. A pool answer without the room cause waits behind either.
+    for (int step = 0; step < 3; step++) begin
+      automatic bit room = step < 2;
+      automatic int behind = (step == 0) ? 0 : 1;
+      automatic logic [LA_W-1:0] a = addr_in(test_set(1), 6300 + 10 * step);
+      force_mnak = NAK_POOL;
+      force_mroom = room;
+      force_mnak_cycles = 100000;
+      n_before = n_refused;
+      last_refuse_quota = 0;
+      last_refuse_wake = 0;
+      rd(a, 0);
+      wait_held(a, "miss short of an mshr");
+      rd(addr_in(test_set(2), 6301 + 10 * step), behind);
+      if (room && behind != 0) begin
+        while (n_refused == n_before && cycle < WATCHDOG) @(posedge clk);
+        force_mnak_cycles = 0;
+        if (!mon_log.exists(a) || mon_log[a][0] != MOUT_REFUSE)
+          fail("pool answer on the room did not give way to another partition");
+        if (last_refuse_quota != 1) fail("room refusal without the quota cause");
+        if (last_refuse_wake != (1 << WAKE_MSHR)) fail($sformatf("room refusal with wake %0d", last_refuse_wake));
+      end else begin
+        repeat (30) @(posedge clk);
+        if (n_refused != n_before || !(dut.tag_valid_s5 && tag_s5_hold && dut.tag_req_s5[MSRC_W+:LA_W] == a))
+          fail($sformatf("pool answer (room cause %0d) with partition %0d behind did not wait", room, behind));
+        force_mnak_cycles = 0;
+      end
+      force_mroom = 0;
+      quiesce();
+      wait_fills();
     end
     quiesce();
     wait_fills();
