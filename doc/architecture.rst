@@ -389,8 +389,9 @@ zero. A head is blocked when its set is in the skid register, in stages 2 to
 read still queued in the data banks (``tag_drd_wait_valid``,
 ``tag_drd_wait_set``, ``DRD_SLOTS`` per bank select), so that no later commit
 to its row overtakes the queued read. No grant is made before initialization
-has finished, while the skid register is full, or in a bubble cycle of the tag
-write buffer. ``tag_fupd_wait`` is high while a fill-side update is held in
+has finished or while the skid register is full, and a request is held back
+in a bubble cycle of the tag write buffer when its set lies in the tag bank of
+the entry being drained. ``tag_fupd_wait`` is high while a fill-side update is held in
 its buffer, and is what stage 5 takes as a fill-side update waiting. An update
 that is granted in the cycle of its offer never waits, so it does not count.
 
@@ -807,9 +808,11 @@ entries target one bank the older drains first. Two entries of different banks
 drain in the same cycle.
 
 A set held in the buffer blocks stage 1 for that set. Stage 1 inserts a bubble
-(no grant) when a valid source is blocked by the buffer or when an entry has
-waited two cycles. The bubble leaves stage 2 idle in the next cycle, so traffic
-that keeps reading one bank cannot hold a tag write back.
+for an entry when a valid source is blocked by it or when it has waited two
+cycles. In a bubble cycle no request of that entry's tag bank (``set[1]``) is
+granted, and a request of the other tag bank may still be. Stage 2 then leaves
+the entry's bank free in the next cycle, so traffic that keeps reading one bank
+cannot hold a tag write back, and a read of the other bank loses no cycle.
 
 A lost way is re-encoded with two check bits inverted (``TCHK_LOST``), so it
 stays uncorrectable through any rewrite of its row.
@@ -1810,7 +1813,7 @@ A slice commits at most two requests per cycle. A read hit takes one pass. A
 write hit on a clean line, a miss and an allocating probe take one pass and one
 tag-bank write. A prefetched line used by demand takes two passes, and a
 refusal costs one more pass. The tag write buffer takes a stage-2 slot only in
-a bubble cycle. Read hits are limited to one line request per cycle per slice
+a bubble cycle, and only from requests of its own tag bank. Read hits are limited to one line request per cycle per slice
 by the read splitter and the R channel.
 
 Data bank operations

@@ -472,7 +472,7 @@ module fl_tag (
   // tag write buffer
   wire [1:0] tag_twb_entry_valid;
   wire [2*SET_W-1:0] tag_twb_entry_set;
-  wire tag_twb_force;
+  wire [1:0] tag_twb_force;
   wire tag_twb_room;
   wire tag_twb_push;
   wire [TROW_BITS-1:0] tag_row_new_s5;

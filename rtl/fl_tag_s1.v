@@ -108,7 +108,7 @@ module fl_tag_s1 (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [1:0] tag_twb_entry_valid;
   input wire [2*SET_W-1:0] tag_twb_entry_set;
-  input wire tag_twb_force;
+  input wire [1:0] tag_twb_force;
 
   // sets of the stage-4 reads still queued in the data banks, DRD_SLOTS per bank select
   input wire [DRD_WAITS-1:0] tag_drd_wait_valid;
@@ -345,11 +345,38 @@ module fl_tag_s1 (
 
   // arbitration
 
-  // a buffered tag write that holds up a request, or has waited too long, gets an idle stage 2
-  wire tag_bubble_s1 = tag_twb_force | (|(tag_src_valid_s1 & tag_src_twb_s1));
+  // A buffered tag write that holds up a request, or has waited too long, needs a cycle in which
+  // stage 2 does not read its tag bank. Only requests for that bank are held back, because a
+  // request for the other bank leaves the write its cycle as an idle stage 2 would.
+  wire [1:0] tag_twb_want;
+  wire [1:0] tag_bubble_bank;
+  wire [SRCS-1:0] tag_src_bubble_s1;
+
+  generate
+    for (k = 0; k < 2; k = k + 1) begin : g_twb_want
+      wire [SRCS-1:0] tag_held;
+      for (d = 0; d < SRCS; d = d + 1) begin : g_src
+        assign tag_held[d] = tag_src_valid_s1[d] &
+            (tag_src_set_s1[d*SET_W+:SET_W] == tag_twb_entry_set[k*SET_W+:SET_W]);
+      end
+      assign tag_twb_want[k] = tag_twb_entry_valid[k] & (tag_twb_force[k] | (|tag_held));
+    end
+  endgenerate
+
+  assign tag_bubble_bank[0] = (tag_twb_want[0] & ~tag_twb_entry_set[1]) |
+      (tag_twb_want[1] & ~tag_twb_entry_set[SET_W+1]);
+  assign tag_bubble_bank[1] = (tag_twb_want[0] & tag_twb_entry_set[1]) |
+      (tag_twb_want[1] & tag_twb_entry_set[SET_W+1]);
+
+  generate
+    for (k = 0; k < SRCS; k = k + 1) begin : g_bubble
+      assign tag_src_bubble_s1[k] = tag_bubble_bank[tag_src_set_s1[k*SET_W+1]];
+    end
+  endgenerate
+
   localparam [SRCS-1:0] SRC_OTHER_THAN_FUPD = ~(5'd1 << SRC_FUPD);
   wire [SRCS-1:0] tag_src_fupd_s1 = {SRCS{tag_fupd_held}} & SRC_OTHER_THAN_FUPD;
-  wire tag_arb_enable_s1 = tag_init_done_q & ~tag_init_busy_q & ~tag_skid_valid_q & ~tag_bubble_s1;
+  wire tag_arb_enable_s1 = tag_init_done_q & ~tag_init_busy_q & ~tag_skid_valid_q;
 
   fl_tag_arb #(
       .BUILD(BUILD)
@@ -357,7 +384,7 @@ module fl_tag_s1 (
       .clk(clk),
       .rst_n(rst_n),
       .arb_valid(tag_src_valid_s1),
-      .arb_blocked(tag_src_pipe_s1 | tag_src_twb_s1 | tag_src_drd_s1 | tag_src_fupd_s1),
+      .arb_blocked(tag_src_pipe_s1 | tag_src_twb_s1 | tag_src_drd_s1 | tag_src_fupd_s1 | tag_src_bubble_s1),
       .arb_enable(tag_arb_enable_s1),
       .arb_grant(tag_grant_s1)
   );

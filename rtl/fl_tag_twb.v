@@ -32,7 +32,7 @@ module fl_tag_twb (
   input wire twb_read_valid;
   input wire twb_read_bank;
   output wire twb_room;
-  output wire twb_force;
+  output wire [ENTRIES-1:0] twb_force;
   output wire [ENTRIES-1:0] twb_entry_valid;
   output wire [ENTRIES*SET_W-1:0] twb_entry_set;
   output wire [1:0] twb_wr_en;
@@ -84,8 +84,7 @@ module fl_tag_twb (
 
   assign twb_slot = twb_valid_q[0] ? 1'b1 : 1'b0;
   assign twb_room = ~(&twb_valid_q);
-  assign twb_force = (twb_valid_q[0] & (twb_age_q[0] >= AGE_LIMIT)) |
-      (twb_valid_q[1] & (twb_age_q[1] >= AGE_LIMIT));
+  assign twb_force = {twb_valid_q[1] & (twb_age_q[1] >= AGE_LIMIT), twb_valid_q[0] & (twb_age_q[0] >= AGE_LIMIT)};
   assign twb_entry_valid = twb_valid_q;
 
   // entries

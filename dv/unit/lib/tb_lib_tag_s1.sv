@@ -52,7 +52,7 @@ module tb_lib_tag_s1 #(
   logic [            REQ_W-1:0] park_req;
   logic [                  1:0] twb_valid;
   logic [          2*SET_W-1:0] twb_set;
-  logic                         twb_force;
+  logic [                  1:0] twb_force;
   logic [      2*DRD_SLOTS-1:0] drd_valid;
   logic [2*DRD_SLOTS*SET_W-1:0] drd_set;
 
@@ -337,7 +337,7 @@ module tb_lib_tag_s1 #(
     for (int i = 0; i < 4; i++) stage_req[i] = '0;
     twb_valid = '0;
     twb_set = '0;
-    twb_force = 0;
+    twb_force = '0;
     drd_valid = '0;
     drd_set = '0;
     rst_n = 0;
@@ -354,7 +354,7 @@ module tb_lib_tag_s1 #(
       logic [REQ_W-1:0] expect_req;
       logic [SRCS-1:0] port_ready;
       bit enable;
-      bit bubble;
+      bit [1:0] bubble_bank;
 
       @(negedge clk);
 
@@ -385,7 +385,7 @@ module tb_lib_tag_s1 #(
       twb_valid[0] = ($urandom_range(99) < twb_rate);
       twb_valid[1] = ($urandom_range(99) < twb_rate);
       twb_set = {rand_set(), rand_set()};
-      twb_force = ($urandom_range(99) < twb_rate / 4);
+      twb_force = {$urandom_range(99) < twb_rate / 4, $urandom_range(99) < twb_rate / 4};
       for (int i = 0; i < 2 * DRD_SLOTS; i++) begin
         drd_valid[i] = ($urandom_range(99) < busy_rate / 2);
         drd_set[i*SET_W+:SET_W] = rand_set();
@@ -404,12 +404,18 @@ module tb_lib_tag_s1 #(
         head_valid[s] = (queue[s].size() != 0) || offer_valid[s];
         head[s] = (queue[s].size() != 0) ? queue[s][0] : offer[s];
       end
-      bubble = twb_force;
-      for (int s = 0; s < SRCS; s++) if (head_valid[s] && set_in_twb(head[s].set)) bubble = 1;
-      enable = init_done && !init_busy && !skid_valid && !bubble;
+      // a tag write that is forced or holds up a head keeps stage 2 off its tag bank for a cycle
+      bubble_bank = '0;
+      for (int e = 0; e < 2; e++) begin
+        bit want = twb_valid[e] && twb_force[e];
+        for (int s = 0; s < SRCS; s++)
+          if (head_valid[s] && head[s].set == twb_set[e*SET_W+:SET_W]) want = 1;
+        if (twb_valid[e] && want) bubble_bank[twb_set[e*SET_W+1]] = 1;
+      end
+      enable = init_done && !init_busy && !skid_valid;
       for (int s = 0; s < SRCS; s++) begin
         blocked[s] = set_busy(head[s].set) || set_in_twb(head[s].set) || set_in_drd(head[s].set) ||
-            (s != SRC_FUPD && queue[SRC_FUPD].size() != 0);
+            bubble_bank[head[s].set[1]] || (s != SRC_FUPD && queue[SRC_FUPD].size() != 0);
         ready[s] = head_valid[s] && !blocked[s] && enable;
         urgent[s] = ready[s] && (wait_count[s] >= WAIT_LIMIT);
       end
