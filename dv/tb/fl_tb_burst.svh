@@ -37,6 +37,8 @@ class fl_burst;
   longint    t_addr;
   longint    t_first;
   longint    t_done;
+  // last R beat of each read line request
+  longint    t_req_done[int];
 
   // a test may require a response on every beat or on B
   int        expect_resp = -1;

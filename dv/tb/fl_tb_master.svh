@@ -211,6 +211,7 @@ class fl_axi_master;
     line_t data = b.rdata[b.req_first[r]];
     string msg;
     r_lines++;
+    b.t_req_done[r] = cycle;
     for (int k = b.req_first[r] + 1; k <= b.req_last[r]; k++) begin
       if (b.rresp[k] != resp)
         env.error($sformatf("slice %0d: responses %0d and %0d within one line request, beat %0d of %s", slice,

@@ -141,6 +141,7 @@ class fl_tests;
       "pf_token_drop": t_pf_token_drop();
       "quota_hot": t_quota_hot(40000);
       "held_promise_lower": t_held_promise_lower();
+      "slave_rules": t_slave_rules();
       default: env.error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -3219,4 +3220,5 @@ class fl_tests;
   `include "fl_tb_tests_pf_token.svh"
   `include "fl_tb_tests_quota_hot.svh"
   `include "fl_tb_tests_held_promise.svh"
+  `include "fl_tb_tests_slave_rules.svh"
 endclass
