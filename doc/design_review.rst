@@ -82,8 +82,15 @@ the review of its fix. Row L1 was found by a run of the isolation stimulus of
 Performance with A at the full rate of the slave, and rows L2 to L4 come from
 the review of the first proposal to meet it, which proposed the simpler change
 that was tried first. Rows L5 and L6 record the two attempts, neither of which
-was kept. Each of these reviews worked from the specification and
-the change alone.
+was kept. Rows G1 and G2 come from the review of the change that mends L1,
+which worked from the specification and the change alone. Its cases on the
+split turn (a long burst of one partition beside single-line reads, a partition
+whose retries take every fourth port cycle), on the probe and maintenance paths
+of the stage-5 decision, on the data returned by a read that passes a fill and
+on a fill passed again after a read-correct-write closed its bank showed no
+fault. Row G3 was found by ``quota_hot`` while the change was built, and row G4
+by ``slave_rules``, a port-level test written for it. Each of these reviews
+worked from the specification and the change alone.
 
 .. list-table::
    :header-rows: 1
@@ -1316,9 +1323,14 @@ the change alone.
        slave takes while B reads its warm lines one cycle in four. B's mean
        read latency rises 22.9% (large build), against the limit of 15%.
      - Target miss (performance)
-     - Not mended. Neither attempt (L5, L6) was kept, and the miss is listed
-       with its figure.
-     - ``perf_isolation`` (large build, listed as failing)
+     - Neither attempt (L5, L6) was kept. Mended by four parts: a retry that
+       takes the port without a split counts as its partition's split turn, a
+       stage-4 read passes the one waiting fill of another row in its bank, a
+       demand request short of its partition's MSHR room leaves stage 5 as a
+       quota refusal when another partition's demand request is behind it, and
+       a tag write buffer bubble holds back only its own tag bank (rows G1 to
+       G3).
+     - ``perf_isolation`` (large build)
    * - L2
      - The first proposal put partitions below half of their READS first. A
        partition at READS 0 or 1 could never be light, and two light
@@ -1359,3 +1371,49 @@ the change alone.
      - Rule broken (retry bound)
      - Not kept.
      - The slave unit test at ``SEED=11``, ``perf_isolation`` (large build)
+   * - G1
+     - The bank's fill ready depended on the stage-5 operation fired in the
+       same cycle, which reaches ``fl_dat`` at 1,300 ps, while ``fl_dat_bank``
+       laid out alone must drive the ready by 1,350 ps. The pass also added
+       input-to-output paths of the block with no row in the constraints.
+     - Rule broken (timing at unit boundaries)
+     - The pass is decided without the fire, and the read also goes ahead of
+       a stage-5 operation of its cycle, which is of another set. One for the
+       read's own row holds the read. The inputs that reach the ready have
+       block rows.
+     - ``make synth-unit`` of ``fl_dat_bank``, the data unit test,
+       ``a_fill_before_drd``, ``a_dop_before_read``
+   * - G2
+     - Partition A at MSHR_MAX 1. A's miss N commits and takes A's only MSHR
+       in the cycle in which A's next miss R is answered, so R gets
+       ``NAK_POOL`` and, with a read of B behind it, leaves stage 5 unmarked.
+       A's newer lines go on, a newer miss is refused on ``NAK_PART`` and
+       marked, and it can allocate before R when N frees.
+     - Rule broken (interface specification, Quota wait)
+     - ``fl_msh`` registers whether a ``NAK_POOL`` came from the partition's
+       room alone (``msh_ans_room``). Only then does stage 5 give way, as a
+       quota refusal that marks the line. Every other ``NAK_POOL`` waits in
+       stage 5 as before.
+     - The MSHR and tag unit tests, ``a_quota_cause``, ``a_room_yield``,
+       ``quota_wait``, ``quota_hot``
+   * - G3
+     - The first build of G2 also marked a line whose partition's room was
+       zero with a release in flight. The partition was then below its
+       MSHR_MAX, the release's wake could pass before the marked line parked,
+       and ``quota_hot`` hung at seed 11 with 12 bursts open and nothing at
+       memory.
+     - Hang
+     - A room of zero that waits for a release leaves ``msh_ans_room`` clear,
+       so such a request waits in stage 5 as before.
+     - ``quota_hot``, the MSHR unit test
+   * - G4
+     - A partition's WB_MAX wait begins while three of its reads wait toward
+       pipe 0, two in the slave's offer registers and one or more in the
+       pipe's read receive buffer. All three enter the pipe during the wait,
+       against the interface specification's count of at most two reads
+       taken before the wait.
+     - Rule broken (interface specification, Quota wait)
+     - Not mended. The specification's count was written before the receive
+       buffers and does not count them. Listed with ``slave_rules`` in the
+       small build.
+     - ``slave_rules`` (small build, listed as failing)
