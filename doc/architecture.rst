@@ -697,7 +697,8 @@ commits on was made a cycle earlier, possibly before the wait began.
 A demand request answered ``NAK_POOL`` with ``msh_ans_room`` is refused instead
 of waiting when a demand request of another partition is in the parking slot or
 in stages 2 to 4. Its partition then holds MSHR_MAX misses once the counts catch
-up, so the refusal is made as for ``NAK_PART``: the MSHR wake class and the
+up, unless the other pipe's claim that took the last unit leaves without a
+commit, so the refusal is made as for ``NAK_PART``: the MSHR wake class and the
 quota bit are set, the slave marks the line, and the partition's quota wait
 begins. This keeps one partition at its MSHR_MAX from holding another
 partition's hits, while the marked line is still retried ahead of its
