@@ -1943,6 +1943,40 @@ module tb_tag;
       quiesce();
     end
 
+    // A pool answer on the partition's room waits while only its own partition follows, and
+    // leaves as a quota refusal with the MSHR wake when another partition's demand request is
+    // parked behind it. A pool answer without the room cause waits behind either.
+    for (int step = 0; step < 3; step++) begin
+      automatic bit room = step < 2;
+      automatic int behind = (step == 0) ? 0 : 1;
+      automatic logic [LA_W-1:0] a = addr_in(test_set(1), 6900 + 10 * step);
+      force_mnak = NAK_POOL;
+      force_mroom = room;
+      force_mnak_cycles = 100000;
+      n_before = n_refused;
+      last_refuse_quota = 0;
+      last_refuse_wake = 0;
+      rd(a, 0);
+      wait_held(a, "miss short of an mshr");
+      rd(addr_in(test_set(2), 6901 + 10 * step), behind);
+      if (room && behind != 0) begin
+        while (n_refused == n_before && cycle < WATCHDOG) @(posedge clk);
+        force_mnak_cycles = 0;
+        if (!mon_log.exists(a) || mon_log[a][0] != MOUT_REFUSE)
+          fail("pool answer on the room did not give way to another partition");
+        if (last_refuse_quota != 1) fail("room refusal without the quota cause");
+        if (last_refuse_wake != (1 << WAKE_MSHR)) fail($sformatf("room refusal with wake %0d", last_refuse_wake));
+      end else begin
+        repeat (30) @(posedge clk);
+        if (n_refused != n_before || !(dut.tag_valid_s5 && tag_s5_hold && dut.tag_req_s5[MSRC_W+:LA_W] == a))
+          fail($sformatf("pool answer (room cause %0d) with partition %0d behind did not wait", room, behind));
+        force_mnak_cycles = 0;
+      end
+      force_mroom = 0;
+      quiesce();
+      wait_fills();
+    end
+
     // same-bank stream keeps stage 2 busy while tag writes wait: the buffer must still drain
     for (int i = 0; i < 6 * WAYS; i++) begin
       rd(addr_in(test_set(i % 2 * 2), 7000 + i), 0);
@@ -2282,39 +2316,6 @@ module tb_tag;
       expect_outs(a, "probe across a near change", MOUT_REFUSE, MOUT_ALLOC);
     end
 
-    // A pool answer on the partition's room waits while only its own partition follows, and
-    // leaves as a quota refusal with the MSHR wake when another partition's demand request is
-    // parked behind it. A pool answer without the room cause waits behind either.
-    for (int step = 0; step < 3; step++) begin
-      automatic bit room = step < 2;
-      automatic int behind = (step == 0) ? 0 : 1;
-      automatic logic [LA_W-1:0] a = addr_in(test_set(1), 6300 + 10 * step);
-      force_mnak = NAK_POOL;
-      force_mroom = room;
-      force_mnak_cycles = 100000;
-      n_before = n_refused;
-      last_refuse_quota = 0;
-      last_refuse_wake = 0;
-      rd(a, 0);
-      wait_held(a, "miss short of an mshr");
-      rd(addr_in(test_set(2), 6301 + 10 * step), behind);
-      if (room && behind != 0) begin
-        while (n_refused == n_before && cycle < WATCHDOG) @(posedge clk);
-        force_mnak_cycles = 0;
-        if (!mon_log.exists(a) || mon_log[a][0] != MOUT_REFUSE)
-          fail("pool answer on the room did not give way to another partition");
-        if (last_refuse_quota != 1) fail("room refusal without the quota cause");
-        if (last_refuse_wake != (1 << WAKE_MSHR)) fail($sformatf("room refusal with wake %0d", last_refuse_wake));
-      end else begin
-        repeat (30) @(posedge clk);
-        if (n_refused != n_before || !(dut.tag_valid_s5 && tag_s5_hold && dut.tag_req_s5[MSRC_W+:LA_W] == a))
-          fail($sformatf("pool answer (room cause %0d) with partition %0d behind did not wait", room, behind));
-        force_mnak_cycles = 0;
-      end
-      force_mroom = 0;
-      quiesce();
-      wait_fills();
-    end
     quiesce();
     wait_fills();
 
