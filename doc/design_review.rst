@@ -194,7 +194,7 @@ worked from the specification and the change alone.
      - The read splitter takes lines round-robin from up to eight bursts of
        different IDs. The isolation test states each tenant's
        outstanding-read bound.
-     - Tests review_r10 and perf_isolation (see the known-issues list for the large build)
+     - Tests review_r10 and perf_isolation (large build)
    * - S1
      - A no-allocate read finds its line as a full unsent entry of the
        write-back buffer and takes ownership as an allocating miss would. The
