@@ -886,7 +886,7 @@ worked from the specification and the change alone.
        the wait and tripped the checker.
      - Rule broken
      - The specification states that a line request taken toward a pipe
-       before the wait still enters it (at most two reads and one write), and
+       before the wait still enters it (Quota wait gives the count), and
        the checker tests the rule where a line is taken.
      - The slave checker (``a_hold_read``, ``a_hold_write``)
    * - A10
@@ -1413,7 +1413,7 @@ worked from the specification and the change alone.
        against the interface specification's count of at most two reads
        taken before the wait.
      - Rule broken (interface specification, Quota wait)
-     - Not mended. The specification's count was written before the receive
-       buffers and does not count them. Listed with ``slave_rules`` in the
-       small build.
-     - ``slave_rules`` (small build, listed as failing)
+     - The specification counts the lines in the receive buffers, at
+       most six reads and five writes per partition in a slice. The design
+       is unchanged.
+     - ``slave_rules``

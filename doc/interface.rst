@@ -687,11 +687,14 @@ The held line requests keep their reorder-buffer entries and write-data slots,
 which count against the partition's ENTRIES limits (see Slave entries).
 
 A line request that the slave had taken toward a pipe before the wait began
-still enters it, at most two reads and one write per partition. A write made
-before the wait began is also offered during it when a younger write of another
-partition to the same line waits behind it, so that the other partition is not
-held. A write made during the wait is held even then, and such a younger write
-of another partition waits for the end of the wait.
+still enters it, at most six reads and five writes per partition in a slice.
+These are the reads in the slave's two read offer registers, the write in its
+write offer register, and the lines in the two-entry read and write receive
+buffers of both tag pipes. A write made before the wait began is also offered
+during it when a younger write of another partition to the same line waits
+behind it, so that the other partition is not held. A write made during the
+wait is held even then, and such a younger write of another partition waits
+for the end of the wait.
 
 Every line request that can commit during a wait therefore held an entry or
 slot of its partition when the wait began. While a partition waits, at most as
