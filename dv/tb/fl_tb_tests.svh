@@ -1830,8 +1830,8 @@ class fl_tests;
   endtask
 
   // B beside A's stream at the full rate that the slave takes, every slice at once
-  localparam int FULL_RATE_SOLO_CYCLES = 500;
-  localparam int FULL_RATE_CYCLES = 900;
+  localparam int FULL_RATE_SOLO_CYCLES = 1000;
+  localparam int FULL_RATE_CYCLES = 3000;
 
   bit full_rate_stop;
   fl_burst full_rate_a_reads[int][$];
