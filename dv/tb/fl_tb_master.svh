@@ -69,6 +69,15 @@ class fl_axi_master;
     else ar_q.push_back(b);
   endfunction
 
+  // A read that overtakes the queued reads of other partitions goes out on the next free AR cycle. The AR
+  // already presented is not withdrawn, because ARVALID must stay high until its handshake.
+  function void push_ahead(fl_burst b);
+    int i = 0;
+    b.t_queued = cycle;
+    while (i < ar_q.size() && env.cfg.part_of(ar_q[i].user) == env.cfg.part_of(b.user)) i++;
+    ar_q.insert(i, b);
+  endfunction
+
   function bit idle();
     return ar_q.size() == 0 && aw_q.size() == 0 && w_q.size() == 0 && rd_pend.size() == 0 &&
         wr_pend.size() == 0 && ar_cur == null && aw_cur == null && w_cur == null;

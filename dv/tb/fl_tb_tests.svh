@@ -1832,6 +1832,9 @@ class fl_tests;
   // B beside A's stream at the full rate that the slave takes, every slice at once
   localparam int FULL_RATE_SOLO_CYCLES = 1000;
   localparam int FULL_RATE_CYCLES = 3000;
+  localparam int FULL_RATE_A_PART = 1;
+  localparam int FULL_RATE_B_PART = 2;
+  localparam int FULL_RATE_WARM_OPEN = 24;
 
   bit full_rate_stop;
   fl_burst full_rate_a_reads[int][$];
@@ -1853,7 +1856,8 @@ class fl_tests;
         else if (out[i].tag < 0) waiting++;
       if (out.size() - waiting > full_rate_a_peak[s]) full_rate_a_peak[s] = out.size() - waiting;
       if (waiting < 2 && out.size() < reads_max) begin
-        fl_burst r = env.read(page + addr_t'(64 * line), 0, 6, INCR, 12'h500 + 12'(issued++ % 64), 0);
+        fl_burst r = env.read(page + addr_t'(64 * line), 0, 6, INCR, 12'h500 + 12'(issued++ % 64),
+                              FULL_RATE_A_PART);
         r.expect_resp = OKAY;
         out.push_back(r);
         full_rate_a_reads[s].push_back(r);
@@ -1867,20 +1871,50 @@ class fl_tests;
     end
   endtask
 
+  // B's read overtakes A's queued ARs and waits only for the AR already presented
   task automatic full_rate_b(int s, addr_t lines[$], int reads_max);
     fl_burst out[$];
     while (!full_rate_stop) begin
       for (int i = out.size() - 1; i >= 0; i--)
         if (out[i].done || out[i].aborted) out.delete(i);
       if ($urandom_range(3) == 0 && out.size() < reads_max) begin
-        fl_burst r = env.read(lines[$urandom_range(lines.size() - 1)], 0, 6, INCR, 12'h600 + 12'($urandom_range(31)),
-                              1);
+        fl_burst r = new(0, lines[$urandom_range(lines.size() - 1)], 0, 6, INCR, 12'h600 + 12'($urandom_range(31)),
+                         4'(FULL_RATE_B_PART));
+        env.route(r);
         r.expect_resp = OKAY;
+        env.mst[r.slice].push_ahead(r);
         out.push_back(r);
         full_rate_b_reads[s].push_back(r);
       end
       env.tick();
     end
+  endtask
+
+  // B reads its working set once, every slice at once with at most FULL_RATE_WARM_OPEN reads open
+  task automatic full_rate_warm(addr_t lines[int][$]);
+    fl_burst pending[int][$];
+    int next[int];
+    bit busy = 1;
+    for (int s = 0; s < cfg.slices; s++) begin
+      pending[s] = {};
+      next[s] = 0;
+    end
+    while (busy) begin
+      busy = 0;
+      for (int s = 0; s < cfg.slices; s++) begin
+        for (int i = pending[s].size() - 1; i >= 0; i--)
+          if (pending[s][i].done || pending[s][i].aborted) pending[s].delete(i);
+        while (pending[s].size() < FULL_RATE_WARM_OPEN && next[s] < lines[s].size()) begin
+          fl_burst r = env.read(lines[s][next[s]], 0, 6, INCR, 12'h600 + 12'(next[s] % 32), FULL_RATE_B_PART);
+          r.expect_resp = OKAY;
+          pending[s].push_back(r);
+          next[s]++;
+        end
+        if (pending[s].size() > 0 || next[s] < lines[s].size()) busy = 1;
+      end
+      env.tick();
+    end
+    env.drain();
   endtask
 
   task automatic full_rate_phase(bit with_a, int cycles, addr_t lines[int][$], int a_reads, int b_reads,
@@ -1896,8 +1930,8 @@ class fl_tests;
     a_rate = new[cfg.slices];
     a_peak = new[cfg.slices];
     for (int s = 0; s < cfg.slices; s++) begin
-      cnt(s, 1, CNT_HIT, h0[s]);
-      cnt(s, 1, CNT_MISS, m0[s]);
+      cnt(s, FULL_RATE_B_PART, CNT_HIT, h0[s]);
+      cnt(s, FULL_RATE_B_PART, CNT_MISS, m0[s]);
       full_rate_a_reads[s] = {};
       full_rate_b_reads[s] = {};
     end
@@ -1923,8 +1957,8 @@ class fl_tests;
       bit [31:0] m1;
       longint sum = 0;
       int n = 0;
-      cnt(s, 1, CNT_HIT, h1);
-      cnt(s, 1, CNT_MISS, m1);
+      cnt(s, FULL_RATE_B_PART, CNT_HIT, h1);
+      cnt(s, FULL_RATE_B_PART, CNT_MISS, m1);
       hit_rate[s] = real'(h1 - h0[s]) / real'((h1 - h0[s]) + (m1 - m0[s]) + 1e-9);
       for (int i = 0; i < full_rate_b_reads[s].size(); i++) begin
         fl_burst b = full_rate_b_reads[s][i];
@@ -1959,17 +1993,33 @@ class fl_tests;
     real a_rate[];
     int a_peak[];
 
-    // A and B at the shares of the stimulus, within the sums of Partitions and Slave entries
-    env.part_write(0, PREG_MSHR_MAX, cfg.mshrs * 2 / 3);
-    env.part_write(1, PREG_MSHR_MAX, cfg.mshrs / 3);
-    env.part_write(0, PREG_WB_MAX, cfg.wbbs / 2);
-    env.part_write(1, PREG_WB_MAX, cfg.wbbs / 2);
-    env.part_write(0, PREG_ENTRIES, (32'(writes) << 16) | 32'(a_reads));
-    env.part_write(1, PREG_ENTRIES, (32'(writes) << 16) | 32'(b_reads));
+    // Reset before the phase to clear the burst phase's registers, lines and prefetch streams. The burst
+    // phase's counters are compared first, because the reset clears them.
+    env.check_registers("end of the burst phase");
+    env.reset_dut(4);
+    env.replace_model();
+    env.wait_init();
+
+    // A and B at the shares of the stimulus, the only partitions that send
+    all_pf_fixed(0);
+    pf_fixed(FULL_RATE_A_PART, 5);
+    env.part_write(FULL_RATE_A_PART, PREG_WAYS, (32'h1 << cfg.ways) - (32'h1 << (cfg.ways / 2)));
+    env.part_write(FULL_RATE_B_PART, PREG_WAYS, (32'h1 << (cfg.ways / 2)) - 1);
+    env.part_write(FULL_RATE_A_PART, PREG_MSHR_MAX, cfg.mshrs * 2 / 3);
+    env.part_write(FULL_RATE_B_PART, PREG_MSHR_MAX, cfg.mshrs / 3);
+    env.part_write(FULL_RATE_A_PART, PREG_WB_MAX, cfg.wbbs / 2);
+    env.part_write(FULL_RATE_B_PART, PREG_WB_MAX, cfg.wbbs / 2);
+    env.part_write(FULL_RATE_A_PART, PREG_ENTRIES, (32'(writes) << 16) | 32'(a_reads));
+    env.part_write(FULL_RATE_B_PART, PREG_ENTRIES, (32'(writes) << 16) | 32'(b_reads));
     settle();
+
+    // memory at 100 cycles, one line per cycle, answers in order
+    env.set_memory(100, 100, 100, 1);
+    foreach (env.mem[s]) env.mem[s].out_of_order = 0;
+    env.set_backpressure(100, 100);
     foreach (env.mst[s]) env.mst[s].max_rd = cfg.robs;
-    $display("%s: A streams single-line reads back to back, at most %0d outstanding, B reads single lines in one cycle of four, at most %0d outstanding, every slice at once",
-             tag, a_reads, b_reads);
+    $display("%s: A (partition %0d) streams single-line reads back to back, at most %0d outstanding, B (partition %0d) reads single lines in one cycle of four, at most %0d outstanding, every slice at once after a reset",
+             tag, FULL_RATE_A_PART, a_reads, FULL_RATE_B_PART, b_reads);
 
     // B's working set: two pages per slice
     for (int s = 0; s < cfg.slices; s++) begin
@@ -1978,9 +2028,8 @@ class fl_tests;
         addr_t page = cfg.rand_line(s, 9) & ~addr_t'('hFFF);
         for (int k = 0; k < 64; k++) lines[s].push_back(page + addr_t'(64 * k));
       end
-      for (int k = 0; k < lines[s].size(); k++) void'(env.read(lines[s][k], 0, 6, INCR, 12'h600 + 12'(k % 32), 1));
     end
-    env.drain();
+    full_rate_warm(lines);
 
     full_rate_phase(0, FULL_RATE_SOLO_CYCLES, lines, a_reads, b_reads, solo_hit, solo_lat, solo_all, a_rate, a_peak);
     full_rate_phase(1, FULL_RATE_CYCLES, lines, a_reads, b_reads, hit, lat, all, a_rate, a_peak);
