@@ -119,11 +119,15 @@ The slave
 
 The read splitter holds up to ``SPLIT_BURSTS`` accepted ARs in slots. A slot
 waits until every older slot of the same ARID has finished splitting. Among the
-slots that may split, partitions take turns: the partition that follows the
-last one served wins, and slots of one partition are served round-robin, one
-line request per cycle. A retry that takes the port in a cycle without a split
-counts as its partition's turn, so a partition cannot take the port twice in a
-row by a retry and a split while another partition's line waits. Misrouted and unsupported bursts are answered from one
+slots that may split, partitions take turns, one line request per cycle, and
+slots of one partition are served round-robin. The splitter keeps the
+partitions of the last three turns. A partition that had two of them goes after
+every other partition, and among the rest the partition that follows the last
+one served wins. A partition that reads now and then therefore does not wait
+behind one that streams, even for its second line in a row, while two
+partitions that both stream still share the port evenly. A turn is a split,
+with or without a line request, or a retry that takes the port in a cycle
+without a split. Misrouted and unsupported bursts are answered from one
 reorder-buffer entry covering the whole burst, without a line request. Both
 splitters answer SLVERR for an INCR burst that crosses 4 KiB and for a WRAP
 whose start is not aligned to the beat size.
@@ -132,21 +136,32 @@ A refused read waits in its reorder-buffer entry, parked on its wake class or
 ready for retry. The entries ready for retry are picked round-robin by
 ``u_retry_arb``, so a woken entry is issued within one pass over the buffer,
 and the picked entry's address is read back from a small address RAM into the
-retry register. A retry takes the pipe port when no new line request is ready,
-and otherwise after three new line requests in a row have passed it. An even
-share would hand half of the port to the retries of a partition at its MSHR
-quota, which are mostly refused again.
+retry register. The retry register is a candidate of its partition in the
+turns, so the retries of a partition come out of that partition's share of the
+port and never delay the line of a partition whose turn it is. In its
+partition's turn a retry takes the port when no new line request of that
+partition is ready, and otherwise after three new line requests of that
+partition in a row have passed it. An even share would hand half of the
+partition's turns to retries at its MSHR quota, which are mostly refused again.
+The retry's partition comes late from the address RAM, so the splitter finds
+for every partition from flops whether a new line of another partition goes
+ahead of it and whether one of its own is ready, and the retry's partition only
+selects. The retry decision then only stops the take of a granted new line and
+stays out of the split arbitration.
 
-The read line request chosen in a cycle, new or retried, is taken into the
-offer register (``offer_q``), which drives ``axs_rd_valid``, ``axs_rd_addr``,
-``axs_rd_part`` and ``axs_rd_rob`` straight from flops. A second register
-(``spare_q``) fills while the offer waits for its pipe, and a line is taken
-whenever the second register is free. Stage 1 of the pipe takes the offer into
-a receive buffer, and ``tag_rd_ready`` is high while that buffer has room, so
-it comes from flops in ``fl_tag``. It only decides whether the offer moves on,
-and the splitter, the retry register and the reorder buffer never see it. The
-offer register costs one cycle on every read, so a read hit takes 9 cycles from
-AR to the first R beat (see Budgets).
+Each pipe has its own offer register (``offer_q`` in ``g_offer``), which
+drives that pipe's ``axs_rd_valid`` bit and its slice of ``axs_rd_addr``,
+``axs_rd_part`` and ``axs_rd_rob`` straight from flops. A second register per
+pipe (``spare_q``) fills while the offer waits for its pipe. A line request,
+new or retried, is taken only toward a pipe whose second register is free
+(``pipe_room``), so a line for one pipe never waits behind a line for the
+other, and a slot or retry whose line is for a pipe without room is left out of
+the turns. Stage 1 of the pipe takes the offer into a receive buffer, and
+``tag_rd_ready`` is high while that buffer has room, so it comes from flops in
+``fl_tag``. It only decides whether the offer moves on, and the splitter, the
+retry register and the reorder buffer never see it. Both pipes can take a line
+in the same cycle. The offer register costs one cycle on every read, so a read
+hit takes 9 cycles from AR to the first R beat (see Budgets).
 
 Each partition holds at most READS reorder-buffer entries (``ENTRIES``).
 ``fl_axs_rob`` counts the valid entries of each partition (``rob_count_q``) and

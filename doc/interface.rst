@@ -687,10 +687,10 @@ The held line requests keep their reorder-buffer entries and write-data slots,
 which count against the partition's ENTRIES limits (see Slave entries).
 
 A line request that the slave had taken toward a pipe before the wait began
-still enters it, at most six reads and five writes per partition in a slice.
-These are the reads in the slave's two read offer registers, the write in its
-write offer register, and the lines in the two-entry read and write receive
-buffers of both tag pipes. A write made before the wait began is also offered
+still enters it, at most eight reads and five writes per partition in a slice.
+These are the reads in the slave's two read offer registers of each tag pipe,
+the write in its write offer register, and the lines in the two-entry read and
+write receive buffers of both tag pipes. A write made before the wait began is also offered
 during it when a younger write of another partition to the same line waits
 behind it, so that the other partition is not held. A write made during the
 wait is held even then, and such a younger write of another partition waits

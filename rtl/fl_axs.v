@@ -132,12 +132,12 @@ module fl_axs (
   // tag arrays initialized
   input wire mnt_ready;
 
-  // read line requests, valid one-hot by pipe
+  // read line requests, one offer per pipe
   output wire [PIPES-1:0] axs_rd_valid;
   input wire [PIPES-1:0] tag_rd_ready;
-  output wire [LA_W-1:0] axs_rd_addr;
-  output wire [PART_W-1:0] axs_rd_part;
-  output wire [ROB_W-1:0] axs_rd_rob;
+  output wire [PIPES*LA_W-1:0] axs_rd_addr;
+  output wire [PIPES*PART_W-1:0] axs_rd_part;
+  output wire [PIPES*ROB_W-1:0] axs_rd_rob;
 
   // write line requests, valid one-hot by pipe
   output wire [PIPES-1:0] axs_wr_valid;

@@ -67,9 +67,9 @@ module fl_axs_rsplit (
 
   output wire [PIPES-1:0] axs_rd_valid;
   input wire [PIPES-1:0] tag_rd_ready;
-  output wire [LA_W-1:0] axs_rd_addr;
-  output wire [PART_W-1:0] axs_rd_part;
-  output wire [ROB_W-1:0] axs_rd_rob;
+  output wire [PIPES*LA_W-1:0] axs_rd_addr;
+  output wire [PIPES*PART_W-1:0] axs_rd_part;
+  output wire [PIPES*ROB_W-1:0] axs_rd_rob;
 
   input wire rob_free_valid;
   input wire [ROB_W-1:0] rob_free_idx;
@@ -168,7 +168,9 @@ module fl_axs_rsplit (
   wire [SLOTS-1:0] slot_err;
   wire [SLOTS-1:0] slot_held;
   wire [SLOTS-1:0] slot_room;
+  wire [SLOTS-1:0] slot_go;
   reg [SLOTS-1:0] slot_full_q;
+  wire [PIPES-1:0] pipe_room;
   wire [SLOTS-1:0] port_cand;
   wire [SLOTS-1:0] port_new;
   genvar g;
@@ -178,60 +180,99 @@ module fl_axs_rsplit (
       assign slot_err[g]  = (slot_resp[g] != RESP_OKAY);
       assign slot_held[g] = quota_wait[slot_part[g]];
       assign slot_room[g] = rob_free_valid && !slot_full_q[g];
-      assign port_cand[g] = slot_head[g] && !slot_err[g] && slot_room[g];
+      assign slot_go[g]   = slot_held[g] || pipe_room[slot_pipe[g]];
+      assign port_cand[g] = slot_head[g] && !slot_err[g] && slot_room[g] && slot_go[g];
       assign port_new[g]  = port_cand[g] && !slot_held[g];
     end
   endgenerate
 
-  // new lines go ahead of a refused request up to RETRY_EVERY times in a row
-  // after a free event every parked line of a partition at its quota retries, and most are
-  // refused again, so an even share would hand the port to those retries ahead of other partitions
-  localparam [1:0] RETRY_EVERY = 2'd3;
-  reg [1:0] retry_skip_q;
-  wire retry_turn = (retry_skip_q == RETRY_EVERY);
-  // a line request is taken into the offer registers whenever the second of them is free, so
-  // the pipe's ready only steers the registers
-  wire offer_room;
-  wire offer_new;
-  wire rd_accept = offer_new && offer_room;
-  wire retry_can = retry_valid;
-  wire retry_go = retry_can && (retry_turn || !(|port_new));
-  assign retry_fire = retry_go && rd_accept;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retry_skip_q <= 2'd0;
-    end else if (retry_can && (|port_cand) && rd_accept) begin
-      retry_skip_q <= retry_go ? 2'd0 : retry_skip_q + 2'd1;
-    end
-  end
-
   // partitions take turns, then bursts of one partition round-robin: the partition after the
   // last one served wins, so a partition with many bursts cannot take more than its turn
-  // the distance part + ~split_last orders the partitions above the last one first, then
+  // the distance part + ~last orders the partitions above the last one first, then
   // the rest, each by number; the wrap bit and a compare of the parts alone give that order
   // without an adder in the path
-  reg [PART_W-1:0] split_last_q;
+  // a partition that had two of the last three turns goes after the others, so that the second
+  // line in a row of a partition that reads now and then does not wait for one that streams
+  localparam integer HIST = 3;
+  reg [PART_W-1:0] hist_part_q[0:HIST-1];
+  reg [HIST-1:0] hist_valid_q;
   reg [SLOTS-1:0] slot_wrap;
+  reg [SLOTS-1:0] slot_heavy;
   reg [SLOTS-1:0] port_pick;
+  reg [HIST-1:0] slot_seen;
   integer b;
   integer c;
+  integer h;
   always @(*) begin
     for (b = 0; b < SLOTS; b = b + 1) begin
-      slot_wrap[b] = (slot_part[b] <= split_last_q);
+      slot_wrap[b] = (slot_part[b] <= hist_part_q[0]);
+      for (h = 0; h < HIST; h = h + 1) begin
+        slot_seen[h] = hist_valid_q[h] && (hist_part_q[h] == slot_part[b]);
+      end
+      slot_heavy[b] = (slot_seen[0] && slot_seen[1]) || (slot_seen[0] && slot_seen[2]) ||
+          (slot_seen[1] && slot_seen[2]);
     end
     for (b = 0; b < SLOTS; b = b + 1) begin
       port_pick[b] = port_cand[b];
       for (c = 0; c < SLOTS; c = c + 1) begin
-        if (port_cand[c] && ({slot_wrap[c], slot_part[c]} < {slot_wrap[b], slot_part[b]})) begin
+        if (port_cand[c] && ({slot_heavy[c], slot_wrap[c], slot_part[c]} <
+                             {slot_heavy[b], slot_wrap[b], slot_part[b]})) begin
           port_pick[b] = 1'b0;
         end
       end
     end
   end
 
-  wire [SLOTS-1:0] split_req = (port_pick & ({SLOTS{!retry_go}} | slot_held)) |
-      (slot_head & slot_err & slot_room);
+  // the retry register is one more candidate of its partition in the turns, so that the retries
+  // of a partition come out of that partition's share of the port; within the partition, new
+  // lines go ahead of it up to RETRY_EVERY times in a row
+  // after a free event every parked line of a partition at its quota retries, and most are
+  // refused again, so an even share would hand that partition's turns to those retries
+  localparam [1:0] RETRY_EVERY = 2'd3;
+  reg [1:0] retry_skip_q;
+  wire retry_turn = (retry_skip_q == RETRY_EVERY);
+
+  // the turn of the retry is found for every partition from flops, because the retry's partition
+  // comes late from the address RAM and must only select
+  reg [PARTS-1:0] part_heavy;
+  reg [PARTS-1:0] part_behind;
+  reg [PARTS-1:0] part_own;
+  reg [HIST-1:0] part_seen;
+  reg [PART_W-1:0] part_num;
+  integer q;
+  always @(*) begin
+    for (q = 0; q < PARTS; q = q + 1) begin
+      part_num = q[PART_W-1:0];
+      for (h = 0; h < HIST; h = h + 1) begin
+        part_seen[h] = hist_valid_q[h] && (hist_part_q[h] == part_num);
+      end
+      part_heavy[q] = (part_seen[0] && part_seen[1]) || (part_seen[0] && part_seen[2]) ||
+          (part_seen[1] && part_seen[2]);
+      part_behind[q] = 1'b0;
+      part_own[q] = 1'b0;
+      for (c = 0; c < SLOTS; c = c + 1) begin
+        if (port_new[c] && ({slot_heavy[c], slot_wrap[c], slot_part[c]} <
+                            {part_heavy[q], (part_num <= hist_part_q[0]), part_num})) begin
+          part_behind[q] = 1'b1;
+        end
+        if (port_new[c] && (slot_part[c] == part_num)) begin
+          part_own[q] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // a line request is taken only toward a pipe whose second offer register is free, so the
+  // pipe's ready only steers the registers
+  wire offer_new;
+  wire rd_accept = offer_new;
+  wire retry_can = retry_valid && pipe_room[retry_pipe];
+  wire retry_go = retry_can && !part_behind[retry_part] && (retry_turn || !part_own[retry_part]);
+  assign retry_fire = retry_go && rd_accept;
+
+  // the late retry decision only stops the take of a granted new line, so it stays out of the
+  // split arbitration
+  wire [SLOTS-1:0] split_req = port_pick | (slot_head & slot_err & slot_room);
   wire [SLOTS-1:0] split_grant;
   wire [SLOT_W-1:0] split_idx;
   wire split_fire;
@@ -313,15 +354,37 @@ module fl_axs_rsplit (
   assign split_take = split_fire && (sel_err || sel_held || (!retry_go && rd_accept));
   wire [SLOTS-1:0] slot_done = split_grant & run_fits & {SLOTS{split_take}};
 
+  // partitions of the last turns, newest first
   // a retry alone at the port counts as its partition's turn, or its partition would take the
   // port twice in a row whenever the last split was of another partition
+  wire turn_done = split_take || retry_fire;
+  wire [PART_W-1:0] turn_part = split_take ? sel_part : retry_part;
+  integer k;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      split_last_q <= {PART_W{1'b0}};
-    end else if (split_take) begin
-      split_last_q <= sel_part;
-    end else if (retry_fire) begin
-      split_last_q <= retry_part;
+      hist_valid_q <= {HIST{1'b0}};
+      for (k = 0; k < HIST; k = k + 1) begin
+        hist_part_q[k] <= {PART_W{1'b0}};
+      end
+    end else if (turn_done) begin
+      hist_valid_q   <= {hist_valid_q[HIST-2:0], 1'b1};
+      hist_part_q[0] <= turn_part;
+      for (k = 1; k < HIST; k = k + 1) begin
+        hist_part_q[k] <= hist_part_q[k-1];
+      end
+    end
+  end
+
+  // only a new line of the retry's own partition counts as passing it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_skip_q <= 2'd0;
+    end else if (retry_can && (|port_cand) && rd_accept) begin
+      if (retry_go) begin
+        retry_skip_q <= 2'd0;
+      end else if (sel_part == retry_part) begin
+        retry_skip_q <= retry_skip_q + 2'd1;
+      end
     end
   end
 
@@ -335,44 +398,51 @@ module fl_axs_rsplit (
   wire [PART_W-1:0] new_part = retry_go ? retry_part : sel_part;
   wire [ROB_W-1:0] new_rob = retry_go ? retry_idx : rob_free_idx;
 
-  // offer register toward the pipes and a second register behind it; the second fills only
-  // while the first waits for its pipe
-  // the valid is kept one-hot by pipe, so that it leaves a flop with no gate behind it
+  // an offer register and a second register behind it for each pipe; the second fills only
+  // while the first waits for its pipe, so a line for one pipe never waits behind a line for
+  // the other
   localparam integer OFFER_W = LA_W + PART_W + ROB_W;
-  reg [PIPES-1:0] offer_valid_q;
-  reg [OFFER_W-1:0] offer_q;
-  reg [PIPES-1:0] spare_valid_q;
-  reg [OFFER_W-1:0] spare_q;
   wire [OFFER_W-1:0] new_word = {new_part, new_rob, new_addr};
-  wire [PIPES-1:0] new_valid = {new_pipe, !new_pipe} & {PIPES{rd_accept}};
-  wire offer_move = !(|(offer_valid_q & ~tag_rd_ready));
-  wire spare_any = |spare_valid_q;
-  assign offer_room = !spare_any;
+  wire [  PIPES-1:0] new_take = {new_pipe, !new_pipe} & {PIPES{rd_accept}};
+  wire [  PIPES-1:0] spare_full;
+  assign pipe_room = ~spare_full;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offer_valid_q <= {PIPES{1'b0}};
-      offer_q <= {OFFER_W{1'b0}};
-      spare_valid_q <= {PIPES{1'b0}};
-      spare_q <= {OFFER_W{1'b0}};
-    end else begin
-      if (rd_accept) begin
-        spare_q <= new_word;
+  generate
+    for (g = 0; g < PIPES; g = g + 1) begin : g_offer
+      reg offer_valid_q;
+      reg [OFFER_W-1:0] offer_q;
+      reg spare_valid_q;
+      reg [OFFER_W-1:0] spare_q;
+      wire take = new_take[g];
+      wire move = !offer_valid_q || tag_rd_ready[g];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          offer_valid_q <= 1'b0;
+          offer_q <= {OFFER_W{1'b0}};
+          spare_valid_q <= 1'b0;
+          spare_q <= {OFFER_W{1'b0}};
+        end else begin
+          if (take) begin
+            spare_q <= new_word;
+          end
+          if (move) begin
+            offer_valid_q <= spare_valid_q || take;
+            offer_q <= spare_valid_q ? spare_q : new_word;
+            spare_valid_q <= 1'b0;
+          end else begin
+            spare_valid_q <= spare_valid_q || take;
+          end
+        end
       end
-      if (offer_move) begin
-        offer_valid_q <= spare_any ? spare_valid_q : new_valid;
-        offer_q <= spare_any ? spare_q : new_word;
-        spare_valid_q <= {PIPES{1'b0}};
-      end else begin
-        spare_valid_q <= spare_valid_q | new_valid;
-      end
+
+      assign spare_full[g] = spare_valid_q;
+      assign axs_rd_valid[g] = offer_valid_q;
+      assign axs_rd_addr[g*LA_W+:LA_W] = offer_q[LA_W-1:0];
+      assign axs_rd_rob[g*ROB_W+:ROB_W] = offer_q[LA_W+:ROB_W];
+      assign axs_rd_part[g*PART_W+:PART_W] = offer_q[LA_W+ROB_W+:PART_W];
     end
-  end
-
-  assign axs_rd_valid = offer_valid_q;
-  assign axs_rd_addr = offer_q[LA_W-1:0];
-  assign axs_rd_rob = offer_q[LA_W+:ROB_W];
-  assign axs_rd_part = offer_q[LA_W+ROB_W+:PART_W];
+  endgenerate
 
   assign alloc_fire = split_take;
   assign alloc_id = slot_id[split_idx];

@@ -171,9 +171,9 @@ module fl_slice (
   wire mnt_ready;
   wire [PIPES-1:0] axs_rd_valid;
   wire [PIPES-1:0] tag_rd_ready;
-  wire [LA_W-1:0] axs_rd_addr;
-  wire [PART_W-1:0] axs_rd_part;
-  wire [ROB_W-1:0] axs_rd_rob;
+  wire [PIPES*LA_W-1:0] axs_rd_addr;
+  wire [PIPES*PART_W-1:0] axs_rd_part;
+  wire [PIPES*ROB_W-1:0] axs_rd_rob;
   wire [PIPES-1:0] axs_wr_valid;
   wire [PIPES-1:0] tag_wr_ready;
   wire [LA_W-1:0] axs_wr_addr;
@@ -616,9 +616,9 @@ module fl_slice (
           .tag_init_done(tag_init_done[pipe]),
           .axs_rd_valid(axs_rd_valid[pipe]),
           .tag_rd_ready(tag_rd_ready[pipe]),
-          .axs_rd_addr(axs_rd_addr),
-          .axs_rd_part(axs_rd_part),
-          .axs_rd_rob(axs_rd_rob),
+          .axs_rd_addr(axs_rd_addr[pipe*LA_W+:LA_W]),
+          .axs_rd_part(axs_rd_part[pipe*PART_W+:PART_W]),
+          .axs_rd_rob(axs_rd_rob[pipe*ROB_W+:ROB_W]),
           .axs_wr_valid(axs_wr_valid[pipe]),
           .tag_wr_ready(tag_wr_ready[pipe]),
           .axs_wr_addr(axs_wr_addr),

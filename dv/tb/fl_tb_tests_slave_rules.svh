@@ -15,7 +15,7 @@
   localparam int RULES_PIPE = 4;
 
   // the slave may still send these of a partition once its wait has begun
-  localparam int RULES_TAKEN_READS = 6;
+  localparam int RULES_TAKEN_READS = 8;
   localparam int RULES_TAKEN_WRITES = 5;
 
   typedef struct {

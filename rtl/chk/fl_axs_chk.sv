@@ -39,7 +39,10 @@ module fl_axs_chk #(
     input logic s_rlast,
     input logic [1:0] axs_rd_valid,
     input logic [1:0] tag_rd_ready,
-    input logic [7:0] axs_rd_rob,
+    input logic [15:0] axs_rd_rob,
+    input logic [127:0] axs_rd_addr,
+    input logic [1:0] rd_offer_take,
+    input logic [1:0] rd_spare_full,
     input logic [1:0] axs_wr_valid,
     input logic [1:0] tag_wr_ready,
     input logic [63:0] axs_wr_addr,
@@ -60,7 +63,7 @@ module fl_axs_chk #(
     input logic wr_make,
     input logic [7:0] wr_make_slot,
     input logic [63:0] wr_make_la,
-    input logic [PART_BITS-1:0] axs_rd_part,
+    input logic [2*PART_BITS-1:0] axs_rd_part,
     input logic [PART_BITS-1:0] axs_wr_part,
     input logic axs_wr_full,
     input logic [3:0] tag_rans_kind,
@@ -139,8 +142,20 @@ module fl_axs_chk #(
   // the ports open from a flop of mnt_ready, which must then stay high until reset
   a_ready_held :
   assert property (@(posedge clk) disable iff (!rst_n) mnt_ready |=> mnt_ready);
-  a_rd_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(axs_rd_valid));
+  // each pipe's offer holds until its pipe takes it, and no line is taken toward a pipe whose
+  // second offer register is full
+  for (genvar p = 0; p < 2; p++) begin : g_rd_offer
+    a_rd_offer_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        axs_rd_valid[p] && !tag_rd_ready[p] |=> axs_rd_valid[p] && $stable(
+        {axs_rd_rob[p*ROB_W+:ROB_W], axs_rd_addr[p*LA_W+:LA_W]}
+    ));
+    a_rd_spare_room :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_offer_take[p] |-> !rd_spare_full[p]);
+  end
+  // both pipes take a read line in one cycle
+  c_rd_both_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) (&(axs_rd_valid & tag_rd_ready)));
   a_wr_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(axs_wr_valid));
 
@@ -219,11 +234,13 @@ module fl_axs_chk #(
         else $error("write completion for wdb %0d with nothing merged", msh_wdone_wdb[WDB_W-1:0]);
         wr_pend[msh_wdone_wdb[WDB_W-1:0]] = 1'b0;
       end
-      if (|(axs_rd_valid & tag_rd_ready)) begin
-        a_rd_issue_once :
-        assert (!rd_out[axs_rd_rob[ROB_W-1:0]])
-        else $error("rob %0d issued twice", axs_rd_rob[ROB_W-1:0]);
-        rd_out[axs_rd_rob[ROB_W-1:0]] = 1'b1;
+      for (int p = 0; p < PIPES; p++) begin
+        if (axs_rd_valid[p] && tag_rd_ready[p]) begin
+          a_rd_issue_once :
+          assert (!rd_out[axs_rd_rob[p*ROB_W+:ROB_W]])
+          else $error("rob %0d issued twice", axs_rd_rob[p*ROB_W+:ROB_W]);
+          rd_out[axs_rd_rob[p*ROB_W+:ROB_W]] = 1'b1;
+        end
       end
       if (|(axs_wr_valid & tag_wr_ready)) begin
         a_wr_issue_once :
@@ -578,7 +595,10 @@ bind fl_axs fl_axs_chk #(
     .s_rlast(s_rlast),
     .axs_rd_valid(axs_rd_valid),
     .tag_rd_ready(tag_rd_ready),
-    .axs_rd_rob(8'(axs_rd_rob)),
+    .axs_rd_rob(16'(axs_rd_rob)),
+    .axs_rd_addr(128'(axs_rd_addr)),
+    .rd_offer_take(u_rsplit.new_take),
+    .rd_spare_full(u_rsplit.spare_full),
     .axs_wr_valid(axs_wr_valid),
     .tag_wr_ready(tag_wr_ready),
     .axs_wr_addr(64'(axs_wr_addr)),

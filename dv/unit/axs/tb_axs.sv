@@ -40,9 +40,9 @@ module tb_axs;
 
   // pipes
   logic [PIPES-1:0] axs_rd_valid, tag_rd_ready = 0;
-  logic [  LA_W-1:0] axs_rd_addr;
-  logic [PART_W-1:0] axs_rd_part;
-  logic [ ROB_W-1:0] axs_rd_rob;
+  logic [PIPES*LA_W-1:0] axs_rd_addr;
+  logic [PIPES*PART_W-1:0] axs_rd_part;
+  logic [PIPES*ROB_W-1:0] axs_rd_rob;
   logic [PIPES-1:0] axs_wr_valid, tag_wr_ready = 0;
   logic [LA_W-1:0] axs_wr_addr;
   logic [PART_W-1:0] axs_wr_part;
@@ -293,6 +293,8 @@ module tb_axs;
   int wdone_delay = 50;
   int force_refuse = 0;
   int miss_part = -1;
+  // a pipe whose read receive buffer stays full
+  int rd_hold_pipe = -1;
   longint ret_time[bit [LA_W-1:0]];
   longint ret_due[bit [LA_W-1:0]];
   int n_rd_req = 0, n_wr_req = 0, n_refuse = 0, n_pend = 0, n_beats = 0, n_bursts = 0;
@@ -378,6 +380,11 @@ module tb_axs;
   localparam int RETRY_PASS_MAX = 3;
   int retry_passed = 0;
   int retry_passed_max = 0;
+  // a partition with two of the last three turns goes after the others, so the retry's partition
+  // can wait for two turns of others and then for one turn of each other partition
+  localparam int RETRY_OTHERS_MAX = PARTS + 1;
+  int retry_others = 0;
+  int retry_others_max = 0;
 
   task automatic fail(string msg);
     errors++;
@@ -529,9 +536,9 @@ module tb_axs;
         req_t r;
         r.wr = 0;
         r.pipe = p;
-        r.la = axs_rd_addr;
-        r.idx = int'(axs_rd_rob);
-        r.part = int'(axs_rd_part);
+        r.la = axs_rd_addr[p*LA_W+:LA_W];
+        r.idx = int'(axs_rd_rob[p*ROB_W+:ROB_W]);
+        r.part = int'(axs_rd_part[p*PART_W+:PART_W]);
         r.t = cyc + 4;
         if (int'(set_of(r.la) [0]) != p) fail($sformatf("read line %0h sent to pipe %0d", r.la, p));
         if (r.part != int'(r.la[PAGE_W-OFF_W+:PART_W]))
@@ -585,28 +592,43 @@ module tb_axs;
     end
 
     // a line accepted on AR two cycles ago or earlier is offered in every cycle until a pipe
-    // takes it, and at most one line is taken per cycle
+    // takes it; each pipe takes at most one line per cycle
     if (stream_on) begin
       if (stream_ar.size() > 0 && stream_ar[0] <= cyc - 2) begin
         if (axs_rd_valid == '0) stream_gaps++;
         else if ((axs_rd_valid & tag_rd_ready) == '0) stream_stalls++;
       end
-      if ((axs_rd_valid & tag_rd_ready) != '0) begin
-        stream_taken++;
-        if (stream_ar.size() > 0) void'(stream_ar.pop_front());
-        else fail("line request of the stream with no line accepted on AR");
+      for (int p = 0; p < PIPES; p++) begin
+        if (axs_rd_valid[p] && tag_rd_ready[p]) begin
+          stream_taken++;
+          if (stream_ar.size() > 0) void'(stream_ar.pop_front());
+          else fail("line request of the stream with no line accepted on AR");
+        end
       end
     end
 
-    // new lines taken toward the pipes ahead of a waiting retry
+    // new lines taken toward the pipes ahead of a waiting retry: those of its own partition at
+    // most RETRY_PASS_MAX in a row, and those of the other partitions in their turns, which a
+    // partition in a turn with a waiting retry ends; a turn without the port, of a held or an
+    // error line, moves the turns as well, so it starts the count of the others again
+    if (dut.u_rsplit.split_take && !(dut.u_rsplit.rd_accept && !dut.u_rsplit.retry_go)) retry_others = 0;
     if (dut.u_rsplit.rd_accept) begin
-      if (dut.u_rsplit.retry_go) retry_passed = 0;
-      else if (dut.retry_valid) begin
+      if (dut.u_rsplit.retry_go || !dut.retry_valid || !dut.u_rsplit.pipe_room[dut.retry_pipe]) begin
+        retry_passed = 0;
+        retry_others = 0;
+      end else if (dut.u_rsplit.new_part == dut.retry_part) begin
         retry_passed++;
+        retry_others = 0;
         if (retry_passed > retry_passed_max) retry_passed_max = retry_passed;
         if (retry_passed > RETRY_PASS_MAX)
-          fail($sformatf("read line %0h is the %0d-th new line ahead of a waiting retry", dut.u_rsplit.new_addr,
-                         retry_passed));
+          fail($sformatf("read line %0h is the %0d-th new line of its partition ahead of a waiting retry",
+                         dut.u_rsplit.new_addr, retry_passed));
+      end else begin
+        retry_others++;
+        if (retry_others > retry_others_max) retry_others_max = retry_others;
+        if (retry_others > RETRY_OTHERS_MAX)
+          fail($sformatf("read line %0h is the %0d-th line of another partition in a row ahead of a waiting retry",
+                         dut.u_rsplit.new_addr, retry_others));
       end
     end
 
@@ -888,7 +910,7 @@ module tb_axs;
     end
 
     for (int p = 0; p < PIPES; p++) begin
-      tag_rd_ready[p] <= chance(ready_pct);
+      tag_rd_ready[p] <= chance(ready_pct) && p != rd_hold_pipe;
       tag_wr_ready[p] <= chance(ready_pct);
     end
 
@@ -1399,6 +1421,103 @@ module tb_axs;
       ar_pct = 80;
     end
 
+    // a line for a pipe with room passes the lines that wait for a full pipe: pipe 0 takes no read
+    // while four lines for it and then one for pipe 1 arrive, and the line for pipe 1 is taken two
+    // cycles after its AR
+    begin
+      bit [PA_W-1:0] page = rd_pages[0];
+      bit [PA_W-1:0] to_pipe0[$];
+      bit [PA_W-1:0] to_pipe1[$];
+      burst_c held[$];
+      burst_c free;
+      for (int l = 0; l < 64; l++) begin
+        bit [PA_W-1:0] a = page | PA_W'(l * 64);
+        if (set_of(a[PA_W-1:OFF_W]) [0]) to_pipe1.push_back(a);
+        else to_pipe0.push_back(a);
+      end
+      hit_pct = 100;
+      rd_refuse_pct = 0;
+      ready_pct = 100;
+      ar_pct = 100;
+      rd_hold_pipe = 0;
+      first_req.delete();
+      for (int n = 0; n < 4; n++) begin
+        b = mk(n, to_pipe0[n], 0, 6, 1);
+        send_read(b);
+        held.push_back(b);
+      end
+      free = mk(4, to_pipe1[0], 0, 6, 1);
+      send_read(free);
+      repeat (40) @(posedge clk);
+      if (!first_req.exists(free.beats[0].la))
+        fail("the line for pipe 1 waited behind the lines for the full pipe 0");
+      else if (first_req[free.beats[0].la] - free.t_ar != 2)
+        fail($sformatf("the line for pipe 1 was taken %0d cycles after its AR beside a full pipe 0",
+                       first_req[free.beats[0].la] - free.t_ar));
+      foreach (held[k])
+        if (first_req.exists(held[k].beats[0].la)) fail("a read line taken by a pipe that was held full");
+      rd_hold_pipe = -1;
+      wait_idle(2000);
+      $display("line for a pipe with room beside a full pipe: request at +%0d",
+               first_req[free.beats[0].la] - free.t_ar);
+    end
+
+    // a partition that reads now and then is not held behind one that streams, even for its
+    // second line in a row: pairs of single-line reads with their ARs in consecutive cycles, beside
+    // 16-line bursts of another partition, are each taken two cycles after their AR
+    begin
+      bit [PA_W-1:0] a_page = page_addr(36'h1800, 1);
+      bit [PA_W-1:0] b_page;
+      bit [PA_W-PAGE_W-1:0] pn = 36'h1801;
+      burst_c a_open[$];
+      burst_c pairs[$];
+      int late = 0;
+      do begin
+        b_page = page_addr(pn, 1);
+        pn++;
+      end while (b_page[PAGE_W+:PART_W] == a_page[PAGE_W+:PART_W]);
+      first_req.delete();
+      fork
+        begin
+          for (int n = 0; n < 60; n++) begin
+            while (a_open.size() == 6 || ar_q.size() > 0) begin
+              @(posedge clk);
+              while (a_open.size() > 0 && a_open[0].beat_ptr > a_open[0].len) void'(a_open.pop_front());
+            end
+            b = mk(8 + n % 4, a_page | PA_W'((n % 4) * 1024), 15, 6, 1);
+            send_read(b);
+            a_open.push_back(b);
+          end
+        end
+        begin
+          repeat (100) @(posedge clk);
+          for (int n = 0; n < 16; n++) begin
+            burst_c b1;
+            burst_c b2;
+            while (ar_q.size() > 0) @(posedge clk);
+            b1 = mk(12, b_page | PA_W'(n * 2 * 64), 0, 6, 1);
+            b2 = mk(13, b_page | PA_W'((n * 2 + 1) * 64), 0, 6, 1);
+            send_read(b1);
+            send_read(b2);
+            pairs.push_back(b1);
+            pairs.push_back(b2);
+            repeat (30) @(posedge clk);
+          end
+        end
+      join
+      wait_idle(5000);
+      foreach (pairs[k]) begin
+        longint d = first_req[pairs[k].beats[0].la] - pairs[k].t_ar;
+        if (d != 2) late++;
+      end
+      $display("pairs of single-line reads beside a streaming partition: %0d of %0d lines taken later than two cycles after their AR",
+               late, pairs.size());
+      if (late != 0) fail($sformatf("%0d lines of the pairs waited for the streaming partition", late));
+      ar_pct = 80;
+      hit_pct = 70;
+      ready_pct = 90;
+    end
+
     // read back everything written
     err_mode = 0;
     rd_refuse_pct = 10;
@@ -1415,7 +1534,8 @@ module tb_axs;
     $display(
         "%0d bursts, %0d r beats, %0d read and %0d write line requests, %0d refused, %0d pending, %0d cycles",
         n_bursts, n_beats, n_rd_req, n_wr_req, n_refuse, n_pend, cyc);
-    $display("new lines ahead of a waiting retry: at most %0d in a row", retry_passed_max);
+    $display("new lines ahead of a waiting retry: at most %0d of its partition and %0d of others in a row",
+             retry_passed_max, retry_others_max);
     $display("returns: %0d taken, %0d offered while at most one was held, %0d cycles with both, at most %0d held",
              ret_taken, ret_chances, ret_both, ret_held_max);
     if (ret_held != 0) fail($sformatf("%0d returns never written", ret_held));
