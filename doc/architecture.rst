@@ -376,22 +376,34 @@ The stage-5 payload is one vector whose fields are named in
 slot and stage 5 hold copies of the same vector.
 
 Every source offers into a receive buffer of two entries in ``fl_tag_s1``
-(``fl_rx_buf``). Its ready is high while the buffer holds fewer than two
-requests, so it comes from flops and never from the arbitration. An empty
-buffer passes its offer straight through, so a request offered to an idle pipe
-is granted in the cycle of the offer, as before. The set of an address is
-hashed on the way in and kept in the buffer. Each source keeps its own order,
-and stage 1 arbitrates among the buffer heads:
+(``fl_rx_buf``, or two read slots for reads). Its ready is high while the buffer
+holds fewer than two requests, so it comes from flops and never from the
+arbitration. An empty buffer passes its offer straight through, so a request
+offered to an idle pipe is granted in the cycle of the offer. The set of an
+address is hashed on the way in and kept in the buffer. Each source other than
+reads keeps its own order, and stage 1 arbitrates among the buffer heads:
 
-==================  ===============  ================  ====================
-Source              Buffer           Offer             Ready
-==================  ===============  ================  ====================
-Read                ``u_rd_buf``     ``axs_rd_*``      ``tag_rd_ready``
-Write               ``u_wr_buf``     ``axs_wr_*``      ``tag_wr_ready``
-Fill-side update    ``u_fupd_buf``   ``msh_fupd_*``    ``tag_fupd_ready``
-Maintenance         ``u_mnt_buf``    ``mnt_req_*``     ``tag_mreq_ready``
-Prefetch probe      ``u_prb_buf``    ``pfe_prb_*``     ``tag_prb_ready``
-==================  ===============  ================  ====================
+==================  =======================  ================  ====================
+Source              Buffer                   Offer             Ready
+==================  =======================  ================  ====================
+Read                ``tag_rd_slot_q``        ``axs_rd_*``      ``tag_rd_ready``
+Write               ``u_wr_buf``             ``axs_wr_*``      ``tag_wr_ready``
+Fill-side update    ``u_fupd_buf``           ``msh_fupd_*``    ``tag_fupd_ready``
+Maintenance         ``u_mnt_buf``            ``mnt_req_*``     ``tag_mreq_ready``
+Prefetch probe      ``u_prb_buf``            ``pfe_prb_*``     ``tag_prb_ready``
+==================  =======================  ================  ====================
+
+The two read slots and the read offer, when a slot is free to take it, are all
+candidates for the read grant. A read is a head while no older read of its
+partition waits, so the reads of one partition enter the pipe in the order in
+which they were offered, and two reads of one set keep their order in any case
+because the blocking below is by set. Among the heads that are not blocked, the
+oldest one of a partition other than that of the last read grant
+(``tag_rd_last_part_q``) is granted, and otherwise the oldest one. A stream of
+one partition therefore does not queue another partition's reads in front of the
+pipe, and a read blocked by its set does not hold a read of another partition
+behind it. ``fl_tag_chk`` models the reads in arrival order and asserts the
+partition order and the turn.
 
 Arbitration order is demand first, then fill-side updates, maintenance and
 prefetch probes. Reads and writes alternate when both heads are ready. A source
@@ -399,16 +411,18 @@ whose head has been valid and not granted for 32 cycles becomes urgent and is
 granted ahead of all others, the lowest source number first among urgent ones.
 The wait is counted from the cycle in which the request became the head of its
 buffer, so a request that waited behind another one of its source starts at
-zero. A head is blocked when its set is in the skid register, in stages 2 to
-5, in the parking slot, in the tag write buffer, or in the set of a stage-4
-read still queued in the data banks (``tag_drd_wait_valid``,
-``tag_drd_wait_set``, ``DRD_SLOTS`` per bank select), so that no later commit
-to its row overtakes the queued read. No grant is made before initialization
-has finished or while the skid register is full, and a request is held back
-in a bubble cycle of the tag write buffer when its set lies in the tag bank of
-the entry being drained. ``tag_fupd_wait`` is high while a fill-side update is held in
-its buffer, and is what stage 5 takes as a fill-side update waiting. An update
-that is granted in the cycle of its offer never waits, so it does not count.
+zero. For reads it is counted from the last read grant, or from the offer that
+found the read slots empty. A head is blocked when its set is in the skid
+register, in stages 2 to 5, in the parking slot, in the tag write buffer, or in
+the set of a stage-4 read still queued in the data banks
+(``tag_drd_wait_valid``, ``tag_drd_wait_set``, ``DRD_SLOTS`` per bank select),
+so that no later commit to its row overtakes the queued read. No grant is made
+before initialization has finished or while the skid register is full, and a
+request is held back in a bubble cycle of the tag write buffer when its set lies
+in the tag bank of the entry being drained. ``tag_fupd_wait`` is high while a
+fill-side update is held in its buffer, and is what stage 5 takes as a fill-side
+update waiting. An update that is granted in the cycle of its offer never waits,
+so it does not count.
 
 ``fl_msh`` frees an MSHR once its fill-side update is taken, so a buffered
 update no longer has an MSHR behind it. While an update waits in its buffer
@@ -710,22 +724,23 @@ its partition is set in the cycle before the commit, because the answer it
 commits on was made a cycle earlier, possibly before the wait began.
 
 A demand request answered ``NAK_POOL`` with ``msh_ans_room`` is refused instead
-of waiting when a demand request of another partition is in the parking slot or
-in stages 2 to 4. Its partition then holds MSHR_MAX misses once the counts catch
-up, unless the other pipe's claim that took the last unit leaves without a
-commit, so the refusal is made as for ``NAK_PART``: the MSHR wake class and the
-quota bit are set, the slave marks the line, and the partition's quota wait
-begins. This keeps one partition at its MSHR_MAX from holding another
-partition's hits, while the marked line is still retried ahead of its
-partition's newer lines. A ``NAK_POOL`` without ``msh_ans_room`` (the pool, the demand
-reservation, the merge-queue room or a room of zero that waits for a release)
-waits in stage 5 as the table gives, and takes the next freed MSHR first. The partitions behind stage 5 are decoded from the
-stage registers, so the owners' registered answers remain the only inputs of
-the cycle. ``fl_msh`` counts the partition as waiting from such a leave, as it
-does for a ``NAK_PART`` leave, to keep its probes from allocating before
-``axs_quota_wait`` shows the wait. ``fl_tag_chk`` asserts that every quota
-refusal has one of these causes (``a_quota_cause``) and that a room answer with
-another partition behind leaves at once (``a_room_yield``).
+of waiting when a demand request of another partition is in the parking slot, in
+stages 2 to 4, in the skid register or in a read slot of stage 1. Its partition
+then holds MSHR_MAX misses once the counts catch up, unless the other pipe's
+claim that took the last unit leaves without a commit, so the refusal is made as
+for ``NAK_PART``: the MSHR wake class and the quota bit are set, the slave marks
+the line, and the partition's quota wait begins. This keeps one partition at its
+MSHR_MAX from holding another partition's hits, while the marked line is still
+retried ahead of its partition's newer lines. A ``NAK_POOL`` without
+``msh_ans_room`` (the pool, the demand reservation, the merge-queue room or a
+room of zero that waits for a release) waits in stage 5 as the table gives, and
+takes the next freed MSHR first. The partitions behind stage 5 are decoded from
+the stage registers and the read slots, so the owners' registered answers remain
+the only inputs of the cycle. ``fl_msh`` counts the partition as waiting from
+such a leave, as it does for a ``NAK_PART`` leave, to keep its probes from
+allocating before ``axs_quota_wait`` shows the wait. ``fl_tag_chk`` asserts that
+every quota refusal has one of these causes (``a_quota_cause``) and that a room
+answer with another partition behind leaves at once (``a_room_yield``).
 
 A demand or maintenance request without its write-back credit waits as for a
 pool and, like one, is refused (or retried) with ``WAKE_WBB`` and ``now`` when
@@ -824,11 +839,13 @@ entries target one bank the older drains first. Two entries of different banks
 drain in the same cycle.
 
 A set held in the buffer blocks stage 1 for that set. Stage 1 inserts a bubble
-for an entry when a valid source is blocked by it or when it has waited two
-cycles. In a bubble cycle no request of that entry's tag bank (``set[1]``) is
-granted, and a request of the other tag bank may still be. Stage 2 then leaves
-the entry's bank free in the next cycle, so traffic that keeps reading one bank
-cannot hold a tag write back, and a read of the other bank loses no cycle.
+for an entry when a head other than a prefetch probe is blocked by it or when it
+has waited two cycles. A probe that the entry holds up waits for the two cycles,
+so that a probe never holds back a demand request of the entry's bank. In a
+bubble cycle no request of that entry's tag bank (``set[1]``) is granted, and a
+request of the other tag bank may still be. Stage 2 then leaves the entry's bank
+free in the next cycle, so traffic that keeps reading one bank cannot hold a tag
+write back, and a read of the other bank loses no cycle.
 
 A lost way is re-encoded with two check bits inverted (``TCHK_LOST``), so it
 stays uncorrectable through any rewrite of its row.

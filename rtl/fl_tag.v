@@ -489,6 +489,8 @@ module fl_tag (
   wire [ SRCS-1:0] tag_grant_s1;
   wire [REQ_W-1:0] tag_req_s1;
   wire tag_fupd_wait;
+  wire [1:0] tag_rd_stored_valid;
+  wire [2*PART_W-1:0] tag_rd_stored_part;
   // sets of the stage-4 reads still queued in the data banks, kept by stage 4
   wire [2*DRD_SLOTS-1:0] tag_drd_pend_valid;
   wire [2*DRD_SLOTS*SET_W-1:0] tag_drd_pend_set;
@@ -546,6 +548,8 @@ module fl_tag (
       .tag_mreq_ready(tag_mreq_ready),
       .tag_prb_ready(tag_prb_ready),
       .tag_fupd_wait(tag_fupd_wait),
+      .tag_rd_stored_valid(tag_rd_stored_valid),
+      .tag_rd_stored_part(tag_rd_stored_part),
       .tag_grant_s1(tag_grant_s1),
       .tag_req_s1(tag_req_s1)
   );
@@ -933,10 +937,15 @@ module fl_tag (
 
   // stage 5: commit, answers, events and the monitor
 
-  // partitions with a demand request behind stage 5
+  // partitions with a demand request behind stage 5, in the pipe or held in stage 1
   reg [PARTS-1:0] tag_part_behind;
   always @(*) begin
     tag_part_behind = {PARTS{1'b0}};
+    if (tag_rd_stored_valid[0]) tag_part_behind[tag_rd_stored_part[0+:PART_W]] = 1'b1;
+    if (tag_rd_stored_valid[1]) tag_part_behind[tag_rd_stored_part[PART_W+:PART_W]] = 1'b1;
+    if (tag_skid_valid_q &&
+        (tag_skid_req_q[R_SRC+:MSRC_W] == MSRC_READ || tag_skid_req_q[R_SRC+:MSRC_W] == MSRC_WRITE))
+      tag_part_behind[tag_skid_req_q[R_PART+:PART_W]] = 1'b1;
     if (tag_valid_s2 && (tag_req_s2[R_SRC+:MSRC_W] == MSRC_READ || tag_req_s2[R_SRC+:MSRC_W] == MSRC_WRITE))
       tag_part_behind[tag_req_s2[R_PART+:PART_W]] = 1'b1;
     if (tag_valid_s3 && (tag_req_s3[R_SRC+:MSRC_W] == MSRC_READ || tag_req_s3[R_SRC+:MSRC_W] == MSRC_WRITE))

@@ -49,6 +49,8 @@ module fl_tag_s1 (
     tag_mreq_ready,
     tag_prb_ready,
     tag_fupd_wait,
+    tag_rd_stored_valid,
+    tag_rd_stored_part,
     tag_grant_s1,
     tag_req_s1
 );
@@ -124,6 +126,10 @@ module fl_tag_s1 (
   // a fill-side update is offered or buffered
   output wire tag_fupd_wait;
 
+  // reads stored in the read buffer
+  output wire [1:0] tag_rd_stored_valid;
+  output wire [2*PART_W-1:0] tag_rd_stored_part;
+
   // grant and granted request
   output wire [SRCS-1:0] tag_grant_s1;
   output reg [REQ_W-1:0] tag_req_s1;
@@ -184,24 +190,11 @@ module fl_tag_s1 (
   localparam integer PRB_BUF_W = PART_W + LA_W + SET_W;
 
   wire [SRCS-1:0] tag_src_valid_s1;
-  wire [RD_BUF_W-1:0] tag_rd_buf;
+  reg [RD_BUF_W-1:0] tag_rd_buf;
   wire [WR_BUF_W-1:0] tag_wr_buf;
   wire [FUPD_BUF_W-1:0] tag_fupd_buf;
   wire [MNT_BUF_W-1:0] tag_mnt_buf;
   wire [PRB_BUF_W-1:0] tag_prb_buf;
-
-  fl_rx_buf #(
-      .WIDTH(RD_BUF_W)
-  ) u_rd_buf (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(axs_rd_valid),
-      .in_ready(tag_rd_ready),
-      .in_data({axs_rd_rob, axs_rd_part, axs_rd_addr, tag_rd_set_in}),
-      .out_valid(tag_src_valid_s1[SRC_RD]),
-      .out_ready(tag_grant_s1[SRC_RD]),
-      .out_data(tag_rd_buf)
-  );
 
   fl_rx_buf #(
       .WIDTH(WR_BUF_W)
@@ -256,6 +249,53 @@ module fl_tag_s1 (
       .out_ready(tag_grant_s1[SRC_PRB]),
       .out_data(tag_prb_buf)
   );
+
+  // read buffer
+
+  // Both read slots and the offer are candidates for the grant. A read never passes an older read
+  // of its own partition, and a partition other than the one of the last read grant goes first,
+  // so that one partition's stream does not queue another partition's reads in front of the pipe.
+  // The ready comes from the slot count alone, as for the other sources.
+  localparam integer RD_CANDS = 3;
+  localparam integer RD_OFFER = 2;
+
+  reg [1:0] tag_rd_slot_valid_q;
+  reg [RD_BUF_W-1:0] tag_rd_slot_q[0:1];
+  reg tag_rd_older_q;
+  reg [PART_W-1:0] tag_rd_last_part_q;
+
+  assign tag_rd_ready = ~&tag_rd_slot_valid_q;
+  assign tag_rd_stored_valid = tag_rd_slot_valid_q;
+  wire tag_rd_take = axs_rd_valid & tag_rd_ready;
+
+  wire [RD_CANDS-1:0] tag_rd_cand_valid = {tag_rd_take, tag_rd_slot_valid_q};
+  wire [RD_CANDS*RD_BUF_W-1:0] tag_rd_cand = {
+    axs_rd_rob, axs_rd_part, axs_rd_addr, tag_rd_set_in, tag_rd_slot_q[1], tag_rd_slot_q[0]
+  };
+  wire [RD_CANDS*PART_W-1:0] tag_rd_cand_part;
+  wire [RD_CANDS*SET_W-1:0] tag_rd_cand_set;
+
+  generate
+    for (k = 0; k < RD_CANDS; k = k + 1) begin : g_rd_cand
+      assign tag_rd_cand_part[k*PART_W+:PART_W] = tag_rd_cand[k*RD_BUF_W+SET_W+LA_W+:PART_W];
+      assign tag_rd_cand_set[k*SET_W+:SET_W] = tag_rd_cand[k*RD_BUF_W+:SET_W];
+    end
+  endgenerate
+
+  assign tag_rd_stored_part = tag_rd_cand_part[0+:2*PART_W];
+
+  // oldest read of each partition, the offer being younger than both slots
+  wire tag_rd_same_slots = tag_rd_cand_part[0+:PART_W] == tag_rd_cand_part[PART_W+:PART_W];
+  wire tag_rd_same_offer0 = tag_rd_cand_part[0+:PART_W] == tag_rd_cand_part[2*PART_W+:PART_W];
+  wire tag_rd_same_offer1 = tag_rd_cand_part[PART_W+:PART_W] == tag_rd_cand_part[2*PART_W+:PART_W];
+  wire [RD_CANDS-1:0] tag_rd_oldest;
+
+  assign tag_rd_oldest[0] = tag_rd_slot_valid_q[0] &
+      ~(tag_rd_slot_valid_q[1] & tag_rd_older_q & tag_rd_same_slots);
+  assign tag_rd_oldest[1] = tag_rd_slot_valid_q[1] &
+      ~(tag_rd_slot_valid_q[0] & ~tag_rd_older_q & tag_rd_same_slots);
+  assign tag_rd_oldest[RD_OFFER] = tag_rd_take & ~(tag_rd_slot_valid_q[0] & tag_rd_same_offer0) &
+      ~(tag_rd_slot_valid_q[1] & tag_rd_same_offer1);
 
   // buffer heads
   wire [SET_W-1:0] tag_rd_set_s1 = tag_rd_buf[0+:SET_W];
@@ -313,24 +353,27 @@ module fl_tag_s1 (
 
   // blocking
 
-  wire [SRCS*SET_W-1:0] tag_src_set_s1 = {
-    tag_prb_set_s1, tag_mnt_set_s1, tag_fupd_set_s1, tag_wr_set_s1, tag_rd_set_s1
+  // one lane per read candidate and per head of the other sources
+  localparam integer LANES = RD_CANDS + SRCS - 1;
+
+  wire [LANES*SET_W-1:0] tag_lane_set_s1 = {
+    tag_prb_set_s1, tag_mnt_set_s1, tag_fupd_set_s1, tag_wr_set_s1, tag_rd_cand_set
   };
-  wire [SRCS-1:0] tag_src_pipe_s1;
-  wire [SRCS-1:0] tag_src_twb_s1;
-  wire [SRCS-1:0] tag_src_drd_s1;
+  wire [LANES-1:0] tag_lane_pipe_s1;
+  wire [LANES-1:0] tag_lane_twb_s1;
+  wire [LANES-1:0] tag_lane_drd_s1;
 
   generate
-    for (k = 0; k < SRCS; k = k + 1) begin : g_block
-      wire [SET_W-1:0] tag_set = tag_src_set_s1[k*SET_W+:SET_W];
-      assign tag_src_pipe_s1[k] =
+    for (k = 0; k < LANES; k = k + 1) begin : g_block
+      wire [SET_W-1:0] tag_set = tag_lane_set_s1[k*SET_W+:SET_W];
+      assign tag_lane_pipe_s1[k] =
           (tag_skid_valid_q & (tag_skid_req_q[R_SET+:SET_W] == tag_set)) |
           (tag_valid_s2 & (tag_req_s2[R_SET+:SET_W] == tag_set)) |
           (tag_valid_s3 & (tag_req_s3[R_SET+:SET_W] == tag_set)) |
           (tag_valid_s4 & (tag_req_s4[R_SET+:SET_W] == tag_set)) |
           (tag_park_valid_q & (tag_park_req_q[R_SET+:SET_W] == tag_set)) |
           (tag_valid_s5 & (tag_req_s5[R_SET+:SET_W] == tag_set));
-      assign tag_src_twb_s1[k] =
+      assign tag_lane_twb_s1[k] =
           (tag_twb_entry_valid[0] & (tag_twb_entry_set[0+:SET_W] == tag_set)) |
           (tag_twb_entry_valid[1] & (tag_twb_entry_set[SET_W+:SET_W] == tag_set));
 
@@ -339,7 +382,7 @@ module fl_tag_s1 (
       for (d = 0; d < DRD_WAITS; d = d + 1) begin : g_drd
         assign tag_drd_hit[d] = tag_drd_wait_valid[d] & (tag_drd_wait_set[d*SET_W+:SET_W] == tag_set);
       end
-      assign tag_src_drd_s1[k] = |tag_drd_hit;
+      assign tag_lane_drd_s1[k] = |tag_drd_hit;
     end
   endgenerate
 
@@ -347,17 +390,23 @@ module fl_tag_s1 (
 
   // A buffered tag write that holds up a request, or has waited too long, needs a cycle in which
   // stage 2 does not read its tag bank. Only requests for that bank are held back, because a
-  // request for the other bank leaves the write its cycle as an idle stage 2 would.
+  // request for the other bank leaves the write its cycle as an idle stage 2 would. A probe held
+  // up by the write does not ask for the bubble, so that a probe never holds back demand requests,
+  // and the write still drains by its age.
+  localparam integer HOLD_LANES = LANES - 1;
+
+  wire [HOLD_LANES-1:0] tag_lane_valid_s1 = {tag_src_valid_s1[SRC_MNT:SRC_WR], tag_rd_oldest};
+
   wire [1:0] tag_twb_want;
   wire [1:0] tag_bubble_bank;
-  wire [SRCS-1:0] tag_src_bubble_s1;
+  wire [LANES-1:0] tag_lane_bubble_s1;
 
   generate
     for (k = 0; k < 2; k = k + 1) begin : g_twb_want
-      wire [SRCS-1:0] tag_held;
-      for (d = 0; d < SRCS; d = d + 1) begin : g_src
-        assign tag_held[d] = tag_src_valid_s1[d] &
-            (tag_src_set_s1[d*SET_W+:SET_W] == tag_twb_entry_set[k*SET_W+:SET_W]);
+      wire [HOLD_LANES-1:0] tag_held;
+      for (d = 0; d < HOLD_LANES; d = d + 1) begin : g_lane
+        assign tag_held[d] = tag_lane_valid_s1[d] &
+            (tag_lane_set_s1[d*SET_W+:SET_W] == tag_twb_entry_set[k*SET_W+:SET_W]);
       end
       assign tag_twb_want[k] = tag_twb_entry_valid[k] & (tag_twb_force[k] | (|tag_held));
     end
@@ -369,10 +418,72 @@ module fl_tag_s1 (
       (tag_twb_want[1] & tag_twb_entry_set[SET_W+1]);
 
   generate
-    for (k = 0; k < SRCS; k = k + 1) begin : g_bubble
-      assign tag_src_bubble_s1[k] = tag_bubble_bank[tag_src_set_s1[k*SET_W+1]];
+    for (k = 0; k < LANES; k = k + 1) begin : g_bubble
+      assign tag_lane_bubble_s1[k] = tag_bubble_bank[tag_lane_set_s1[k*SET_W+1]];
     end
   endgenerate
+
+  wire [LANES-1:0] tag_lane_blocked_s1 = tag_lane_pipe_s1 | tag_lane_twb_s1 | tag_lane_drd_s1 |
+      tag_lane_bubble_s1;
+
+  // read pick
+  wire [RD_CANDS-1:0] tag_rd_go = tag_rd_oldest & ~tag_lane_blocked_s1[RD_CANDS-1:0];
+  wire [RD_CANDS-1:0] tag_rd_turn;
+  reg [RD_CANDS-1:0] tag_rd_pick;
+
+  generate
+    for (k = 0; k < RD_CANDS; k = k + 1) begin : g_rd_turn
+      assign tag_rd_turn[k] = tag_rd_go[k] & (tag_rd_cand_part[k*PART_W+:PART_W] != tag_rd_last_part_q);
+    end
+  endgenerate
+
+  wire [RD_CANDS-1:0] tag_rd_want = (|tag_rd_turn) ? tag_rd_turn : tag_rd_go;
+
+  always @(*) begin
+    tag_rd_pick = {RD_CANDS{1'b0}};
+    if (tag_rd_want[0] && (!tag_rd_want[1] || !tag_rd_older_q)) begin
+      tag_rd_pick[0] = 1'b1;
+    end else if (tag_rd_want[1]) begin
+      tag_rd_pick[1] = 1'b1;
+    end else if (tag_rd_want[RD_OFFER]) begin
+      tag_rd_pick[RD_OFFER] = 1'b1;
+    end
+  end
+
+  integer c;
+  always @(*) begin
+    tag_rd_buf = {RD_BUF_W{1'b0}};
+    for (c = 0; c < RD_CANDS; c = c + 1) begin
+      if (tag_rd_pick[c]) tag_rd_buf = tag_rd_buf | tag_rd_cand[c*RD_BUF_W+:RD_BUF_W];
+    end
+  end
+
+  assign tag_src_valid_s1[SRC_RD] = |tag_rd_cand_valid;
+
+  // read slots
+  wire tag_rd_grant = tag_grant_s1[SRC_RD];
+  wire tag_rd_push = tag_rd_take & ~(tag_rd_grant & tag_rd_pick[RD_OFFER]);
+  wire tag_rd_push_slot = tag_rd_slot_valid_q[0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_rd_slot_valid_q <= 2'b00;
+      tag_rd_older_q <= 1'b0;
+      tag_rd_last_part_q <= {PART_W{1'b0}};
+    end else begin
+      tag_rd_slot_valid_q <= (tag_rd_slot_valid_q & ~({2{tag_rd_grant}} & tag_rd_pick[1:0])) |
+          ({2{tag_rd_push}} & {tag_rd_push_slot, ~tag_rd_push_slot});
+      if (tag_rd_push) tag_rd_older_q <= ~tag_rd_push_slot;
+      if (tag_rd_grant) tag_rd_last_part_q <= tag_rd_buf[SET_W+LA_W+:PART_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tag_rd_push && !tag_rd_push_slot)
+      tag_rd_slot_q[0] <= tag_rd_cand[RD_OFFER*RD_BUF_W+:RD_BUF_W];
+    if (tag_rd_push && tag_rd_push_slot)
+      tag_rd_slot_q[1] <= tag_rd_cand[RD_OFFER*RD_BUF_W+:RD_BUF_W];
+  end
 
   localparam [SRCS-1:0] SRC_OTHER_THAN_FUPD = ~(5'd1 << SRC_FUPD);
   wire [SRCS-1:0] tag_src_fupd_s1 = {SRCS{tag_fupd_held}} & SRC_OTHER_THAN_FUPD;
@@ -384,7 +495,7 @@ module fl_tag_s1 (
       .clk(clk),
       .rst_n(rst_n),
       .arb_valid(tag_src_valid_s1),
-      .arb_blocked(tag_src_pipe_s1 | tag_src_twb_s1 | tag_src_drd_s1 | tag_src_fupd_s1 | tag_src_bubble_s1),
+      .arb_blocked({tag_lane_blocked_s1[LANES-1:RD_CANDS], ~|tag_rd_go} | tag_src_fupd_s1),
       .arb_enable(tag_arb_enable_s1),
       .arb_grant(tag_grant_s1)
   );

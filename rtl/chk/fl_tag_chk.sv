@@ -11,6 +11,14 @@ module fl_tag_chk #(
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [15:0] axs_rd_rob,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [15:0] axs_rd_part,
+    input logic rd_grant,
+    input logic [15:0] rd_grant_rob,
+    input logic [15:0] rd_grant_part,
+    input logic [1:0] rd_stored_valid,
+    input logic [15:0] rd_last_part,
+    input logic [2:0] rd_go,
+    input logic [3*16-1:0] rd_go_part,
     input logic axs_wr_valid,
     input logic tag_wr_ready,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -111,9 +119,9 @@ module fl_tag_chk #(
     input logic s5_demand,
     input logic s5_quota,
     input logic s5_push_part,
-    input logic [3:0] behind_valid,
-    input logic [4*16-1:0] behind_src,
-    input logic [4*16-1:0] behind_part
+    input logic [6:0] behind_valid,
+    input logic [7*16-1:0] behind_src,
+    input logic [7*16-1:0] behind_part
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -240,6 +248,47 @@ module fl_tag_chk #(
   a_wans_open :
   assert property (tag_wans_valid |-> wdb_open[tag_wans_wdb[4:0]]);
 
+  // Read buffer, modelled in arrival order: the ready follows the slot count, every granted read
+  // was taken and is not younger than a stored read of its own partition, and a partition other
+  // than that of the last read grant goes first when one of its reads can go.
+  int rd_rob_q[$];
+  int rd_part_q[$];
+  int rd_found[$];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_rob_q.delete();
+      rd_part_q.delete();
+    end else begin
+      a_rd_stored : assert (rd_rob_q.size() == $countones(rd_stored_valid));
+      if (axs_rd_valid && tag_rd_ready) begin
+        rd_rob_q.push_back(int'(axs_rd_rob));
+        rd_part_q.push_back(int'(axs_rd_part));
+      end
+      if (rd_grant) begin
+        rd_found = rd_rob_q.find_first_index (x) with (x == int'(rd_grant_rob));
+        a_rd_granted_taken : assert (rd_found.size() == 1);
+        if (rd_found.size() == 1) begin
+          a_rd_granted_part : assert (rd_part_q[rd_found[0]] == int'(rd_grant_part));
+          for (int i = 0; i < rd_found[0]; i++) begin
+            a_rd_part_order : assert (rd_part_q[i] != int'(rd_grant_part));
+          end
+          rd_rob_q.delete(rd_found[0]);
+          rd_part_q.delete(rd_found[0]);
+        end
+      end
+    end
+  end
+  a_rd_ready_slots :
+  assert property (tag_rd_ready == !(&rd_stored_valid));
+
+  logic rd_turn_open;
+  always_comb begin
+    rd_turn_open = 1'b0;
+    for (int i = 0; i < 3; i++) if (rd_go[i] && rd_go_part[i*16+:16] != rd_last_part) rd_turn_open = 1'b1;
+  end
+  a_rd_turn :
+  assert property (rd_grant && rd_turn_open |-> rd_grant_part != rd_last_part);
+
   // demand grant bound, counted over cycles in which the pipe moves
   int rd_wait;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -305,12 +354,13 @@ module fl_tag_chk #(
       tag_dop_fire == (s5_dv && s5_effect));
 
   // A quota refusal comes from a partition answer of either owner, or from a pool answer on the
-  // partition's room with a demand request of another partition in stages 2 to 4 or parked. That
-  // room answer leaves stage 5 at once, and every other pool answer of a demand request waits.
+  // partition's room with a demand request of another partition in stages 2 to 4, parked, in the
+  // skid register or in the read buffer's slots. That room answer leaves stage 5 at once, and
+  // every other pool answer of a demand request waits.
   logic other_behind;
   always_comb begin
     other_behind = 1'b0;
-    for (int i = 0; i < 4; i++)
+    for (int i = 0; i < 7; i++)
       if (behind_valid[i] && (behind_src[i*16+:16] == MSRC_READ || behind_src[i*16+:16] == MSRC_WRITE) &&
           behind_part[i*16+:16] != s5_part)
         other_behind = 1'b1;
@@ -340,6 +390,18 @@ bind fl_tag fl_tag_chk #(
     .axs_rd_valid(axs_rd_valid),
     .tag_rd_ready(tag_rd_ready),
     .axs_rd_rob(16'(axs_rd_rob)),
+    .axs_rd_part(16'(axs_rd_part)),
+    .rd_grant(u_s1.tag_grant_s1[SRC_RD]),
+    .rd_grant_rob(16'(tag_req_s1[R_ROB+:ROB_W])),
+    .rd_grant_part(16'(tag_req_s1[R_PART+:PART_W])),
+    .rd_stored_valid(tag_rd_stored_valid),
+    .rd_last_part(16'(u_s1.tag_rd_last_part_q)),
+    .rd_go(u_s1.tag_rd_go),
+    .rd_go_part({
+      16'(u_s1.tag_rd_cand_part[2*PART_W+:PART_W]),
+      16'(u_s1.tag_rd_cand_part[PART_W+:PART_W]),
+      16'(u_s1.tag_rd_cand_part[0+:PART_W])
+    }),
     .axs_wr_valid(axs_wr_valid),
     .tag_wr_ready(tag_wr_ready),
     .axs_wr_wdb(16'(axs_wr_wdb)),
@@ -441,14 +503,22 @@ bind fl_tag fl_tag_chk #(
     .s5_demand(u_s5.u_commit.tag_demand_s5),
     .s5_quota(tag_valid_s5 && u_s5.u_commit.tag_quota_out),
     .s5_push_part(u_s5.u_commit.tag_b_part),
-    .behind_valid({tag_valid_s2, tag_valid_s3, tag_valid_s4, tag_park_valid_q}),
+    .behind_valid({
+      tag_rd_stored_valid, tag_skid_valid_q, tag_valid_s2, tag_valid_s3, tag_valid_s4, tag_park_valid_q
+    }),
     .behind_src({
+      16'(MSRC_READ),
+      16'(MSRC_READ),
+      16'(tag_skid_req_q[R_SRC+:MSRC_W]),
       16'(tag_req_s2[R_SRC+:MSRC_W]),
       16'(tag_req_s3[R_SRC+:MSRC_W]),
       16'(tag_req_s4[R_SRC+:MSRC_W]),
       16'(tag_park_req_q[R_SRC+:MSRC_W])
     }),
     .behind_part({
+      16'(tag_rd_stored_part[PART_W+:PART_W]),
+      16'(tag_rd_stored_part[0+:PART_W]),
+      16'(tag_skid_req_q[R_PART+:PART_W]),
       16'(tag_req_s2[R_PART+:PART_W]),
       16'(tag_req_s3[R_PART+:PART_W]),
       16'(tag_req_s4[R_PART+:PART_W]),

@@ -144,6 +144,7 @@ module tb_lib_tag_s1 #(
   logic [SRCS-1:0] offer_valid;
   int wait_count[SRCS];
   bit last_wr;
+  logic [PART_W-1:0] last_rd_part;
   logic [WAY_W-1:0] scrub_way;
   int serial;
 
@@ -297,6 +298,7 @@ module tb_lib_tag_s1 #(
   int chances;
   int passed;
   int urgent_grants;
+  int rd_passes;
   int stored_fupd_blocks;
   int full_rate_phase_grants;
   int full_rate_phase_cycles;
@@ -307,10 +309,12 @@ module tb_lib_tag_s1 #(
     errors = 0;
     serial = 0;
     last_wr = 0;
+    last_rd_part = '0;
     scrub_way = '0;
     chances = 0;
     passed = 0;
     urgent_grants = 0;
+    rd_passes = 0;
     stored_fupd_blocks = 0;
     full_rate_phase_grants = 0;
     full_rate_phase_cycles = 0;
@@ -355,6 +359,10 @@ module tb_lib_tag_s1 #(
       logic [SRCS-1:0] port_ready;
       bit enable;
       bit [1:0] bubble_bank;
+      item_t rd_cand[$];
+      bit rd_oldest[$];
+      bit rd_go[$];
+      int rd_pick;
 
       @(negedge clk);
 
@@ -399,23 +407,48 @@ module tb_lib_tag_s1 #(
       drive_offers();
       #1;
 
-      // expected heads and grant
+      // expected heads and grant; the reads stored and the offer, if it can be taken, are all
+      // candidates, and a read is a head while no older read of its partition waits
       for (int s = 0; s < SRCS; s++) begin
         head_valid[s] = (queue[s].size() != 0) || offer_valid[s];
         head[s] = (queue[s].size() != 0) ? queue[s][0] : offer[s];
       end
-      // a tag write that is forced or holds up a head keeps stage 2 off its tag bank for a cycle
+      rd_cand = queue[SRC_RD];
+      if (offer_valid[SRC_RD] && queue[SRC_RD].size() != 2) rd_cand.push_back(offer[SRC_RD]);
+      rd_oldest = {};
+      foreach (rd_cand[i]) begin
+        automatic bit first = 1;
+        for (int j = 0; j < i; j++)
+        if (rd_cand[j].req[R_PART+:PART_W] == rd_cand[i].req[R_PART+:PART_W]) first = 0;
+        rd_oldest.push_back(first);
+      end
+      // a tag write that is forced or holds up a head other than a probe keeps stage 2 off its
+      // tag bank for a cycle
       bubble_bank = '0;
       for (int e = 0; e < 2; e++) begin
         bit want = twb_valid[e] && twb_force[e];
-        for (int s = 0; s < SRCS; s++)
-          if (head_valid[s] && head[s].set == twb_set[e*SET_W+:SET_W]) want = 1;
+        for (int s = SRC_WR; s < SRCS; s++)
+          if (s != SRC_PRB && head_valid[s] && head[s].set == twb_set[e*SET_W+:SET_W]) want = 1;
+        foreach (rd_cand[i]) if (rd_oldest[i] && rd_cand[i].set == twb_set[e*SET_W+:SET_W]) want = 1;
         if (twb_valid[e] && want) bubble_bank[twb_set[e*SET_W+1]] = 1;
       end
       enable = init_done && !init_busy && !skid_valid;
+      // the read pick: the oldest read that can go of a partition other than the last one
+      // granted, else the oldest read that can go
+      rd_go = {};
+      rd_pick = -1;
+      foreach (rd_cand[i])
+      rd_go.push_back(rd_oldest[i] && !(set_busy(rd_cand[i].set) || set_in_twb(rd_cand[i].set) ||
+                                        set_in_drd(rd_cand[i].set) || bubble_bank[rd_cand[i].set[1]]));
+      foreach (rd_cand[i])
+      if (rd_pick < 0 && rd_go[i] && rd_cand[i].req[R_PART+:PART_W] != last_rd_part) rd_pick = i;
+      foreach (rd_cand[i]) if (rd_pick < 0 && rd_go[i]) rd_pick = i;
+      if (rd_pick >= 0) head[SRC_RD] = rd_cand[rd_pick];
       for (int s = 0; s < SRCS; s++) begin
-        blocked[s] = set_busy(head[s].set) || set_in_twb(head[s].set) || set_in_drd(head[s].set) ||
-            bubble_bank[head[s].set[1]] || (s != SRC_FUPD && queue[SRC_FUPD].size() != 0);
+        if (s == SRC_RD) blocked[s] = (rd_pick < 0) || queue[SRC_FUPD].size() != 0;
+        else
+          blocked[s] = set_busy(head[s].set) || set_in_twb(head[s].set) || set_in_drd(head[s].set) ||
+              bubble_bank[head[s].set[1]] || (s != SRC_FUPD && queue[SRC_FUPD].size() != 0);
         ready[s] = head_valid[s] && !blocked[s] && enable;
         urgent[s] = ready[s] && (wait_count[s] >= WAIT_LIMIT);
       end
@@ -480,7 +513,13 @@ module tb_lib_tag_s1 #(
         if (expect_grant[s]) begin
           if (urgent[s]) urgent_grants++;
           if (expect_grant[s] && head[s].scrub && (&head[s].set[SET_W-1:1])) scrub_way++;
-          void'(queue[s].pop_front());
+          if (s == SRC_RD) begin
+            if (rd_pick != 0) rd_passes++;
+            queue[s].delete(rd_pick);
+            last_rd_part = head[s].req[R_PART+:PART_W];
+          end else begin
+            void'(queue[s].pop_front());
+          end
           grants[s]++;
         end
         if (expect_grant[s] || !head_valid[s]) wait_count[s] = 0;
@@ -504,10 +543,20 @@ module tb_lib_tag_s1 #(
       @(posedge clk);
       for (int s = 0; s < SRCS; s++) begin
         if (tag_grant_s1[s]) begin
+          automatic int at = -1;
+          foreach (queue[s][i])
+          if (at < 0 && tag_req_s1[R_ADDR+:LA_W] === queue[s][i].req[R_ADDR+:LA_W] &&
+              tag_req_s1[R_PART+:PART_W] === queue[s][i].req[R_PART+:PART_W])
+            at = i;
           if (queue[s].size() == 0) fail($sformatf("source %0d granted with nothing buffered", s));
-          else if (tag_req_s1[R_ADDR+:LA_W] !== queue[s][0].req[R_ADDR+:LA_W])
+          else if (at < 0 || (s != SRC_RD && at != 0))
             fail($sformatf("source %0d drained out of order", s));
-          else void'(queue[s].pop_front());
+          else begin
+            for (int j = 0; j < at; j++)
+            if (queue[s][j].req[R_PART+:PART_W] == queue[s][at].req[R_PART+:PART_W])
+              fail("read drained ahead of an older read of its partition");
+            queue[s].delete(at);
+          end
           grants[s]++;
         end
       end
@@ -525,20 +574,21 @@ module tb_lib_tag_s1 #(
            full_rate_phase_grants,
            full_rate_phase_cycles
            ));
-    if (passed == 0 || urgent_grants == 0 || stored_fupd_blocks == 0 || grants[SRC_PRB] == 0)
+    if (passed == 0 || urgent_grants == 0 || stored_fupd_blocks == 0 || grants[SRC_PRB] == 0 || rd_passes == 0)
       fail($sformatf(
-           "too few cases: %0d passed, %0d urgent, %0d fupd blocks, %0d probes",
+           "too few cases: %0d passed, %0d urgent, %0d fupd blocks, %0d probes, %0d reads past an older read",
            passed,
            urgent_grants,
            stored_fupd_blocks,
-           grants[SRC_PRB]
+           grants[SRC_PRB],
+           rd_passes
            ));
 
     if (chances != taken[0] + taken[1] + taken[2] + taken[3] + taken[4])
       fail($sformatf("%0d offers taken in %0d cycles that could take one", taken.sum(), chances));
     $display(
-        "tag s1: grants %0d %0d %0d %0d %0d, %0d passed through, %0d urgent, %0d full-rate cycles, %0d errors",
-        grants[0], grants[1], grants[2], grants[3], grants[4], passed, urgent_grants,
+        "tag s1: grants %0d %0d %0d %0d %0d, %0d passed through, %0d reads past an older read, %0d urgent, %0d full-rate cycles, %0d errors",
+        grants[0], grants[1], grants[2], grants[3], grants[4], passed, rd_passes, urgent_grants,
         full_rate_phase_cycles, errors);
     done = 1;
   end

@@ -5,6 +5,7 @@ module tb_tag;
 
   `include "fl_params.vh"
   `include "fl_defs.vh"
+  `include "fl_tag_req.vh"
 
   localparam int WATCHDOG = 200000;
   localparam int TP_OWNER = TAG_W;
@@ -1420,7 +1421,8 @@ module tb_tag;
         end
       end
 
-      // requests accepted by the receive buffers, in order per source
+      // requests accepted by the receive buffers, in order per source (reads in order per
+      // partition)
       if (axs_rd_valid && tag_rd_ready) accepted[MSRC_READ].push_back('{MSRC_READ, axs_rd_addr, axs_rd_part});
       if (axs_wr_valid && tag_wr_ready) accepted[MSRC_WRITE].push_back('{MSRC_WRITE, axs_wr_addr, axs_wr_part});
       if (pfe_prb_valid && tag_prb_ready)
@@ -1429,21 +1431,37 @@ module tb_tag;
       if (msh_fupd_valid && tag_fupd_ready)
         accepted[MSRC_FILLUPD].push_back('{MSRC_FILLUPD, msh_fupd_addr, PART_W'(0)});
 
-      // the request leaving stage 2 is a buffer head of its line; the stage-2 source is read
-      // only to choose when the heads of two sources hold the same line
+      // the request leaving stage 2 is a buffer head of its line, or for reads the oldest read of
+      // its partition; the stage-2 source and partition are read only to choose when two sources
+      // or two partitions hold the line
       if (dut.tag_valid_s2 && dut.tag_adv) begin
         automatic cand_t c;
         automatic int m = tag_mlk_valid ? mshr_find(tag_mlk_addr) : -1;
         automatic int e = tag_mlk_valid ? wbe_find(tag_mlk_addr) : -1;
         automatic int from = -1;
         automatic int heads = 0;
+        automatic int at[MSRC_FILLUPD+1];
+        foreach (at[q]) at[q] = 0;
         if (!tag_mlk_valid) begin
           from = MSRC_FILLUPD;
           heads = 1;
         end else begin
           for (int q = MSRC_READ; q <= MSRC_MAINT; q++) begin
-            if (accepted[q].size() > 0 && accepted[q][0].addr == tag_mlk_addr) begin
+            automatic int hit = -1;
+            if (q == MSRC_READ) begin
+              for (int i = 0; i < accepted[q].size(); i++) begin
+                automatic bit first = 1;
+                for (int j = 0; j < i; j++) if (accepted[q][j].part == accepted[q][i].part) first = 0;
+                if (first && accepted[q][i].addr == tag_mlk_addr &&
+                    (hit < 0 || accepted[q][i].part == dut.tag_req_s2[R_PART+:PART_W]))
+                  hit = i;
+              end
+            end else if (accepted[q].size() > 0 && accepted[q][0].addr == tag_mlk_addr) begin
+              hit = 0;
+            end
+            if (hit >= 0) begin
               heads++;
+              at[q] = hit;
               if (from < 0 || q == dut.tag_req_s2[0+:MSRC_W]) from = q;
             end
           end
@@ -1454,7 +1472,8 @@ module tb_tag;
           c.addr = tag_mlk_addr;
           c.part = '0;
         end else begin
-          automatic accepted_t r = accepted[from].pop_front();
+          automatic accepted_t r = accepted[from][at[from]];
+          accepted[from].delete(at[from]);
           c.addr = r.addr;
           c.part = r.part;
         end
@@ -1973,6 +1992,71 @@ module tb_tag;
         force_mnak_cycles = 0;
       end
       force_mroom = 0;
+      quiesce();
+      wait_fills();
+    end
+
+    // The room answer also gives way to another partition's read that waits in the read buffer,
+    // here behind the held request's own set, with nothing of that partition in the pipe.
+    begin
+      automatic logic [LA_W-1:0] a = addr_in(test_set(1), 6940);
+      automatic logic [LA_W-1:0] b = addr_in(test_set(1), 6941);
+      automatic bit stored = 0;
+      force_mnak = NAK_POOL;
+      force_mroom = 1;
+      force_mnak_cycles = 100000;
+      n_before = n_refused;
+      last_refuse_quota = 0;
+      rd(a, 0);
+      wait_held(a, "miss short of an mshr, read buffer behind");
+      rd(b, 1);
+      while (n_refused == n_before && cycle < WATCHDOG) begin
+        @(posedge clk);
+        if (dut.tag_rd_stored_valid != 0) stored = 1;
+      end
+      force_mnak_cycles = 0;
+      if (!stored) fail("read of the held set was not kept in the read buffer");
+      if (!mon_log.exists(a) || mon_log[a][0] != MOUT_REFUSE)
+        fail("pool answer on the room did not give way to a read in the read buffer");
+      if (last_refuse_quota != 1) fail("room refusal for the read buffer without the quota cause");
+      force_mroom = 0;
+      quiesce();
+      wait_fills();
+    end
+
+    // A read blocked by its set in the read buffer lets a read of another partition go first,
+    // and a younger read of its own partition waits behind it.
+    begin
+      automatic logic [LA_W-1:0] x = addr_in(test_set(1), 6950);
+      automatic logic [LA_W-1:0] y = addr_in(test_set(1), 6951);
+      automatic logic [LA_W-1:0] y2 = addr_in(test_set(2), 6952);
+      automatic logic [LA_W-1:0] z = addr_in(test_set(3), 6953);
+      automatic bit z_in = 0;
+      automatic bit y_in = 0;
+      automatic bit y2_first = 0;
+      force_mnak = NAK_POOL;
+      force_mroom = 0;
+      force_mnak_cycles = 100000;
+      rd(x, 0);
+      wait_held(x, "miss held for the read pass");
+      rd(y, 0);
+      rd(z, 1);
+      rd(y2, 0);
+      repeat (20) begin
+        @(posedge clk);
+        if (dut.tag_valid_s2 && dut.tag_req_s2[MSRC_W+:LA_W] == z) z_in = 1;
+        if (dut.tag_valid_s2 && dut.tag_req_s2[MSRC_W+:LA_W] == y) y_in = 1;
+        if (dut.tag_valid_s2 && dut.tag_req_s2[MSRC_W+:LA_W] == y2 && !y_in) y2_first = 1;
+      end
+      force_mnak_cycles = 0;
+      if (!z_in) fail("read of another partition did not pass a read blocked by its set");
+      if (y_in) fail("read entered the pipe while its set was held in stage 5");
+      while (outstanding != 0 && cycle < WATCHDOG) begin
+        @(posedge clk);
+        if (dut.tag_valid_s2 && dut.tag_req_s2[MSRC_W+:LA_W] == y) y_in = 1;
+        if (dut.tag_valid_s2 && dut.tag_req_s2[MSRC_W+:LA_W] == y2 && !y_in) y2_first = 1;
+      end
+      if (y2_first) fail("read passed an older read of its own partition");
       quiesce();
       wait_fills();
     end
