@@ -938,8 +938,15 @@ which a read issues before an older pipe operation. Stage 1 grants no set that
 is in stages 2 to 5, so that operation belongs to another set and row, and it
 waits in its queue behind the fill. A stage-5 operation for the read's own row
 would hold the read as well, and the bank would then stay unused for that
-cycle. The bank checker accepts no other read ahead of an older fill or
-operation.
+cycle.
+
+A stage-4 read that arrives with no fill of its bank waiting also goes into the
+array ahead of a fill of its bank taken in the same cycle, when that fill lies
+behind the head of the fill buffer and is for another row. Such a fill cannot
+issue before the next cycle, so the read does not delay it, and it does not
+count as passed. The read takes this path only when no stage-5 operation of the
+bank is queued or fired in that cycle. The bank checker accepts no other read
+ahead of an older fill or operation.
 
 A victim read needs a free entry in its pipe's victim queue and a read hit one
 in the return queue. Each of those queues takes one entry per cycle, so when

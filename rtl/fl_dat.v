@@ -237,6 +237,7 @@ module fl_dat (
           .fill_valid(bank_fill_valid[b]),
           .fill_ready(bank_fill_ready[b]),
           .fill_arrive(bank_fill_arrive[b]),
+          .fill_arrive_row(msh_fill_row),
           .fill_row(fill_head_row),
           .fill_data(fill_head_data),
           .fill_poison(fill_head_poison),

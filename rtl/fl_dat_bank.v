@@ -4,6 +4,7 @@ module fl_dat_bank (
     fill_valid,
     fill_ready,
     fill_arrive,
+    fill_arrive_row,
     fill_row,
     fill_data,
     fill_poison,
@@ -62,6 +63,7 @@ module fl_dat_bank (
   input wire fill_valid;
   output wire fill_ready;
   input wire fill_arrive;
+  input wire [DROW_W-1:0] fill_arrive_row;
   input wire [DROW_W-1:0] fill_row;
   input wire [DATA_W-1:0] fill_data;
   input wire [ECC_WORDS-1:0] fill_poison;
@@ -179,6 +181,7 @@ module fl_dat_bank (
       .peer_vic_want(peer_vic_want),
       .fill_valid(fill_valid),
       .fill_arrive(fill_arrive),
+      .fill_arrive_row(fill_arrive_row),
       .fill_row(fill_row),
       .fill_ready(fill_ready),
       .fill_go(fill_go),

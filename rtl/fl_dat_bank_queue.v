@@ -9,6 +9,7 @@ module fl_dat_bank_queue (
     peer_vic_want,
     fill_valid,
     fill_arrive,
+    fill_arrive_row,
     fill_row,
     fill_ready,
     fill_go,
@@ -71,6 +72,7 @@ module fl_dat_bank_queue (
   // fill at the head of the fill buffer, and fills taken into the buffer for this bank
   input wire fill_valid;
   input wire fill_arrive;
+  input wire [DROW_W-1:0] fill_arrive_row;
   input wire [DROW_W-1:0] fill_row;
   output wire fill_ready;
   output wire fill_go;
@@ -172,7 +174,8 @@ module fl_dat_bank_queue (
   // Stage-5 operations and stage-4 reads issue in the order in which they arrived, and each waits
   // for the fills taken into the fill buffer before it. A fill waits only for the older entries of
   // its own row, which keeps a victim read ahead of the fill of its way. A fill counts as older
-  // than a pipe operation of its cycle, and a stage-5 operation as older than a read of its cycle.
+  // than a pipe operation of its cycle, and a stage-5 operation as older than a read of its cycle,
+  // except for the two cases below in which a read hit goes ahead of a fill of another row.
   always @(*) begin
     fill_block = 1'b0;
     for (i = 0; i < DRD_SLOTS; i = i + 1) begin
@@ -188,6 +191,11 @@ module fl_dat_bank_queue (
   end
 
   wire fills_clear = (fill_count_q == {FILLS_W{1'b0}}) & ~fill_arrive;
+
+  // A fill taken behind the head of the fill buffer cannot issue in the cycle it is taken, so a
+  // read hit of another row that arrives in that cycle goes first without delaying the fill.
+  wire drd_fills_clear = (fill_count_q == {FILLS_W{1'b0}}) &
+      ~(fill_arrive & (fill_valid | (fill_arrive_row == drd_row)));
 
   // A read hit that finds both queues empty goes ahead of the one waiting fill of its bank when
   // the fill is for another row, because that fill cannot change what the read returns. The fill
@@ -207,7 +215,7 @@ module fl_dat_bank_queue (
       fills_clear & ~drd_queued;
   assign drd_clear = drd_queued ?
       (drd_slot_fills_q[drd_head_q] == {FILLS_W{1'b0}}) & ~|drd_slot_wait_q[drd_head_q] :
-      (drd_pass & ~dop_on_read_row) | (fills_clear & ~dop_queued & ~dop_arrive);
+      (drd_pass & ~dop_on_read_row) | (drd_fills_clear & ~dop_queued & ~dop_arrive);
 
   // issue: fill, then the older pipe operation
   // A victim read and a read hit also need room in the pipe's victim or return queue, and take

@@ -56,10 +56,10 @@ set boundary_exceptions {
 # these times on ports that their unit joins to its own logic: the reorder buffer's times lie
 # between the arrival and required times at its pins in fl_axs synthesized with the block kept
 # apart; in fl_dat the fill head, the fill taken in and the stage-4 read reach the banks through
-# a bank decode (about 100 ps), the read's row and the turn come straight from a port or a flop,
-# the other bank's want adds an OR to the decode, and the return room adds a credit sum to the
-# banks' registered flight flags; the results pass a bank mux and the queue bypass into the
-# return and victim registers (about 520 ps with setup)
+# a bank decode (about 100 ps), the read's row, the row of the fill taken in and the turn come
+# straight from a port or a flop, the other bank's want adds an OR to the decode, and the return
+# room adds a credit sum to the banks' registered flight flags; the results pass a bank mux and
+# the queue bypass into the return and victim registers (about 520 ps with setup)
 set inner_blocks {fl_axs_rob fl_axs fl_dat_bank fl_dat}
 set inner_ports {
   {fl_axs_rob output rob_free_valid 350}
@@ -90,6 +90,7 @@ set inner_ports {
   {fl_dat_bank input fill_data 650}
   {fl_dat_bank input fill_poison 650}
   {fl_dat_bank input fill_arrive 650}
+  {fl_dat_bank input fill_arrive_row 600}
   {fl_dat_bank input drd_arrive 650}
   {fl_dat_bank input drd_row 600}
   {fl_dat_bank input turn 550}

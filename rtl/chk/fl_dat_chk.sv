@@ -102,6 +102,7 @@ module fl_dat_bank_chk (
     input logic fill_go,
     input logic fill_valid,
     input logic fill_arrive,
+    input logic [63:0] fill_arrive_row,
     input logic [63:0] fill_row,
     input logic dop_go,
     input logic drd_go,
@@ -189,10 +190,13 @@ module fl_dat_bank_chk (
   // buffer. Pipe operations of both queues issue in arrival order and never pass an older fill,
   // and a fill never passes an older entry of its row. A fill counts as older than a pipe
   // operation of its own cycle, and a stage-5 operation as older than a read of its own cycle.
-  // The one exception is the pass: a read that arrives to empty queues may go ahead of the one
-  // fill of its bank, for another row, and of a stage-5 operation of its own cycle, which must be
-  // of another row as well. A fill is never passed in two cycles in a row.
+  // There are two exceptions. In the pass, a read that arrives to empty queues goes ahead of the
+  // one fill of its bank, for another row, and of a stage-5 operation of its own cycle, which must
+  // be of another row as well. A fill is never passed in two cycles in a row. A read that issues
+  // in its arrival cycle, with no stage-5 operation queued or arriving, may also go ahead of a fill
+  // of another row taken in that cycle behind the head of the fill buffer, which is no pass.
   int cycle;
+  bit late_ok;
   bit pass_ok;
   bit passes;
   bit passed_last;
@@ -202,6 +206,7 @@ module fl_dat_bank_chk (
   int drd_cycle[$];
   logic [63:0] drd_rows[$];
   int fill_cycle[$];
+  logic [63:0] fill_rows[$];
   int dop_issue_cycle;
   int drd_issue_cycle;
   int fill_issue_cycle;
@@ -216,10 +221,14 @@ module fl_dat_bank_chk (
       drd_cycle.delete();
       drd_rows.delete();
       fill_cycle.delete();
+      fill_rows.delete();
     end else begin
       cycle++;
       passes = 0;
-      if (fill_arrive) fill_cycle.push_back(cycle);
+      if (fill_arrive) begin
+        fill_cycle.push_back(cycle);
+        fill_rows.push_back(fill_arrive_row);
+      end
       if (dop_arrive) begin
         dop_cycle.push_back(cycle);
         dop_rows.push_back(dop_row);
@@ -232,7 +241,9 @@ module fl_dat_bank_chk (
 
       if (fill_go) begin
         a_fill_known : assert (fill_cycle.size() != 0);
+        a_fill_order : assert (fill_rows[0] == fill_row);
         fill_issue_cycle = fill_cycle.pop_front();
+        void'(fill_rows.pop_front());
         foreach (dop_rows[i]) begin
           a_victim_before_fill :
           assert (!(dop_vic[i] && dop_rows[i] == fill_row && dop_cycle[i] < fill_issue_cycle));
@@ -267,9 +278,14 @@ module fl_dat_bank_chk (
         pass_ok = !passed_last && drd_issue_cycle == cycle && drd_rows.size() == 1 && fill_cycle.size() == 1 &&
             fill_valid && fill_row != rd_row &&
             (dop_rows.size() == 0 || (dop_rows.size() == 1 && dop_cycle[0] == cycle && dop_rows[0] != rd_row));
+        late_ok = drd_issue_cycle == cycle && drd_rows.size() == 1 && !fill_valid && dop_rows.size() == 0;
         foreach (fill_cycle[i]) begin
-          a_fill_before_drd : assert (fill_cycle[i] > drd_issue_cycle || pass_ok);
-          if (fill_cycle[i] <= drd_issue_cycle) passes = 1;
+          if (fill_cycle[i] <= drd_issue_cycle && (fill_cycle[i] != cycle || fill_rows[i] == rd_row))
+            late_ok = 0;
+        end
+        foreach (fill_cycle[i]) begin
+          a_fill_before_drd : assert (fill_cycle[i] > drd_issue_cycle || pass_ok || late_ok);
+          if (fill_cycle[i] <= drd_issue_cycle && !late_ok) passes = 1;
         end
         foreach (dop_rows[i]) begin
           a_dop_before_read : assert (dop_cycle[i] > drd_issue_cycle || (pass_ok && passes));
@@ -322,6 +338,7 @@ bind fl_dat_bank fl_dat_bank_chk u_fl_dat_bank_chk (
     .fill_go(fill_go),
     .fill_valid(fill_valid),
     .fill_arrive(fill_arrive),
+    .fill_arrive_row(64'(fill_arrive_row)),
     .fill_row(64'(fill_row)),
     .dop_go(dop_go),
     .drd_go(drd_go),

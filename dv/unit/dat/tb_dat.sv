@@ -123,6 +123,7 @@ module tb_dat;
   int drd_free[PIPES][2];
   int n_pass;
   int n_fill_passed;
+  int n_fill_behind;
   int n_pulse;
 
   int cycle;
@@ -242,6 +243,17 @@ module tb_dat;
     endcase
   endfunction
 
+  // a read hit goes into the array in its arrival cycle ahead of a fill of its bank taken in that
+  // cycle behind the head of the fill buffer
+  function automatic logic fill_behind(int b);
+    case (b)
+      0: return dut.g_bank[0].u_bank.drd_go && dut.g_bank[0].u_bank.drd_arrive && dut.g_bank[0].u_bank.fill_arrive && !dut.g_bank[0].u_bank.fill_valid;
+      1: return dut.g_bank[1].u_bank.drd_go && dut.g_bank[1].u_bank.drd_arrive && dut.g_bank[1].u_bank.fill_arrive && !dut.g_bank[1].u_bank.fill_valid;
+      2: return dut.g_bank[2].u_bank.drd_go && dut.g_bank[2].u_bank.drd_arrive && dut.g_bank[2].u_bank.fill_arrive && !dut.g_bank[2].u_bank.fill_valid;
+      default: return dut.g_bank[3].u_bank.drd_go && dut.g_bank[3].u_bank.drd_arrive && dut.g_bank[3].u_bank.fill_arrive && !dut.g_bank[3].u_bank.fill_valid;
+    endcase
+  endfunction
+
   // flips bits of one word; one bit leaves it correctable, two make it uncorrectable
   function automatic void inject(int b, int r, int w, int flips);
     int first;
@@ -324,6 +336,7 @@ module tb_dat;
       end
 
       for (int b = 0; b < BANKS; b++) if (fill_passed(b)) n_fill_passed++;
+      for (int b = 0; b < BANKS; b++) if (fill_behind(b)) n_fill_behind++;
 
       // slot credits: a fire spends one, a pulse returns one
       for (int p = 0; p < PIPES; p++) begin
@@ -742,6 +755,27 @@ module tb_dat;
     dop_send(0, 0, r, 1'b1, 1'b0, '0, '0, tag);
     drain();
 
+    // A read hit that arrives in the cycle in which a fill of its bank is taken behind the head of
+    // the fill buffer goes into the array at once when the fill is for another row, and waits
+    // for the fill when it is for the read's row. The fill at the head waits for a bank locked by
+    // a partial write.
+    for (int same = 0; same < 2; same++) begin
+      int behind0;
+      int tag2;
+      behind0 = n_fill_behind;
+      r = 6 % ROWS_USED;
+      dop_send(0, 1, 1, 1'b0, 1'b1, rand_line(), rand_partial(), tag2);
+      fill_send(2, 1, rand_line(), '0);
+      fork
+        fill_send(0, same ? r : (r + 1) % ROWS_USED, rand_line(), '0);
+        drd_send(0, 0, r, tag);
+      join
+      drain();
+      if (same == 0 && n_fill_behind != behind0 + 1)
+        fail("read hit did not go ahead of a fill of another row taken behind the fill buffer head");
+      if (same == 1 && n_fill_behind != behind0) fail("read hit went ahead of a fill of its own row");
+    end
+
     // random traffic from both pipes with fills, stalls and injected errors
     fork
       pipe_traffic(0, 3000);
@@ -876,12 +910,13 @@ module tb_dat;
     if (n_ce_log == 0 || n_ue_log == 0) fail("no error logs seen");
     if (n_pass == 0) fail("no read hit met an idle bank");
     if (n_fill_passed == 0) fail("no read hit passed a waiting fill");
+    if (n_fill_behind == 0) fail("no read hit went ahead of a fill taken behind the head of the fill buffer");
     check_credits_home();
     if (n_ce_cnt < n_ce_log || n_ue_cnt < n_ue_log) fail("fewer events counted than logged");
     $display(
-        "returns %0d victims %0d injections %0d ce logs %0d ue logs %0d counted %0d/%0d merged %0d max latency %0d pass-through %0d fills passed %0d credits %0d",
+        "returns %0d victims %0d injections %0d ce logs %0d ue logs %0d counted %0d/%0d merged %0d max latency %0d pass-through %0d fills passed %0d reads before a taken fill %0d credits %0d",
         n_ret, n_vic, n_inject, n_ce_log, n_ue_log, n_ce_cnt, n_ue_cnt, n_merged, max_latency,
-        n_pass, n_fill_passed, n_pulse);
+        n_pass, n_fill_passed, n_fill_behind, n_pulse);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
