@@ -175,13 +175,32 @@ partition turn moves on to slots of other partitions.
 The reorder buffer links the entries of one ARID in arrival order. An entry is
 sent only after its commit answer, because a stage-4 bank read can return while
 its commit is held in stage 5. R serves one line request at a time, and the R
-turn stays with one partition until one of its lines is loaded into R. Ready
-entries at the head of their ID are granted round-robin, those of the turn
-partition first. ``fl_axs_turn_arb`` finds the grant among the turn partition's
-entries and the grant among all entries at once, with one pointer, and picks
-between them last. A returning line bypasses the data RAM into a free R
-register when it is of the turn partition and no ready line of that partition
-waits, or when nothing else is ready.
+turn stays with one partition until one of its lines is loaded into R. It then
+moves to the next partition that has lines outstanding, but skips the dominant
+partition while another partition has lines outstanding.
+
+The dominant partition is found by a majority count (``dom_part_q``,
+``dom_count_q``) over the lines that leave R while another line follows them.
+A line of the counted partition adds one, up to 15, and a line of another
+partition takes one away. At zero, such a line of another partition becomes the
+counted one with a count of one. A line that leaves R idle while no other
+partition has lines outstanding also takes one away, so a tenant that had R to
+itself is not dominant when another one starts. A count of 8 or more makes the
+counted partition dominant (``dom_q``, registered). A streaming tenant thus
+takes most of a busy R and becomes dominant, and a tenant that reads a line now
+and then holds the turn whenever its lines are outstanding. Once the other
+partitions take more lines than the dominant one, it loses the count within 8
+of their lines and the turn rotates over all partitions again.
+
+In each cycle in which R is free it takes the first of the following: a ready
+entry of the turn partition, a returning line of the turn partition, the
+returning line that the data RAM's write port leaves (see below), a ready entry
+of another partition, and the returning line at the write port. A ready entry
+holds its data in the data RAM, has its answer and heads its ID.
+``fl_axs_turn_arb`` grants among the turn partition's ready entries and among
+all ready entries at once, round-robin with one pointer, and picks between them
+last. A returning line loaded into R from its receive buffer reaches RVALID in
+the next cycle, as a line granted from the data RAM does.
 
 Returns from ``fl_dat`` and ``fl_msh`` each enter a receive buffer of two
 entries (``u_dret_buf``, ``u_mret_buf``), and ``axs_dret_ready`` and
@@ -189,10 +208,16 @@ entries (``u_dret_buf``, ``u_mret_buf``), and ``axs_dret_ready`` and
 its return straight through, so a hit still bypasses into R in the cycle it
 arrives. The two buffer heads share the data RAM write port, which takes one of
 them in every cycle in which either is valid. A line at the head of its ID in
-the turn partition goes first, and otherwise the two sources alternate. A
-return that waits in its buffer waits there instead of at the port, so the
-three cycles that a line can lose to the other partition between its due return
-and R are split differently, but not lengthened.
+the turn partition goes first, and otherwise the two sources alternate. When R
+takes the head that the port leaves, that line leaves its buffer without a data
+RAM write, and two lines leave the buffers in the cycle. This is why that head
+goes ahead of the ready entries of other partitions. A backlog then waits in
+the data RAM, where lines of the turn partition pass it, and not in the buffers
+and the return queues in front of them. Of two returning lines of the turn
+partition the one that the port leaves goes to R, for the same reason. Beside a
+single dominant partition, a line of the other partition that heads its ID and
+has its answer waits between its entry into a receive buffer and R for at most
+the one line of the dominant partition that is ahead of it in its buffer.
 
 The write side keeps two AWs in a queue and takes W beats for the head AW only.
 Strobes are masked to the active byte lanes of each beat. Beats are gathered

@@ -175,6 +175,7 @@ module fl_axs_rob (
   wire r_beat = r_active_q && s_rready;
   wire r_done = r_beat && (r_left_q == {BEAT_W{1'b0}});
   wire r_can_grant = !r_active_q || r_done;
+  wire [PART_W-1:0] done_part = ent_part[r_idx_q];
 
   // preallocated free entry
   reg pre_valid_q;
@@ -418,10 +419,8 @@ module fl_axs_rob (
   wire dat_first = ret_first[dret_rob];
   wire msh_first = ret_first[mret_rob];
   wire ret_pick_msh = (msh_first != dat_first) ? msh_first : ret_turn_q;
-  assign dret_take = !mret_valid || !ret_pick_msh;
-  assign mret_take = !dret_valid || ret_pick_msh;
-  wire ret_dat = dret_valid && dret_take;
-  wire ret_msh = mret_valid && mret_take;
+  wire ret_dat = dret_valid && (!mret_valid || !ret_pick_msh);
+  wire ret_msh = mret_valid && (!dret_valid || ret_pick_msh);
   wire ret_fire = ret_dat || ret_msh;
   wire [ROB_W-1:0] ret_idx = ret_msh ? mret_rob : dret_rob;
   wire [DATA_W-1:0] ret_data = ret_msh ? mret_data : dret_data;
@@ -459,13 +458,40 @@ module fl_axs_rob (
   wire [ROB_W-1:0] r_grant_idx;
   wire r_cand_any;
 
-  // a returning line of the turn partition goes straight to r unless a ready line of that
-  // partition waits; any other returning line only when nothing waits
-  wire ret_ok = ret_fire && ent_valid[ret_idx] && ent_acc[ret_idx] && !ent_sent[ret_idx] &&
-      ent_head[ret_idx];
-  wire ret_in_turn = r_in_turn[ret_idx];
-  wire r_bypass = r_can_grant && ret_ok && (ret_in_turn ? !r_turn_any : !r_cand_any);
-  wire r_grant_ram = r_can_grant && (r_turn_any || (r_cand_any && !(ret_ok && ret_in_turn)));
+  // R takes, in this order: a ready line of the turn partition, a head of the turn partition,
+  // the head that the write port leaves, a ready line of another partition, the head at the
+  // port. A head loaded into R without the port leaves its buffer without a data RAM write, so
+  // two lines leave the buffers in that cycle and a backlog waits in the data RAM, where lines
+  // of the turn partition pass it, instead of in the buffers and the return queues behind them.
+  // The head tests compare each head's predecessor with the line in R, so that the late r_idx_q
+  // meets one compare instead of the ent_head vector and a lookup.
+  wire dat_head = !ent_predv[dret_rob] || (r_done_if_ready && (ent_pred[dret_rob] == r_idx_q));
+  wire msh_head = !ent_predv[mret_rob] || (r_done_if_ready && (ent_pred[mret_rob] == r_idx_q));
+  wire dat_ok = dret_valid && ent_valid[dret_rob] && ent_acc[dret_rob] && !ent_sent[dret_rob] &&
+      dat_head;
+  wire msh_ok = mret_valid && ent_valid[mret_rob] && ent_acc[mret_rob] && !ent_sent[mret_rob] &&
+      msh_head;
+  wire dat_ok_turn = dat_ok && r_in_turn[dret_rob];
+  wire msh_ok_turn = msh_ok && r_in_turn[mret_rob];
+  wire dat_ok_left = dat_ok && ret_msh;
+  wire msh_ok_left = msh_ok && ret_dat;
+  wire ret_ok_turn = dat_ok_turn || msh_ok_turn;
+  wire ret_ok_left = dat_ok_left || msh_ok_left;
+  wire ret_ok_any = dat_ok || msh_ok;
+  wire byp_msh_turn = msh_ok_turn && (!dat_ok_turn || ret_dat);
+
+  wire r_bypass = r_can_grant && !r_turn_any &&
+      (ret_ok_turn || ret_ok_left || (!r_cand_any && ret_ok_any));
+  wire r_grant_ram = r_can_grant && (r_turn_any || (r_cand_any && !ret_ok_turn && !ret_ok_left));
+
+  // head taken by a bypass, formed without the bypass so that it only steers the field muxes
+  wire byp_sel_msh = ret_ok_turn ? byp_msh_turn : ret_ok_left ? msh_ok_left : msh_ok;
+  wire r_byp_msh = r_bypass && byp_sel_msh;
+  wire r_byp_dat = r_bypass && !byp_sel_msh;
+  wire [ROB_W-1:0] byp_idx = byp_sel_msh ? mret_rob : dret_rob;
+
+  assign dret_take = ret_dat || r_byp_dat;
+  assign mret_take = ret_msh || r_byp_msh;
 
   fl_axs_turn_arb #(
       .N(ROBS)
@@ -484,14 +510,14 @@ module fl_axs_rob (
   );
 
   wire r_load = r_grant_ram || r_bypass;
-  wire [ROB_W-1:0] r_load_idx = r_grant_ram ? r_grant_idx : ret_idx;
-  wire r_load_turn = r_grant_ram ? r_turn_any : (r_bypass && ret_in_turn);
+  wire [ROB_W-1:0] r_load_idx = r_grant_ram ? r_grant_idx : byp_idx;
+  wire r_load_turn = r_grant_ram ? r_turn_any : (r_bypass && ret_ok_turn);
 
-  // fields of both possible grants by an and-or over each one-hot grant, and of a bypassing
-  // line by its index; the late choices between them are the last muxes before the r registers
+  // fields of both possible grants by an and-or over each one-hot grant, and of both heads by
+  // their indexes; the late choices between them are the last muxes before the r registers
   localparam integer FIELD_W = BEAT_W + AXI_ID_W + 4;
-  wire [ROBS-1:0] ret_onehot = {{(ROBS - 1) {1'b0}}, 1'b1} << ret_idx;
-  wire [ROBS-1:0] r_load_onehot = r_grant_ram ? r_grant : ret_onehot;
+  wire [ROBS-1:0] byp_onehot = {{(ROBS - 1) {1'b0}}, 1'b1} << byp_idx;
+  wire [ROBS-1:0] r_load_onehot = r_grant_ram ? r_grant : byp_onehot;
   reg [FIELD_W-1:0] r_turn_fields;
   reg [FIELD_W-1:0] r_all_fields;
   always @(*) begin
@@ -514,11 +540,74 @@ module fl_axs_rob (
   wire [1:0] r_grant_resp = r_grant_fields[2:1];
   wire r_grant_nodata = r_grant_fields[0];
 
-  wire [BEAT_W-1:0] r_load_beats = r_grant_ram ? r_grant_beats : ent_beats[ret_idx];
-  wire [AXI_ID_W-1:0] r_load_id = r_grant_ram ? r_grant_id : ent_id[ret_idx];
-  wire r_load_last = r_grant_ram ? r_grant_last : ent_last[ret_idx];
+  wire [BEAT_W-1:0] byp_beats = byp_sel_msh ? ent_beats[mret_rob] : ent_beats[dret_rob];
+  wire [AXI_ID_W-1:0] byp_id = byp_sel_msh ? ent_id[mret_rob] : ent_id[dret_rob];
+  wire byp_last = byp_sel_msh ? ent_last[mret_rob] : ent_last[dret_rob];
+  wire [DATA_W-1:0] byp_data = byp_sel_msh ? mret_data : dret_data;
+  wire [1:0] byp_resp = byp_sel_msh ? mret_resp : dret_resp;
 
-  // next partition after the turn with lines outstanding, the turn itself last
+  wire [BEAT_W-1:0] r_load_beats = r_grant_ram ? r_grant_beats : byp_beats;
+  wire [AXI_ID_W-1:0] r_load_id = r_grant_ram ? r_grant_id : byp_id;
+  wire r_load_last = r_grant_ram ? r_grant_last : byp_last;
+
+  // Dominant partition: a majority count over the lines that leave R with another line behind
+  // them, up for the counted partition and down for any other, which takes the count over at
+  // zero. A line that leaves R idle while no other partition has lines outstanding counts down,
+  // so that a tenant that had R to itself is not dominant when another one starts. The turn
+  // skips a dominant partition while another partition has lines outstanding, so a streaming
+  // tenant gets the lines that the others leave, and loses the count once they take more.
+  localparam integer DOM_W = 4;
+  localparam [DOM_W-1:0] DOM_MAX = {DOM_W{1'b1}};
+  localparam [DOM_W-1:0] DOM_HOLD = 4'd8;
+
+  reg [PART_W-1:0] dom_part_q;
+  reg [DOM_W-1:0] dom_count_q;
+  reg dom_q;
+  reg [DOM_W-1:0] dom_count_next;
+  wire [PARTS-1:0] done_onehot = {{(PARTS - 1) {1'b0}}, 1'b1} << done_part;
+  wire done_alone = !(|(part_pend & ~done_onehot));
+  wire dom_step = r_done && r_load;
+  wire dom_decay = r_done && !r_load && done_alone;
+  wire dom_same = (done_part == dom_part_q);
+  wire dom_zero = (dom_count_q == {DOM_W{1'b0}});
+  wire dom_new = dom_step && !dom_same && dom_zero;
+
+  always @(*) begin
+    dom_count_next = dom_count_q;
+    if (dom_step) begin
+      if (dom_same) begin
+        if (dom_count_q != DOM_MAX) dom_count_next = dom_count_q + 4'd1;
+      end else if (dom_zero) begin
+        dom_count_next = 4'd1;
+      end else begin
+        dom_count_next = dom_count_q - 4'd1;
+      end
+    end else if (dom_decay && !dom_zero) begin
+      dom_count_next = dom_count_q - 4'd1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dom_part_q  <= {PART_W{1'b0}};
+      dom_count_q <= {DOM_W{1'b0}};
+      dom_q       <= 1'b0;
+    end else begin
+      if (dom_new) begin
+        dom_part_q <= done_part;
+      end
+      dom_count_q <= dom_count_next;
+      dom_q       <= (dom_count_next >= DOM_HOLD);
+    end
+  end
+
+  // partitions that may take the turn: those with lines outstanding, without the dominant one
+  // unless it is the only one
+  wire [PARTS-1:0] dom_onehot = {{(PARTS - 1) {1'b0}}, dom_q} << dom_part_q;
+  wire [PARTS-1:0] part_other = part_pend & ~dom_onehot;
+  wire [PARTS-1:0] part_elig = (|part_other) ? part_other : part_pend;
+
+  // next eligible partition after the turn, the turn itself last
   reg [PART_W-1:0] r_turn_next;
   reg [PART_W-1:0] r_turn_try;
   reg r_turn_found;
@@ -528,7 +617,7 @@ module fl_axs_rob (
     r_turn_found = 1'b0;
     for (n = 1; n <= PARTS; n = n + 1) begin
       r_turn_try = r_turn_q + n[PART_W-1:0];
-      if (!r_turn_found && part_pend[r_turn_try]) begin
+      if (!r_turn_found && part_elig[r_turn_try]) begin
         r_turn_next  = r_turn_try;
         r_turn_found = 1'b1;
       end
@@ -538,7 +627,7 @@ module fl_axs_rob (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_turn_q <= {PART_W{1'b0}};
-    end else if (r_load_turn || !part_pend[r_turn_q]) begin
+    end else if (r_load_turn || !part_elig[r_turn_q]) begin
       r_turn_q <= r_turn_next;
     end
   end
@@ -589,9 +678,9 @@ module fl_axs_rob (
           r_resp_q   <= r_grant_resp;
           r_nodata_q <= r_grant_nodata;
         end else begin
-          r_resp_q   <= ret_resp;
+          r_resp_q   <= byp_resp;
           r_nodata_q <= 1'b0;
-          r_data_q   <= ret_data;
+          r_data_q   <= byp_data;
         end
       end
     end
@@ -649,7 +738,6 @@ module fl_axs_rob (
   reg [PARTS-1:0] full_kept;
   reg [PARTS-1:0] full_grown;
   reg [PARTS-1:0] alloc_here;
-  wire [PART_W-1:0] done_part = ent_part[r_idx_q];
   integer c;
   always @(*) begin
     for (c = 0; c < PARTS; c = c + 1) begin

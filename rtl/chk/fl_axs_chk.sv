@@ -100,7 +100,20 @@ module fl_axs_chk #(
     input logic [1:0] rob_state[ROB_N],
     input logic [1:0] wr_state[WDB_N],
     input logic [1:0] rob_st_park,
-    input logic [1:0] wr_st_park
+    input logic [1:0] wr_st_park,
+    input logic r_load,
+    input logic [7:0] r_load_idx,
+    input logic r_load_ram,
+    input logic [255:0] rob_sent,
+    input logic [255:0] rob_acc,
+    input logic [7:0] ret_dat_idx,
+    input logic [7:0] ret_msh_idx,
+    input logic ret_dat_pop,
+    input logic ret_msh_pop,
+    input logic [PART_BITS-1:0] r_turn,
+    input logic dom_valid,
+    input logic [PART_BITS-1:0] dom_part,
+    input logic [PART_N-1:0] part_pend
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -552,6 +565,33 @@ module fl_axs_chk #(
       ret_even |-> !(ret_even_dat_q && ret_dat_take) && !(ret_even_msh_q && ret_msh_take))
   else $error("data return source taken twice in a row while the other waited");
 
+  // R loads: every line once, after its commit answer, from the data RAM or from a buffer head,
+  // and a head that leaves its buffer without the write port goes to R in that cycle
+  a_r_load_once :
+  assert property (@(posedge clk) disable iff (!rst_n) r_load |-> !rob_sent[r_load_idx[ROB_W-1:0]])
+  else $error("rob %0d loaded into r twice", r_load_idx);
+  a_r_load_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_load |-> rob_valid[r_load_idx[ROB_W-1:0]] && rob_acc[r_load_idx[ROB_W-1:0]]);
+  a_r_bypass_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_load && !r_load_ram |->
+      (ret_dat_valid && ret_dat_idx == r_load_idx) || (ret_msh_valid && ret_msh_idx == r_load_idx));
+  a_dat_left_to_r :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_dat_valid && ret_dat_pop && !ret_dat_take |-> r_load && !r_load_ram && r_load_idx == ret_dat_idx)
+  else $error("hit return left its buffer with neither a data RAM write nor an R load");
+  a_msh_left_to_r :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ret_msh_valid && ret_msh_pop && !ret_msh_take |-> r_load && !r_load_ram && r_load_idx == ret_msh_idx)
+  else $error("miss return left its buffer with neither a data RAM write nor an R load");
+
+  // the r turn leaves a dominant partition while another partition has lines outstanding
+  wire [PARTS-1:0] dom_onehot = PARTS'(dom_valid) << dom_part;
+  wire dom_held = dom_valid && (r_turn == dom_part) && ((part_pend & ~dom_onehot) != '0);
+  a_turn_skips_dominant :
+  assert property (@(posedge clk) disable iff (!rst_n) dom_held |=> r_turn != $past(dom_part));
+
 endmodule
 
 bind fl_axs fl_axs_chk #(
@@ -656,5 +696,18 @@ bind fl_axs fl_axs_chk #(
     .rob_state(u_rob.ent_state),
     .wr_state(u_wr.sl_state),
     .rob_st_park(u_rob.ST_PARK),
-    .wr_st_park(u_wr.ST_PARK)
+    .wr_st_park(u_wr.ST_PARK),
+    .r_load(u_rob.r_load),
+    .r_load_idx(8'(u_rob.r_load_idx)),
+    .r_load_ram(u_rob.r_grant_ram),
+    .rob_sent(256'(u_rob.ent_sent)),
+    .rob_acc(256'(u_rob.ent_acc)),
+    .ret_dat_idx(8'(u_rob.dret_rob)),
+    .ret_msh_idx(8'(u_rob.mret_rob)),
+    .ret_dat_pop(u_rob.dret_take),
+    .ret_msh_pop(u_rob.mret_take),
+    .r_turn(u_rob.r_turn_q),
+    .dom_valid(u_rob.dom_q),
+    .dom_part(u_rob.dom_part_q),
+    .part_pend(u_rob.part_pend)
 );

@@ -299,7 +299,8 @@ module tb_axs;
   longint ret_due[bit [LA_W-1:0]];
   int n_rd_req = 0, n_wr_req = 0, n_refuse = 0, n_pend = 0, n_beats = 0, n_bursts = 0;
 
-  // returns taken and not yet written: the two receive buffers write one between them per cycle
+  // returns taken and still in the receive buffers: the data RAM's write port takes one of them
+  // per cycle, and R can take the other head in the same cycle
   int ret_held = 0;
   int ret_held_max = 0;
   int ret_taken = 0;
@@ -861,6 +862,8 @@ module tb_axs;
       ret_taken += got;
       ret_held += got;
       if (ret_held > 0) ret_held--;
+      if ((dut.u_rob.r_byp_dat && !dut.u_rob.ret_dat) || (dut.u_rob.r_byp_msh && !dut.u_rob.ret_msh))
+        ret_held--;
       if (ret_held > ret_held_max) ret_held_max = ret_held;
       if (ret_held > 4) fail($sformatf("%0d returns held, more than the buffers hold", ret_held));
     end
@@ -1097,11 +1100,9 @@ module tb_axs;
     end
 
     // a partition with four busy ids against a partition with one: partitions take turns at
-    // the line-request port and on r, so a single-line read waits for at most one line of the
-    // other partition at each, and its mean latency stays within 15% of the idle hit latency; at
-    // the data return the head lines of the partition that holds the r turn go first, so there
-    // the read can wait for two; a return taken into the slave's buffer waits there instead of
-    // at the port, so the waits from the due return to r are bounded together
+    // the line-request port, at the data return and on r, so a single-line read waits for at most
+    // one line of the other partition at the port, at the data return and from there to r, and
+    // its mean latency stays within 15% of the idle hit latency
     begin
       bit [PA_W-1:0] a_page = page_addr(36'h1200, 1);
       bit [PA_W-1:0] b_page;
@@ -1174,9 +1175,9 @@ module tb_axs;
       $display(
           "one id against four: line request wait at most %0d, data return wait at most %0d, r wait at most %0d, latency mean %.2f max %0d",
           req_max, ret_max, r_max, real'(lat_sum) / b_list.size(), lat_max);
-      if (ret_max > 2)
+      if (ret_max > 1)
         fail($sformatf("single-line read data waited %0d returns of the other partition", ret_max));
-      if (ret_r_max > 3)
+      if (ret_r_max > 2)
         fail($sformatf("single-line read waited %0d returns and r beats of the other partition", ret_r_max));
       if (lat_sum * 100 > 115 * 9 * b_list.size())
         fail($sformatf(
@@ -1516,6 +1517,109 @@ module tb_axs;
       ar_pct = 80;
       hit_pct = 70;
       ready_pct = 90;
+    end
+
+    // a stream of single-line reads on 64 ids beside single-line reads of another partition with
+    // ids of their own, first back to back with every line a hit, then in every other cycle with
+    // half of all lines missing, so that both receive buffers carry both partitions: once the
+    // stream has taken most of R, a single-line hit waits at R for at most one line of the stream,
+    // and its mean latency stays within 15% of the 9-cycle hit latency; with hits alone, R carries
+    // a line in at least 95% of the cycles with the stream open
+    for (int mode = 0; mode < 2; mode++) begin
+      bit [PA_W-1:0] a_page = page_addr(36'h1800 + 36'(mode * 16), 1);
+      bit [PA_W-1:0] b_page;
+      bit [PA_W-PAGE_W-1:0] pn = 36'h1801 + 36'(mode * 16);
+      int a_part;
+      burst_c a_open[$];
+      burst_c b_list[$];
+      int a_beats[longint];
+      int r_lines = 0;
+      int busy_cycles = 0;
+      int ahead_max = 0;
+      int b_hits = 0;
+      int other_head = 0;
+      int dom_skip = 0;
+      longint lat_sum = 0;
+      bit stream_done = 0;
+      do begin
+        b_page = page_addr(pn, 1);
+        pn++;
+      end while (b_page[PAGE_W+:PART_W] == a_page[PAGE_W+:PART_W]);
+      a_part = int'(a_page[PAGE_W+:PART_W]);
+      hit_pct = (mode == 1) ? 50 : 100;
+      rd_refuse_pct = 0;
+      ready_pct = 100;
+      rready_pct = 100;
+      ar_pct = 100;
+      ret_time.delete();
+      ret_due.delete();
+      fork
+        begin
+          for (int n = 0; n < 640; n++) begin
+            while (a_open.size() == 48) begin
+              @(posedge clk);
+              for (int k = a_open.size() - 1; k >= 0; k--)
+              if (a_open[k].beat_ptr > a_open[k].len) a_open.delete(k);
+            end
+            b = mk(64 + n % 64, a_page | PA_W'((n % 64) * 64), 0, 6, 1);
+            send_read(b);
+            a_open.push_back(b);
+            if (mode == 1) @(posedge clk);
+          end
+          stream_done = 1;
+        end
+        begin
+          repeat (100) @(posedge clk);
+          for (int n = 0; n < 48; n++) begin
+            burst_c bb = mk(16 + n % 32, b_page | PA_W'(n * 64), 0, 6, 1);
+            send_read(bb);
+            b_list.push_back(bb);
+            repeat (4) @(posedge clk);
+          end
+        end
+        // R beats of the stream by the cycle in which tick() takes them
+        while (!stream_done || a_open.size() > 0) begin
+          @(negedge clk);
+          for (int k = a_open.size() - 1; k >= 0; k--)
+          if (a_open[k].beat_ptr > a_open[k].len) a_open.delete(k);
+          if (s_rvalid && s_rready && s_rid >= 64 && s_rid < 128) a_beats[cyc+1] = 1;
+          if (a_open.size() > 0) begin
+            busy_cycles++;
+            if (s_rvalid && s_rready) r_lines++;
+          end
+          if ((dut.u_rob.r_byp_dat && dut.u_rob.ret_msh) || (dut.u_rob.r_byp_msh && dut.u_rob.ret_dat))
+            other_head++;
+          if (dut.u_rob.dom_q && dut.u_rob.dom_part_q == PART_W'(a_part) &&
+              dut.u_rob.part_pend[b_page[PAGE_W+:PART_W]])
+            dom_skip++;
+        end
+      join
+      wait_idle(5000);
+      foreach (b_list[k]) begin
+        bit [LA_W-1:0] la = b_list[k].beats[0].la;
+        int ahead = 0;
+        if (!ret_due.exists(la)) continue;
+        b_hits++;
+        for (longint t = ret_time[la] + 1; t < b_list[k].t_r; t++) if (a_beats.exists(t)) ahead++;
+        if (ahead > ahead_max) ahead_max = ahead;
+        lat_sum += b_list[k].t_r - b_list[k].t_ar;
+      end
+      $display(
+          "stream beside single lines (%s): lines of the stream ahead at r at most %0d, latency mean %.2f, r busy %.3f, %0d loads from the head the port left, %0d cycles with the stream dominant",
+          (mode == 1) ? "half missing" : "hits", ahead_max, real'(lat_sum) / b_hits,
+          real'(r_lines) / busy_cycles, other_head, dom_skip);
+      if (ahead_max > 1)
+        fail($sformatf("a single-line read waited at r for %0d lines of the stream", ahead_max));
+      if (lat_sum * 100 > 115 * 9 * b_hits)
+        fail($sformatf("single-line mean latency %.2f beside the stream above 115%% of 9",
+                       real'(lat_sum) / b_hits));
+      if (mode == 0 && r_lines * 100 < 95 * busy_cycles)
+        fail($sformatf("r carried a line in %0d of %0d cycles with the stream open", r_lines, busy_cycles));
+      if (dom_skip == 0) fail("the stream never became the dominant partition");
+      if (mode == 1 && other_head == 0) fail("no line loaded from the head that the write port left");
+      hit_pct = 70;
+      ready_pct = 90;
+      ar_pct = 80;
     end
 
     // read back everything written
