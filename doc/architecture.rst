@@ -421,10 +421,13 @@ Prefetch probe      ``u_prb_buf``            ``pfe_prb_*``     ``tag_prb_ready``
 The two read slots and the read offer, when a slot is free to take it, are all
 candidates for the read grant. A read is a head while no older read of its
 partition waits, so the reads of one partition enter the pipe in the order in
-which they were offered, and two reads of one set keep their order in any case
-because the blocking below is by set. Among the heads that are not blocked, the
-oldest one of a partition other than that of the last read grant
-(``tag_rd_last_part_q``) is granted, and otherwise the oldest one. A stream of
+which they were offered. Reads of one set, one line or one ID in different
+partitions can be granted in either order, which the interface specification
+allows (Ordering and hazards, two reads of one line), and the blocking below
+keeps two of them out of the pipe at once. Among the heads that are not
+blocked, the oldest one of a partition other than that of the last read grant
+(``tag_rd_last_part_q``) is granted, and otherwise the oldest one. Reset
+empties both slots and sets ``tag_rd_last_part_q`` to partition 0. A stream of
 one partition therefore does not queue another partition's reads in front of the
 pipe, and a read blocked by its set does not hold a read of another partition
 behind it. ``fl_tag_chk`` models the reads in arrival order and asserts the
@@ -965,9 +968,10 @@ waits in its queue behind the fill. A stage-5 operation for the read's own row
 would hold the read as well, and the bank would then stay unused for that
 cycle.
 
-A stage-4 read that arrives with no fill of its bank waiting also goes into the
-array ahead of a fill of its bank taken in the same cycle, when that fill lies
-behind the head of the fill buffer and is for another row. Such a fill cannot
+A stage-4 read that arrives while both queues of its bank are empty, with no
+fill of its bank waiting and the bank open, also goes into the array ahead of a
+fill of its bank taken in the same cycle, when that fill lies behind the head of
+the fill buffer and is for another row. Such a fill cannot
 issue before the next cycle, so the read does not delay it, and it does not
 count as passed. The read takes this path only when no stage-5 operation of the
 bank is queued or fired in that cycle. The bank checker accepts no other read
@@ -2007,7 +2011,11 @@ Port                                                        Direction  Time
 ==========================================================  =========  =====
 ``fl_dat_bank``: ``fill_ready``                             output     1350
 ``fl_dat_bank``: ``fill_valid``, ``fill_row``,              input      650
-``fill_data``, ``fill_poison``
+``fill_data``, ``fill_poison``, ``fill_arrive``,
+``drd_arrive``
+``fl_dat_bank``: ``fill_arrive_row``, ``drd_row``           input      600
+``fl_dat_bank``: ``turn``                                   input      550
+``fl_dat_bank``: ``peer_drd_want``, ``ret_room``            input      700
 ``fl_dat_bank``: ``ret_*``, ``vic_*``                       output     1700
 ``fl_axs_rob``: ``rob_free_valid``                          output     350
 ``fl_axs_rob``: ``retry_valid``                             output     400
