@@ -878,8 +878,8 @@ module fl_slice_prop #(
     end
   end
 
-  // 6. ready cycles of the read buffer's head, in which it is valid, its set is not blocked and
-  // the pipe may grant
+  // 6. ready cycles of the read source, in which a read candidate is valid and not blocked by its
+  // set, and the pipe may grant
   logic [1:0] ready_miss_q[PIPES];
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
