@@ -175,9 +175,10 @@ partition turn moves on to slots of other partitions.
 The reorder buffer links the entries of one ARID in arrival order. An entry is
 sent only after its commit answer, because a stage-4 bank read can return while
 its commit is held in stage 5. R serves one line request at a time, and the R
-turn stays with one partition until one of its lines is loaded into R. It then
-moves to the next partition that has lines outstanding, but skips the dominant
-partition while another partition has lines outstanding.
+turn (``r_turn_q``) stays with one partition until one of its lines is loaded
+into R. It then moves to the next partition that has lines outstanding. While a
+partition is dominant, the turn does not order R, and the lines of every other
+partition are treated as lines of the turn partition.
 
 The dominant partition is found by a majority count (``dom_part_q``,
 ``dom_count_q``) over the lines that leave R while another line follows them.
@@ -185,12 +186,24 @@ A line of the counted partition adds one, up to 15, and a line of another
 partition takes one away. At zero, such a line of another partition becomes the
 counted one with a count of one. A line that leaves R idle while no other
 partition has lines outstanding also takes one away, so a tenant that had R to
-itself is not dominant when another one starts. A count of 8 or more makes the
+itself is not dominant when another one starts. The count is cleared in the
+cycle after the counted partition holds no reorder entry, so a tenant that has
+stopped is not dominant when it reads again. A count of 8 or more makes the
 counted partition dominant (``dom_q``, registered). A streaming tenant thus
-takes most of a busy R and becomes dominant, and a tenant that reads a line now
-and then holds the turn whenever its lines are outstanding. Once the other
-partitions take more lines than the dominant one, it loses the count within 8
-of their lines and the turn rotates over all partitions again.
+takes most of a busy R and becomes dominant, and the lines of all other
+tenants pass its backlog, also while one of them waits long for its own lines
+(in a quota wait or on misses). Once the other partitions take more lines than
+the dominant one, it loses the count within 8 of their lines and the turn
+orders R again. The registers of the turn and of the count reset as follows.
+
+================  ===========  ====================================
+Register          Reset value  Meaning
+================  ===========  ====================================
+``r_turn_q``      0            The turn is with partition 0
+``dom_part_q``    0            Partition 0 is the counted partition
+``dom_count_q``   0            Count of the counted partition
+``dom_q``         0            No partition is dominant
+================  ===========  ====================================
 
 In each cycle in which R is free it takes the first of the following: a ready
 entry of the turn partition, a returning line of the turn partition, the
@@ -214,10 +227,10 @@ RAM write, and two lines leave the buffers in the cycle. This is why that head
 goes ahead of the ready entries of other partitions. A backlog then waits in
 the data RAM, where lines of the turn partition pass it, and not in the buffers
 and the return queues in front of them. Of two returning lines of the turn
-partition the one that the port leaves goes to R, for the same reason. Beside a
-single dominant partition, a line of the other partition that heads its ID and
-has its answer waits between its entry into a receive buffer and R for at most
-the one line of the dominant partition that is ahead of it in its buffer.
+partition the one that the port leaves goes to R, for the same reason. While a
+partition is dominant, a line of any other partition that heads its ID and has
+its answer waits between its entry into a receive buffer and R for at most the
+one line of the dominant partition that is ahead of it in its buffer.
 
 The write side keeps two AWs in a queue and takes W beats for the head AW only.
 Strobes are masked to the active byte lanes of each beat. Beats are gathered

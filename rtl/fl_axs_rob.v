@@ -150,6 +150,10 @@ module fl_axs_rob (
   reg [WAKE_W-1:0] ent_wake[0:ROBS-1];
   reg [PART_W-1:0] ent_part[0:ROBS-1];
 
+  // entries held per partition
+  localparam integer CNT_W = ROB_W + 1;
+  reg [PARTS*CNT_W-1:0] rob_count_q;
+
   wire [WAKE_W-1:0] wake_evt;
   assign wake_evt[WAKE_MSHR] = msh_free_evt;
   assign wake_evt[WAKE_WBB]  = wbb_free_evt;
@@ -352,14 +356,19 @@ module fl_axs_rob (
 
   // partition turn: the turn stays with a partition that has lines outstanding until one of
   // them is sent, so a tenant with many ids cannot push a single-line reader behind all of them
+  // while a partition is dominant, the lines of every other partition go first in its place,
+  // because a turn held by a partition whose lines are out for long would rank the others'
+  // lines with the dominant backlog
   reg [PART_W-1:0] r_turn_q;
   reg [PARTS-1:0] part_pend;
   reg [ROBS-1:0] r_in_turn;
+  reg [PART_W-1:0] dom_part_q;
+  reg dom_q;
   integer e;
   always @(*) begin
     part_pend = {PARTS{1'b0}};
     for (e = 0; e < ROBS; e = e + 1) begin
-      r_in_turn[e] = (ent_part[e] == r_turn_q);
+      r_in_turn[e] = dom_q ? (ent_part[e] != dom_part_q) : (ent_part[e] == r_turn_q);
       if (ent_valid[e] && !ent_sent[e]) begin
         part_pend[ent_part[e]] = 1'b1;
       end
@@ -412,8 +421,8 @@ module fl_axs_rob (
   wire [DATA_W-1:0] mret_data = mret_head[ROB_W+:DATA_W];
   wire [1:0] mret_resp = mret_head[ROB_W+DATA_W+:2];
 
-  // one write port for both heads; a line that heads its id in the partition holding the r turn
-  // goes first, otherwise hits and misses alternate
+  // one write port for both heads; a line that heads its id in the partition holding the r turn,
+  // or outside a dominant partition, goes first, otherwise hits and misses alternate
   reg ret_turn_q;
   wire [ROBS-1:0] ret_first = r_in_turn & ~ent_predv;
   wire dat_first = ret_first[dret_rob];
@@ -553,16 +562,15 @@ module fl_axs_rob (
   // Dominant partition: a majority count over the lines that leave R with another line behind
   // them, up for the counted partition and down for any other, which takes the count over at
   // zero. A line that leaves R idle while no other partition has lines outstanding counts down,
-  // so that a tenant that had R to itself is not dominant when another one starts. The turn
-  // skips a dominant partition while another partition has lines outstanding, so a streaming
-  // tenant gets the lines that the others leave, and loses the count once they take more.
+  // so that a tenant that had R to itself is not dominant when another one starts, and the count
+  // is cleared once the counted partition holds no entry. The lines of the other partitions go
+  // ahead of a dominant partition's, so a streaming tenant gets the lines that the others leave,
+  // and loses the count once they take more.
   localparam integer DOM_W = 4;
   localparam [DOM_W-1:0] DOM_MAX = {DOM_W{1'b1}};
   localparam [DOM_W-1:0] DOM_HOLD = 4'd8;
 
-  reg [PART_W-1:0] dom_part_q;
   reg [DOM_W-1:0] dom_count_q;
-  reg dom_q;
   reg [DOM_W-1:0] dom_count_next;
   wire [PARTS-1:0] done_onehot = {{(PARTS - 1) {1'b0}}, 1'b1} << done_part;
   wire done_alone = !(|(part_pend & ~done_onehot));
@@ -571,6 +579,7 @@ module fl_axs_rob (
   wire dom_same = (done_part == dom_part_q);
   wire dom_zero = (dom_count_q == {DOM_W{1'b0}});
   wire dom_new = dom_step && !dom_same && dom_zero;
+  wire dom_empty = (rob_count_q[dom_part_q*CNT_W+:CNT_W] == {CNT_W{1'b0}});
 
   always @(*) begin
     dom_count_next = dom_count_q;
@@ -585,6 +594,7 @@ module fl_axs_rob (
     end else if (dom_decay && !dom_zero) begin
       dom_count_next = dom_count_q - 4'd1;
     end
+    if (dom_empty && !dom_new) dom_count_next = {DOM_W{1'b0}};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -601,13 +611,7 @@ module fl_axs_rob (
     end
   end
 
-  // partitions that may take the turn: those with lines outstanding, without the dominant one
-  // unless it is the only one
-  wire [PARTS-1:0] dom_onehot = {{(PARTS - 1) {1'b0}}, dom_q} << dom_part_q;
-  wire [PARTS-1:0] part_other = part_pend & ~dom_onehot;
-  wire [PARTS-1:0] part_elig = (|part_other) ? part_other : part_pend;
-
-  // next eligible partition after the turn, the turn itself last
+  // next partition with lines outstanding after the turn, the turn itself last
   reg [PART_W-1:0] r_turn_next;
   reg [PART_W-1:0] r_turn_try;
   reg r_turn_found;
@@ -617,7 +621,7 @@ module fl_axs_rob (
     r_turn_found = 1'b0;
     for (n = 1; n <= PARTS; n = n + 1) begin
       r_turn_try = r_turn_q + n[PART_W-1:0];
-      if (!r_turn_found && part_elig[r_turn_try]) begin
+      if (!r_turn_found && part_pend[r_turn_try]) begin
         r_turn_next  = r_turn_try;
         r_turn_found = 1'b1;
       end
@@ -627,7 +631,7 @@ module fl_axs_rob (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_turn_q <= {PART_W{1'b0}};
-    end else if (r_load_turn || !part_elig[r_turn_q]) begin
+    end else if (r_load_turn || !part_pend[r_turn_q]) begin
       r_turn_q <= r_turn_next;
     end
   end
@@ -731,8 +735,6 @@ module fl_axs_rob (
 
   // entries held per partition, with both outcomes of the allocation formed first; the split
   // slots register the full bit of their own partition from them
-  localparam integer CNT_W = ROB_W + 1;
-  reg [PARTS*CNT_W-1:0] rob_count_q;
   reg [PARTS*CNT_W-1:0] count_kept;
   reg [PARTS*CNT_W-1:0] count_grown;
   reg [PARTS-1:0] full_kept;

@@ -110,10 +110,11 @@ module fl_axs_chk #(
     input logic [7:0] ret_msh_idx,
     input logic ret_dat_pop,
     input logic ret_msh_pop,
-    input logic [PART_BITS-1:0] r_turn,
     input logic dom_valid,
     input logic [PART_BITS-1:0] dom_part,
-    input logic [PART_N-1:0] part_pend
+    input logic [255:0] r_ready,
+    input logic ret_dat_ok,
+    input logic ret_msh_ok
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -586,11 +587,23 @@ module fl_axs_chk #(
       ret_msh_valid && ret_msh_pop && !ret_msh_take |-> r_load && !r_load_ram && r_load_idx == ret_msh_idx)
   else $error("miss return left its buffer with neither a data RAM write nor an R load");
 
-  // the r turn leaves a dominant partition while another partition has lines outstanding
-  wire [PARTS-1:0] dom_onehot = PARTS'(dom_valid) << dom_part;
-  wire dom_held = dom_valid && (r_turn == dom_part) && ((part_pend & ~dom_onehot) != '0);
-  a_turn_skips_dominant :
-  assert property (@(posedge clk) disable iff (!rst_n) dom_held |=> r_turn != $past(dom_part));
+  // while a partition is dominant, R loads a line of it only when no line of another partition
+  // is ready in the data RAM or can go to R from a receive buffer head
+  logic light_ready;
+  always_comb begin
+    light_ready = (ret_dat_ok && rob_pt[ret_dat_idx[ROB_W-1:0]] != dom_part) ||
+        (ret_msh_ok && rob_pt[ret_msh_idx[ROB_W-1:0]] != dom_part);
+    for (int i = 0; i < ROBS; i++) if (r_ready[i] && rob_pt[i] != dom_part) light_ready = 1'b1;
+  end
+  a_r_dominant_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_load && dom_valid && rob_pt[r_load_idx[ROB_W-1:0]] == dom_part |-> !light_ready)
+  else $error("r loaded a line of dominant partition %0d ahead of another partition's", dom_part);
+
+  // a partition that holds no entry is not dominant
+  a_dominant_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dom_valid && reads_held[dom_part] == 0 |=> !dom_valid)
+  else $error("partition %0d stayed dominant with no entry", $past(dom_part));
 
 endmodule
 
@@ -706,8 +719,9 @@ bind fl_axs fl_axs_chk #(
     .ret_msh_idx(8'(u_rob.mret_rob)),
     .ret_dat_pop(u_rob.dret_take),
     .ret_msh_pop(u_rob.mret_take),
-    .r_turn(u_rob.r_turn_q),
     .dom_valid(u_rob.dom_q),
     .dom_part(u_rob.dom_part_q),
-    .part_pend(u_rob.part_pend)
+    .r_ready(256'(u_rob.r_cand)),
+    .ret_dat_ok(u_rob.dat_ok),
+    .ret_msh_ok(u_rob.msh_ok)
 );

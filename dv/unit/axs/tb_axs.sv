@@ -293,6 +293,8 @@ module tb_axs;
   int wdone_delay = 50;
   int force_refuse = 0;
   int miss_part = -1;
+  // cycles added to every miss of miss_part
+  int miss_extra = 0;
   // a pipe whose read receive buffer stays full
   int rd_hold_pipe = -1;
   longint ret_time[bit [LA_W-1:0]];
@@ -791,7 +793,7 @@ module tb_axs;
               ret_due[r.la] = d.t;
               dat_q.push_back(d);
             end else begin
-              d.t = cyc + 5 + $urandom_range(60);
+              d.t = cyc + 5 + $urandom_range(60) + ((r.part == miss_part) ? miss_extra : 0);
               msh_l.push_back(d);
             end
           end
@@ -1617,6 +1619,208 @@ module tb_axs;
         fail($sformatf("r carried a line in %0d of %0d cycles with the stream open", r_lines, busy_cycles));
       if (dom_skip == 0) fail("the stream never became the dominant partition");
       if (mode == 1 && other_head == 0) fail("no line loaded from the head that the write port left");
+      hit_pct = 70;
+      ready_pct = 90;
+      ar_pct = 80;
+    end
+
+    // a stream of single-line reads on 64 ids with half of all lines missing, a partition whose
+    // misses stay out for 150 cycles and more, and a third partition that reads one line every 4
+    // cycles: once the stream is dominant, a hit of the third partition waits at R for at most one
+    // line of the stream
+    begin
+      bit [PA_W-1:0] a_page = page_addr(36'h1900, 1);
+      bit [PA_W-1:0] b_page;
+      bit [PA_W-1:0] c_page;
+      bit [PA_W-PAGE_W-1:0] pn = 36'h1901;
+      int a_part;
+      int b_part;
+      burst_c a_open[$];
+      burst_c c_list[$];
+      int a_beats[longint];
+      int ahead_max = 0;
+      int c_hits = 0;
+      int c_beside_b = 0;
+      int dom_cycles = 0;
+      bit stream_done = 0;
+      a_part = int'(a_page[PAGE_W+:PART_W]);
+      do begin
+        b_page = page_addr(pn, 1);
+        pn++;
+      end while (b_page[PAGE_W+:PART_W] == a_page[PAGE_W+:PART_W]);
+      b_part = int'(b_page[PAGE_W+:PART_W]);
+      do begin
+        c_page = page_addr(pn, 1);
+        pn++;
+      end while (c_page[PAGE_W+:PART_W] == a_page[PAGE_W+:PART_W] ||
+                 c_page[PAGE_W+:PART_W] == b_page[PAGE_W+:PART_W]);
+      hit_pct = 50;
+      miss_part = b_part;
+      miss_extra = 150;
+      rd_refuse_pct = 0;
+      ready_pct = 100;
+      rready_pct = 100;
+      ar_pct = 100;
+      ret_time.delete();
+      ret_due.delete();
+      fork
+        begin
+          for (int n = 0; n < 640; n++) begin
+            while (a_open.size() == 48) begin
+              @(posedge clk);
+              for (int k = a_open.size() - 1; k >= 0; k--)
+              if (a_open[k].beat_ptr > a_open[k].len) a_open.delete(k);
+            end
+            b = mk(64 + n % 64, a_page | PA_W'((n % 64) * 64), 0, 6, 1);
+            send_read(b);
+            a_open.push_back(b);
+          end
+          stream_done = 1;
+        end
+        begin
+          repeat (60) @(posedge clk);
+          for (int n = 0; n < 24; n++) begin
+            burst_c bb = mk(8 + n % 8, b_page | PA_W'(n * 64), 0, 6, 1);
+            send_read(bb);
+            repeat (20) @(posedge clk);
+          end
+        end
+        begin
+          repeat (100) @(posedge clk);
+          for (int n = 0; n < 48; n++) begin
+            burst_c cc = mk(16 + n % 32, c_page | PA_W'(n * 64), 0, 6, 1);
+            send_read(cc);
+            c_list.push_back(cc);
+            repeat (4) @(posedge clk);
+          end
+        end
+        while (!stream_done || a_open.size() > 0) begin
+          @(negedge clk);
+          for (int k = a_open.size() - 1; k >= 0; k--)
+          if (a_open[k].beat_ptr > a_open[k].len) a_open.delete(k);
+          if (s_rvalid && s_rready && s_rid >= 64 && s_rid < 128) a_beats[cyc+1] = 1;
+          if (dut.u_rob.dom_q && dut.u_rob.dom_part_q == PART_W'(a_part)) dom_cycles++;
+          if (dut.u_rob.r_load && dut.u_rob.ent_part[dut.u_rob.r_load_idx] == c_page[PAGE_W+:PART_W] &&
+              dut.u_rob.part_pend[b_part])
+            c_beside_b++;
+        end
+      join
+      wait_idle(5000);
+      foreach (c_list[k]) begin
+        bit [LA_W-1:0] la = c_list[k].beats[0].la;
+        int ahead = 0;
+        if (!ret_due.exists(la)) continue;
+        c_hits++;
+        for (longint t = ret_time[la] + 1; t < c_list[k].t_r; t++) if (a_beats.exists(t)) ahead++;
+        if (ahead > ahead_max) ahead_max = ahead;
+      end
+      $display(
+          "stream beside a waiting partition and single lines: lines of the stream ahead at r at most %0d over %0d hits, %0d of %0d single lines loaded while the misses were out, %0d cycles with the stream dominant",
+          ahead_max, c_hits, c_beside_b, c_list.size(), dom_cycles);
+      if (ahead_max > 1)
+        fail($sformatf("a single-line read beside a waiting partition waited at r for %0d lines of the stream",
+                       ahead_max));
+      if (dom_cycles == 0) fail("the stream never became the dominant partition");
+      if (c_beside_b * 2 < c_list.size()) fail("the waiting partition had no misses out for most single-line reads");
+      miss_part = -1;
+      miss_extra = 0;
+    end
+
+    // a stream of hits of one partition up to the top of its count, a pause, then a stream of
+    // another partition with half of its lines missing and a single-line read of the first one
+    // every 6 cycles: with no lines left, the first partition is no longer dominant, so its reads
+    // wait at R for at most one line of the new stream, and the new stream becomes dominant
+    begin
+      bit [PA_W-1:0] a_page = page_addr(36'h1a00, 1);
+      bit [PA_W-1:0] b_page;
+      bit [PA_W-PAGE_W-1:0] pn = 36'h1a01;
+      int a_part;
+      int b_part;
+      burst_c open_q[$];
+      burst_c a_list[$];
+      int b_beats[longint];
+      int ahead_max = 0;
+      int a_hits = 0;
+      int a_dom = 0;
+      int b_dom = 0;
+      int count_max = 0;
+      bit stream_done = 0;
+      a_part = int'(a_page[PAGE_W+:PART_W]);
+      do begin
+        b_page = page_addr(pn, 1);
+        pn++;
+      end while (b_page[PAGE_W+:PART_W] == a_page[PAGE_W+:PART_W]);
+      b_part = int'(b_page[PAGE_W+:PART_W]);
+      hit_pct = 100;
+      for (int n = 0; n < 320; n++) begin
+        while (open_q.size() == 48) begin
+          @(posedge clk);
+          for (int k = open_q.size() - 1; k >= 0; k--)
+          if (open_q[k].beat_ptr > open_q[k].len) open_q.delete(k);
+        end
+        b = mk(64 + n % 64, a_page | PA_W'((n % 64) * 64), 0, 6, 1);
+        send_read(b);
+        open_q.push_back(b);
+        if (dut.u_rob.dom_part_q == PART_W'(a_part) && int'(dut.u_rob.dom_count_q) > count_max)
+          count_max = int'(dut.u_rob.dom_count_q);
+      end
+      wait_idle(5000);
+      open_q.delete();
+      $display("stream alone: count of its partition reached %0d, after the pause dominant %0d",
+               count_max, dut.u_rob.dom_q);
+      if (count_max < 15) fail($sformatf("the lone stream reached a count of %0d only", count_max));
+      if (dut.u_rob.dom_q) fail("a partition with no lines left is still dominant after the pause");
+      hit_pct = 50;
+      ret_time.delete();
+      ret_due.delete();
+      fork
+        begin
+          for (int n = 0; n < 320; n++) begin
+            while (open_q.size() == 48) begin
+              @(posedge clk);
+              for (int k = open_q.size() - 1; k >= 0; k--)
+              if (open_q[k].beat_ptr > open_q[k].len) open_q.delete(k);
+            end
+            b = mk(64 + n % 64, b_page | PA_W'((n % 64) * 64), 0, 6, 1);
+            send_read(b);
+            open_q.push_back(b);
+          end
+          stream_done = 1;
+        end
+        begin
+          repeat (2) @(posedge clk);
+          for (int n = 0; n < 40; n++) begin
+            burst_c aa = mk(16 + n % 32, a_page | PA_W'((n % 64) * 64), 0, 6, 1);
+            send_read(aa);
+            a_list.push_back(aa);
+            repeat (6) @(posedge clk);
+          end
+        end
+        while (!stream_done || open_q.size() > 0) begin
+          @(negedge clk);
+          for (int k = open_q.size() - 1; k >= 0; k--)
+          if (open_q[k].beat_ptr > open_q[k].len) open_q.delete(k);
+          if (s_rvalid && s_rready && s_rid >= 64 && s_rid < 128) b_beats[cyc+1] = 1;
+          if (dut.u_rob.dom_q && dut.u_rob.dom_part_q == PART_W'(a_part)) a_dom++;
+          if (dut.u_rob.dom_q && dut.u_rob.dom_part_q == PART_W'(b_part)) b_dom++;
+        end
+      join
+      wait_idle(5000);
+      foreach (a_list[k]) begin
+        bit [LA_W-1:0] la = a_list[k].beats[0].la;
+        int ahead = 0;
+        if (!ret_due.exists(la)) continue;
+        a_hits++;
+        for (longint t = ret_time[la] + 1; t < a_list[k].t_r; t++) if (b_beats.exists(t)) ahead++;
+        if (ahead > ahead_max) ahead_max = ahead;
+      end
+      $display(
+          "roles changed after a pause: lines of the new stream ahead at r at most %0d over %0d hits, old stream dominant %0d cycles, new stream %0d",
+          ahead_max, a_hits, a_dom, b_dom);
+      if (ahead_max > 1)
+        fail($sformatf("a single-line read of the old stream waited at r for %0d lines of the new one", ahead_max));
+      if (a_dom > 0) fail($sformatf("the old stream stayed dominant for %0d cycles beside the new one", a_dom));
+      if (b_dom == 0) fail("the new stream never became the dominant partition");
       hit_pct = 70;
       ready_pct = 90;
       ar_pct = 80;
