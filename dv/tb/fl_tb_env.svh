@@ -268,7 +268,7 @@ class fl_env;
               CNT_HIT, CNT_MISS, CNT_PF_ISSUED, CNT_PF_USED, CNT_EVICT_UNUSED:
                 ok = (32'(hi) - v) <= 32'(hi - lo);
               CNT_OCCUPANCY: ok = v == 32'(16'(lo));
-              CNT_THR_LEVEL: ok = v == {16'(lo2), 13'h0, 3'(lo)};
+              CNT_THR_LEVEL: ok = v[15:0] == {13'h0, 3'(lo)} && v[31:16] >= lo2 && v[31:16] <= hi2;
               CNT_THR_AVG: ok = v == {16'(lo2), 16'(lo)};
               CNT_THR_RAW: ok = v == 32'(16'(lo));
               CNT_THR_CNT1: ok = v[31:16] == 0 && v[15:0] >= lo && v[15:0] <= hi;

@@ -619,6 +619,11 @@ package fl_ref_pkg;
     // events in the window of a restart or a new INTERVAL make the close points
     // free, so the state is unknown until a restart with a quiet window
     bit unsync;
+    // a restart keeps the count of closes, so each such window widens it by one
+    // either way until reset, because the design may close the old interval in
+    // the window or, lagging the model by the window's events, miss a close later
+    int close_doubt;
+    longint doubt_window;
   endclass
 
   class fl_thr_exp;
@@ -1148,6 +1153,8 @@ package fl_ref_pkg;
           thr[s][p].phases = 0;
           thr[s][p].last_close = -1;
           thr[s][p].unsync = 0;
+          thr[s][p].close_doubt = 0;
+          thr[s][p].doubt_window = -1;
           thr[s][p].maybe = '{default: 0};
           thr[s][p].loose_until = 0;
           thr[s][p].raw = 0;
@@ -2092,8 +2099,17 @@ package fl_ref_pkg;
         'h18: begin
           lo = t.level;
           hi = t.level;
-          lo2 = t.closes & 16'hFFFF;
-          hi2 = lo2;
+          if (t.close_doubt == 0) begin
+            lo2 = t.closes & 16'hFFFF;
+            hi2 = lo2;
+          end else begin
+            lo2 = (t.closes > t.close_doubt) ? t.closes - t.close_doubt : 0;
+            hi2 = t.closes + t.close_doubt;
+            if (hi2 > 16'hFFFF) begin
+              lo2 = 0;
+              hi2 = 16'hFFFF;
+            end
+          end
         end
         'h1C: begin
           lo = t.prev;
@@ -2380,6 +2396,7 @@ package fl_ref_pkg;
           thr[slice][part].maybe[k]++;
           if (!thr[slice][part].unsync) thr_unsynced++;
           thr[slice][part].unsync = 1;
+          thr_doubt(slice, part, thr[slice][part].loose_until);
           // the event may belong to the interval that closed at the write
           for (int i = 0; i < thr_exp[slice].size(); i++) if (thr_exp[slice][i].part == part) thr_exp[slice][i].loose = 1;
         end
@@ -3110,6 +3127,13 @@ package fl_ref_pkg;
       end
     endfunction
 
+    // one step of doubt per register window that freed the close points
+    function void thr_doubt(int slice, int p, longint window_end);
+      if (thr[slice][p].doubt_window == window_end) return;
+      thr[slice][p].doubt_window = window_end;
+      thr[slice][p].close_doubt++;
+    endfunction
+
     // closes are decided after every event of their cycle has been counted
     function void thr_flush(int slice, longint cycle);
       if (slice < 0 || slice >= cfg.slices || cycle <= thr_cycle[slice]) return;
@@ -3127,6 +3151,7 @@ package fl_ref_pkg;
           if ((thr[slice][p].cnt[0] >= old_limit) != close) begin
             if (!thr[slice][p].unsync) thr_unsynced++;
             thr[slice][p].unsync = 1;
+            thr_doubt(slice, p, preg_reg_deadline[p][5]);
           end
         end
         if (close) thr_close(slice, p, thr_cycle[slice]);

@@ -1001,6 +1001,44 @@ module tb_model;
   endtask
 
 
+  // the replacement that completes an interval inside a restart window may close
+  // it in the design, and the count of closes keeps that doubt after a quiet restart
+  task automatic t_restart_closes();
+    la_t prev;
+    la_t x;
+    longint lo;
+    longint hi;
+    longint lo2;
+    longint hi2;
+    bit known;
+    fresh(1);
+    part_reg(0, 'h00, 32'h01);
+    part_reg(0, 'h14, {1'b0, 7'd5, 1'b0, 7'd25, 16'd0});
+    settle();
+    prev = line_in(0, 91);
+    full_write(prev, 0, 0);
+    for (int i = 1; i < cfg.interval_floor(); i++) begin
+      x = line_in(0, 91);
+      full_write(x, 0, 0, 1, prev, 0, 1);
+      prev = x;
+    end
+    m.reg_range(0, 0, 'h18, lo, hi, lo2, hi2, known);
+    check(known && lo2 == 0 && hi2 == 0, $sformatf("closes: %0d to %0d one replacement below the floor", lo2, hi2));
+
+    part_reg(0, 'h10, 32'h21);
+    x = line_in(0, 91);
+    full_write(x, 0, 0, 1, prev, 0, 1);
+    settle();
+    part_reg(0, 'h10, 32'h30);
+    settle();
+    m.reg_range(0, 0, 'h18, lo, hi, lo2, hi2, known);
+    check(known && lo == 3 && hi == 3,
+          $sformatf("closes: level known %0b, %0d to %0d after a quiet restart", known, lo, hi));
+    check(lo2 == 0 && hi2 >= 1, $sformatf("closes: %0d to %0d after a close the window may hold", lo2, hi2));
+    check(m.errors() == 0, $sformatf("closes: %0d model errors", m.errors()));
+  endtask
+
+
   // a commit just after a RETAIN write may use the old RETAIN with a WAYS
   // value written long enough before
   task automatic t_register_mix();
@@ -1110,6 +1148,7 @@ module tb_model;
     t_stat_clear();
     t_noalloc_prefetch();
     t_interval_lowered();
+    t_restart_closes();
     t_register_mix();
     t_scrub();
     t_rstate(0);
