@@ -120,34 +120,65 @@ The slave
 The read splitter holds up to ``SPLIT_BURSTS`` accepted ARs in slots. A slot
 waits until every older slot of the same ARID has finished splitting. Among the
 slots that may split, partitions take turns, one line request per cycle, and
-slots of one partition are served round-robin. The splitter keeps the
-partitions of the last three turns. A partition that had two of them goes after
-every other partition, and among the rest the partition that follows the last
-one served wins. A partition that reads now and then therefore does not wait
-behind one that streams, even for its second line in a row, while two
-partitions that both stream still share the port evenly. A turn is a split,
-with or without a line request, or a retry that takes the port in a cycle
-without a split. Misrouted and unsupported bursts are answered from one
-reorder-buffer entry covering the whole burst, without a line request. Both
-splitters answer SLVERR for an INCR burst that crosses 4 KiB and for a WRAP
-whose start is not aligned to the beat size.
+slots of one partition for the same pipe are served round-robin. A turn is a
+split, with or without a line request, or a retry. Misrouted and unsupported
+bursts are answered from one reorder-buffer entry covering the whole burst,
+without a line request. Both splitters answer SLVERR for an INCR burst that
+crosses 4 KiB and for a WRAP whose start is not aligned to the beat size.
+
+The turns are decided by a rank with three keys, taken in order:
+
+1. A partition that had two of the last three turns at the port goes after
+   every other partition.
+2. A line for the pipe that took the last ranked turn goes after the lines for
+   the other pipe.
+3. The partition that follows the last one served toward the line's own pipe
+   (``last_part_q``, one per pipe) goes first.
+
+A partition that reads now and then therefore does not wait behind one that
+streams, even for its second line in a row, while two partitions that both
+stream still share the port evenly. The last two keys keep a partition whose
+pipe has room only now and then from being passed in each such cycle by the
+partitions of the other pipe. A ranked turn is a line request or a held split
+(see Quota wait). A held split waits for room in its pipe as a line request
+does, so every ranked turn toward a pipe falls in a cycle in which all lines for
+that pipe compete. Error splits are not ranked. They share the split
+arbiter's round-robin with the slots that rank first, and they move neither
+the pipe nor the per-pipe partition.
+
+A line that can go in every cycle in which its pipe has room waits, counted
+over those cycles and without error splits, for at most 2 x PARTS + 1 ranked
+turns of other partitions before its partition has a turn. These are at most
+two while its partition still had two of the last three turns, then at most
+PARTS - 1 toward its own pipe, one toward the other pipe after each of them, and
+one more toward the other pipe.
 
 A refused read waits in its reorder-buffer entry, parked on its wake class or
 ready for retry. The entries ready for retry are picked round-robin by
 ``u_retry_arb``, so a woken entry is issued within one pass over the buffer,
 and the picked entry's address is read back from a small address RAM into the
 retry register. The retry register is a candidate of its partition in the
-turns, so the retries of a partition come out of that partition's share of the
-port and never delay the line of a partition whose turn it is. In its
-partition's turn a retry takes the port when no new line request of that
-partition is ready, and otherwise after three new line requests of that
-partition in a row have passed it. An even share would hand half of the
-partition's turns to retries at its MSHR quota, which are mostly refused again.
-The retry's partition comes late from the address RAM, so the splitter finds
-for every partition from flops whether a new line of another partition goes
-ahead of it and whether one of its own is ready, and the retry's partition only
-selects. The retry decision then only stops the take of a granted new line and
-stays out of the split arbitration.
+turns, ranked by the same keys toward its own pipe, so the retries of a
+partition come out of that partition's share of the port and never delay the
+line of a partition whose turn it is. The bound above holds for the retry as
+well. The retry can go only in a cycle in which its pipe has room. It goes when
+it ranks ahead of every slot of the other partitions, held splits included.
+When a slot of its own partition ranks first, it goes if no new line of that
+partition is ready, or if three new lines of that partition have been taken
+ahead of it since it last went. Only lines taken in cycles in which the retry's
+pipe had room count toward the three, whichever pipe they are for. Lines of the
+partition taken while the retry's pipe is full do not count, and the count is
+kept until the retry goes. An even share would hand half of the partition's
+turns to retries at its MSHR quota, which are mostly refused again.
+
+The retry's partition and pipe come late from the address RAM. The splitter
+therefore finds from flops, for every partition and pipe, whether a slot of
+another partition ranks ahead, and for every partition whether one of its slots
+ranks first and whether one of its new lines is ready, and the retry only
+selects. The retry decision then only stops the take of a granted new line or
+held split and stays out of the split arbitration. A retry is never taken in
+the same cycle as a new line or a held split, for either pipe. An error split
+can go beside it, and the turn is then the retry's.
 
 Each pipe has its own offer register (``offer_q`` in ``g_offer``), which
 drives that pipe's ``axs_rd_valid`` bit and its slice of ``axs_rd_addr``,
@@ -155,8 +186,8 @@ drives that pipe's ``axs_rd_valid`` bit and its slice of ``axs_rd_addr``,
 pipe (``spare_q``) fills while the offer waits for its pipe. A line request,
 new or retried, is taken only toward a pipe whose second register is free
 (``pipe_room``), so a line for one pipe never waits behind a line for the
-other, and a slot or retry whose line is for a pipe without room is left out of
-the turns. Stage 1 of the pipe takes the offer into a receive buffer, and
+other, and a slot, held or not, or a retry whose line is for a pipe without room
+is left out of the turns. Stage 1 of the pipe takes the offer into a receive buffer, and
 ``tag_rd_ready`` is high while that buffer has room, so it comes from flops in
 ``fl_tag``. It only decides whether the offer moves on, and the splitter, the
 retry register and the reorder buffer never see it. Both pipes can take a line
@@ -282,8 +313,7 @@ partition allocates during either wait.
 The read splitter still serves a waiting partition in its partition turn, but
 a line of it takes a reorder-buffer entry in state ``ST_HELD`` and is not
 offered to a pipe (``alloc_held``). The burst thus leaves its split slot at
-the usual rate, and the port is free for a retry in that cycle. A held entry
-joins the retry candidates once its partition no longer waits. The retry
+the usual rate. A held entry joins the retry candidates once its partition no longer waits. The retry
 register keeps whether its entry was held and registers a block bit from the
 next value of ``quota_wait_q``. A held entry picked in the cycle before its
 partition starts to wait is put back to ``ST_HELD`` instead of being offered.

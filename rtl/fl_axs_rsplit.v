@@ -163,7 +163,9 @@ module fl_axs_rsplit (
 
   // split arbitration
   // a line of a partition that waits on its MSHR_MAX is split into a held reorder-buffer entry
-  // in its partition's turn without a line request, so its burst does not keep the slot
+  // in its partition's turn without a line request, so its burst does not keep the slot; it still
+  // waits for room in its pipe, so that every turn toward a pipe comes in a cycle in which all
+  // lines for that pipe compete
   wire [SLOTS-1:0] slot_head;
   wire [SLOTS-1:0] slot_err;
   wire [SLOTS-1:0] slot_held;
@@ -180,22 +182,28 @@ module fl_axs_rsplit (
       assign slot_err[g]  = (slot_resp[g] != RESP_OKAY);
       assign slot_held[g] = quota_wait[slot_part[g]];
       assign slot_room[g] = rob_free_valid && !slot_full_q[g];
-      assign slot_go[g]   = slot_held[g] || pipe_room[slot_pipe[g]];
+      assign slot_go[g]   = pipe_room[slot_pipe[g]];
       assign port_cand[g] = slot_head[g] && !slot_err[g] && slot_room[g] && slot_go[g];
       assign port_new[g]  = port_cand[g] && !slot_held[g];
     end
   endgenerate
 
-  // partitions take turns, then bursts of one partition round-robin: the partition after the
-  // last one served wins, so a partition with many bursts cannot take more than its turn
-  // the distance part + ~last orders the partitions above the last one first, then
-  // the rest, each by number; the wrap bit and a compare of the parts alone give that order
-  // without an adder in the path
-  // a partition that had two of the last three turns goes after the others, so that the second
-  // line in a row of a partition that reads now and then does not wait for one that streams
+  // partitions take turns, then bursts of one partition round-robin
+  // the rank of a slot is, in order: whether its partition had two of the last three turns of the
+  // port, whether its pipe took the last turn, and the distance of its partition from the last
+  // partition served toward its pipe
+  // the first keeps the second line in a row of a partition that reads now and then from waiting
+  // for one that streams; the others keep a partition whose pipe has room only now and then from
+  // being passed in every such cycle by the partitions of the other pipe, or by those of its own
+  // pipe that come after the last one served across the port
+  // the distance part + ~last orders the partitions above the last one first, then the rest, each
+  // by number; the wrap bit and a compare of the parts alone give that order without an adder
   localparam integer HIST = 3;
   reg [PART_W-1:0] hist_part_q[0:HIST-1];
   reg [HIST-1:0] hist_valid_q;
+  reg last_pipe_q;
+  reg [PART_W-1:0] last_part_q[0:PIPES-1];
+  reg [SLOTS-1:0] slot_later;
   reg [SLOTS-1:0] slot_wrap;
   reg [SLOTS-1:0] slot_heavy;
   reg [SLOTS-1:0] port_pick;
@@ -205,7 +213,8 @@ module fl_axs_rsplit (
   integer h;
   always @(*) begin
     for (b = 0; b < SLOTS; b = b + 1) begin
-      slot_wrap[b] = (slot_part[b] <= hist_part_q[0]);
+      slot_later[b] = (slot_pipe[b] == last_pipe_q);
+      slot_wrap[b]  = (slot_part[b] <= last_part_q[slot_pipe[b]]);
       for (h = 0; h < HIST; h = h + 1) begin
         slot_seen[h] = hist_valid_q[h] && (hist_part_q[h] == slot_part[b]);
       end
@@ -215,8 +224,8 @@ module fl_axs_rsplit (
     for (b = 0; b < SLOTS; b = b + 1) begin
       port_pick[b] = port_cand[b];
       for (c = 0; c < SLOTS; c = c + 1) begin
-        if (port_cand[c] && ({slot_heavy[c], slot_wrap[c], slot_part[c]} <
-                             {slot_heavy[b], slot_wrap[b], slot_part[b]})) begin
+        if (port_cand[c] && ({slot_heavy[c], slot_later[c], slot_wrap[c], slot_part[c]} <
+                             {slot_heavy[b], slot_later[b], slot_wrap[b], slot_part[b]})) begin
           port_pick[b] = 1'b0;
         end
       end
@@ -232,14 +241,21 @@ module fl_axs_rsplit (
   reg [1:0] retry_skip_q;
   wire retry_turn = (retry_skip_q == RETRY_EVERY);
 
-  // the turn of the retry is found for every partition from flops, because the retry's partition
-  // comes late from the address RAM and must only select
+  // the turn of the retry is found for every partition and pipe from flops, because the retry's
+  // partition and pipe come late from the address RAM and must only select
+  // the retry goes in its partition's turn, won by one of its lines or by its own rank, and a
+  // held split that ranks ahead of it stops it as a new line does; in a turn won by a line of its
+  // partition, new lines go ahead of it by the count below
   reg [PARTS-1:0] part_heavy;
-  reg [PARTS-1:0] part_behind;
+  reg [PIPES*PARTS-1:0] part_behind;
   reg [PARTS-1:0] part_own;
+  reg [PARTS-1:0] part_first;
   reg [HIST-1:0] part_seen;
   reg [PART_W-1:0] part_num;
+  reg [PIPES-1:0] pipe_later;
+  reg [PIPES-1:0] part_wrap;
   integer q;
+  integer r;
   always @(*) begin
     for (q = 0; q < PARTS; q = q + 1) begin
       part_num = q[PART_W-1:0];
@@ -248,15 +264,26 @@ module fl_axs_rsplit (
       end
       part_heavy[q] = (part_seen[0] && part_seen[1]) || (part_seen[0] && part_seen[2]) ||
           (part_seen[1] && part_seen[2]);
-      part_behind[q] = 1'b0;
       part_own[q] = 1'b0;
+      part_first[q] = 1'b0;
       for (c = 0; c < SLOTS; c = c + 1) begin
-        if (port_new[c] && ({slot_heavy[c], slot_wrap[c], slot_part[c]} <
-                            {part_heavy[q], (part_num <= hist_part_q[0]), part_num})) begin
-          part_behind[q] = 1'b1;
-        end
         if (port_new[c] && (slot_part[c] == part_num)) begin
           part_own[q] = 1'b1;
+        end
+        if (port_pick[c] && (slot_part[c] == part_num)) begin
+          part_first[q] = 1'b1;
+        end
+      end
+      for (r = 0; r < PIPES; r = r + 1) begin
+        pipe_later[r] = (r[0] == last_pipe_q);
+        part_wrap[r] = (part_num <= last_part_q[r]);
+        part_behind[r*PARTS+q] = 1'b0;
+        for (c = 0; c < SLOTS; c = c + 1) begin
+          if (port_cand[c] && (slot_part[c] != part_num) &&
+              ({slot_heavy[c], slot_later[c], slot_wrap[c], slot_part[c]} <
+               {part_heavy[q], pipe_later[r], part_wrap[r], part_num})) begin
+            part_behind[r*PARTS+q] = 1'b1;
+          end
         end
       end
     end
@@ -267,11 +294,12 @@ module fl_axs_rsplit (
   wire offer_new;
   wire rd_accept = offer_new;
   wire retry_can = retry_valid && pipe_room[retry_pipe];
-  wire retry_go = retry_can && !part_behind[retry_part] && (retry_turn || !part_own[retry_part]);
+  wire retry_go = retry_can && (part_first[retry_part] ?
+      (retry_turn || !part_own[retry_part]) : !part_behind[{retry_pipe, retry_part}]);
   assign retry_fire = retry_go && rd_accept;
 
-  // the late retry decision only stops the take of a granted new line, so it stays out of the
-  // split arbitration
+  // the late retry decision only stops the take of a granted new line or held split, so it stays
+  // out of the split arbitration; an error split has no rank and goes beside a retry
   wire [SLOTS-1:0] split_req = port_pick | (slot_head & slot_err & slot_room);
   wire [SLOTS-1:0] split_grant;
   wire [SLOT_W-1:0] split_idx;
@@ -351,14 +379,17 @@ module fl_axs_rsplit (
     end
   end
 
-  assign split_take = split_fire && (sel_err || sel_held || (!retry_go && rd_accept));
+  assign split_take = split_fire && (sel_err || !retry_go);
   wire [SLOTS-1:0] slot_done = split_grant & run_fits & {SLOTS{split_take}};
 
   // partitions of the last turns, newest first
-  // a retry alone at the port counts as its partition's turn, or its partition would take the
-  // port twice in a row whenever the last split was of another partition
+  // a retry counts as its partition's turn, or its partition would take the port twice in a row
+  // whenever the last split was of another partition
+  wire sel_pipe = |(split_grant & slot_pipe);
   wire turn_done = split_take || retry_fire;
-  wire [PART_W-1:0] turn_part = split_take ? sel_part : retry_part;
+  wire [PART_W-1:0] turn_part = retry_fire ? retry_part : sel_part;
+  wire ranked_done = retry_fire || (split_take && !sel_err);
+  wire ranked_pipe = retry_fire ? retry_pipe : sel_pipe;
   integer k;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -375,21 +406,32 @@ module fl_axs_rsplit (
     end
   end
 
-  // only a new line of the retry's own partition counts as passing it
+  // last pipe and last partition of each pipe
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_pipe_q <= 1'b0;
+      for (k = 0; k < PIPES; k = k + 1) begin
+        last_part_q[k] <= {PART_W{1'b0}};
+      end
+    end else if (ranked_done) begin
+      last_pipe_q <= ranked_pipe;
+      last_part_q[ranked_pipe] <= turn_part;
+    end
+  end
+
+  // only a new line of the retry's own partition taken while the retry could go counts as
+  // passing it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retry_skip_q <= 2'd0;
-    end else if (retry_can && (|port_cand) && rd_accept) begin
-      if (retry_go) begin
-        retry_skip_q <= 2'd0;
-      end else if (sel_part == retry_part) begin
-        retry_skip_q <= retry_skip_q + 2'd1;
-      end
+    end else if (retry_fire) begin
+      retry_skip_q <= 2'd0;
+    end else if (retry_can && split_take && !sel_err && !sel_held && (sel_part == retry_part)) begin
+      retry_skip_q <= retry_skip_q + 2'd1;
     end
   end
 
   // outputs
-  wire sel_pipe = |(split_grant & slot_pipe);
   wire split_port = split_fire && !sel_err && !sel_held;
 
   assign offer_new = retry_go || split_port;

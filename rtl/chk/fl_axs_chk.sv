@@ -43,6 +43,9 @@ module fl_axs_chk #(
     input logic [127:0] axs_rd_addr,
     input logic [1:0] rd_offer_take,
     input logic [1:0] rd_spare_full,
+    input logic rd_retry_fire,
+    input logic rd_split_ranked,
+    input logic rd_split_room,
     input logic [1:0] axs_wr_valid,
     input logic [1:0] tag_wr_ready,
     input logic [63:0] axs_wr_addr,
@@ -167,6 +170,11 @@ module fl_axs_chk #(
     a_rd_spare_room :
     assert property (@(posedge clk) disable iff (!rst_n) rd_offer_take[p] |-> !rd_spare_full[p]);
   end
+  // a retry never goes beside a new line or a held split, and no ranked split goes to a full pipe
+  a_rd_retry_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_retry_fire |-> !rd_split_ranked);
+  a_rd_split_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_split_ranked |-> rd_split_room);
   // both pipes take a read line in one cycle
   c_rd_both_taken :
   cover property (@(posedge clk) disable iff (!rst_n) (&(axs_rd_valid & tag_rd_ready)));
@@ -652,6 +660,9 @@ bind fl_axs fl_axs_chk #(
     .axs_rd_addr(128'(axs_rd_addr)),
     .rd_offer_take(u_rsplit.new_take),
     .rd_spare_full(u_rsplit.spare_full),
+    .rd_retry_fire(u_rsplit.retry_fire),
+    .rd_split_ranked(u_rsplit.split_take && !u_rsplit.sel_err),
+    .rd_split_room(u_rsplit.pipe_room[u_rsplit.sel_pipe]),
     .axs_wr_valid(axs_wr_valid),
     .tag_wr_ready(tag_wr_ready),
     .axs_wr_addr(64'(axs_wr_addr)),

@@ -297,6 +297,7 @@ module tb_axs;
   int miss_extra = 0;
   // a pipe whose read receive buffer stays full
   int rd_hold_pipe = -1;
+  int rd_alt_pipe = -1;
   longint ret_time[bit [LA_W-1:0]];
   longint ret_due[bit [LA_W-1:0]];
   int n_rd_req = 0, n_wr_req = 0, n_refuse = 0, n_pend = 0, n_beats = 0, n_bursts = 0;
@@ -349,6 +350,8 @@ module tb_axs;
     int part;
   } req_rec_t;
   req_rec_t req_hist[$];
+  // partitions of the turns at the line-request port, by cycle
+  req_rec_t turn_hist[$];
   bit stream_on = 0;
   longint stream_ar[$];
   int stream_gaps = 0;
@@ -383,9 +386,11 @@ module tb_axs;
   localparam int RETRY_PASS_MAX = 3;
   int retry_passed = 0;
   int retry_passed_max = 0;
-  // a partition with two of the last three turns goes after the others, so the retry's partition
-  // can wait for two turns of others and then for one turn of each other partition
-  localparam int RETRY_OTHERS_MAX = PARTS + 1;
+  // turns of other partitions ahead of a waiting retry in cycles in which it could go, until its
+  // partition has a turn: two while its partition had two of the last three, then at most
+  // PARTS - 1 toward its pipe, each with at most one toward the other pipe, and one more toward the
+  // other pipe
+  localparam int RETRY_OTHERS_MAX = 2 * PARTS + 1;
   int retry_others = 0;
   int retry_others_max = 0;
 
@@ -610,30 +615,34 @@ module tb_axs;
       end
     end
 
-    // new lines taken toward the pipes ahead of a waiting retry: those of its own partition at
-    // most RETRY_PASS_MAX in a row, and those of the other partitions in their turns, which a
-    // partition in a turn with a waiting retry ends; a turn without the port, of a held or an
-    // error line, moves the turns as well, so it starts the count of the others again
-    if (dut.u_rsplit.split_take && !(dut.u_rsplit.rd_accept && !dut.u_rsplit.retry_go)) retry_others = 0;
-    if (dut.u_rsplit.rd_accept) begin
-      if (dut.u_rsplit.retry_go || !dut.retry_valid || !dut.u_rsplit.pipe_room[dut.retry_pipe]) begin
-        retry_passed = 0;
+    // turns taken ahead of a waiting retry in cycles in which its pipe has room: new lines of its
+    // own partition at most RETRY_PASS_MAX since it last went, whatever their pipe, and new lines
+    // and held splits of other partitions until its partition has a turn; cycles in which its pipe
+    // has no room and error splits count for neither
+    if (!dut.retry_valid || dut.u_rsplit.retry_fire) begin
+      retry_passed = 0;
+      retry_others = 0;
+    end else if (dut.u_rsplit.split_take && !dut.u_rsplit.sel_err) begin
+      bit could = dut.u_rsplit.pipe_room[dut.retry_pipe];
+      if (dut.u_rsplit.sel_part == dut.retry_part) begin
         retry_others = 0;
-      end else if (dut.u_rsplit.new_part == dut.retry_part) begin
-        retry_passed++;
-        retry_others = 0;
-        if (retry_passed > retry_passed_max) retry_passed_max = retry_passed;
-        if (retry_passed > RETRY_PASS_MAX)
-          fail($sformatf("read line %0h is the %0d-th new line of its partition ahead of a waiting retry",
-                         dut.u_rsplit.new_addr, retry_passed));
-      end else begin
+        if (could && !dut.u_rsplit.sel_held) begin
+          retry_passed++;
+          if (retry_passed > retry_passed_max) retry_passed_max = retry_passed;
+          if (retry_passed > RETRY_PASS_MAX)
+            fail($sformatf("read line %0h is the %0d-th new line of its partition ahead of a waiting retry",
+                           dut.u_rsplit.new_addr, retry_passed));
+        end
+      end else if (could) begin
         retry_others++;
         if (retry_others > retry_others_max) retry_others_max = retry_others;
         if (retry_others > RETRY_OTHERS_MAX)
-          fail($sformatf("read line %0h is the %0d-th line of another partition in a row ahead of a waiting retry",
-                         dut.u_rsplit.new_addr, retry_others));
+          fail($sformatf("line %0h is the %0d-th turn of another partition ahead of a waiting retry",
+                         dut.u_rsplit.sel_addr, retry_others));
       end
     end
+
+    if (dut.u_rsplit.turn_done) turn_hist.push_back('{cyc, '0, int'(dut.u_rsplit.turn_part)});
 
     // line requests taken toward the pipes: none of a waiting partition unless it was refused
     // before, or, for a write made before the wait, another partition's write waits behind it
@@ -915,7 +924,8 @@ module tb_axs;
     end
 
     for (int p = 0; p < PIPES; p++) begin
-      tag_rd_ready[p] <= chance(ready_pct) && p != rd_hold_pipe;
+      if (p == rd_alt_pipe) tag_rd_ready[p] <= cyc[0];
+      else tag_rd_ready[p] <= chance(ready_pct) && p != rd_hold_pipe;
       tag_wr_ready[p] <= chance(ready_pct);
     end
 
@@ -995,6 +1005,7 @@ module tb_axs;
 
   bit [PA_W-1:0] rd_pages[4];
   bit [PA_W-1:0] wr_pages[3];
+
 
   initial run_test();
 
@@ -1157,8 +1168,18 @@ module tb_axs;
         int r_wait = int'(b_list[k].t_r - ret_time[la]) - 1;
         int ret_wait = int'(ret_time[la] - ret_due[la]) - 1;
         int lat = int'(b_list[k].t_r - b_list[k].t_ar);
+        int own_turns = 0;
+        int seen_turns = 0;
         // line requests of the other partition after the earliest cycle of this line's request;
-        // one is its fair turn when a line of this partition went just before this one
+        // one is its fair turn when a line of this partition went just before this one, or when
+        // this partition had two of the last three turns before the line could go
+        for (int h = turn_hist.size() - 1; h >= 0 && seen_turns < 3; h--) begin
+          if (turn_hist[h].t <= b_list[k].t_ar) begin
+            seen_turns++;
+            if (turn_hist[h].part == int'(b_page[PAGE_W+:PART_W])) own_turns++;
+          end
+        end
+        if (own_turns >= 2) req_allowed = 1;
         foreach (req_hist[h]) begin
           if (req_hist[h].t > b_list[k].t_ar && req_hist[h].t < first_req[la]) begin
             if (req_hist[h].part == int'(b_page[PAGE_W+:PART_W])) req_allowed = 1;
@@ -1166,7 +1187,7 @@ module tb_axs;
           end
         end
         if (req_wait > req_allowed)
-          fail($sformatf("single-line read %0h waited %0d line requests of the other partition", la, req_wait));
+          fail($sformatf("single-line read %0h waited %0d line requests of the other partition t_ar %0d req %0d", la, req_wait, b_list[k].t_ar, first_req[la]));
         if (req_wait > req_max) req_max = req_wait;
         if (r_wait > r_max) r_max = r_wait;
         if (ret_wait > ret_max) ret_max = ret_wait;
@@ -1519,6 +1540,90 @@ module tb_axs;
       ar_pct = 80;
       hit_pct = 70;
       ready_pct = 90;
+    end
+
+    // a partition whose pipe has room only every other cycle is not starved by two partitions
+    // that stream: A reads lines for pipe 0 and B lines for pipe 1, pipe 0 takes an offer in every
+    // other cycle, and a single line of a third partition for pipe 0 waits for at most
+    // 2 * PARTS + 1 turns of other partitions in cycles in which it could go
+    begin
+      int want_part[3] = '{2, 1, 3};
+      bit [PA_W-1:0] pages[3];
+      bit [PA_W-1:0] a_lines[$];
+      bit [PA_W-1:0] b_lines[$];
+      bit [PA_W-1:0] p_line;
+      bit [PA_W-PAGE_W-1:0] pn = 36'h3000;
+      burst_c p_read;
+      bit p_taken = 0;
+      bit stream_done = 0;
+      int ahead = 0;
+      int rooms = 0;
+      int ahead_done = -1;
+      for (int k = 0; k < 3; k++) begin
+        do begin
+          pages[k] = page_addr(pn, 1);
+          pn++;
+        end while (int'(pages[k][PAGE_W+:PART_W]) != want_part[k]);
+      end
+      for (int l = 0; l < 64; l++) begin
+        bit [PA_W-1:0] a = pages[0] | PA_W'(l * 64);
+        bit [PA_W-1:0] bl = pages[1] | PA_W'(l * 64);
+        if (!set_of(a[PA_W-1:OFF_W]) [0]) a_lines.push_back(a);
+        if (set_of(bl[PA_W-1:OFF_W]) [0]) b_lines.push_back(bl);
+      end
+      for (int l = 0; l < 64 && p_line == '0; l++) begin
+        bit [PA_W-1:0] a = pages[2] | PA_W'(l * 64);
+        if (!set_of(a[PA_W-1:OFF_W]) [0]) p_line = a;
+      end
+      hit_pct = 100;
+      rd_refuse_pct = 0;
+      ready_pct = 100;
+      rready_pct = 100;
+      ar_pct = 100;
+      ready_pct = 0;
+      fork
+        begin
+          repeat (20) @(posedge clk);
+          ready_pct = 100;
+          rd_alt_pipe = 0;
+        end
+        begin
+          for (int n = 0; n < 240; n++) begin
+            while (ar_q.size() > 2) @(posedge clk);
+            send_read(mk(32 + n % 8, a_lines[n % a_lines.size()], 0, 6, 1));
+            send_read(mk(40 + n % 8, b_lines[n % b_lines.size()], 0, 6, 1));
+            if (n == 60) begin
+              p_read = mk(48, p_line, 0, 6, 1);
+              send_read(p_read);
+            end
+          end
+          while (ar_q.size() > 0) @(posedge clk);
+          stream_done = 1;
+        end
+        while (!p_taken) begin
+          bit cand;
+          @(negedge clk);
+          cand = 0;
+          for (int s = 0; s < SPLIT_BURSTS; s++)
+          if (dut.u_rsplit.slot_head[s] && int'(dut.u_rsplit.slot_part[s]) == want_part[2]) cand = 1;
+          if (cand && dut.u_rsplit.pipe_room[0]) begin
+            rooms++;
+            if (dut.u_rsplit.rd_accept && int'(dut.u_rsplit.new_part) == want_part[2]) p_taken = 1;
+            else if (dut.u_rsplit.split_take || dut.u_rsplit.retry_fire) ahead++;
+          end
+          if (stream_done && ahead_done < 0) ahead_done = ahead;
+        end
+      join
+      rd_alt_pipe = -1;
+      wait_idle(5000);
+      $display("line of a third partition beside two streams, its pipe with room every other cycle: taken after %0d turns of others in %0d rooms%s",
+               ahead, rooms, (ahead_done >= 0) ? " (after the streams ended)" : "");
+      if (ahead_done >= 0) fail("the line of the third partition waited until the streams ended");
+      if (ahead > 2 * PARTS + 1)
+        fail($sformatf("the line of the third partition waited for %0d turns of others", ahead));
+      hit_pct = 70;
+      ready_pct = 90;
+      ar_pct = 80;
     end
 
     // a stream of single-line reads on 64 ids beside single-line reads of another partition with
