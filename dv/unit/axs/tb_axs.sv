@@ -1545,7 +1545,8 @@ module tb_axs;
     // a partition whose pipe has room only every other cycle is not starved by two partitions
     // that stream: A reads lines for pipe 0 and B lines for pipe 1, pipe 0 takes an offer in every
     // other cycle, and a single line of a third partition for pipe 0 waits for at most
-    // 2 * PARTS + 1 turns of other partitions in cycles in which it could go
+    // 2 * PARTS + 1 turns of other partitions in cycles in which it could go, first as a new line
+    // and then as a retry after the pipe refuses it once
     begin
       int want_part[3] = '{2, 1, 3};
       bit [PA_W-1:0] pages[3];
@@ -1559,6 +1560,9 @@ module tb_axs;
       int ahead = 0;
       int rooms = 0;
       int ahead_done = -1;
+      bit retry_taken = 0;
+      int retry_ahead = 0;
+      int retry_done = -1;
       for (int k = 0; k < 3; k++) begin
         do begin
           pages[k] = page_addr(pn, 1);
@@ -1581,6 +1585,8 @@ module tb_axs;
       rready_pct = 100;
       ar_pct = 100;
       ready_pct = 0;
+      force_la = p_line[PA_W-1:OFF_W];
+      force_refuse = 1;
       fork
         begin
           repeat (20) @(posedge clk);
@@ -1613,6 +1619,16 @@ module tb_axs;
           end
           if (stream_done && ahead_done < 0) ahead_done = ahead;
         end
+        begin
+          while (!retry_taken) begin
+            @(negedge clk);
+            if (dut.retry_valid && dut.retry_addr == force_la && dut.u_rsplit.pipe_room[0]) begin
+              if (dut.u_rsplit.retry_fire) retry_taken = 1;
+              else if (dut.u_rsplit.split_take && !dut.u_rsplit.sel_err) retry_ahead++;
+            end
+            if (stream_done && retry_done < 0) retry_done = retry_ahead;
+          end
+        end
       join
       rd_alt_pipe = -1;
       wait_idle(5000);
@@ -1621,6 +1637,11 @@ module tb_axs;
       if (ahead_done >= 0) fail("the line of the third partition waited until the streams ended");
       if (ahead > 2 * PARTS + 1)
         fail($sformatf("the line of the third partition waited for %0d turns of others", ahead));
+      $display("its retry: taken after %0d turns of others in its pipe's rooms%s", retry_ahead,
+               (retry_done >= 0) ? " (after the streams ended)" : "");
+      if (retry_done >= 0) fail("the retry of the third partition waited until the streams ended");
+      if (retry_ahead > 2 * PARTS + 1)
+        fail($sformatf("the retry of the third partition waited for %0d turns of others", retry_ahead));
       hit_pct = 70;
       ready_pct = 90;
       ar_pct = 80;
