@@ -142,6 +142,7 @@ class fl_tests;
       "quota_hot": t_quota_hot(40000);
       "held_promise_lower": t_held_promise_lower();
       "slave_rules": t_slave_rules();
+      "stream_share": t_stream_share();
       default: env.error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -3270,4 +3271,5 @@ class fl_tests;
   `include "fl_tb_tests_quota_hot.svh"
   `include "fl_tb_tests_held_promise.svh"
   `include "fl_tb_tests_slave_rules.svh"
+  `include "fl_tb_tests_stream_share.svh"
 endclass
