@@ -153,6 +153,12 @@ two while its partition still had two of the last three turns, then at most
 PARTS - 1 toward its own pipe, one toward the other pipe after each of them, and
 one more toward the other pipe.
 
+The history keeps turns however far apart they came. A partition that reads a
+line now and then while no other partition reads therefore has two of the last
+three turns, and when a burst of another partition starts beside its next line,
+that line waits for one line of the burst. Reset clears the history, so no partition goes
+last, and sets ``last_pipe_q`` and both ``last_part_q`` to 0.
+
 A refused read waits in its reorder-buffer entry, parked on its wake class or
 ready for retry. The entries ready for retry are picked round-robin by
 ``u_retry_arb``, so a woken entry is issued within one pass over the buffer,

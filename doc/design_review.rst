@@ -89,7 +89,15 @@ whose retries take every fourth port cycle), on the probe and maintenance paths
 of the stage-5 decision, on the data returned by a read that passes a fill and
 on a fill passed again after a read-correct-write closed its bank showed no
 fault. Row G3 was found by ``quota_hot`` while the change was built, and row G4
-by ``slave_rules``, a port-level test written for it. Each of these reviews
+by ``slave_rules``, a port-level test written for it. Rows X1 to X11 come
+from the review of the change that mends the isolation over A's steady stream:
+per-pipe read offer registers and a three-turn history at the slave's read
+split, two read slots in stage 1 that let a read of another partition pass a
+held-up one, a stage-4 read hit that goes ahead of a fill taken in behind the
+fill-buffer head, and an R return that loads either receive-buffer head and
+counts a dominant partition. Its cases on same-ID order at R, on two heads of
+one ID, on the quota wait count of eight reads, on the lone-read bound, on the
+room yield and on the hit latency showed no fault. Each of these reviews
 worked from the specification and the change alone.
 
 .. list-table::
@@ -1416,4 +1424,102 @@ worked from the specification and the change alone.
      - The specification counts the lines in the receive buffers, at
        most six reads and five writes per partition in a slice. The design
        is unchanged.
+     - ``slave_rules``
+   * - X1
+     - Small build, partitions B=1, A=2 and P=3. Partition 0's writes leave
+       pipe 0 room for a read only in every other cycle, A streams reads to
+       pipe 0 and B to pipe 1. In each pipe-0 room cycle the history is
+       [B, A, B], so B goes last and A, the partition after B, beats P. In the
+       next cycle only B can go. P's read for pipe 0 is never taken while A and
+       B stream.
+     - Starvation
+     - The split rank has three keys: two of the last three turns goes last, a
+       line for the pipe that took the last ranked turn goes after lines for
+       the other pipe, and then the partition after the last one served toward
+       the line's own pipe goes first. A held split waits for room in its
+       pipe. A line waits for at most 2 x PARTS + 1 ranked turns of other
+       partitions over the cycles in which its pipe has room.
+     - The axs unit test's saturated-pipe case (the line waited 182 turns
+       before the fix, none after) and its retry check
+   * - X2
+     - A retry for pipe 0 waits while pipe 0 has no room, and its partition's
+       lines for pipe 1 go on. The manual's bound of three new lines ahead of a
+       retry does not say whether these count.
+     - Rule unclear
+     - Only new lines of the retry's partition taken in cycles in which the
+       retry's pipe has room count, the count restarts on every retry, and a
+       retry is never taken beside a new line or a held split.
+     - The axs unit test's retry check, ``fl_axs_chk``
+   * - X3
+     - One retry register serves both pipes. A retry whose pipe has no room,
+       for instance while stage 5 waits 100 cycles on the MSHR pool, holds the
+       retries of every partition, also those for the other pipe.
+     - Note
+     - Not changed. Before the change a full shared offer stopped every line
+       in that case. Listed as ``[retry-one-register]``.
+     - None
+   * - X4
+     - Two reads of one set in different partitions wait in stage 1's read
+       slots, and the younger one is granted first because its partition is
+       not that of the last grant. The manual said reads of one set keep their
+       order.
+     - Documentation
+     - The manual states that reads of one set, line or ID in different
+       partitions can be granted in either order, which the interface
+       specification allows (Ordering and hazards).
+     - ``fl_tag_chk`` (order within a partition)
+   * - X5
+     - A read blocked by its set in stage 1 is passed by reads of another
+       partition, so the read-grant proofs, which counted from the head of the
+       read buffer, no longer bound one read.
+     - Verification
+     - The proofs' document and ``[formal-scope]`` state that
+       ``p_read_ready`` and ``p_read_first`` bound the read source of stage 1.
+       ``make formal`` passed on the change.
+     - ``make formal``
+   * - X6
+     - Large build. A streams and is dominant, B's lines are out for long (a
+       quota wait or misses), and C reads a warm line every 4 cycles. The R
+       turn skips A, lands on B and stays there, so C's hits rank with A's
+       backlog and wait at R for several lines of A.
+     - Isolation
+     - While a partition is dominant, the lines of every other partition take
+       the place of the turn partition's lines at R and at the data RAM's
+       write port, and the turn no longer skips the dominant partition.
+     - The axs unit test's three-partition case (6 to 17 lines of A before the
+       fix, 1 after), ``a_r_dominant_last``
+   * - X7
+     - A streams alone to a count of 15 and stops. B then streams while A reads
+       now and then, and A's reads wait behind B's lines until 7 of them have
+       left R.
+     - Note
+     - The count is cleared once the counted partition holds no reorder
+       entry.
+     - The axs unit test's role-change case, ``a_dominant_held``
+   * - X8
+     - The read that goes ahead of a fill taken in did not state that both
+       queues of its bank are empty, and the block-time table lacked the new
+       port.
+     - Documentation
+     - The manual states both conditions and the bank's port times.
+     - ``fl_dat_bank_chk``
+   * - X9
+     - A miss of P waits in stage 5 on its partition's MSHR room while a write
+       of B waits in the write receive buffer. Only demand requests in the
+       stages, the parking slot, the skid register and the read slots count as
+       behind, so P does not give way and B's write waits for P's room.
+     - Note
+     - Not changed. Listed as ``[room-yield-writes]``.
+     - None
+   * - X10
+     - The change gave no reset values for the new history, pointers, read
+       slots and dominance count.
+     - Documentation
+     - The manual gives them.
+     - ``reset_mid_traffic``
+   * - X11
+     - Row G4 still gives six reads for the quota wait count.
+     - Documentation
+     - G4 stays as the record of its time. The interface specification gives
+       eight reads, as each pipe now has its own two read offer registers.
      - ``slave_rules``
