@@ -245,11 +245,13 @@ module fl_axs_rsplit (
   // partition and pipe come late from the address RAM and must only select
   // the retry goes in its partition's turn, won by one of its lines or by its own rank, and a
   // held split that ranks ahead of it stops it as a new line does; in a turn won by a line of its
-  // partition, new lines go ahead of it by the count below
+  // partition for its own pipe, new lines go ahead of it by the count below
+  // a turn won by a line for the other pipe is not the retry's, because the retry would leave
+  // that pipe's rotation where it was, so the retry then needs its own rank
   reg [PARTS-1:0] part_heavy;
   reg [PIPES*PARTS-1:0] part_behind;
   reg [PARTS-1:0] part_own;
-  reg [PARTS-1:0] part_first;
+  reg [PIPES*PARTS-1:0] part_first;
   reg [HIST-1:0] part_seen;
   reg [PART_W-1:0] part_num;
   reg [PIPES-1:0] pipe_later;
@@ -265,20 +267,20 @@ module fl_axs_rsplit (
       part_heavy[q] = (part_seen[0] && part_seen[1]) || (part_seen[0] && part_seen[2]) ||
           (part_seen[1] && part_seen[2]);
       part_own[q] = 1'b0;
-      part_first[q] = 1'b0;
       for (c = 0; c < SLOTS; c = c + 1) begin
         if (port_new[c] && (slot_part[c] == part_num)) begin
           part_own[q] = 1'b1;
-        end
-        if (port_pick[c] && (slot_part[c] == part_num)) begin
-          part_first[q] = 1'b1;
         end
       end
       for (r = 0; r < PIPES; r = r + 1) begin
         pipe_later[r] = (r[0] == last_pipe_q);
         part_wrap[r] = (part_num <= last_part_q[r]);
         part_behind[r*PARTS+q] = 1'b0;
+        part_first[r*PARTS+q] = 1'b0;
         for (c = 0; c < SLOTS; c = c + 1) begin
+          if (port_pick[c] && (slot_part[c] == part_num) && (slot_pipe[c] == r[0])) begin
+            part_first[r*PARTS+q] = 1'b1;
+          end
           if (port_cand[c] && (slot_part[c] != part_num) &&
               ({slot_heavy[c], slot_later[c], slot_wrap[c], slot_part[c]} <
                {part_heavy[q], pipe_later[r], part_wrap[r], part_num})) begin
@@ -294,7 +296,7 @@ module fl_axs_rsplit (
   wire offer_new;
   wire rd_accept = offer_new;
   wire retry_can = retry_valid && pipe_room[retry_pipe];
-  wire retry_go = retry_can && (part_first[retry_part] ?
+  wire retry_go = retry_can && (part_first[{retry_pipe, retry_part}] ?
       (retry_turn || !part_own[retry_part]) : !part_behind[{retry_pipe, retry_part}]);
   assign retry_fire = retry_go && rd_accept;
 
