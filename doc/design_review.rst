@@ -97,8 +97,12 @@ held-up one, a stage-4 read hit that goes ahead of a fill taken in behind the
 fill-buffer head, and an R return that loads either receive-buffer head and
 counts a dominant partition. Its cases on same-ID order at R, on two heads of
 one ID, on the quota wait count of eight reads, on the lone-read bound, on the
-room yield and on the hit latency showed no fault. Each of these reviews
-worked from the specification and the change alone.
+room yield and on the hit latency showed no fault. Rows Y1 to Y7 come from the
+review of the fixes of X1, X2, X6 and X7. Its cases on two streaming partitions
+at the split and at R, on the retry bound of three, on the one-line bound at R
+while a partition is dominant and on a held split that waits for its pipe
+showed no fault. Each of these reviews worked from the specification and the
+change alone.
 
 .. list-table::
    :header-rows: 1
@@ -1523,3 +1527,63 @@ worked from the specification and the change alone.
      - G4 stays as the record of its time. The interface specification gives
        eight reads, as each pipe now has its own two read offer registers.
      - ``slave_rules``
+   * - Y1
+     - Small build. Partitions Q1 and Q2 are in a quota wait with held splits
+       for pipe 0 and woken refused lines for pipe 1, and the retry register
+       is reloaded with their lines back to back. Each retry goes in its own
+       partition's turn in place of the held split for pipe 0, moves only pipe
+       1's rotation, and P's read for pipe 0 waits as long as the retries come.
+     - Starvation
+     - A retry goes in its partition's turn only when the partition's first
+       slot is for the retry's own pipe. Otherwise it needs its own rank.
+     - The axs unit test's retry check and its case of retries for the other
+       pipe
+   * - Y2
+     - A and P stream to pipe 0 and B to pipe 1, with room in both pipes. The
+       pipe key alternates the pipes, so B takes half of the port and A and P
+       a quarter each, where the rank before the fix gave a third each.
+     - Fairness
+     - Not changed. Two streaming partitions still share the port evenly,
+       and ``stream_share`` checks that. Listed as ``[split-pipe-share]``.
+     - None
+   * - Y3
+     - No partition is dominant, two partitions stream, a third has lines
+       outstanding for long with nothing ready (a quota wait or misses), and a
+       fourth reads now and then. The R turn waits on the third partition, and
+       the fourth's hits rank with the streams' backlog.
+     - Isolation
+     - Not changed. The turn has waited on a partition with lines outstanding
+       since it was built. Listed as ``[r-turn-outstanding]``.
+     - None
+   * - Y4
+     - A tenant that streamed to a count of 15 hands over to another without
+       a pause while it still holds an entry. It stays dominant, and its own
+       next reads wait for up to 8 lines of the new stream.
+     - Note
+     - Not changed. The manual states that the count clears once the counted
+       partition holds no entry, which is what holds.
+     - None
+   * - Y5
+     - Large build, 16 partitions streaming. The retry register waits for its
+       partition's turn, about every 16 cycles, and up to four of them when
+       its partition has new lines, so a woken entry behind many others waits
+       thousands of cycles for the one register.
+     - Note
+     - Not changed. Listed with X3 as ``[retry-one-register]``.
+     - None
+   * - Y6
+     - Error splits count in the three-turn history but not in the bound of
+       2 x PARTS + 1 ranked turns, so a partition that alternates error splits
+       with its line keeps two of the last three turns.
+     - Note
+     - Not changed. Listed as ``[split-error-turns]``.
+     - None
+   * - Y7
+     - While one partition is dominant, the other partitions share R by one
+       round-robin pointer over their entries, without the partition turn, so
+       a light partition's hit can wait for several lines of another
+       non-dominant partition's backlog.
+     - Note
+     - Not changed. The manual states the one-line bound for the dominant
+       partition's lines only.
+     - None
