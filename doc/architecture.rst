@@ -171,10 +171,11 @@ well. The retry can go only in a cycle in which its pipe has room. It goes when
 it ranks ahead of every slot of the other partitions, held splits included.
 When a slot of its own partition for the retry's pipe ranks first, it goes if
 no new line of that partition is ready, or if three new lines of that partition
-have been taken ahead of it since it last went. A first slot of its partition
-for the other pipe does not count, because a retry taken in its place would
-leave that pipe's rotation where it was, and retries of partitions in a quota
-wait could then keep a line for that pipe waiting. Only lines taken in cycles in which the retry's
+have been taken ahead of it since it last went. When the first slot of its
+partition is for the other pipe, the retry goes in that turn only after three
+new lines, because a retry taken in such a turn leaves that pipe's rotation
+where it was. Held splits do not count toward the three, so the retries of
+partitions in a quota wait cannot keep a line for that pipe waiting. Only lines taken in cycles in which the retry's
 pipe had room count toward the three, whichever pipe they are for. Lines of the
 partition taken while the retry's pipe is full do not count, and the count is
 kept until the retry goes. An even share would hand half of the partition's

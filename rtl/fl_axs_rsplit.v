@@ -246,8 +246,9 @@ module fl_axs_rsplit (
   // the retry goes in its partition's turn, won by one of its lines or by its own rank, and a
   // held split that ranks ahead of it stops it as a new line does; in a turn won by a line of its
   // partition for its own pipe, new lines go ahead of it by the count below
-  // a turn won by a line for the other pipe is not the retry's, because the retry would leave
-  // that pipe's rotation where it was, so the retry then needs its own rank
+  // a turn won by a line for the other pipe is the retry's only once three new lines of its
+  // partition have passed it, because a retry in such a turn leaves that pipe's rotation where it
+  // was; held splits do not count, so retries beside held splits need their own rank
   reg [PARTS-1:0] part_heavy;
   reg [PIPES*PARTS-1:0] part_behind;
   reg [PARTS-1:0] part_own;
@@ -296,8 +297,10 @@ module fl_axs_rsplit (
   wire offer_new;
   wire rd_accept = offer_new;
   wire retry_can = retry_valid && pipe_room[retry_pipe];
+  wire retry_first_other = part_first[{!retry_pipe, retry_part}];
   wire retry_go = retry_can && (part_first[{retry_pipe, retry_part}] ?
-      (retry_turn || !part_own[retry_part]) : !part_behind[{retry_pipe, retry_part}]);
+      (retry_turn || !part_own[retry_part]) :
+      (!part_behind[{retry_pipe, retry_part}] || (retry_first_other && retry_turn)));
   assign retry_fire = retry_go && rd_accept;
 
   // the late retry decision only stops the take of a granted new line or held split, so it stays
