@@ -298,6 +298,10 @@ module tb_axs;
   // a pipe whose read receive buffer stays full
   int rd_hold_pipe = -1;
   int rd_alt_pipe = -1;
+  // partitions whose read lines are all refused, ready for retry at once, and on the quota once
+  // stuck_quota is set
+  bit [PARTS-1:0] stuck_parts = '0;
+  bit stuck_quota = 0;
   longint ret_time[bit [LA_W-1:0]];
   longint ret_due[bit [LA_W-1:0]];
   int n_rd_req = 0, n_wr_req = 0, n_refuse = 0, n_pend = 0, n_beats = 0, n_bursts = 0;
@@ -752,6 +756,14 @@ module tb_axs;
             quota_rel.push_back(cyc + 20 + $urandom_range(60));
           end
         end
+        if (!r.wr && stuck_parts[r.part]) begin
+          refuse = 1;
+          now = 1;
+          if (stuck_quota) begin
+            quota = 1;
+            wake = 2'b10;
+          end
+        end
         n_refuse += int'(refuse);
 
         // marks as the slave keeps them
@@ -761,7 +773,7 @@ module tb_axs;
           if (r.wr) wr_mark[r.idx] = 1;
           else rd_mark[r.idx] = 1;
         end
-        if (quota && !quota_wb) begin
+        if (quota && !quota_wb && !stuck_parts[r.part]) begin
           if (r.wr) wr_quota_ans[r.idx] = cyc;
           else rd_quota_ans[r.idx] = cyc;
         end
@@ -1947,6 +1959,108 @@ module tb_axs;
         fail($sformatf("a single-line read of the old stream waited at r for %0d lines of the new one", ahead_max));
       if (a_dom > 0) fail($sformatf("the old stream stayed dominant for %0d cycles beside the new one", a_dom));
       if (b_dom == 0) fail("the new stream never became the dominant partition");
+      hit_pct = 70;
+      ready_pct = 90;
+      ar_pct = 80;
+    end
+
+    // two partitions in a quota wait, each with a 16-line burst whose next line is for pipe 0 and
+    // with refused lines for pipe 1 that retry back to back, beside a single line of a third
+    // partition for pipe 0: the retries do not take the held splits' turns toward pipe 0, so the
+    // single line waits for at most 2 * PARTS + 1 turns of other partitions
+    begin
+      int last0 = int'(dut.u_rsplit.last_part_q[0]);
+      int want_part[3];
+      bit [PA_W-1:0] pages[3];
+      bit [PA_W-1:0] to_pipe0[3][$];
+      bit [PA_W-1:0] to_pipe1[2][$];
+      bit [PA_W-PAGE_W-1:0] pn = 36'h3400;
+      burst_c p_read;
+      bit p_taken = 0;
+      int ahead = 0;
+      int rooms = 0;
+      int waited = 0;
+      int retries = 0;
+      // both waiting partitions follow the last one served toward pipe 0 ahead of the third, so
+      // that the one without two of the last three turns always ranks ahead of it
+      for (int k = 0; k < 3; k++) want_part[k] = (last0 + 1 + k) % PARTS;
+      for (int k = 0; k < 3; k++) begin
+        do begin
+          pages[k] = page_addr(pn, 1);
+          pn++;
+        end while (int'(pages[k][PAGE_W+:PART_W]) != want_part[k]);
+        for (int l = 0; l < 48; l++) begin
+          bit [PA_W-1:0] a = pages[k] | PA_W'(l * 64);
+          if (set_of(a[PA_W-1:OFF_W]) [0]) begin
+            if (k < 2) to_pipe1[k].push_back(a);
+          end else to_pipe0[k].push_back(a);
+        end
+      end
+      hit_pct = 100;
+      rd_refuse_pct = 0;
+      ready_pct = 100;
+      rready_pct = 100;
+      ar_pct = 100;
+      evt_pct = 100;
+      stuck_parts = '0;
+      stuck_parts[want_part[0]] = 1'b1;
+      stuck_parts[want_part[1]] = 1'b1;
+      stuck_quota = 0;
+
+      // the retry pick goes round the reorder buffer by index, and the first line takes the
+      // preallocated entry, so a read of the third partition is made first until that entry is 0
+      for (int n = 0; n < 3 && dut.u_rob.pre_idx_q != '0; n++) begin
+        send_read(mk(103, to_pipe0[2][1], 0, 6, 1));
+        wait_idle(500);
+      end
+      if (dut.u_rob.pre_idx_q != '0) fail("the preallocated reorder entry did not come back to 0");
+
+      // refused lines for pipe 1, spaced so that their reorder entries alternate between the two
+      // partitions and the retry register is loaded with each partition in turn
+      for (int n = 0; n < 10; n++)
+        for (int k = 0; k < 2; k++) begin
+          send_read(mk(80 + k * 10 + n, to_pipe1[k][n], 0, 6, 1));
+          repeat (4) @(posedge clk);
+        end
+      repeat (40) @(posedge clk);
+
+      // their next refusals are on the quota, which starts the wait of both partitions
+      stuck_quota = 1;
+      for (int n = 0; n < 100 && !(axs_quota_wait[want_part[0]] && axs_quota_wait[want_part[1]]); n++)
+        @(posedge clk);
+      if (!(axs_quota_wait[want_part[0]] && axs_quota_wait[want_part[1]]))
+        fail("the partitions with refused lines never started their quota wait");
+
+      for (int k = 0; k < 2; k++) send_read(mk(100 + k, to_pipe0[k][0], 15, 6, 1));
+      p_read = mk(102, to_pipe0[2][0], 0, 6, 1);
+      send_read(p_read);
+      while (!p_taken && waited < 400) begin
+        bit cand;
+        @(negedge clk);
+        cand = 0;
+        for (int s = 0; s < SPLIT_BURSTS; s++)
+        if (dut.u_rsplit.slot_head[s] && int'(dut.u_rsplit.slot_part[s]) == want_part[2]) cand = 1;
+        if (cand) waited++;
+        if (dut.u_rsplit.retry_fire) retries++;
+        if (cand && dut.u_rsplit.pipe_room[0]) begin
+          rooms++;
+          if (dut.u_rsplit.rd_accept && !dut.u_rsplit.retry_go &&
+              int'(dut.u_rsplit.new_part) == want_part[2])
+            p_taken = 1;
+          else if (dut.u_rsplit.retry_fire || (dut.u_rsplit.split_take && !dut.u_rsplit.sel_err)) ahead++;
+        end
+      end
+      $display("line beside retries of two waiting partitions: %s after %0d turns of others in %0d rooms, %0d retries meanwhile",
+               p_taken ? "taken" : "not taken", ahead, rooms, retries);
+      if (!p_taken) fail($sformatf("the line of the third partition was not taken in %0d cycles", waited));
+      if (ahead > 2 * PARTS + 1)
+        fail($sformatf("the line of the third partition waited for %0d turns of others", ahead));
+      if (retries == 0) fail("no retry of the waiting partitions went while the line waited");
+
+      stuck_parts = '0;
+      stuck_quota = 0;
+      wait_idle(20000);
+      evt_pct = 5;
       hit_pct = 70;
       ready_pct = 90;
       ar_pct = 80;
