@@ -51,9 +51,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # floorplan
 PNR_UTILIZATION_fl_dat_bank = 25
 PNR_UTILIZATION_fl_tag = 30
-# fl_axs_rob left 1,118 routing violations on M4 to M6 at 40%
+# fl_axs_rob left 1,118 routing violations on M4 to M6 at 40%, and fl_axs missed setup by 26.6 ps
+# at 28% against 0.2 ps at 30%
 PNR_UTILIZATION_fl_axs_rob = 34
-PNR_UTILIZATION_fl_axs = 28
+PNR_UTILIZATION_fl_axs = 30
 PNR_UTILIZATION_fl_wbb = 30
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),50)
 export PLACE_DENSITY = 0.60
