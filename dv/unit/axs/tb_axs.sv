@@ -955,6 +955,23 @@ module tb_axs;
     ar_q.push_back(b);
   endtask
 
+  // single-line reads of one page on ids 64 to 127 with at most 48 open, in every cycle or in
+  // every other one
+  task automatic stream_page(ref burst_c open[$], input int count, input bit [PA_W-1:0] page,
+                             input bit slow);
+    for (int n = 0; n < count; n++) begin
+      burst_c s;
+      while (open.size() == 48) begin
+        @(posedge clk);
+        for (int k = open.size() - 1; k >= 0; k--) if (open[k].beat_ptr > open[k].len) open.delete(k);
+      end
+      s = mk(64 + n % 64, page | PA_W'((n % 64) * 64), 0, 6, 1);
+      send_read(s);
+      open.push_back(s);
+      if (slow) @(posedge clk);
+    end
+  endtask
+
   task automatic send_write(burst_c b, int partial_pct);
     bit [LA_W-1:0] la;
     wline_t w;
@@ -1695,17 +1712,7 @@ module tb_axs;
       ret_due.delete();
       fork
         begin
-          for (int n = 0; n < 640; n++) begin
-            while (a_open.size() == 48) begin
-              @(posedge clk);
-              for (int k = a_open.size() - 1; k >= 0; k--)
-              if (a_open[k].beat_ptr > a_open[k].len) a_open.delete(k);
-            end
-            b = mk(64 + n % 64, a_page | PA_W'((n % 64) * 64), 0, 6, 1);
-            send_read(b);
-            a_open.push_back(b);
-            if (mode == 1) @(posedge clk);
-          end
+          stream_page(a_open, 640, a_page, mode == 1);
           stream_done = 1;
         end
         begin
@@ -1803,16 +1810,7 @@ module tb_axs;
       ret_due.delete();
       fork
         begin
-          for (int n = 0; n < 640; n++) begin
-            while (a_open.size() == 48) begin
-              @(posedge clk);
-              for (int k = a_open.size() - 1; k >= 0; k--)
-              if (a_open[k].beat_ptr > a_open[k].len) a_open.delete(k);
-            end
-            b = mk(64 + n % 64, a_page | PA_W'((n % 64) * 64), 0, 6, 1);
-            send_read(b);
-            a_open.push_back(b);
-          end
+          stream_page(a_open, 640, a_page, 0);
           stream_done = 1;
         end
         begin
@@ -1913,16 +1911,7 @@ module tb_axs;
       ret_due.delete();
       fork
         begin
-          for (int n = 0; n < 320; n++) begin
-            while (open_q.size() == 48) begin
-              @(posedge clk);
-              for (int k = open_q.size() - 1; k >= 0; k--)
-              if (open_q[k].beat_ptr > open_q[k].len) open_q.delete(k);
-            end
-            b = mk(64 + n % 64, b_page | PA_W'((n % 64) * 64), 0, 6, 1);
-            send_read(b);
-            open_q.push_back(b);
-          end
+          stream_page(open_q, 320, b_page, 0);
           stream_done = 1;
         end
         begin
