@@ -109,3 +109,26 @@ proc check_macros {} {
     }
   }
 }
+
+# an M5 blockage over the track 36 nm inside the pin edge of every macro, from 24 nm inside it,
+# which keeps the M5 of a via on the track outside the edge at spacing
+proc block_inner_pin_track {} {
+  set block [ord::get_db_block]
+  set layer [[ord::get_db_tech] findLayer M5]
+  set near [ord::microns_to_dbu 0.024]
+  set far [ord::microns_to_dbu 0.060]
+  foreach inst [$block getInsts] {
+    if {![[$inst getMaster] isBlock]} {
+      continue
+    }
+    set box [$inst getBBox]
+    if {[$inst getOrient] in {MY R180}} {
+      set low [expr {[$box xMax] - $far}]
+      set high [expr {[$box xMax] - $near}]
+    } else {
+      set low [expr {[$box xMin] + $near}]
+      set high [expr {[$box xMin] + $far}]
+    }
+    odb::dbObstruction_create $block $layer $low [$box yMin] $high [$box yMax]
+  }
+}

@@ -29,3 +29,8 @@ place_centred_column $middle_column [expr {($left_pins + $right_pins - $width) /
 place_centred_column $right_column $right_pins R0 $stack_gap
 
 check_macros
+
+# A via on the M5 track 36 nm inside a pin edge puts its M4 onto the power pins of the macro. The
+# router took that track at pins of the right column that sit beside the M6 power stripes, and left
+# five shorts, so the track is blocked over every macro.
+block_inner_pin_track
