@@ -280,7 +280,9 @@ PNR_UNIT ?=
 
 layout_unit = $(basename $(1))
 layout_build = $(patsubst .%,%,$(suffix $(1)))
-layout_netlist = $(OUT)/synth/$(call layout_build,$(1))/unit/$(call layout_unit,$(1)).v
+layout_synth = $(PNR_OUT)/$(1)/synth
+layout_netlist = $(call layout_synth,$(1))/unit/$(call layout_unit,$(1)).v
+layout_stages = $(basename $(call layout_netlist,$(1)))-stages
 layout_routed = $(PNR_OUT)/$(1)/results/asap7/$(call layout_unit,$(1))/base/6_final.v
 layout_rtl = $(PNR_OUT)/$(1)/rtl/$(notdir $(RTL_LIST))
 layout_libs = $(PNR_CELL_LIBS) $(call pnr_macro_libs,$(call layout_routed,$(1)))
@@ -289,12 +291,13 @@ layout_libs = $(PNR_CELL_LIBS) $(call pnr_macro_libs,$(call layout_routed,$(1)))
 # wall time, which the report reads
 # the rtl is copied first, so that synthesis and the equivalence proof read the same sources; a netlist
 # that misses the estimate of synthesis is still laid out, so that the layout tells by how much
+# synthesis writes into the layout's folder, because the netlist tests synthesize fl_top of the formal
+# build into the shared one
 $(PNR_OUT)/%/layout.info: FORCE
 	@rm -rf $(@D) && mkdir -p $(@D) && cp -r $(dir $(RTL_LIST)) $(@D)/rtl
 	@echo "pnr $*: synthesis and layout, logs in $(@D)"
-	@rm -f $(call layout_netlist,$*); \
-	if $(MAKE) --no-print-directory synth-unit UNIT=$(call layout_unit,$*) BUILD=$(call layout_build,$*) \
-	    RTL_LIST=$(call layout_rtl,$*) > $(@D)/synth.log 2>&1; then \
+	@if $(MAKE) --no-print-directory synth-unit UNIT=$(call layout_unit,$*) BUILD=$(call layout_build,$*) \
+	    RTL_LIST=$(call layout_rtl,$*) SYNTH_DIR=$(abspath $(call layout_synth,$*)) > $(@D)/synth.log 2>&1; then \
 	  synthesis=met; \
 	elif [ -s $(call layout_netlist,$*) ]; then \
 	  synthesis=missed; \
@@ -303,7 +306,6 @@ $(PNR_OUT)/%/layout.info: FORCE
 	fi; \
 	status=none; seconds=0; \
 	if [ $$synthesis != failed ]; then \
-	  cp -r $(basename $(call layout_netlist,$*))-stages $(@D)/stages 2> /dev/null; \
 	  start=$$(date +%s); \
 	  $(call pnr_flow_cmd,$(PNR_CONFIG),$(@D),$(call layout_unit,$*),$(call layout_netlist,$*)) > $(@D)/flow.log 2>&1; \
 	  status=$$?; seconds=$$(( $$(date +%s) - start )); \
@@ -342,7 +344,7 @@ $(PNR_OUT)/%/equiv/result: FORCE
 	@unit=$(call layout_unit,$*); \
 	if [ ! -f $(call layout_routed,$*) ]; then \
 	  result="FAIL (no routed netlist)"; \
-	elif ! cp $(call layout_routed,$*) $(@D)/in/net.v || ! cp -r $(PNR_OUT)/$*/stages $(@D)/in/stages || \
+	elif ! cp $(call layout_routed,$*) $(@D)/in/net.v || ! cp -r $(call layout_stages,$*) $(@D)/in/stages || \
 	  ! $(call equiv_ref_cmd,$$unit,$(BUILD_NUM_$(call layout_build,$*)),$(call layout_rtl,$*),$(call layout_libs,$*),$(@D)/in/ref.v) \
 	  > $(@D)/ref.log 2>&1; then \
 	  result="FAIL (no stages or no reference, see $(@D)/ref.log)"; \
