@@ -4,6 +4,31 @@ module fl_reset_sync (
     output wire rst_n_out
 );
 
+`ifdef FL_SYNTH_MACROS
+  // The stages are placed as library flip-flops in synthesis and in the equivalence reference.
+  // Every asap7 flip-flop stores the complement of its data, and a register that drives clears
+  // must have a partner of the same polarity in the reference, which an inferred register lacks.
+  wire rst_meta_n;
+  wire rst_sync_n;
+
+  DFFASRHQNx1_ASAP7_75t_R u_meta (
+      .CLK   (clk),
+      .D     (1'b1),
+      .RESETN(rst_n_in),
+      .SETN  (1'b1),
+      .QN    (rst_meta_n)
+  );
+
+  DFFASRHQNx1_ASAP7_75t_R u_sync (
+      .CLK   (clk),
+      .D     (~rst_meta_n),
+      .RESETN(rst_n_in),
+      .SETN  (1'b1),
+      .QN    (rst_sync_n)
+  );
+
+  assign rst_n_out = ~rst_sync_n;
+`else
   reg rst_meta_q;
   reg rst_sync_q;
 
@@ -19,5 +44,6 @@ module fl_reset_sync (
   end
 
   assign rst_n_out = rst_sync_q;
+`endif
 
 endmodule
