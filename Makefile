@@ -266,11 +266,12 @@ coverage:
 
 include syn/synth.mk
 
-# layout of the slice whole and unit by unit, each from pnr/config.mk and the synthesis constraints
+# layout of the top whole and unit by unit, each from pnr/config.mk and the synthesis constraints
 # every unit is laid out in the small build, which holds under 150,000 cells in each of them, with the
-# data array as one bank of four; the slice, at 415,000 cells there, is laid out in the formal build
+# data array as one bank of four; the top holds the slice whole, which has 415,000 cells in the small
+# build, so it is laid out in the formal build
 # the largest come first, so that make -j starts them first
-PNR_LAYOUTS := fl_slice.formal fl_axs.small fl_dat_bank.small fl_msh.small fl_axs_rob.small fl_tag.small \
+PNR_LAYOUTS := fl_top.formal fl_axs.small fl_dat_bank.small fl_msh.small fl_axs_rob.small fl_tag.small \
   fl_pfe.small fl_wbb.small fl_mem.small fl_csr.small fl_thr.small fl_mnt.small fl_qos.small
 PNR_OUT := $(OUT)/pnr
 PNR_CONFIG := pnr/config.mk
