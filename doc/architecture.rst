@@ -12,9 +12,12 @@ Slice organisation
 ==================
 
 ``fl_top`` holds a two-flop reset synchronizer (``fl_reset_sync``), the APB
-decode (``fl_apb``) and ``SLICES`` instances of ``fl_slice``. Per-slice buses are
-flattened vectors. Every slice keeps its own copy of the global and partition
-registers, and a maintenance command reaches every slice as a register write.
+decode (``fl_apb``) and ``SLICES`` instances of ``fl_slice``. With
+``FL_SYNTH_MACROS`` defined, the synchronizer's stages are ASAP7 flip-flops
+(``DFFASRHQNx1_ASAP7_75t_R``), whose simulation model is in ``rtl/macros``.
+Per-slice buses are flattened vectors. Every slice keeps its own copy of the
+global and partition registers, and a maintenance command reaches every slice as
+a register write.
 
 Each unit is in ``rtl/fl_<unit>.v``, with its submodules in
 ``rtl/fl_<unit>_*.v``. The shared units accept one command per pipe per cycle.
