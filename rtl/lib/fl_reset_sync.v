@@ -5,29 +5,28 @@ module fl_reset_sync (
 );
 
 `ifdef FL_SYNTH_MACROS
-  // The stages are placed as library flip-flops in synthesis and in the equivalence reference.
-  // Every asap7 flip-flop stores the complement of its data, and a register that drives clears
+  // The stages are library flip-flops in synthesis and in the equivalence reference, because
+  // every asap7 flip-flop stores the complement of its data and a register that drives clears
   // must have a partner of the same polarity in the reference, which an inferred register lacks.
-  wire rst_meta_n;
-  wire rst_sync_n;
+  // The first stage is cleared and the second set, so that the first stage's inverted output
+  // feeds the second and the second's inverted output is the reset, with no gate on either wire.
+  wire rst_meta_inv;
 
   DFFASRHQNx1_ASAP7_75t_R u_meta (
       .CLK   (clk),
       .D     (1'b1),
       .RESETN(rst_n_in),
       .SETN  (1'b1),
-      .QN    (rst_meta_n)
+      .QN    (rst_meta_inv)
   );
 
   DFFASRHQNx1_ASAP7_75t_R u_sync (
       .CLK   (clk),
-      .D     (~rst_meta_n),
-      .RESETN(rst_n_in),
-      .SETN  (1'b1),
-      .QN    (rst_sync_n)
+      .D     (rst_meta_inv),
+      .RESETN(1'b1),
+      .SETN  (rst_n_in),
+      .QN    (rst_n_out)
   );
-
-  assign rst_n_out = ~rst_sync_n;
 `else
   reg rst_meta_q;
   reg rst_sync_q;
