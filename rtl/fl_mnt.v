@@ -12,6 +12,8 @@ module fl_mnt (
     csr_scrub_cfg,
     mnt_busy,
     mnt_done,
+    mnt_csr_busy,
+    mnt_csr_done,
     top_maint_done,
     mnt_wb_err,
     mem_err_valid,
@@ -57,6 +59,8 @@ module fl_mnt (
   input wire [REG_W-1:0] csr_scrub_cfg;
   output wire mnt_busy;
   output wire mnt_done;
+  output wire mnt_csr_busy;
+  output wire mnt_csr_done;
   input wire top_maint_done;
   output wire mnt_wb_err;
   input wire mem_err_valid;
@@ -107,6 +111,7 @@ module fl_mnt (
   // range arithmetic
   localparam integer SPAN_W = REG_W - OFF_W;
   localparam integer SUM_W = ((LA_W > SPAN_W) ? LA_W : SPAN_W) + 1;
+  localparam integer HIGH_W = SUM_W - SPAN_W;
   localparam integer PAGE_LINE_W = PAGE_W - OFF_W;
   localparam integer LA_PAGE_W = LA_W - PAGE_LINE_W;
   localparam integer SCRUB_W = 24;
@@ -146,6 +151,7 @@ module fl_mnt (
     csr_mnt_arg1[FL_MAINT_ADDR_HI_ADDR_SHIFT+:16], csr_mnt_arg0[REG_W-1:FL_MAINT_ADDR_LO_ADDR_SHIFT]
   };
   wire [LA_W-1:0] mnt_cmd_first = mnt_cmd_base[LA_W-1:0];
+  wire [SUM_W-1:0] mnt_cmd_first_ext = {{(SUM_W - LA_W) {1'b0}}, mnt_cmd_first};
   wire [REG_W-1:0] mnt_cmd_size_less = csr_mnt_arg2 - 1'b1;
   wire [SPAN_W-1:0] mnt_cmd_span = mnt_cmd_size_less[REG_W-1:OFF_W];
   wire mnt_cmd_empty = (csr_mnt_arg2 == {REG_W{1'b0}});
@@ -160,6 +166,7 @@ module fl_mnt (
   reg [LA_W-1:0] mnt_last_addr_q;
   reg [LA_W-1:0] mnt_first_addr_q;
   reg [SPAN_W-1:0] mnt_span_q;
+  reg [HIGH_W-1:0] mnt_first_high_inc_q;
   reg [SET_W-1:0] mnt_cur_set_q;
   reg [WAY_W-1:0] mnt_cur_way_q;
   reg mnt_range_q;
@@ -170,10 +177,14 @@ module fl_mnt (
 
   wire mnt_start = csr_mnt_start & (mnt_phase_q == PH_IDLE);
 
-  // range end, from the registered base and span while the operation waits in PH_INIT;
-  // ranges past the top of the address space stop at the last line
-  wire [SUM_W-1:0] mnt_end = {{(SUM_W - LA_W) {1'b0}}, mnt_first_addr_q} +
-      {{(SUM_W - SPAN_W) {1'b0}}, mnt_span_q};
+  // Range end, from the registered base and span while the operation waits in PH_INIT. Only the
+  // span's width is added in that cycle: its carry picks the base's upper part or that part plus
+  // one, which is registered at the start, so that the add is not one carry chain over the whole
+  // line address. Ranges past the top of the address space stop at the last line.
+  wire [SUM_W-1:0] mnt_first_ext = {{(SUM_W - LA_W) {1'b0}}, mnt_first_addr_q};
+  wire [SPAN_W:0] mnt_end_low = {1'b0, mnt_first_ext[SPAN_W-1:0]} + {1'b0, mnt_span_q};
+  wire [HIGH_W-1:0] mnt_end_high = mnt_end_low[SPAN_W] ? mnt_first_high_inc_q : mnt_first_ext[SUM_W-1:SPAN_W];
+  wire [SUM_W-1:0] mnt_end = {mnt_end_high, mnt_end_low[SPAN_W-1:0]};
   wire mnt_end_clip = |mnt_end[SUM_W-1:LA_W];
   wire [LA_W-1:0] mnt_last = mnt_end_clip ? {LA_W{1'b1}} : mnt_end[LA_W-1:0];
   wire mnt_walking = mnt_walk_q & (mnt_phase_q == PH_WALK);
@@ -410,26 +421,31 @@ module fl_mnt (
 
   // Status outputs, each a flop loaded from the next phase. The range seen by the prefetcher rises
   // with the walk as before, and ends a cycle after top_maint_done, which it takes registered.
-  reg mnt_busy_q;
-
-  // The done flop holds the complement, because the flops of the library have an inverted output
-  // only, so done leaves the flop with no inverter behind it on its long wire to fl_csr and fl_top.
-  // Synthesis may share the flop with busy, which holds the same value.
+  // Busy and done have a flop for fl_top and another for fl_csr, so that neither long wire carries
+  // the other's load. Each holds the complement, because the flops of the library have an inverted
+  // output only, so the outputs leave their flops with no inverter behind them.
+  reg mnt_busy_n_q;
   reg mnt_done_n_q;
+  reg mnt_csr_busy_n_q;
+  reg mnt_csr_done_n_q;
   reg mnt_drain_q;
   reg mnt_hold_q;
   reg mnt_rng_active_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mnt_busy_q       <= 1'b0;
+      mnt_busy_n_q     <= 1'b1;
       mnt_done_n_q     <= 1'b0;
+      mnt_csr_busy_n_q <= 1'b1;
+      mnt_csr_done_n_q <= 1'b0;
       mnt_drain_q      <= 1'b0;
       mnt_hold_q       <= 1'b0;
       mnt_rng_active_q <= 1'b0;
     end else begin
-      mnt_busy_q       <= (mnt_phase_next != PH_IDLE);
+      mnt_busy_n_q     <= (mnt_phase_next == PH_IDLE);
       mnt_done_n_q     <= (mnt_phase_next != PH_IDLE);
+      mnt_csr_busy_n_q <= (mnt_phase_next == PH_IDLE);
+      mnt_csr_done_n_q <= (mnt_phase_next != PH_IDLE);
       mnt_drain_q      <= (mnt_phase_next == PH_DRAIN);
       mnt_hold_q       <= (mnt_phase_next != PH_IDLE) & ((mnt_mop_next == MOP_CLEAN_WAY) | (mnt_mop_next == MOP_CINV_WAY));
       mnt_rng_active_q <= mnt_range_live_next & ((mnt_phase_next == PH_WALK) | (mnt_phase_next == PH_DRAIN) |
@@ -439,21 +455,22 @@ module fl_mnt (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mnt_phase_q      <= PH_IDLE;
-      mnt_scope_q      <= FL_MAINT_SCOPE_RANGE;
-      mnt_mop_q        <= MOP_CLEAN_ADDR;
-      mnt_part_q       <= {PART_W{1'b0}};
-      mnt_walk_q       <= 1'b0;
-      mnt_range_q      <= 1'b0;
-      mnt_range_live_q <= 1'b0;
-      mnt_cur_addr_q   <= {LA_W{1'b0}};
-      mnt_first_addr_q <= {LA_W{1'b0}};
-      mnt_last_addr_q  <= {LA_W{1'b0}};
-      mnt_span_q       <= {SPAN_W{1'b0}};
-      mnt_cur_set_q    <= {SET_W{1'b0}};
-      mnt_cur_way_q    <= {WAY_W{1'b0}};
-      mnt_wb_err_q     <= 1'b0;
-      mnt_snap_q       <= 1'b0;
+      mnt_phase_q          <= PH_IDLE;
+      mnt_scope_q          <= FL_MAINT_SCOPE_RANGE;
+      mnt_mop_q            <= MOP_CLEAN_ADDR;
+      mnt_part_q           <= {PART_W{1'b0}};
+      mnt_walk_q           <= 1'b0;
+      mnt_range_q          <= 1'b0;
+      mnt_range_live_q     <= 1'b0;
+      mnt_cur_addr_q       <= {LA_W{1'b0}};
+      mnt_first_addr_q     <= {LA_W{1'b0}};
+      mnt_last_addr_q      <= {LA_W{1'b0}};
+      mnt_span_q           <= {SPAN_W{1'b0}};
+      mnt_first_high_inc_q <= {HIGH_W{1'b0}};
+      mnt_cur_set_q        <= {SET_W{1'b0}};
+      mnt_cur_way_q        <= {WAY_W{1'b0}};
+      mnt_wb_err_q         <= 1'b0;
+      mnt_snap_q           <= 1'b0;
     end else begin
       mnt_snap_q <= mnt_walk_end;
       mnt_phase_q <= mnt_phase_next;
@@ -467,6 +484,7 @@ module fl_mnt (
         mnt_cur_addr_q <= mnt_cmd_first;
         mnt_first_addr_q <= mnt_cmd_first;
         mnt_span_q <= mnt_cmd_span;
+        mnt_first_high_inc_q <= mnt_cmd_first_ext[SUM_W-1:SPAN_W] + 1'b1;
         mnt_wb_err_q <= 1'b0;
         if (mnt_cmd_scope == FL_MAINT_SCOPE_SETWAY) begin
           mnt_cur_set_q <= csr_mnt_cmd[FL_MAINT_CMD_SET_SHIFT+:SET_W];
@@ -506,8 +524,10 @@ module fl_mnt (
   end
 
   // outputs
-  assign mnt_busy = mnt_busy_q;
+  assign mnt_busy = ~mnt_busy_n_q;
   assign mnt_done = ~mnt_done_n_q;
+  assign mnt_csr_busy = ~mnt_csr_busy_n_q;
+  assign mnt_csr_done = ~mnt_csr_done_n_q;
   assign mnt_wb_err = mnt_wb_err_q;
   assign mnt_drain = mnt_drain_q;
   assign mnt_snap = mnt_snap_q;
@@ -540,6 +560,7 @@ module fl_mnt (
     csr_mnt_arg1,
     csr_scrub_cfg,
     mnt_cmd_base,
+    mnt_cmd_first_ext[SPAN_W-1:0],
     mnt_cmd_size_less[OFF_W-1:0],
     mnt_flight_count
   };

@@ -478,6 +478,8 @@ module fl_slice (
   wire [REG_W-1:0] csr_mnt_arg1;
   wire [REG_W-1:0] csr_mnt_arg2;
   wire mnt_wb_err;
+  wire mnt_csr_busy;
+  wire mnt_csr_done;
 
   // commit and interval monitors, and the adoption and release events, are read only by the testbench
   wire unused_monitors = ^{
@@ -1204,6 +1206,8 @@ module fl_slice (
       .csr_scrub_cfg(csr_scrub_cfg),
       .mnt_busy(mnt_busy),
       .mnt_done(mnt_done),
+      .mnt_csr_busy(mnt_csr_busy),
+      .mnt_csr_done(mnt_csr_done),
       .top_maint_done(top_maint_done),
       .mnt_wb_err(mnt_wb_err),
       .mem_err_valid(mem_err_valid),
@@ -1258,8 +1262,8 @@ module fl_slice (
       .csr_mnt_arg0(csr_mnt_arg0),
       .csr_mnt_arg1(csr_mnt_arg1),
       .csr_mnt_arg2(csr_mnt_arg2),
-      .mnt_busy(mnt_busy),
-      .mnt_done(mnt_done),
+      .mnt_busy(mnt_csr_busy),
+      .mnt_done(mnt_csr_done),
       .tag_ev_valid(tag_ev_valid),
       .tag_ev_part(tag_ev_part),
       .tag_ev_hit(tag_ev_hit),

@@ -9,6 +9,8 @@ module fl_mnt_chk #(
     csr_mnt_start,
     mnt_busy,
     mnt_done,
+    mnt_csr_busy,
+    mnt_csr_done,
     mnt_drain,
     mnt_snap,
     mnt_hold,
@@ -48,6 +50,8 @@ module fl_mnt_chk #(
   input logic csr_mnt_start;
   input logic mnt_busy;
   input logic mnt_done;
+  input logic mnt_csr_busy;
+  input logic mnt_csr_done;
   input logic mnt_drain;
   input logic mnt_snap;
   input logic mnt_hold;
@@ -168,6 +172,10 @@ module fl_mnt_chk #(
   assert property (walk_owed_q && mnt_gen_can |-> !mnt_take_scrub);
   a_issue_one :
   assert property (!(mnt_take_scrub && mnt_take_gen));
+
+  // the status copies for the register block
+  a_csr_status :
+  assert property (mnt_csr_busy == mnt_busy && mnt_csr_done == mnt_done);
 endmodule
 
 bind fl_mnt fl_mnt_chk #(
@@ -181,6 +189,8 @@ bind fl_mnt fl_mnt_chk #(
     .csr_mnt_start(csr_mnt_start),
     .mnt_busy(mnt_busy),
     .mnt_done(mnt_done),
+    .mnt_csr_busy(mnt_csr_busy),
+    .mnt_csr_done(mnt_csr_done),
     .mnt_drain(mnt_drain),
     .mnt_snap(mnt_snap),
     .mnt_hold(mnt_hold),

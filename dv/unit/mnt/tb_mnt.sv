@@ -38,6 +38,8 @@ module tb_mnt;
   logic [REG_W-1:0] csr_scrub_cfg;
   logic mnt_busy;
   logic mnt_done;
+  logic mnt_csr_busy;
+  logic mnt_csr_done;
   logic mnt_wb_err;
   logic mem_err_valid;
   logic [PIPES-1:0] mnt_req_valid;
@@ -90,6 +92,8 @@ module tb_mnt;
       .csr_scrub_cfg(csr_scrub_cfg),
       .mnt_busy(mnt_busy),
       .mnt_done(mnt_done),
+      .mnt_csr_busy(mnt_csr_busy),
+      .mnt_csr_done(mnt_csr_done),
       .top_maint_done(top_maint_done),
       .mnt_wb_err(mnt_wb_err),
       .mem_err_valid(mem_err_valid),
