@@ -1704,10 +1704,14 @@ the top of the address space, and a page of another slice is skipped in one
 cycle. Partition and whole-cache operations walk every set of way 0, then of
 way 1, and so on.
 
-The start cycle registers the first line and the span, SIZE - 1 with its six
-offset bits dropped. Every command then spends at least one cycle in the
-initialization phase, where the last line is the sum of the two, so that no
-carry chain runs from the registers into the walk. The walk starts in the
+The start cycle registers the first line, the span (SIZE - 1 with its six
+offset bits dropped) and the first line's bits above the span's width plus
+one. Every command then spends at least one cycle in the initialization phase,
+where the last line is the sum of the first line and the span, so that no
+carry chain runs from the registers into the walk. Only the low 26 bits are
+added in that cycle, and their carry picks the upper bits or the registered
+increment of them, because a carry chain over all 42 bits of a line address
+does not fit the cycle in the timing of the whole slice. The walk starts in the
 second cycle after ``csr_mnt_start``, which is the third after the accepted
 MAINT_CMD write, and ``mnt_rng_active`` rises with it (asserted by
 ``a_rng_start``).
@@ -1737,9 +1741,12 @@ It is a register, and it takes ``top_maint_done`` (itself a register of
 ``fl_apb``) one cycle late. A read returns the value of its setup cycle, so the
 range still ends in the cycle after the access in which DONE first reads 1.
 ``mnt_busy``, ``mnt_done``, ``mnt_drain`` and ``mnt_hold`` are registers loaded
-from the next phase. The done register holds the complement of DONE, because
-the flops of the library have an inverted output only, so ``mnt_done`` leaves
-the flop with no gate behind it.
+from the next phase. Busy and done have a second pair of registers that drive
+``fl_csr`` alone (``mnt_csr_busy``, ``mnt_csr_done``), with the same values in
+every cycle, so that neither long wire carries the load of the other. The busy
+and done registers hold the complement, because the flops of the library have
+an inverted output only, so each output leaves its flop with no gate behind
+it.
 The scrub timer makes a ``MOP_SCRUB_SET`` step due every SCRUB[23:0] cycles,
 for the next set in order.
 
