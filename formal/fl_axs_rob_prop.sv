@@ -17,8 +17,10 @@ module fl_axs_rob_prop #(
     ent_sent,
     ent_tail,
     ent_predv,
-    ent_pred,
-    ent_id
+    ent_next,
+    ent_id,
+    r_succ_valid_q,
+    r_succ_idx_q
 );
   `include "fl_params.vh"
 
@@ -38,8 +40,10 @@ module fl_axs_rob_prop #(
   input logic [ROBS-1:0] ent_sent;
   input logic [ROBS-1:0] ent_tail;
   input logic [ROBS-1:0] ent_predv;
-  input logic [ROB_W-1:0] ent_pred[ROBS];
+  input logic [ROB_W-1:0] ent_next[ROBS];
   input logic [AXI_ID_W-1:0] ent_id[ROBS];
+  input logic r_succ_valid_q;
+  input logic [ROB_W-1:0] r_succ_idx_q;
 
 `ifdef FORMAL
   // reset in the first cycle only
@@ -108,20 +112,27 @@ module fl_axs_rob_prop #(
 
   // the buffer's own same-id chain matches the order kept here, which makes the proof inductive
   logic chain_ok;
+  logic [ROBS-1:0] linked;
 
   always_comb begin
     chain_ok = (open_q == ent_valid) && (!rob_free_valid || !ent_valid[rob_free_idx]) &&
         ((ent_valid & ent_sent) == ((r_active_q ? {{(ROBS - 1) {1'b0}}, 1'b1} : '0) << r_idx_q)) &&
         (!r_active_q || behind_q[r_idx_q] == '0);
+    if (r_active_q && (r_succ_valid_q == ent_tail[r_idx_q])) chain_ok = 1'b0;
+    if (r_active_q && r_succ_valid_q && r_succ_idx_q != ent_next[r_idx_q]) chain_ok = 1'b0;
+    linked = '0;
+    for (int j = 0; j < ROBS; j++) begin
+      if (open_q[j] && !ent_tail[j]) linked[ent_next[j]] = 1'b1;
+    end
     for (int j = 0; j < ROBS; j++) begin
       if (open_q[j]) begin
         if (id_q[j] != ent_id[j]) chain_ok = 1'b0;
         if ((behind_q[j] & ~open_q) != '0 || behind_q[j][j]) chain_ok = 1'b0;
-        if (ent_predv[j]) begin
-          if (!open_q[ent_pred[j]] || behind_q[j] != (behind_q[ent_pred[j]] | (ROBS'(1) << ent_pred[j])))
+        if (ent_predv[j] != linked[j]) chain_ok = 1'b0;
+        if (!ent_predv[j] && behind_q[j] != '0) chain_ok = 1'b0;
+        if (!ent_tail[j]) begin
+          if (!open_q[ent_next[j]] || behind_q[ent_next[j]] != (behind_q[j] | (ROBS'(1) << j)))
             chain_ok = 1'b0;
-        end else if (behind_q[j] != '0) begin
-          chain_ok = 1'b0;
         end
         if (ent_tail[j] == (|({ROBS{1'b1}} & open_q & tail_above(j)))) chain_ok = 1'b0;
         for (int i = 0; i < ROBS; i++) begin
@@ -169,6 +180,8 @@ bind fl_axs_rob fl_axs_rob_prop #(
     .ent_sent(ent_sent),
     .ent_tail(ent_tail),
     .ent_predv(ent_predv),
-    .ent_pred(ent_pred),
-    .ent_id(ent_id)
+    .ent_next(ent_next),
+    .ent_id(ent_id),
+    .r_succ_valid_q(r_succ_valid_q),
+    .r_succ_idx_q(r_succ_idx_q)
 );

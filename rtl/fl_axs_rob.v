@@ -145,7 +145,7 @@ module fl_axs_rob (
   reg [AXI_ID_W-1:0] ent_id[0:ROBS-1];
   reg [BEAT_W-1:0] ent_beats[0:ROBS-1];
   reg [1:0] ent_resp[0:ROBS-1];
-  reg [ROB_W-1:0] ent_pred[0:ROBS-1];
+  reg [ROB_W-1:0] ent_next[0:ROBS-1];
   reg [1:0] ent_state[0:ROBS-1];
   reg [WAKE_W-1:0] ent_wake[0:ROBS-1];
   reg [PART_W-1:0] ent_part[0:ROBS-1];
@@ -174,6 +174,10 @@ module fl_axs_rob (
   reg r_nodata_q;
   reg r_first_q;
   reg [DATA_W-1:0] r_data_q;
+
+  // successor of the line in R, which is the entry whose same-id predecessor it is
+  reg r_succ_valid_q;
+  reg [ROB_W-1:0] r_succ_idx_q;
   wire [DATA_W-1:0] ram_rdata;
 
   wire r_beat = r_active_q && s_rready;
@@ -234,17 +238,11 @@ module fl_axs_rob (
   end
 
   // same-id tail of the new entry
-  reg [ ROBS-1:0] tail_hit;
-  reg [ROB_W-1:0] tail_idx;
+  reg [ROBS-1:0] tail_hit;
   always @(*) begin
-    tail_hit = {ROBS{1'b0}};
-    tail_idx = {ROB_W{1'b0}};
     for (i = 0; i < ROBS; i = i + 1) begin
       tail_hit[i] = ent_valid[i] && ent_tail[i] && (ent_id[i] == alloc_id) &&
           !(r_done && (r_idx_q == i[ROB_W-1:0]));
-      if (tail_hit[i]) begin
-        tail_idx = tail_idx | i[ROB_W-1:0];
-      end
     end
   end
 
@@ -449,11 +447,12 @@ module fl_axs_rob (
   // the successor counts as head whenever R sends its last beat if ready; every use of the
   // grant is gated by r_can_grant, so s_rready only reaches the load enables
   wire r_done_if_ready = r_active_q && (r_left_q == {BEAT_W{1'b0}});
+  wire [ROBS-1:0] r_succ_onehot = {{(ROBS - 1) {1'b0}}, r_succ_valid_q} << r_succ_idx_q;
   reg [ROBS-1:0] r_cand;
   reg [ROBS-1:0] ent_head;
   always @(*) begin
     for (i = 0; i < ROBS; i = i + 1) begin
-      ent_head[i] = !ent_predv[i] || (r_done_if_ready && (ent_pred[i] == r_idx_q));
+      ent_head[i] = !ent_predv[i] || (r_done_if_ready && r_succ_onehot[i]);
       r_cand[i]   = ent_valid[i] && ent_ready[i] && ent_acc[i] && !ent_sent[i] && ent_head[i];
     end
   end
@@ -472,10 +471,10 @@ module fl_axs_rob (
   // port. A head loaded into R without the port leaves its buffer without a data RAM write, so
   // two lines leave the buffers in that cycle and a backlog waits in the data RAM, where lines
   // of the turn partition pass it, instead of in the buffers and the return queues behind them.
-  // The head tests compare each head's predecessor with the line in R, so that the late r_idx_q
-  // meets one compare instead of the ent_head vector and a lookup.
-  wire dat_head = !ent_predv[dret_rob] || (r_done_if_ready && (ent_pred[dret_rob] == r_idx_q));
-  wire msh_head = !ent_predv[mret_rob] || (r_done_if_ready && (ent_pred[mret_rob] == r_idx_q));
+  wire dat_succ = r_succ_valid_q && (r_succ_idx_q == dret_rob);
+  wire msh_succ = r_succ_valid_q && (r_succ_idx_q == mret_rob);
+  wire dat_head = !ent_predv[dret_rob] || (r_done_if_ready && dat_succ);
+  wire msh_head = !ent_predv[mret_rob] || (r_done_if_ready && msh_succ);
   wire dat_ok = dret_valid && ent_valid[dret_rob] && ent_acc[dret_rob] && !ent_sent[dret_rob] &&
       dat_head;
   wire msh_ok = mret_valid && ent_valid[mret_rob] && ent_acc[mret_rob] && !ent_sent[mret_rob] &&
@@ -558,6 +557,39 @@ module fl_axs_rob (
   wire [BEAT_W-1:0] r_load_beats = r_grant_ram ? r_grant_beats : byp_beats;
   wire [AXI_ID_W-1:0] r_load_id = r_grant_ram ? r_grant_id : byp_id;
   wire r_load_last = r_grant_ram ? r_grant_last : byp_last;
+
+  // successor of the loaded line, which an allocation behind it in the same cycle becomes
+  reg load_linked;
+  reg load_tail_hit;
+  reg [ROB_W-1:0] load_next;
+  always @(*) begin
+    load_linked = 1'b0;
+    load_tail_hit = 1'b0;
+    load_next = {ROB_W{1'b0}};
+    for (i = 0; i < ROBS; i = i + 1) begin
+      if (r_load_onehot[i]) begin
+        load_linked = load_linked | !ent_tail[i];
+        load_tail_hit = load_tail_hit | tail_hit[i];
+        load_next = load_next | ent_next[i];
+      end
+    end
+  end
+
+  // the line in R stays the tail of its id until a successor is allocated
+  wire r_tail_hit = !r_succ_valid_q && (r_id_q == alloc_id);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_succ_valid_q <= 1'b0;
+      r_succ_idx_q   <= {ROB_W{1'b0}};
+    end else if (r_load) begin
+      r_succ_valid_q <= load_linked || (alloc_fire && load_tail_hit);
+      r_succ_idx_q   <= load_linked ? load_next : pre_idx_q;
+    end else if (alloc_fire && r_tail_hit) begin
+      r_succ_valid_q <= 1'b1;
+      r_succ_idx_q   <= pre_idx_q;
+    end
+  end
 
   // Dominant partition: a majority count over the lines that leave R with another line behind
   // them, up for the counted partition and down for any other, which takes the count over at
@@ -783,7 +815,7 @@ module fl_axs_rob (
         ent_id[i] <= {AXI_ID_W{1'b0}};
         ent_beats[i] <= {BEAT_W{1'b0}};
         ent_resp[i] <= RESP_OKAY;
-        ent_pred[i] <= {ROB_W{1'b0}};
+        ent_next[i] <= {ROB_W{1'b0}};
         ent_state[i] <= ST_WAIT;
         ent_wake[i] <= {WAKE_W{1'b0}};
         ent_part[i] <= {PART_W{1'b0}};
@@ -839,10 +871,8 @@ module fl_axs_rob (
       if (r_done) begin
         ent_valid[r_idx_q] <= 1'b0;
         ent_tail[r_idx_q]  <= 1'b0;
-        for (i = 0; i < ROBS; i = i + 1) begin
-          if (ent_pred[i] == r_idx_q) begin
-            ent_predv[i] <= 1'b0;
-          end
+        if (r_succ_valid_q) begin
+          ent_predv[r_succ_idx_q] <= 1'b0;
         end
       end
 
@@ -855,7 +885,6 @@ module fl_axs_rob (
         ent_last[pre_idx_q] <= alloc_last;
         ent_sent[pre_idx_q] <= 1'b0;
         ent_tail[pre_idx_q] <= 1'b1;
-        ent_pred[pre_idx_q] <= tail_idx;
         ent_predv[pre_idx_q] <= |tail_hit;
         ent_state[pre_idx_q] <= alloc_held ? ST_HELD : ST_WAIT;
         ent_pwake[pre_idx_q] <= 1'b0;
@@ -864,7 +893,10 @@ module fl_axs_rob (
         ent_acc[pre_idx_q] <= (alloc_resp != RESP_OKAY);
         ent_nodata[pre_idx_q] <= (alloc_resp != RESP_OKAY);
         for (i = 0; i < ROBS; i = i + 1) begin
-          if (tail_hit[i]) ent_tail[i] <= 1'b0;
+          if (tail_hit[i]) begin
+            ent_tail[i] <= 1'b0;
+            ent_next[i] <= pre_idx_q;
+          end
         end
       end
     end

@@ -117,7 +117,12 @@ module fl_axs_chk #(
     input logic [PART_BITS-1:0] dom_part,
     input logic [255:0] r_ready,
     input logic ret_dat_ok,
-    input logic ret_msh_ok
+    input logic ret_msh_ok,
+    input logic [255:0] rob_predv,
+    input logic [255:0] rob_tail_hit,
+    input logic r_active,
+    input logic r_succ_valid,
+    input logic [7:0] r_succ_idx
 );
   `include "fl_params.vh"
   `include "fl_defs.vh"
@@ -595,6 +600,31 @@ module fl_axs_chk #(
       ret_msh_valid && ret_msh_pop && !ret_msh_take |-> r_load && !r_load_ram && r_load_idx == ret_msh_idx)
   else $error("miss return left its buffer with neither a data RAM write nor an R load");
 
+  // successor of the line in R, against a predecessor index kept per entry
+  logic [ROB_W-1:0] rob_pred_q[ROB_N];
+  logic [ROB_W-1:0] alloc_pred;
+  logic [ROB_N-1:0] succ_expect;
+
+  always_comb begin
+    alloc_pred = '0;
+    for (int i = 0; i < ROBS; i++) begin
+      if (rob_tail_hit[i]) alloc_pred = alloc_pred | ROB_W'(i);
+    end
+    succ_expect = '0;
+    for (int i = 0; i < ROBS; i++) begin
+      succ_expect[i] = rob_predv[i] && rob_pred_q[i] == rob_release_idx[ROB_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rob_alloc) rob_pred_q[rob_alloc_idx[ROB_W-1:0]] <= alloc_pred;
+  end
+
+  a_r_succ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_active |-> succ_expect == (ROB_N'(r_succ_valid) << r_succ_idx[ROB_W-1:0]))
+  else $error("successor of rob %0d held as %0d (valid %0b)", rob_release_idx, r_succ_idx, r_succ_valid);
+
   // while a partition is dominant, R loads a line of it only when no line of another partition
   // is ready in the data RAM or can go to R from a receive buffer head
   logic light_ready;
@@ -734,5 +764,10 @@ bind fl_axs fl_axs_chk #(
     .dom_part(u_rob.dom_part_q),
     .r_ready(256'(u_rob.r_cand)),
     .ret_dat_ok(u_rob.dat_ok),
-    .ret_msh_ok(u_rob.msh_ok)
+    .ret_msh_ok(u_rob.msh_ok),
+    .rob_predv(256'(u_rob.ent_predv)),
+    .rob_tail_hit(256'(u_rob.tail_hit)),
+    .r_active(u_rob.r_active_q),
+    .r_succ_valid(u_rob.r_succ_valid_q),
+    .r_succ_idx(8'(u_rob.r_succ_idx_q))
 );
