@@ -20,7 +20,10 @@ module fl_axs_rob_prop #(
     ent_next,
     ent_id,
     r_succ_valid_q,
-    r_succ_idx_q
+    r_succ_idx_q,
+    link_valid_q,
+    link_pred_q,
+    link_idx_q
 );
   `include "fl_params.vh"
 
@@ -44,6 +47,9 @@ module fl_axs_rob_prop #(
   input logic [AXI_ID_W-1:0] ent_id[ROBS];
   input logic r_succ_valid_q;
   input logic [ROB_W-1:0] r_succ_idx_q;
+  input logic link_valid_q;
+  input logic [ROB_W-1:0] link_pred_q;
+  input logic [ROB_W-1:0] link_idx_q;
 
 `ifdef FORMAL
   // reset in the first cycle only
@@ -113,16 +119,21 @@ module fl_axs_rob_prop #(
   // the buffer's own same-id chain matches the order kept here, which makes the proof inductive
   logic chain_ok;
   logic [ROBS-1:0] linked;
+  logic [ROB_W-1:0] next_idx[ROBS];
 
   always_comb begin
     chain_ok = (open_q == ent_valid) && (!rob_free_valid || !ent_valid[rob_free_idx]) &&
         ((ent_valid & ent_sent) == ((r_active_q ? {{(ROBS - 1) {1'b0}}, 1'b1} : '0) << r_idx_q)) &&
         (!r_active_q || behind_q[r_idx_q] == '0);
+    for (int j = 0; j < ROBS; j++) begin
+      next_idx[j] = (link_valid_q && link_pred_q == j[ROB_W-1:0]) ? link_idx_q : ent_next[j];
+    end
     if (r_active_q && (r_succ_valid_q == ent_tail[r_idx_q])) chain_ok = 1'b0;
-    if (r_active_q && r_succ_valid_q && r_succ_idx_q != ent_next[r_idx_q]) chain_ok = 1'b0;
+    if (r_active_q && r_succ_valid_q && r_succ_idx_q != next_idx[r_idx_q]) chain_ok = 1'b0;
+    if (link_valid_q && (!open_q[link_pred_q] || ent_tail[link_pred_q])) chain_ok = 1'b0;
     linked = '0;
     for (int j = 0; j < ROBS; j++) begin
-      if (open_q[j] && !ent_tail[j]) linked[ent_next[j]] = 1'b1;
+      if (open_q[j] && !ent_tail[j]) linked[next_idx[j]] = 1'b1;
     end
     for (int j = 0; j < ROBS; j++) begin
       if (open_q[j]) begin
@@ -131,7 +142,7 @@ module fl_axs_rob_prop #(
         if (ent_predv[j] != linked[j]) chain_ok = 1'b0;
         if (!ent_predv[j] && behind_q[j] != '0) chain_ok = 1'b0;
         if (!ent_tail[j]) begin
-          if (!open_q[ent_next[j]] || behind_q[ent_next[j]] != (behind_q[j] | (ROBS'(1) << j)))
+          if (!open_q[next_idx[j]] || behind_q[next_idx[j]] != (behind_q[j] | (ROBS'(1) << j)))
             chain_ok = 1'b0;
         end
         if (ent_tail[j] == (|({ROBS{1'b1}} & open_q & tail_above(j)))) chain_ok = 1'b0;
@@ -183,5 +194,8 @@ bind fl_axs_rob fl_axs_rob_prop #(
     .ent_next(ent_next),
     .ent_id(ent_id),
     .r_succ_valid_q(r_succ_valid_q),
-    .r_succ_idx_q(r_succ_idx_q)
+    .r_succ_idx_q(r_succ_idx_q),
+    .link_valid_q(link_valid_q),
+    .link_pred_q(link_pred_q),
+    .link_idx_q(link_idx_q)
 );

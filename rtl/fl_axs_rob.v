@@ -238,11 +238,39 @@ module fl_axs_rob (
   end
 
   // same-id tail of the new entry
-  reg [ROBS-1:0] tail_hit;
+  reg [ ROBS-1:0] tail_hit;
+  reg [ROB_W-1:0] tail_idx;
   always @(*) begin
+    tail_hit = {ROBS{1'b0}};
+    tail_idx = {ROB_W{1'b0}};
     for (i = 0; i < ROBS; i = i + 1) begin
       tail_hit[i] = ent_valid[i] && ent_tail[i] && (ent_id[i] == alloc_id) &&
           !(r_done && (r_idx_q == i[ROB_W-1:0]));
+      if (tail_hit[i]) begin
+        tail_idx = tail_idx | i[ROB_W-1:0];
+      end
+    end
+  end
+
+  // The successor index is written into its predecessor a cycle after the allocation, from
+  // registers of its own, because pre_idx_q also drives rob_free_idx and cannot take a load on
+  // every entry. Reads of ent_next take the pending link in its place.
+  reg link_valid_q;
+  reg [ROB_W-1:0] link_pred_q;
+  reg [ROB_W-1:0] link_idx_q;
+  wire [ROBS-1:0] link_hit = {{(ROBS - 1) {1'b0}}, link_valid_q} << link_pred_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_valid_q <= 1'b0;
+      link_pred_q  <= {ROB_W{1'b0}};
+      link_idx_q   <= {ROB_W{1'b0}};
+    end else begin
+      link_valid_q <= alloc_fire && (|tail_hit);
+      if (alloc_fire) begin
+        link_pred_q <= tail_idx;
+        link_idx_q  <= pre_idx_q;
+      end
     end
   end
 
@@ -558,22 +586,41 @@ module fl_axs_rob (
   wire [AXI_ID_W-1:0] r_load_id = r_grant_ram ? r_grant_id : byp_id;
   wire r_load_last = r_grant_ram ? r_grant_last : byp_last;
 
-  // successor of the loaded line, which an allocation behind it in the same cycle becomes
-  reg load_linked;
-  reg load_tail_hit;
-  reg [ROB_W-1:0] load_next;
+  // successor of the granted line and of each head, which an allocation behind it in the same
+  // cycle becomes
+  reg grant_linked;
+  reg grant_tail_hit;
+  reg grant_link_now;
+  reg [ROB_W-1:0] grant_next;
   always @(*) begin
-    load_linked = 1'b0;
-    load_tail_hit = 1'b0;
-    load_next = {ROB_W{1'b0}};
+    grant_linked = 1'b0;
+    grant_tail_hit = 1'b0;
+    grant_link_now = 1'b0;
+    grant_next = {ROB_W{1'b0}};
     for (i = 0; i < ROBS; i = i + 1) begin
-      if (r_load_onehot[i]) begin
-        load_linked = load_linked | !ent_tail[i];
-        load_tail_hit = load_tail_hit | tail_hit[i];
-        load_next = load_next | ent_next[i];
+      if (r_grant[i]) begin
+        grant_linked = grant_linked | !ent_tail[i];
+        grant_tail_hit = grant_tail_hit | tail_hit[i];
+        grant_link_now = grant_link_now | link_hit[i];
+        grant_next = grant_next | ent_next[i];
       end
     end
   end
+
+  wire grant_succ_valid = grant_linked || (alloc_fire && grant_tail_hit);
+  wire [ROB_W-1:0] grant_succ_idx = !grant_linked ? pre_idx_q : grant_link_now ? link_idx_q : grant_next;
+
+  wire dat_linked = !ent_tail[dret_rob];
+  wire msh_linked = !ent_tail[mret_rob];
+  wire dat_tail_hit = !dat_linked && (ent_id[dret_rob] == alloc_id);
+  wire msh_tail_hit = !msh_linked && (ent_id[mret_rob] == alloc_id);
+  wire [ROB_W-1:0] dat_next = (link_valid_q && (link_pred_q == dret_rob)) ? link_idx_q : ent_next[dret_rob];
+  wire [ROB_W-1:0] msh_next = (link_valid_q && (link_pred_q == mret_rob)) ? link_idx_q : ent_next[mret_rob];
+  wire byp_linked = byp_sel_msh ? msh_linked : dat_linked;
+  wire byp_tail_hit = byp_sel_msh ? msh_tail_hit : dat_tail_hit;
+  wire [ROB_W-1:0] byp_next = byp_sel_msh ? msh_next : dat_next;
+  wire byp_succ_valid = byp_linked || (alloc_fire && byp_tail_hit);
+  wire [ROB_W-1:0] byp_succ_idx = byp_linked ? byp_next : pre_idx_q;
 
   // the line in R stays the tail of its id until a successor is allocated
   wire r_tail_hit = !r_succ_valid_q && (r_id_q == alloc_id);
@@ -583,8 +630,8 @@ module fl_axs_rob (
       r_succ_valid_q <= 1'b0;
       r_succ_idx_q   <= {ROB_W{1'b0}};
     end else if (r_load) begin
-      r_succ_valid_q <= load_linked || (alloc_fire && load_tail_hit);
-      r_succ_idx_q   <= load_linked ? load_next : pre_idx_q;
+      r_succ_valid_q <= r_grant_ram ? grant_succ_valid : byp_succ_valid;
+      r_succ_idx_q   <= r_grant_ram ? grant_succ_idx : byp_succ_idx;
     end else if (alloc_fire && r_tail_hit) begin
       r_succ_valid_q <= 1'b1;
       r_succ_idx_q   <= pre_idx_q;
@@ -876,6 +923,10 @@ module fl_axs_rob (
         end
       end
 
+      if (link_valid_q) begin
+        ent_next[link_pred_q] <= link_idx_q;
+      end
+
       // allocation
       if (alloc_fire) begin
         ent_valid[pre_idx_q] <= 1'b1;
@@ -893,10 +944,7 @@ module fl_axs_rob (
         ent_acc[pre_idx_q] <= (alloc_resp != RESP_OKAY);
         ent_nodata[pre_idx_q] <= (alloc_resp != RESP_OKAY);
         for (i = 0; i < ROBS; i = i + 1) begin
-          if (tail_hit[i]) begin
-            ent_tail[i] <= 1'b0;
-            ent_next[i] <= pre_idx_q;
-          end
+          if (tail_hit[i]) ent_tail[i] <= 1'b0;
         end
       end
     end
