@@ -489,8 +489,6 @@ module fl_axs_rob (
   wire r_turn_any;
 
   wire [ROBS-1:0] r_grant;
-  wire [ROBS-1:0] r_turn_grant;
-  wire [ROBS-1:0] r_all_grant;
   wire [ROB_W-1:0] r_grant_idx;
   wire r_cand_any;
 
@@ -538,8 +536,6 @@ module fl_axs_rob (
       .req_all(r_cand),
       .advance(r_grant_ram),
       .turn_any(r_turn_any),
-      .turn_grant(r_turn_grant),
-      .all_grant(r_all_grant),
       .grant(r_grant),
       .grant_idx(r_grant_idx),
       .any(r_cand_any)
@@ -549,27 +545,21 @@ module fl_axs_rob (
   wire [ROB_W-1:0] r_load_idx = r_grant_ram ? r_grant_idx : byp_idx;
   wire r_load_turn = r_grant_ram ? r_turn_any : (r_bypass && ret_ok_turn);
 
-  // fields of both possible grants by an and-or over each one-hot grant, and of both heads by
-  // their indexes; the late choices between them are the last muxes before the r registers
+  // fields of the grant by an and-or over its one-hot, and of both heads by their indexes; the
+  // late choice between them is the last mux before the r registers
   localparam integer FIELD_W = BEAT_W + AXI_ID_W + 4;
   wire [ROBS-1:0] byp_onehot = {{(ROBS - 1) {1'b0}}, 1'b1} << byp_idx;
   wire [ROBS-1:0] r_load_onehot = r_grant_ram ? r_grant : byp_onehot;
-  reg [FIELD_W-1:0] r_turn_fields;
-  reg [FIELD_W-1:0] r_all_fields;
+  reg [FIELD_W-1:0] r_grant_fields;
   always @(*) begin
-    r_turn_fields = {FIELD_W{1'b0}};
-    r_all_fields  = {FIELD_W{1'b0}};
+    r_grant_fields = {FIELD_W{1'b0}};
     for (i = 0; i < ROBS; i = i + 1) begin
-      if (r_turn_grant[i]) begin
-        r_turn_fields = r_turn_fields | {ent_beats[i], ent_id[i], ent_last[i], ent_resp[i], ent_nodata[i]};
-      end
-      if (r_all_grant[i]) begin
-        r_all_fields = r_all_fields | {ent_beats[i], ent_id[i], ent_last[i], ent_resp[i], ent_nodata[i]};
+      if (r_grant[i]) begin
+        r_grant_fields = r_grant_fields | {ent_beats[i], ent_id[i], ent_last[i], ent_resp[i], ent_nodata[i]};
       end
     end
   end
 
-  wire [FIELD_W-1:0] r_grant_fields = r_turn_any ? r_turn_fields : r_all_fields;
   wire [BEAT_W-1:0] r_grant_beats = r_grant_fields[FIELD_W-1-:BEAT_W];
   wire [AXI_ID_W-1:0] r_grant_id = r_grant_fields[4+:AXI_ID_W];
   wire r_grant_last = r_grant_fields[3];

@@ -5,8 +5,6 @@ module fl_axs_turn_arb (
     req_all,
     advance,
     turn_any,
-    turn_grant,
-    all_grant,
     grant,
     grant_idx,
     any
@@ -20,8 +18,6 @@ module fl_axs_turn_arb (
   input wire [N-1:0] req_all;
   input wire advance;
   output wire turn_any;
-  output wire [N-1:0] turn_grant;
-  output wire [N-1:0] all_grant;
   output wire [N-1:0] grant;
   output reg [IDX_W-1:0] grant_idx;
   output wire any;
@@ -57,8 +53,6 @@ module fl_axs_turn_arb (
   wire [N-1:0] next_all = all_any_above ? below_all_above : below_all;
 
   assign turn_any = |req_turn;
-  assign turn_grant = grant_turn;
-  assign all_grant = grant_all;
   assign grant = turn_any ? grant_turn : grant_all;
   assign any = turn_any | (|req_all);
 
