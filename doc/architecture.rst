@@ -216,7 +216,11 @@ select, so no partition lookup stands in the split arbitration. A split slot
 whose partition is full takes no line request and no error entry, so the
 partition turn moves on to slots of other partitions.
 
-The reorder buffer links the entries of one ARID in arrival order. An entry is
+The reorder buffer links the entries of one ARID in arrival order. Each entry
+holds the index of the entry behind it (``ent_next``), which is written in the
+cycle after that entry is allocated. R registers the index of the entry behind
+its line when it loads the line (``r_succ_idx_q``), so that entry can be granted
+in the cycle in which the last beat of the line is sent. An entry is
 sent only after its commit answer, because a stage-4 bank read can return while
 its commit is held in stage 5. R serves one line request at a time, and the R
 turn (``r_turn_q``) stays with one partition until one of its lines is loaded
