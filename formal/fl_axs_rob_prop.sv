@@ -7,6 +7,8 @@ module fl_axs_rob_prop #(
     rob_free_idx,
     alloc_fire,
     alloc_id,
+    alloc_slot,
+    slot_ids,
     s_rvalid,
     s_rready,
     s_rid,
@@ -33,6 +35,8 @@ module fl_axs_rob_prop #(
   input logic [ROB_W-1:0] rob_free_idx;
   input logic alloc_fire;
   input logic [AXI_ID_W-1:0] alloc_id;
+  input logic [SPLIT_BURSTS-1:0] alloc_slot;
+  input logic [SPLIT_BURSTS*AXI_ID_W-1:0] slot_ids;
   input logic s_rvalid;
   input logic s_rready;
   input logic [AXI_ID_W-1:0] s_rid;
@@ -61,6 +65,18 @@ module fl_axs_rob_prop #(
   // the burst splitter takes only the offered free entry
   m_alloc_offered :
   assume property (@(posedge clk) !alloc_fire || rob_free_valid);
+
+  // and names the one slot whose id it allocates
+  logic [AXI_ID_W-1:0] slot_id_sel;
+  always_comb begin
+    slot_id_sel = '0;
+    for (int s = 0; s < SPLIT_BURSTS; s++) begin
+      if (alloc_slot[s]) slot_id_sel = slot_id_sel | slot_ids[s*AXI_ID_W+:AXI_ID_W];
+    end
+  end
+  m_alloc_slot :
+  assume property (@(posedge clk) !alloc_fire || (alloc_slot != '0 && (alloc_slot & (alloc_slot - 1'b1)) == '0 &&
+      slot_id_sel == alloc_id));
 `endif
 
   // line requests in flight, their ids, and which were allocated while another of the id waited
@@ -181,6 +197,8 @@ bind fl_axs_rob fl_axs_rob_prop #(
     .rob_free_idx(rob_free_idx),
     .alloc_fire(alloc_fire),
     .alloc_id(alloc_id),
+    .alloc_slot(alloc_slot),
+    .slot_ids(slot_ids),
     .s_rvalid(s_rvalid),
     .s_rready(s_rready),
     .s_rid(s_rid),

@@ -319,6 +319,8 @@ module fl_axs (
   wire [ROB_W-1:0] rob_free_idx;
   wire alloc_fire;
   wire [AXI_ID_W-1:0] alloc_id;
+  wire [SPLIT_BURSTS-1:0] alloc_slot;
+  wire [SPLIT_BURSTS*AXI_ID_W-1:0] slot_ids;
   wire [7:0] alloc_beats;
   wire alloc_last;
   wire [1:0] alloc_resp;
@@ -359,6 +361,8 @@ module fl_axs (
       .rob_free_idx(rob_free_idx),
       .alloc_fire(alloc_fire),
       .alloc_id(alloc_id),
+      .alloc_slot(alloc_slot),
+      .slot_ids(slot_ids),
       .alloc_beats(alloc_beats),
       .alloc_last(alloc_last),
       .alloc_resp(alloc_resp),
@@ -387,6 +391,8 @@ module fl_axs (
       .rob_free_idx(rob_free_idx),
       .alloc_fire(alloc_fire),
       .alloc_id(alloc_id),
+      .alloc_slot(alloc_slot),
+      .slot_ids(slot_ids),
       .alloc_beats(alloc_beats),
       .alloc_last(alloc_last),
       .alloc_resp(alloc_resp),

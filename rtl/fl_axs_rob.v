@@ -5,6 +5,8 @@ module fl_axs_rob (
     rob_free_idx,
     alloc_fire,
     alloc_id,
+    alloc_slot,
+    slot_ids,
     alloc_beats,
     alloc_last,
     alloc_resp,
@@ -58,6 +60,7 @@ module fl_axs_rob (
   `include "fl_params.vh"
   `include "fl_defs.vh"
 
+  localparam integer SLOTS = SPLIT_BURSTS;
   localparam integer BEAT_W = 8;
   localparam integer ADDR_RAM_W = LA_W + PART_W + 1;
 
@@ -74,6 +77,8 @@ module fl_axs_rob (
   output wire [ROB_W-1:0] rob_free_idx;
   input wire alloc_fire;
   input wire [AXI_ID_W-1:0] alloc_id;
+  input wire [SLOTS-1:0] alloc_slot;
+  input wire [SLOTS*AXI_ID_W-1:0] slot_ids;
   input wire [BEAT_W-1:0] alloc_beats;
   input wire alloc_last;
   input wire [1:0] alloc_resp;
@@ -238,19 +243,37 @@ module fl_axs_rob (
   end
 
   // same-id tail of the new entry
-  reg [ ROBS-1:0] tail_hit;
+  // Every split slot's id is matched against every entry from registers, so that the split
+  // choice, which comes late, only selects among the slots' tail vectors and their any bits.
+  wire [ROBS-1:0] r_idx_onehot = {{(ROBS - 1) {1'b0}}, 1'b1} << r_idx_q;
+  wire [ROBS-1:0] r_done_onehot = r_idx_onehot & {ROBS{r_done}};
+  reg [SLOTS*ROBS-1:0] slot_tail;
+  reg [SLOTS-1:0] slot_tail_any;
+  reg [SLOTS-1:0] slot_tail_kept;
+  reg [ROBS-1:0] tail_hit;
   reg [ROB_W-1:0] tail_idx;
+  integer s;
   always @(*) begin
-    tail_hit = {ROBS{1'b0}};
-    tail_idx = {ROB_W{1'b0}};
-    for (i = 0; i < ROBS; i = i + 1) begin
-      tail_hit[i] = ent_valid[i] && ent_tail[i] && (ent_id[i] == alloc_id) &&
-          !(r_done && (r_idx_q == i[ROB_W-1:0]));
-      if (tail_hit[i]) begin
-        tail_idx = tail_idx | i[ROB_W-1:0];
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      for (i = 0; i < ROBS; i = i + 1) begin
+        slot_tail[s*ROBS+i] = ent_valid[i] && ent_tail[i] &&
+            (ent_id[i] == slot_ids[s*AXI_ID_W+:AXI_ID_W]);
       end
+      slot_tail_any[s]  = |slot_tail[s*ROBS+:ROBS];
+      slot_tail_kept[s] = |(slot_tail[s*ROBS+:ROBS] & ~r_idx_onehot);
     end
   end
+
+  always @(*) begin
+    tail_hit = {ROBS{1'b0}};
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (alloc_slot[s]) tail_hit = tail_hit | slot_tail[s*ROBS+:ROBS];
+    end
+    tail_hit = tail_hit & ~r_done_onehot;
+    tail_idx = onehot_idx(tail_hit);
+  end
+
+  wire tail_any = |(alloc_slot & (r_done ? slot_tail_kept : slot_tail_any));
 
   // The successor index is written into its predecessor a cycle after the allocation, from
   // registers of its own, because pre_idx_q also drives rob_free_idx and cannot take a load on
@@ -266,7 +289,7 @@ module fl_axs_rob (
       link_pred_q  <= {ROB_W{1'b0}};
       link_idx_q   <= {ROB_W{1'b0}};
     end else begin
-      link_valid_q <= alloc_fire && (|tail_hit);
+      link_valid_q <= alloc_fire && tail_any;
       if (alloc_fire) begin
         link_pred_q <= tail_idx;
         link_idx_q  <= pre_idx_q;
@@ -602,8 +625,20 @@ module fl_axs_rob (
 
   wire dat_linked = !ent_tail[dret_rob];
   wire msh_linked = !ent_tail[mret_rob];
-  wire dat_tail_hit = !dat_linked && (ent_id[dret_rob] == alloc_id);
-  wire msh_tail_hit = !msh_linked && (ent_id[mret_rob] == alloc_id);
+  // ids of both heads and of the line in R against every slot
+  reg [SLOTS-1:0] dat_slot_match;
+  reg [SLOTS-1:0] msh_slot_match;
+  reg [SLOTS-1:0] r_slot_match;
+  always @(*) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      dat_slot_match[s] = (ent_id[dret_rob] == slot_ids[s*AXI_ID_W+:AXI_ID_W]);
+      msh_slot_match[s] = (ent_id[mret_rob] == slot_ids[s*AXI_ID_W+:AXI_ID_W]);
+      r_slot_match[s]   = (r_id_q == slot_ids[s*AXI_ID_W+:AXI_ID_W]);
+    end
+  end
+
+  wire dat_tail_hit = !dat_linked && (|(alloc_slot & dat_slot_match));
+  wire msh_tail_hit = !msh_linked && (|(alloc_slot & msh_slot_match));
   wire [ROB_W-1:0] dat_next = (link_valid_q && (link_pred_q == dret_rob)) ? link_idx_q : ent_next[dret_rob];
   wire [ROB_W-1:0] msh_next = (link_valid_q && (link_pred_q == mret_rob)) ? link_idx_q : ent_next[mret_rob];
   wire byp_linked = byp_sel_msh ? msh_linked : dat_linked;
@@ -613,7 +648,7 @@ module fl_axs_rob (
   wire [ROB_W-1:0] byp_succ_idx = byp_linked ? byp_next : pre_idx_q;
 
   // the line in R stays the tail of its id until a successor is allocated
-  wire r_tail_hit = !r_succ_valid_q && (r_id_q == alloc_id);
+  wire r_tail_hit = !r_succ_valid_q && (|(alloc_slot & r_slot_match));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -926,7 +961,7 @@ module fl_axs_rob (
         ent_last[pre_idx_q] <= alloc_last;
         ent_sent[pre_idx_q] <= 1'b0;
         ent_tail[pre_idx_q] <= 1'b1;
-        ent_predv[pre_idx_q] <= |tail_hit;
+        ent_predv[pre_idx_q] <= tail_any;
         ent_state[pre_idx_q] <= alloc_held ? ST_HELD : ST_WAIT;
         ent_pwake[pre_idx_q] <= 1'b0;
         ent_resp[pre_idx_q] <= alloc_resp;

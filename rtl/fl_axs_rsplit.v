@@ -19,6 +19,8 @@ module fl_axs_rsplit (
     rob_free_idx,
     alloc_fire,
     alloc_id,
+    alloc_slot,
+    slot_ids,
     alloc_beats,
     alloc_last,
     alloc_resp,
@@ -75,6 +77,8 @@ module fl_axs_rsplit (
   input wire [ROB_W-1:0] rob_free_idx;
   output wire alloc_fire;
   output wire [AXI_ID_W-1:0] alloc_id;
+  output wire [SLOTS-1:0] alloc_slot;
+  output wire [SLOTS*AXI_ID_W-1:0] slot_ids;
   output wire [BEAT_W-1:0] alloc_beats;
   output wire alloc_last;
   output wire [1:0] alloc_resp;
@@ -493,6 +497,7 @@ module fl_axs_rsplit (
 
   assign alloc_fire = split_take;
   assign alloc_id = slot_id[split_idx];
+  assign alloc_slot = split_grant;
   assign alloc_beats = sel_run[BEAT_W-1:0] - {{(BEAT_W - 1) {1'b0}}, 1'b1};
   assign alloc_last = sel_fits;
   assign alloc_resp = slot_resp[split_idx];
@@ -522,6 +527,12 @@ module fl_axs_rsplit (
       slot_full_q <= slot_full_next;
     end
   end
+
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_slot_id
+      assign slot_ids[g*AXI_ID_W+:AXI_ID_W] = slot_id[g];
+    end
+  endgenerate
 
   // slot state
   integer s;

@@ -3,7 +3,8 @@ module fl_axs_chk #(
     parameter integer PART_BITS = 4,
     parameter integer PART_N = 16,
     parameter integer WDB_N = 32,
-    parameter integer ROB_N = 128
+    parameter integer ROB_N = 128,
+    parameter integer SLOT_N = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -120,6 +121,14 @@ module fl_axs_chk #(
     input logic ret_msh_ok,
     input logic [255:0] rob_predv,
     input logic [255:0] rob_tail_hit,
+    input logic [255:0] rob_tail,
+    input logic [11:0] rob_id[ROB_N],
+    input logic [SLOT_N-1:0] rob_alloc_slot,
+    input logic [SLOT_N*12-1:0] rob_slot_ids,
+    input logic [11:0] rob_r_id,
+    input logic rob_r_tail_hit,
+    input logic rob_dat_tail_hit,
+    input logic rob_msh_tail_hit,
     input logic r_active,
     input logic r_succ_valid,
     input logic [7:0] r_succ_idx
@@ -625,6 +634,43 @@ module fl_axs_chk #(
       r_active |-> succ_expect == (ROB_N'(r_succ_valid) << r_succ_idx[ROB_W-1:0]))
   else $error("successor of rob %0d held as %0d (valid %0b)", rob_release_idx, r_succ_idx, r_succ_valid);
 
+  // the same-id tail found through the split slots' match vectors, against a compare of every
+  // entry, of the line in R and of both return heads with the allocated id
+  logic [255:0] tail_expect;
+  logic [11:0] alloc_slot_id;
+  always_comb begin
+    tail_expect = '0;
+    for (int i = 0; i < ROBS; i++) begin
+      tail_expect[i] = rob_valid[i] && rob_tail[i] && rob_id[i] == rob_alloc_id &&
+          !(rob_release && rob_release_idx == 8'(i));
+    end
+    alloc_slot_id = '0;
+    for (int s = 0; s < SLOT_N; s++) begin
+      if (rob_alloc_slot[s]) alloc_slot_id = alloc_slot_id | rob_slot_ids[s*12+:12];
+    end
+  end
+
+  a_alloc_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_alloc |-> $onehot(rob_alloc_slot) && alloc_slot_id == rob_alloc_id)
+  else $error("allocation of id %0h from slots %b", rob_alloc_id, rob_alloc_slot);
+  a_rob_tail_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_alloc |-> rob_tail_hit == tail_expect)
+  else $error("same-id tail of id %0h taken as %h, expected %h", rob_alloc_id, rob_tail_hit, tail_expect);
+  a_rob_r_tail_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_alloc |-> rob_r_tail_hit == (!r_succ_valid && rob_r_id == rob_alloc_id));
+  a_rob_dat_tail_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_alloc && ret_dat_valid |->
+      rob_dat_tail_hit == (rob_tail[ret_dat_idx] && rob_id[ret_dat_idx[ROB_W-1:0]] == rob_alloc_id))
+  else $error("same-id tail of id %0h at the hit head %0d taken as %0b", rob_alloc_id, ret_dat_idx, rob_dat_tail_hit);
+  a_rob_msh_tail_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_alloc && ret_msh_valid |->
+      rob_msh_tail_hit == (rob_tail[ret_msh_idx] && rob_id[ret_msh_idx[ROB_W-1:0]] == rob_alloc_id))
+  else $error("same-id tail of id %0h at the miss head %0d taken as %0b", rob_alloc_id, ret_msh_idx, rob_msh_tail_hit);
+
   // while a partition is dominant, R loads a line of it only when no line of another partition
   // is ready in the data RAM or can go to R from a receive buffer head
   logic light_ready;
@@ -650,7 +696,8 @@ bind fl_axs fl_axs_chk #(
     .PART_BITS(PART_W),
     .PART_N(PARTS),
     .WDB_N(WDBS),
-    .ROB_N(ROBS)
+    .ROB_N(ROBS),
+    .SLOT_N(SPLIT_BURSTS)
 ) u_axs_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -767,6 +814,14 @@ bind fl_axs fl_axs_chk #(
     .ret_msh_ok(u_rob.msh_ok),
     .rob_predv(256'(u_rob.ent_predv)),
     .rob_tail_hit(256'(u_rob.tail_hit)),
+    .rob_tail(256'(u_rob.ent_tail)),
+    .rob_id(u_rob.ent_id),
+    .rob_alloc_slot(u_rob.alloc_slot),
+    .rob_slot_ids(u_rob.slot_ids),
+    .rob_r_id(u_rob.r_id_q),
+    .rob_r_tail_hit(u_rob.r_tail_hit),
+    .rob_dat_tail_hit(u_rob.dat_tail_hit),
+    .rob_msh_tail_hit(u_rob.msh_tail_hit),
     .r_active(u_rob.r_active_q),
     .r_succ_valid(u_rob.r_succ_valid_q),
     .r_succ_idx(8'(u_rob.r_succ_idx_q))
