@@ -219,10 +219,12 @@ partition turn moves on to slots of other partitions.
 The reorder buffer links the entries of one ARID in arrival order. Each entry
 holds the index of the entry behind it (``ent_next``), which is written in the
 cycle after that entry is allocated. A new entry follows the valid entry of
-its ARID that has none behind it (``ent_tail``). The ID of every split slot is
-compared with the ID of every entry from flops, one match vector per slot, and
-the split grant only selects among the vectors, so no ID compare follows the
-split choice. R registers the index of the entry behind
+its ARID that has none behind it (``ent_tail``). A flop per split slot and
+entry (``slot_match_q``) holds whether their IDs are equal. A slot's row is
+written when the slot takes a burst, from a compare of ARID with every entry,
+and an entry's column is written when it is allocated, from compares among the
+slots' IDs. The split grant then only selects among the slots' rows, so no ID
+compare follows the split choice. R registers the index of the entry behind
 its line when it loads the line (``r_succ_idx_q``), so that entry can be granted
 in the cycle in which the last beat of the line is sent. An entry is
 sent only after its commit answer, because a stage-4 bank read can return while

@@ -9,6 +9,9 @@ module fl_axs_rob_prop #(
     alloc_id,
     alloc_slot,
     slot_ids,
+    slot_load,
+    slot_load_id,
+    slot_match_q,
     s_rvalid,
     s_rready,
     s_rid,
@@ -37,6 +40,9 @@ module fl_axs_rob_prop #(
   input logic [AXI_ID_W-1:0] alloc_id;
   input logic [SPLIT_BURSTS-1:0] alloc_slot;
   input logic [SPLIT_BURSTS*AXI_ID_W-1:0] slot_ids;
+  input logic [SPLIT_BURSTS-1:0] slot_load;
+  input logic [AXI_ID_W-1:0] slot_load_id;
+  input logic [SPLIT_BURSTS*ROBS-1:0] slot_match_q;
   input logic s_rvalid;
   input logic s_rready;
   input logic [AXI_ID_W-1:0] s_rid;
@@ -77,6 +83,18 @@ module fl_axs_rob_prop #(
   m_alloc_slot :
   assume property (@(posedge clk) !alloc_fire || (alloc_slot != '0 && (alloc_slot & (alloc_slot - 1'b1)) == '0 &&
       slot_id_sel == alloc_id));
+
+  // a slot's id changes only where the burst splitter says that the slot takes a burst
+  logic [SPLIT_BURSTS*AXI_ID_W-1:0] slot_ids_expect_q;
+  logic slot_ids_known_q = 1'b0;
+  always_ff @(posedge clk) begin
+    slot_ids_known_q <= rst_n;
+    for (int s = 0; s < SPLIT_BURSTS; s++) begin
+      slot_ids_expect_q[s*AXI_ID_W+:AXI_ID_W] <= slot_load[s] ? slot_load_id : slot_ids[s*AXI_ID_W+:AXI_ID_W];
+    end
+  end
+  m_slot_ids :
+  assume property (@(posedge clk) !slot_ids_known_q || slot_ids == slot_ids_expect_q);
 `endif
 
   // line requests in flight, their ids, and which were allocated while another of the id waited
@@ -177,6 +195,22 @@ module fl_axs_rob_prop #(
   p_chain :
   assert property (@(posedge clk) disable iff (!rst_n) chain_ok);
 
+  // the match bits of every live entry equal a compare of the ids
+  logic match_ok;
+  always_comb begin
+    match_ok = 1'b1;
+    for (int s = 0; s < SPLIT_BURSTS; s++) begin
+      for (int j = 0; j < ROBS; j++) begin
+        if (ent_valid[j] && slot_match_q[s*ROBS+j] != (slot_ids[s*AXI_ID_W+:AXI_ID_W] == ent_id[j])) begin
+          match_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  p_slot_match :
+  assert property (@(posedge clk) disable iff (!rst_n) match_ok);
+
 `ifndef FORMAL
   // concurrent forms for simulation
   s_same_id_order :
@@ -199,6 +233,9 @@ bind fl_axs_rob fl_axs_rob_prop #(
     .alloc_id(alloc_id),
     .alloc_slot(alloc_slot),
     .slot_ids(slot_ids),
+    .slot_load(slot_load),
+    .slot_load_id(slot_load_id),
+    .slot_match_q(slot_match_q),
     .s_rvalid(s_rvalid),
     .s_rready(s_rready),
     .s_rid(s_rid),

@@ -321,6 +321,7 @@ module fl_axs (
   wire [AXI_ID_W-1:0] alloc_id;
   wire [SPLIT_BURSTS-1:0] alloc_slot;
   wire [SPLIT_BURSTS*AXI_ID_W-1:0] slot_ids;
+  wire [SPLIT_BURSTS-1:0] slot_load;
   wire [7:0] alloc_beats;
   wire alloc_last;
   wire [1:0] alloc_resp;
@@ -363,6 +364,7 @@ module fl_axs (
       .alloc_id(alloc_id),
       .alloc_slot(alloc_slot),
       .slot_ids(slot_ids),
+      .slot_load(slot_load),
       .alloc_beats(alloc_beats),
       .alloc_last(alloc_last),
       .alloc_resp(alloc_resp),
@@ -393,6 +395,8 @@ module fl_axs (
       .alloc_id(alloc_id),
       .alloc_slot(alloc_slot),
       .slot_ids(slot_ids),
+      .slot_load(slot_load),
+      .slot_load_id(s_arid),
       .alloc_beats(alloc_beats),
       .alloc_last(alloc_last),
       .alloc_resp(alloc_resp),

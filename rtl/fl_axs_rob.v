@@ -7,6 +7,8 @@ module fl_axs_rob (
     alloc_id,
     alloc_slot,
     slot_ids,
+    slot_load,
+    slot_load_id,
     alloc_beats,
     alloc_last,
     alloc_resp,
@@ -79,6 +81,8 @@ module fl_axs_rob (
   input wire [AXI_ID_W-1:0] alloc_id;
   input wire [SLOTS-1:0] alloc_slot;
   input wire [SLOTS*AXI_ID_W-1:0] slot_ids;
+  input wire [SLOTS-1:0] slot_load;
+  input wire [AXI_ID_W-1:0] slot_load_id;
   input wire [BEAT_W-1:0] alloc_beats;
   input wire alloc_last;
   input wire [1:0] alloc_resp;
@@ -243,23 +247,61 @@ module fl_axs_rob (
   end
 
   // same-id tail of the new entry
-  // Every split slot's id is matched against every entry from registers, so that the split
-  // choice, which comes late, only selects among the slots' tail vectors and their any bits.
+  // A match bit per split slot and entry is kept in registers, written for a slot when it takes a
+  // burst and for an entry when it is allocated, so that the split choice, which comes late, only
+  // selects among the slots' tail vectors and their any bits. The bits of a free entry are stale
+  // and are masked by ent_valid.
+  wire [ROBS-1:0] alloc_onehot = {{(ROBS - 1) {1'b0}}, alloc_fire} << pre_idx_q;
   wire [ROBS-1:0] r_idx_onehot = {{(ROBS - 1) {1'b0}}, 1'b1} << r_idx_q;
   wire [ROBS-1:0] r_done_onehot = r_idx_onehot & {ROBS{r_done}};
+  reg [SLOTS*ROBS-1:0] slot_match_q;
+  reg [ROBS-1:0] load_match;
+  reg [SLOTS-1:0] load_same;
+  reg [SLOTS-1:0] alloc_same;
   reg [SLOTS*ROBS-1:0] slot_tail;
   reg [SLOTS-1:0] slot_tail_any;
   reg [SLOTS-1:0] slot_tail_kept;
   reg [ROBS-1:0] tail_hit;
   reg [ROB_W-1:0] tail_idx;
   integer s;
+  integer t;
+  always @(*) begin
+    for (i = 0; i < ROBS; i = i + 1) begin
+      load_match[i] = (ent_id[i] == slot_load_id);
+    end
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      load_same[s]  = (slot_ids[s*AXI_ID_W+:AXI_ID_W] == slot_load_id);
+      alloc_same[s] = 1'b0;
+      for (t = 0; t < SLOTS; t = t + 1) begin
+        if (alloc_slot[t] && (slot_ids[s*AXI_ID_W+:AXI_ID_W] == slot_ids[t*AXI_ID_W+:AXI_ID_W])) begin
+          alloc_same[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  wire alloc_load_same = |(alloc_slot & load_same);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_match_q <= {(SLOTS * ROBS) {1'b0}};
+    end else begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        for (i = 0; i < ROBS; i = i + 1) begin
+          if (slot_load[s]) begin
+            slot_match_q[s*ROBS+i] <= alloc_onehot[i] ? alloc_load_same : load_match[i];
+          end else if (alloc_onehot[i]) begin
+            slot_match_q[s*ROBS+i] <= alloc_same[s];
+          end
+        end
+      end
+    end
+  end
+
   always @(*) begin
     for (s = 0; s < SLOTS; s = s + 1) begin
-      for (i = 0; i < ROBS; i = i + 1) begin
-        slot_tail[s*ROBS+i] = ent_valid[i] && ent_tail[i] &&
-            (ent_id[i] == slot_ids[s*AXI_ID_W+:AXI_ID_W]);
-      end
-      slot_tail_any[s]  = |slot_tail[s*ROBS+:ROBS];
+      slot_tail[s*ROBS+:ROBS] = ent_valid & ent_tail & slot_match_q[s*ROBS+:ROBS];
+      slot_tail_any[s] = |slot_tail[s*ROBS+:ROBS];
       slot_tail_kept[s] = |(slot_tail[s*ROBS+:ROBS] & ~r_idx_onehot);
     end
   end

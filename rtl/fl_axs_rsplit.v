@@ -21,6 +21,7 @@ module fl_axs_rsplit (
     alloc_id,
     alloc_slot,
     slot_ids,
+    slot_load,
     alloc_beats,
     alloc_last,
     alloc_resp,
@@ -79,6 +80,7 @@ module fl_axs_rsplit (
   output wire [AXI_ID_W-1:0] alloc_id;
   output wire [SLOTS-1:0] alloc_slot;
   output wire [SLOTS*AXI_ID_W-1:0] slot_ids;
+  output wire [SLOTS-1:0] slot_load;
   output wire [BEAT_W-1:0] alloc_beats;
   output wire alloc_last;
   output wire [1:0] alloc_resp;
@@ -498,6 +500,7 @@ module fl_axs_rsplit (
   assign alloc_fire = split_take;
   assign alloc_id = slot_id[split_idx];
   assign alloc_slot = split_grant;
+  assign slot_load = free_pick & {SLOTS{ar_fire}};
   assign alloc_beats = sel_run[BEAT_W-1:0] - {{(BEAT_W - 1) {1'b0}}, 1'b1};
   assign alloc_last = sel_fits;
   assign alloc_resp = slot_resp[split_idx];
