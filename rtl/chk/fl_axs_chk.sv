@@ -125,6 +125,7 @@ module fl_axs_chk #(
     input logic [11:0] rob_id[ROB_N],
     input logic [SLOT_N-1:0] rob_alloc_slot,
     input logic [SLOT_N*12-1:0] rob_slot_ids,
+    input logic [SLOT_N-1:0] rob_slot_load,
     input logic [11:0] rob_r_id,
     input logic rob_r_tail_hit,
     input logic rob_dat_tail_hit,
@@ -654,6 +655,18 @@ module fl_axs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rob_alloc |-> $onehot(rob_alloc_slot) && alloc_slot_id == rob_alloc_id)
   else $error("allocation of id %0h from slots %b", rob_alloc_id, rob_alloc_slot);
+  // a slot's id changes only when it takes a burst, which the match flops of the reorder buffer
+  // rely on
+  logic [SLOT_N*12-1:0] slot_ids_q;
+  logic [SLOT_N*12-1:0] slot_load_bits;
+  always_ff @(posedge clk) begin
+    slot_ids_q <= rob_slot_ids;
+    for (int s = 0; s < SLOT_N; s++) slot_load_bits[s*12+:12] <= {12{rob_slot_load[s]}};
+  end
+
+  a_slot_ids_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) ((rob_slot_ids ^ slot_ids_q) & ~slot_load_bits) == '0)
+  else $error("split slot ids changed without a burst: %h to %h", slot_ids_q, rob_slot_ids);
   a_rob_tail_hit :
   assert property (@(posedge clk) disable iff (!rst_n) rob_alloc |-> rob_tail_hit == tail_expect)
   else $error("same-id tail of id %0h taken as %h, expected %h", rob_alloc_id, rob_tail_hit, tail_expect);
@@ -818,6 +831,7 @@ bind fl_axs fl_axs_chk #(
     .rob_id(u_rob.ent_id),
     .rob_alloc_slot(u_rob.alloc_slot),
     .rob_slot_ids(u_rob.slot_ids),
+    .rob_slot_load(u_rob.slot_load),
     .rob_r_id(u_rob.r_id_q),
     .rob_r_tail_hit(u_rob.r_tail_hit),
     .rob_dat_tail_hit(u_rob.dat_tail_hit),
