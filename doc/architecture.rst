@@ -220,13 +220,19 @@ The reorder buffer links the entries of one ARID in arrival order. Each entry
 holds the index of the entry behind it (``ent_next``), which is written in the
 cycle after that entry is allocated. A new entry follows the valid entry of
 its ARID that has none behind it (``ent_tail``). A flop per split slot and
-entry (``slot_match_q``) holds whether their IDs are equal. A slot's row is
-written when the slot takes a burst, from a compare of ARID with every entry,
-and an entry's column is written when it is allocated, from compares among the
-slots' IDs. The split grant then only selects among the slots' rows, so no ID
-compare follows the split choice. R registers the index of the entry behind
-its line when it loads the line (``r_succ_idx_q``), so that entry can be granted
-in the cycle in which the last beat of the line is sent. An entry is
+entry (``slot_match_q``) holds whether their IDs are equal, for valid entries
+only, since the bits of a free entry are stale and are masked by its valid
+bit. A slot's row is written when the slot takes a burst, from a compare of
+ARID with every entry, and an entry's column is written when it is allocated,
+from compares among the slots' IDs. A slot's ID changes only when it takes a
+burst. The split grant then only selects among the slots' rows, so no ID
+compare follows the split choice. The tests of both return heads and of the
+line in R for an allocation behind them compare their IDs with every slot's ID
+and take the granted slot's result in the same way. R registers the index of
+the entry behind its line when it loads the line (``r_succ_idx_q``), and sets
+it when an entry of the same ARID is allocated while the line is in R and
+still its ARID's tail, so that entry can be granted in the cycle in which the
+last beat of the line is sent. An entry is
 sent only after its commit answer, because a stage-4 bank read can return while
 its commit is held in stage 5. R serves one line request at a time, and the R
 turn (``r_turn_q``) stays with one partition until one of its lines is loaded

@@ -101,8 +101,17 @@ room yield and on the hit latency showed no fault. Rows Y1 to Y7 come from the
 review of the fixes of X1, X2, X6 and X7. Its cases on two streaming partitions
 at the split and at R, on the retry bound of three, on the one-line bound at R
 while a partition is dominant and on a held split that waits for its pipe
-showed no fault. Each of these reviews worked from the specification and the
-change alone.
+showed no fault. Rows Z1 to Z5 come from the reviews of three changes for
+timing that keep every port as it was: the successor links of the reorder
+buffer, the split slots' ID match flops that take the same-ID compare off the
+read allocation, and the split range-end add and second status flops of
+maintenance. Their cases (an allocation of one ID in the cycle its
+predecessor is loaded into R or finishes there, consecutive allocations while
+a link is pending, a freed entry reused while a stale index or match bit names
+it, a slot loaded beside an allocation of its ID, two slots of one ID, error
+entries, reset, range bases that carry and ranges that clip, and the status
+around a start) showed no fault at the ports. Each of these reviews worked
+from the specification and the change alone.
 
 .. list-table::
    :header-rows: 1
@@ -1586,4 +1595,42 @@ change alone.
      - Note
      - Not changed. The manual states the one-line bound for the dominant
        partition's lines only.
+     - None
+   * - Z1
+     - The manual said that R registers the entry behind its line when it
+       loads the line, but not that an allocation of the same ARID while the
+       line is in R and still its tail sets the register too.
+     - Note
+     - The manual states both (Read split and reorder buffer).
+     - None
+   * - Z2
+     - Synthesis may join equal or complementary registers, and the second
+       pair of maintenance status flops, which holds the same values as the
+       first, is kept only if synthesis keeps it.
+     - Note
+     - Checked in the netlists of ``make synth``: all four status flops stand
+       in the unit and the slice runs.
+     - ``make synth``
+   * - Z3
+     - The order proof of the reorder buffer assumes that a split slot's ID
+       changes only when the slot takes a burst, and no check stated that of
+       the design.
+     - Low
+     - A bound assertion checks it in every simulation
+       (``a_slot_ids_kept``).
+     - ``make unit-axs``
+   * - Z4
+     - ARID now feeds a compare with every reorder entry and the match flops
+       of the slot that takes the burst, where it fed only the slot's flops
+       before, so the AR input path is longer.
+     - Note
+     - Measured in synthesis of the large slice with its units as blocks,
+       where the path from ``s_arid`` to the match flops meets by 75.8 ps.
+     - ``make synth``
+   * - Z5
+     - The manual said that a match flop holds whether a slot's and an
+       entry's IDs are equal, which holds for valid entries only, and did not
+       say how the head and R-line tests find the granted slot's ID.
+     - Note
+     - The manual states both.
      - None
